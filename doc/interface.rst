@@ -1,0 +1,559 @@
+Duitama-MSC interface specification
+===================================
+
+Duitama-MSC is a memory-side cache and coherent home agent. Hosts reach it through host ports, each a coherent message interface with four credited channels. Every request is routed by its line address to one slice. The slice orders requests to each line, keeps the cache and the directory of host-held lines, snoops hosts, and reads and writes memory through AXI4 memory ports. Configuration, the error log and the counters sit on APB.
+
+This document says what is seen at the ports and registers. It is written so that the block can be verified from it without the RTL. Where two requests can meet on one line or one resource, it gives the outcome, or says that the order is free.
+
+Parameters
+----------
+
+The block is one parameterized design. The shipped configuration holds these builds, each chosen by one define at compile time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - range
+     - large (default)
+     - small (``DMSC_BUILD_SMALL``)
+   * - ``HOSTS``
+     - 2 to 64
+     - 16
+     - 4
+   * - ``POINTERS`` per directory entry
+     - 1 to 8
+     - 4
+     - 4
+   * - ``SLICES``
+     - 1 to 16
+     - 8
+     - 2
+   * - ``CACHE_WAYS`` x ``CACHE_SETS`` per slice
+     - 4 to 16 ways
+     - 16 x 4096 (4 MiB)
+     - 8 x 2048 (1 MiB)
+   * - ``DIR_WAYS`` x ``DIR_SETS`` per slice
+     - 4 to 16 ways
+     - 8 x 4096 (32K entries)
+     - 8 x 1024 (8K entries)
+   * - ``TRACKERS`` per slice
+     - 16 to 256
+     - 128
+     - 64
+   * - ``MEM_PORTS``
+     - 1 to 16
+     - 8
+     - 2
+
+The corner builds are ``DMSC_BUILD_WIDE`` (64 hosts, one pointer), ``DMSC_BUILD_FULLMAP`` (8 hosts, 8 pointers), ``DMSC_BUILD_ONESLICE`` and ``DMSC_BUILD_MANYSLICE`` (16 slices, 16 memory ports). ``DMSC_BUILD_PNR`` is the small build with 64 KiB of cache and a directory of 512 entries per slice, for layout. The values of every build are in ``rtl/dmsc_config.vh``.
+
+When ``POINTERS`` is at or above ``HOSTS``, a directory entry holds a sharer bit per host and never enters broadcast mode.
+
+A line is 64 bytes. Addresses are 48-bit byte addresses, and every message carries the 42-bit line address (byte address bits 47 to 6).
+
+Clock and reset
+---------------
+
+One clock ``clk`` runs the whole block, APB included. One synchronous reset ``rst``, active high, resets every control register. RAM contents are not reset.
+
+While ``rst`` is high and during the RAM initialization that follows it, the block accepts nothing.
+
+* No credit pulse leaves on ``s_req_credit``, ``s_rsp_credit`` or ``s_dat_credit``. A host therefore has no credit and sends nothing. A message that arrives anyway is dropped.
+* Egress credit pulses on ``m_*_credit`` are ignored while ``rst`` is high. After reset the home holds zero egress credits.
+* ``s_apb_pready`` is low while ``rst`` is high. APB is served from the first cycle after reset, during RAM initialization too.
+* AXI outputs are idle. ``m_axi_bready`` and ``m_axi_rready`` are low, so a memory model must hold any response it still has until after reset. Responses to requests issued before the reset are not expected and are dropped by ID lookup.
+
+After ``rst`` falls, every slice writes each tag and directory set invalid, one set per cycle. The ``STATUS`` register shows ``init done`` when every slice has finished. From the next cycle each host port returns its initial ingress credits, one pulse per cycle per channel (``REQ_CREDITS``, ``RSP_CREDITS`` and ``DAT_CREDITS``, 8 each). A request sent in the cycle after its first credit pulse is accepted normally.
+
+The host returns its initial egress credits after reset, one pulse per cycle per channel, and the home may send from the cycle after the first pulse. A host holds at most ``EGRESS_CREDIT_MAX`` (32) egress credits per channel.
+
+A reset in mid-traffic drops every transaction in flight, at the host ports and in memory. Host models reset their state with the block.
+
+Ports
+-----
+
+``H`` is ``HOSTS`` and ``M`` is ``MEM_PORTS``. Host ``h`` uses bit ``h`` of each one-bit vector and the ``h``-th message slice of each message vector. Memory port ``p`` likewise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst``
+     - in
+     - 1
+     - synchronous reset, active high
+   * - ``s_req_valid``
+     - in
+     - H
+     - request message valid
+   * - ``s_req_msg``
+     - in
+     - H x 53
+     - request message
+   * - ``s_req_credit``
+     - out
+     - H
+     - request credit return pulse
+   * - ``s_rsp_valid``
+     - in
+     - H
+     - host-to-home response valid
+   * - ``s_rsp_msg``
+     - in
+     - H x 16
+     - host-to-home response
+   * - ``s_rsp_credit``
+     - out
+     - H
+     - response credit return pulse
+   * - ``s_dat_valid``
+     - in
+     - H
+     - host-to-home data beat valid
+   * - ``s_dat_msg``
+     - in
+     - H x 306
+     - host-to-home data beat
+   * - ``s_dat_credit``
+     - out
+     - H
+     - data credit return pulse
+   * - ``m_snp_valid``
+     - out
+     - H
+     - snoop valid
+   * - ``m_snp_msg``
+     - out
+     - H x 55
+     - snoop message
+   * - ``m_snp_credit``
+     - in
+     - H
+     - snoop credit return pulse from the host
+   * - ``m_rsp_valid``
+     - out
+     - H
+     - home-to-host response valid
+   * - ``m_rsp_msg``
+     - out
+     - H x 22
+     - home-to-host response
+   * - ``m_rsp_credit``
+     - in
+     - H
+     - response credit return pulse from the host
+   * - ``m_dat_valid``
+     - out
+     - H
+     - home-to-host data beat valid
+   * - ``m_dat_msg``
+     - out
+     - H x 283
+     - home-to-host data beat
+   * - ``m_dat_credit``
+     - in
+     - H
+     - data credit return pulse from the host
+   * - ``m_axi_aw*``
+     - out/in
+     - per port
+     - ``awvalid``, ``awready`` (in), ``awid`` [8], ``awaddr`` [48], ``awlen`` [8], ``awsize`` [3], ``awburst`` [2]
+   * - ``m_axi_w*``
+     - out/in
+     - per port
+     - ``wvalid``, ``wready`` (in), ``wdata`` [512], ``wstrb`` [64], ``wlast``, ``wuser`` [8]
+   * - ``m_axi_b*``
+     - in/out
+     - per port
+     - ``bvalid``, ``bready`` (out), ``bid`` [8], ``bresp`` [2]
+   * - ``m_axi_ar*``
+     - out/in
+     - per port
+     - ``arvalid``, ``arready`` (in), ``arid`` [8], ``araddr`` [48], ``arlen`` [8], ``arsize`` [3], ``arburst`` [2]
+   * - ``m_axi_r*``
+     - in/out
+     - per port
+     - ``rvalid``, ``rready`` (out), ``rid`` [8], ``rdata`` [512], ``rresp`` [2], ``rlast``, ``ruser`` [8]
+   * - ``s_apb_*``
+     - in/out
+     - 1
+     - APB4 slave: ``psel``, ``penable``, ``pwrite``, ``paddr`` [12], ``pwdata`` [32], ``pstrb`` [4], ``pprot`` [3], ``pready`` (out), ``prdata`` [32] (out), ``pslverr`` (out)
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, high while any enabled status bit is set
+
+AXI vectors are concatenated per port in the same way as the host vectors, so port ``p`` uses ``m_axi_wdata[p*512 +: 512]``.
+
+Channels and credits
+--------------------
+
+Each host channel is valid-only. A sender may send one message per cycle on a channel, and only while it holds a credit for that channel. Sending spends one credit. The receiver returns credits as one-cycle pulses on a separate wire, at most one per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - direction
+     - messages
+     - credits held by
+   * - request
+     - host to home
+     - ReadShared, ReadOwn, ReadOnce, WriteNoSnoop, WriteBack, CleanEvict
+     - host, 8 after reset
+   * - response
+     - host to home
+     - CompAck, SnpResp
+     - host, 8 after reset
+   * - data
+     - host to home
+     - write data and snoop data beats
+     - host, 8 after reset
+   * - snoop
+     - home to host
+     - SnpInv, SnpData
+     - home, as returned by the host
+   * - response
+     - home to host
+     - WriteGrant, WbCancel, Comp, Error
+     - home, as returned by the host
+   * - data
+     - home to host
+     - read data beats
+     - home, as returned by the host
+
+The home returns an ingress credit when the message leaves its ingress queue. Snoop responses and snoop data are always taken from the ingress queue within a bounded time, because the trackers that wait for them hold their buffers already. The snoop channel has its own queue and credits in each host port and never waits behind requests or data.
+
+Messages on one channel between one host and the home stay in order. There is no order between channels.
+
+Message encodings
+-----------------
+
+Fields are listed from bit 0 upward. Home IDs are ``{slice[3:0], tracker[7:0]}``. The request ID (rid) is the host's own name for its request, and the home returns it unchanged.
+
+Request, host to home (53 bits)
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 2:0
+     - opcode: 0 ReadShared, 1 ReadOwn, 2 ReadOnce, 3 WriteNoSnoop, 4 WriteBack, 5 CleanEvict, 6 and 7 illegal
+   * - 10:3
+     - rid
+   * - 52:11
+     - line address
+
+Snoop, home to host (55 bits)
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - opcode: 0 SnpInv, 1 SnpData
+   * - 12:1
+     - home ID
+   * - 54:13
+     - line address
+
+Response, host to home (16 bits)
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 1:0
+     - opcode: 0 CompAck, 1 SnpResp, 2 and 3 illegal
+   * - 13:2
+     - home ID
+   * - 14
+     - SnpResp final state: 0 I, 1 S (0 for CompAck)
+   * - 15
+     - SnpResp data follows (0 for CompAck)
+
+Response, home to host (22 bits)
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 1:0
+     - opcode: 0 WriteGrant, 1 WbCancel, 2 Comp, 3 Error
+   * - 9:2
+     - rid
+   * - 21:10
+     - home ID (the host echoes it in write data after WriteGrant)
+
+Data, host to home (306 bits)
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 11:0
+     - home ID
+   * - 12
+     - beat: 0 for bytes 31 to 0 of the line, 1 for bytes 63 to 32
+   * - 13
+     - kind: 0 write data (after WriteGrant), 1 snoop data (after SnpResp with data follows)
+   * - 17:14
+     - poison, one bit per 64-bit word of the beat
+   * - 49:18
+     - byte mask, one bit per byte of the beat (all ones for snoop data and WriteBack data)
+   * - 305:50
+     - data
+
+Data, home to host (283 bits)
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - rid
+   * - 19:8
+     - home ID (the host echoes it in CompAck)
+   * - 20
+     - beat
+   * - 22:21
+     - granted state: 0 I (ReadOnce snapshot), 1 SC (shared clean), 2 UC (unique clean)
+   * - 26:23
+     - poison, one bit per 64-bit word of the beat
+   * - 282:27
+     - data
+
+A line always moves as two beats. The home sends beat 0 and then beat 1 of a line, with no other data message between them on that host's data channel. A host sends the two beats of one write or snoop in either order and may interleave beats of different transactions, since each beat names its home ID and beat.
+
+Flows
+-----
+
+Each request takes a tracker in the slice that owns its line. The tracker orders the request behind any earlier request to the same line, runs it, and completes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - home action
+     - messages to the requester
+     - ends when
+   * - ReadShared
+     - Downgrade an exclusive owner with SnpData. Add the requester to the directory entry.
+     - two read data beats, granted SC
+     - the home receives CompAck
+   * - ReadOwn
+     - SnpInv to every other holder. The requester becomes exclusive owner.
+     - two read data beats, granted UC
+     - the home receives CompAck
+   * - ReadOnce
+     - Downgrade an exclusive owner with SnpData. No directory entry is allocated for the requester.
+     - two read data beats, granted I
+     - the home sends beat 1
+   * - WriteNoSnoop
+     - SnpInv to every holder, the requester included. Then WriteGrant. Then merge the two beats under their byte masks.
+     - WriteGrant, then the host sends two write data beats
+     - both beats are merged
+   * - WriteBack
+     - If the directory names the requester as exclusive owner, WriteGrant and the entry goes to I. Otherwise WbCancel.
+     - WriteGrant, then two write data beats with full masks, or WbCancel
+     - the data is written, or WbCancel is sent
+   * - CleanEvict
+     - Remove the requester from the entry. An entry in broadcast mode is left alone.
+     - Comp
+     - Comp is sent
+
+Dirty data in a snoop response is forwarded to the requester and always written into the cache as dirty before the tracker completes. A host therefore never receives a line in a dirty state, and a line that its new owner drops silently is still current in the cache.
+
+A read that misses the cache allocates a way and reads memory. A WriteNoSnoop that misses is written around to memory with the byte mask as AXI write strobes, and nothing is allocated. A WriteBack that misses allocates a way for its data.
+
+The home sends a response that opens a transaction (read data beat 0, WriteGrant, WbCancel, Comp) only after every snoop of its own transaction has been answered and any dirty data has arrived, with one exception: a ReadShared or ReadOnce whose only snoop targets are the pointers of an overflow probe is answered at once.
+
+Snoops
+------
+
+A host answers every snoop with one SnpResp that carries the snoop's home ID. It answers from its current state and never waits for its own outstanding requests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - host state
+     - SnpInv answer
+     - SnpData answer
+   * - I
+     - I, no data
+     - I, no data
+   * - SC
+     - I, no data
+     - S or I, no data
+   * - UC
+     - I, no data
+     - S or I, no data
+   * - UD (written)
+     - I, data follows
+     - S or I, data follows
+   * - line waiting in the writeback buffer
+     - I, data follows
+     - I, data follows
+
+After a SnpResp with data follows, the host sends two snoop data beats (kind 1) with full masks and the home ID of the snoop. A host that keeps the line after SnpData holds it in SC.
+
+Host obligations
+----------------
+
+* A host keeps at most one ReadShared, ReadOwn, WriteBack or CleanEvict outstanding per line. ReadOnce and WriteNoSnoop may be outstanding alongside them, since they do not change what the host holds.
+* A host sends WriteBack only for a line it holds dirty, and CleanEvict only for a line it held clean and has dropped.
+* A host answers every snoop, with data if the line is dirty, and never waits for its own requests to do so.
+* A host sends CompAck for ReadShared and ReadOwn after it has received both read data beats.
+* A host sends write data only after WriteGrant, using the home ID of the WriteGrant.
+* A host consumes every snoop, response and data message that it gets credit for, and returns the credits.
+* A clean line (SC, or UC not yet written) may be dropped silently. A dirty line leaves only by WriteBack or snoop data.
+
+When a host breaks an obligation, the home protects the other hosts and the data it already holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - violation
+     - outcome
+   * - illegal request opcode (6, 7)
+     - Error response with the request's rid, protocol error logged, request dropped
+   * - illegal response opcode (2, 3), or a home ID naming a slice that does not exist
+     - message dropped, protocol error logged
+   * - CompAck, SnpResp or data for a tracker that does not expect it from that host
+     - message dropped, protocol error logged
+   * - message sent without a credit
+     - not detected in general, and the message may be lost. A host model must never do it
+   * - WriteBack for a line the host does not own
+     - WbCancel
+   * - second ReadShared or ReadOwn to a line while the first is outstanding
+     - both complete in order. The directory records the state of the later one
+
+Ordering and races
+------------------
+
+The coherence order of a line is the order in which its slice orders the line's requests. Requests to one line from any hosts are ordered in the order the slice accepted them from the router, and each request completes before the next one to that line starts. At the ports, the coherence order of a line is the order of each request's first response: read data beat 0, WriteGrant, WbCancel or Comp. Every read returns the value of the last write before it in that order.
+
+The order between requests to one line from different hosts that reach the block in the same cycle, or whose ingress paths differ, is free. The testbench takes the order from the responses.
+
+Two requests from one host to one line are ordered as the host sent them, since the request channel keeps order and the router keeps each host's requests in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - meeting
+     - outcome
+   * - several hosts request one line
+     - served one at a time in arrival order. Each ownership handoff snoops the previous owner
+   * - snoop crossing a WriteBack
+     - the host answers the snoop with data from its writeback buffer. The snooping request completes first and the directory no longer names the host, so the WriteBack, ordered after it, gets WbCancel and moves no data
+   * - snoop crossing a CleanEvict
+     - the host answers I. The CleanEvict, ordered after the snooping request, finds no pointer and gets Comp
+   * - directory eviction racing a WriteBack of the victim line
+     - the eviction is ordered on the victim line. If the eviction is first, the owner answers its SnpInv with data and the WriteBack gets WbCancel. If the WriteBack is first, it gets WriteGrant, and the eviction finds the entry already in I
+   * - overflow probe meeting a CleanEvict
+     - the probe is ordered first. The host answers I and is dropped from the entry, then its CleanEvict gets Comp
+   * - request to a line whose cache set has every way awaiting a fill or data
+     - a read is served from memory without allocating. A write waits for a way and retries
+   * - request to a line whose directory set has every way held by an active request
+     - the directory eviction waits behind the chain of the chosen way, then the request proceeds. No request waits forever
+   * - read of a line with a memory write outstanding
+     - the read waits for the write response, then reads memory
+   * - two writes of one line to memory
+     - at most one is outstanding. The second waits for the first write response
+
+Directory
+---------
+
+A directory entry is I, shared (up to ``POINTERS`` host pointers, or a sharer bit per host when ``POINTERS`` is at or above ``HOSTS``), broadcast, or exclusive (one owner). Entries are allocated by ReadShared and ReadOwn. When a directory set is full, the slice chooses a victim entry and back-invalidates its hosts with SnpInv (every enabled host for a broadcast entry). Dirty data returned by a back-invalidation is written into the cache.
+
+Adding a sharer to an entry whose pointers are all used starts an overflow probe. The read is answered at once. SnpData goes to the named hosts. Hosts that answer I are removed, and the entry goes to broadcast mode only if every named host still holds the line. In broadcast mode ReadShared and CleanEvict do not change the entry, and every invalidation snoops every enabled host. An entry leaves broadcast mode only when an invalidation empties the line (ReadOwn, WriteNoSnoop, eviction or maintenance).
+
+A stale pointer (a host that dropped a line silently) costs one snoop answered with I.
+
+Invariants
+----------
+
+The testbench checks these on every cycle.
+
+* At most one host holds a line in UC or UD, and then no other host holds it.
+* Every host that may hold a line is named by the line's directory entry, or is a snoop target or pending pointer of an active tracker, or the entry is in broadcast mode.
+* Every read returns the last write in the line's coherence order, with the poison bits of that write.
+* Every accepted request completes within a bound set by the snoop and memory latencies it waits on. The testbench uses a cycle watchdog.
+* Snoop responses and data are always taken. Credits for them are returned within a bounded time.
+
+Errors and poison
+-----------------
+
+Each 64-bit word carries a poison bit from the host data channel through the cache and memory (``wuser`` and ``ruser`` bit ``i`` for word ``i``) to the read data. Poison is never cleared by a read. It is cleared only by a write that covers all eight bytes of that word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+     - log type
+   * - single-bit error in a tag, directory entry or data word
+     - corrected, the corrected entry written back, counted
+     - 1, 2, 3
+   * - double-bit error in a tag's state
+     - the line is treated as dirty and written back
+     - 5
+   * - double-bit error in a directory entry's state or pointers
+     - SnpInv to every enabled host, any dirty data written into the cache, then the entry continues in I
+     - 5
+   * - double-bit error in an address tag
+     - the entry is dropped, fatal interrupt, logged with slice, set and way
+     - 4
+   * - double-bit data error on a clean line
+     - the line is invalidated and the read is served from memory
+     - 6
+   * - double-bit data error on a dirty line
+     - the affected words are poisoned in the cache and in the data returned
+     - 7
+   * - ``rresp`` SLVERR or DECERR
+     - every word of the line is returned poisoned
+     - 8
+   * - ``bresp`` error
+     - logged with the address, error interrupt. Later reads of the line return every word poisoned until a full-line write of it succeeds or software releases the failed addresses
+     - 9
+   * - host protocol error
+     - as in the obligations table
+     - 10
+
+A slice keeps up to ``FAILED_TABLE`` (16) failed write addresses. When more writes fail, the slice sets a sticky flag and every later read it serves from memory returns every word poisoned, until software releases the failed addresses.
+
+Address hashes
+--------------
+
+A line's slice and memory port are chosen from its 42-bit line address ``la``.
+
+* ``fold_slice = la[15:0] ^ la[31:16] ^ {6'b0, la[41:32]}``
+* ``slice = (fold_slice * SLICES) >> 16``
+* ``fold_port = {fold_slice[7:0], fold_slice[15:8]}``
+* ``port = (fold_port * MEM_PORTS) >> 16``
+
+Within a slice, the cache set is ``la`` modulo ``CACHE_SETS`` and the directory set is ``la`` modulo ``DIR_SETS``. Both counts are powers of two.
+
+Memory ports
+------------
+
+Each memory port is an AXI4 master with 8-bit IDs. Every transfer is one 512-bit beat (``len`` 0, ``size`` 6, ``burst`` INCR) at a line-aligned address. Reads and writes return out of order across IDs. Write strobes are all ones except for a WriteNoSnoop written around the cache. ``wuser`` carries the poison bit of each word and ``ruser`` returns it. At most one write per line is outstanding at a time, and no read of a line is issued while a write of it is outstanding.
+
+Registers
+---------
+
+.. include:: registers.rst
