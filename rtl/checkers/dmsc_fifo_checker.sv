@@ -1,0 +1,55 @@
+// Assertions on the FIFO level and handshakes.
+module dmsc_fifo_checker #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 4
+) (
+    input                       clk,
+    input                       rst,
+    input                       s_valid,
+    input                       s_ready,
+    input                       m_valid,
+    input                       m_ready,
+    input [          WIDTH-1:0] m_data,
+    input [$clog2(DEPTH+1)-1:0] level
+);
+
+  wire push = s_valid && s_ready;
+  wire pop = m_valid && m_ready;
+
+  // LEVEL
+  a_reset_empty :
+  assert property (@(posedge clk) rst |=> (level == 0) && !m_valid && s_ready);
+
+  a_level_bound :
+  assert property (@(posedge clk) disable iff (rst) int'(level) <= DEPTH);
+
+  a_level_step :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(level) == int'($past(
+      level
+  )) + int'($past(
+      push
+  )) - int'($past(
+      pop
+  )));
+
+  // FLAGS
+  a_valid_level :
+  assert property (@(posedge clk) disable iff (rst) m_valid == (level != 0));
+
+  a_ready_level :
+  assert property (@(posedge clk) disable iff (rst) s_ready == (int'(level) != DEPTH));
+
+  // HEAD
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ));
+
+endmodule
+
+bind dmsc_fifo dmsc_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_checker (.*);

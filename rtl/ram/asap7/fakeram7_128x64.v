@@ -1,0 +1,28 @@
+// Simulation model of the ASAP7 fakeram7_128x64 single-port macro.
+module fakeram7_128x64 (
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [ 6:0] addr_in,
+    input  [63:0] wd_in,
+    output [63:0] rd_out
+);
+
+  // The platform gives no read-output behaviour for idle cycles. We assume the output
+  // latch holds its last read word while ce_in is low and during a write.
+  reg [63:0] memory[0:127];
+  reg [63:0] read_data_reg;
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        memory[addr_in] <= wd_in;
+      end else begin
+        read_data_reg <= memory[addr_in];
+      end
+    end
+  end
+
+  assign rd_out = read_data_reg;
+
+endmodule

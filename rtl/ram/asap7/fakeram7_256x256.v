@@ -1,0 +1,28 @@
+// Simulation model of the ASAP7 fakeram7_256x256 single-port macro.
+module fakeram7_256x256 (
+    input          clk,
+    input          ce_in,
+    input          we_in,
+    input  [  7:0] addr_in,
+    input  [255:0] wd_in,
+    output [255:0] rd_out
+);
+
+  // The platform gives no read-output behaviour for idle cycles. We assume the output
+  // latch holds its last read word while ce_in is low and during a write.
+  reg [255:0] memory[0:255];
+  reg [255:0] read_data_reg;
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        memory[addr_in] <= wd_in;
+      end else begin
+        read_data_reg <= memory[addr_in];
+      end
+    end
+  end
+
+  assign rd_out = read_data_reg;
+
+endmodule
