@@ -1,0 +1,63 @@
+# SYNTHESIS READ CHECK
+# Without the rule options gatesyn lint passes latches, loops and undriven nets.
+ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches --threads $(NPROC)
+
+# SYNTHESIS
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+ASAP7_MACRO_LIBS = $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib $(ASAP7_DIR)/lib/NLDM/fakeregfile_*.lib))
+
+# The first library sets the time unit, so the macros come last.
+SYNTH_CMD = SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_THREADS=$(NPROC) gatesyn tools/synth.tcl
+
+# LAYOUT
+FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  OPENROAD_EXE=$(or $(shell command -v laypnr),laypnr-is-missing) NUM_CORES=$(NPROC)
+
+# VERSIONS
+.PHONY: versions
+versions:
+	@verilator --version
+	@slang --version
+	@g++ --version | head -1
+	@gatesyn --version | head -1
+	@laypnr -version 2> /dev/null | head -1 || echo "laypnr not found"
+	@poppy --version 2> /dev/null | head -1 || echo "poppy not found"
+	@eqcheck --version 2> /dev/null | head -1 || echo "eqcheck not found"
+
+# EQUIVALENCE OF THE ROUTED NETLIST
+# eqcheck refuses inputs in its working folder and paths through links, so it
+# runs in the real folder with its inputs one folder below.
+EQCHECK_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+comma := ,
+define EQCHECK_JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(TOP)'
+verilog_design2_top: '$(TOP)'
+liberty_files: [$(subst ' ','$(comma) ',$(patsubst %,'%',$(EQCHECK_LIBS)))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['$(abspath $(PNR_DIR)/netlist/stages)']
+budget_wall_s: 1800
+endef
+export EQCHECK_JOB
+
+# Arguments: folder, routed netlist, defines
+define EQUIVALENCE_ROUTED
+@rm -rf $(1) && mkdir -p $(1)/in
+@gatesyn ref --top $(TOP) $(3) $(addprefix --lib ,$(ASAP7_MACRO_LIBS)) -o $(1)/in/ref.v -f $(RTL_LIST) > $(1)/ref.log 2>&1 \
+  || { cat $(1)/ref.log; echo "FAIL  reference for the equivalence check"; exit 1; }
+@cp $(2) $(1)/in/net.v
+@echo "$$EQCHECK_JOB" > $(1)/job.yaml
+@cd $$(realpath $(1)) && if eqcheck --config job.yaml > eqcheck.log 2>&1; then \
+  echo "ok    routed netlist equal to the RTL"; \
+else \
+  tail -5 eqcheck.log; echo "FAIL  routed netlist equal to the RTL"; exit 1; \
+fi
+endef
