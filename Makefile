@@ -1,0 +1,245 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := all
+.DELETE_ON_ERROR:
+
+TOP ?= dmsc_top
+BUILD ?= build
+NPROC ?= $(shell nproc)
+
+# A large build takes up to 4 GB in Verilator, so memory also caps the jobs.
+MEMORY_JOBS := $(shell awk '/^MemTotal/ { print int($$2 / 4194304) }' /proc/meminfo)
+JOBS ?= $(shell echo $(NPROC) $(MEMORY_JOBS) 1 | awk '{ n = $$1 < $$2 ? $$1 : $$2; print n < $$3 ? $$3 : n }')
+VERILATOR ?= verilator
+SLANG ?= slang
+
+RTL_LIST ?= rtl/dmsc.f
+RTL_LISTS := $(shell awk '$$1 == "-f" { print $$2 }' $(RTL_LIST))
+CHECKER_LISTS := $(sort $(wildcard rtl/checkers/*_checkers.f))
+MACRO_MODELS := rtl/ram/asap7/asap7_models.f
+WAIVERS := rtl/lint_waivers.vlt
+KNOWN_ISSUES := dv/known_issues.txt
+TB_MK := dv/tb/tb.mk
+MODEL_MK := dv/murphi/model.mk
+
+TEST_TIMEOUT ?= 600
+TEST_SEED ?= 1
+
+# BUILDS
+# Each build is chosen by a define. The layout build maps arrays to macros, so
+# its lint reads the macro models.
+BUILDS := LARGE SMALL WIDE FULLMAP ONESLICE MANYSLICE PNR
+FLAGS_LARGE :=
+FLAGS_SMALL := -DDMSC_BUILD_SMALL
+FLAGS_WIDE := -DDMSC_BUILD_WIDE
+FLAGS_FULLMAP := -DDMSC_BUILD_FULLMAP
+FLAGS_ONESLICE := -DDMSC_BUILD_ONESLICE
+FLAGS_MANYSLICE := -DDMSC_BUILD_MANYSLICE
+FLAGS_PNR := -DDMSC_BUILD_PNR -DDMSC_ASAP7_MACROS -f $(MACRO_MODELS)
+ELAB_BUILDS := LARGE SMALL
+
+include tools/tools.mk
+
+# Run a check quietly and show its log only when it fails
+define check
+@mkdir -p $(dir $(2))
+@if $(1) > $(2) 2>&1 && ! grep -qi 'warning' $(2); then \
+  echo "ok    $(3)"; \
+else \
+  cat $(2); echo "FAIL  $(3)"; exit 1; \
+fi
+endef
+
+# Expand nested file lists into one, each line once
+define flatten
+function expand(list,  line, word, status) {
+  while ((status = (getline line < list)) > 0) {
+    sub(/\/\/.*/, "", line)
+    if (split(line, word) == 0) continue
+    if (word[1] == "-f") expand(word[2])
+    else if (!files_only) { sub(/^[ \t]+/, "", line); sub(/[ \t]+$$/, "", line); if (!seen[line]++) print line }
+    else if (word[1] !~ /^[-+]/ && !seen[word[1]]++) print word[1]
+  }
+  if (status < 0) { print "cannot read " list > "/dev/stderr"; failed = 1 }
+  close(list)
+}
+BEGIN { for (i = 1; i < ARGC; i++) expand(ARGV[i]); exit failed }
+endef
+export flatten
+
+.PHONY: all lint elab test test-one model synth pnr mutants mutants-ci clean FORCE
+FORCE:
+
+all: lint elab test
+
+# LINT
+lint:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget \
+	  $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) lint-assert-$(b))
+
+lint-verilator-%: FORCE
+	$(call check,$(VERILATOR) --lint-only -Wall --quiet --top-module $(TOP) $(FLAGS_$*) $(WAIVERS) -f $(RTL_LIST),$(BUILD)/lint/verilator-$*.log,lint verilator $*)
+
+lint-slang-%: FORCE
+	$(call check,$(SLANG) -q -Wextra -Werror --top $(TOP) $(FLAGS_$*) -f $(RTL_LIST),$(BUILD)/lint/slang-$*.log,lint slang $*)
+
+lint-assert-%: FORCE
+	@test -n "$(CHECKER_LISTS)" || { echo "FAIL  lint checkers $*: no checker list in rtl/checkers"; exit 1; }
+	$(call check,$(VERILATOR) --lint-only -Wall --assert --quiet --top-module $(TOP) $(FLAGS_$*) $(WAIVERS) -f $(RTL_LIST) $(addprefix -f ,$(CHECKER_LISTS)),$(BUILD)/lint/assert-$*.log,lint checkers $*)
+
+# ELABORATION BY SYNTHESIS
+elab:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(addprefix elab-,$(ELAB_BUILDS))
+
+elab-%: FORCE
+	@mkdir -p $(BUILD)/elab
+	@if $(ELAB_CMD) $(FLAGS_$*) -f $(RTL_LIST) > $(BUILD)/elab/$*.log 2>&1; then \
+	  echo "ok    elab $*"; \
+	else \
+	  cat $(BUILD)/elab/$*.log; echo "FAIL  elab $*"; exit 1; \
+	fi
+
+# UNIT TESTS
+# Every file list under dv/unit builds one test whose top is module tb, with
+# paths from the repository root. A test is named by its folder for tb.f, and
+# by folder and list otherwise. Each test also reads the design's lists that
+# exist, so a unit can be tested before the whole design is in place.
+UNIT_LISTS := $(shell find dv/unit -name '*.f' 2> /dev/null)
+UNIT_TESTS := $(sort $(patsubst dv/unit/%,%,$(patsubst %/tb,%,$(UNIT_LISTS:.f=))))
+unit_list = $(firstword $(wildcard dv/unit/$(1)/tb.f dv/unit/$(1).f))
+UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/unit/%/result)
+SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique
+SIM_LISTS := $(wildcard $(RTL_LISTS)) $(CHECKER_LISTS)
+SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED)
+
+$(BUILD)/unit/%/result: FORCE
+	@rm -rf $(@D)/obj $(@D)/*.log $@ && mkdir -p $(@D)
+	@if ! awk "$$flatten" $(SIM_LISTS) $(call unit_list,$*) > $(@D)/files.f 2> $(@D)/build.log \
+	  || ! $(VERILATOR) $(SIM_FLAGS) --top-module tb +incdir+rtl $(WAIVERS) -f $(@D)/files.f \
+	    -Mdir $(@D)/obj -o sim >> $(@D)/build.log 2>&1; then \
+	  echo "FAIL $* build error, see $(@D)/build.log"; \
+	else \
+	  timeout $(TEST_TIMEOUT) $(@D)/obj/sim $(SIM_ARGS) > $(@D)/run.log 2>&1; status=$$?; \
+	  if [ $$status -eq 124 ]; then echo "FAIL $* time-out, see $(@D)/run.log"; \
+	  elif [ $$status -ne 0 ] || ! grep -q '^PASS' $(@D)/run.log; then echo "FAIL $* see $(@D)/run.log"; \
+	  else echo "PASS $*"; fi; \
+	fi > $@
+
+# TOP-LEVEL TESTS
+# The testbench make include defines test-top, which prints one PASS or FAIL
+# line per test and takes TOP_TESTS to run fewer.
+ifneq ($(wildcard $(TB_MK)),)
+include $(TB_MK)
+
+$(BUILD)/test/top.result: FORCE
+	@mkdir -p $(@D)
+	@$(MAKE) --no-print-directory test-top > $(@D)/top.log 2>&1; status=$$?; \
+	grep -E '^(PASS|FAIL) ' $(@D)/top.log > $@; \
+	if [ $$status -ne 0 ] && ! grep -q '^FAIL' $@; then echo "FAIL test-top exit $$status, see $(@D)/top.log" >> $@; fi; \
+	if [ ! -s $@ ]; then echo "FAIL test-top reported no test, see $(@D)/top.log" > $@; fi
+else
+$(BUILD)/test/top.result: FORCE
+	@mkdir -p $(@D)
+	@echo "FAIL top-level tests missing" > $@
+endif
+
+# Known issues run as usual and are reported apart from the count.
+define summary
+BEGIN {
+  while ((getline line < known) > 0)
+    if (line !~ /^[ \t]*(#|$$)/) { split(line, word); listed[word[1]] = 1 }
+}
+$$2 in listed { print "KNOWN " $$2 ($$1 == "PASS" ? " passes now" : ""); known_count++; next }
+{ print; if ($$1 == "PASS") passed++; else failed++ }
+END {
+  if (NR == 0) { print "FAIL no test found"; failed++ }
+  printf "%d known issues\n%d passed, %d failed\n", known_count, passed, failed
+  exit (failed > 0)
+}
+endef
+export summary
+
+test:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_RESULTS) $(BUILD)/test/top.result || true
+	@for result in $(UNIT_RESULTS) $(BUILD)/test/top.result; do \
+	  cat $$result 2> /dev/null || echo "FAIL $$result missing"; \
+	done | awk -v known=$(KNOWN_ISSUES) "$$summary"
+
+test-one:
+	@test -n "$(TEST)" || { echo "FAIL test-one needs TEST=name"; exit 1; }
+ifneq ($(call unit_list,$(TEST)),)
+	@$(MAKE) --no-print-directory $(BUILD)/unit/$(TEST)/result
+	@cat $(BUILD)/unit/$(TEST)/result; grep -q '^PASS' $(BUILD)/unit/$(TEST)/result
+else
+	@$(MAKE) --no-print-directory $(BUILD)/test/top.result TOP_TESTS=$(TEST)
+	@grep -E '^(PASS|FAIL) ' $(BUILD)/test/top.result; grep -qx 'PASS $(TEST)' $(BUILD)/test/top.result
+endif
+
+# PROTOCOL MODEL
+ifneq ($(wildcard $(MODEL_MK)),)
+include $(MODEL_MK)
+else
+model:
+	@echo "FAIL model: $(MODEL_MK) is missing"; exit 1
+endif
+
+# SYNTHESIS AND LAYOUT
+$(BUILD)/dmsc_files.txt: FORCE
+	@mkdir -p $(@D)
+	@awk -v files_only=1 "$$flatten" $(RTL_LIST) > $@
+
+SYNTH_DIR := $(BUILD)/synth
+PNR_DIR := $(BUILD)/pnr
+
+synth: $(BUILD)/dmsc_files.txt
+	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@$(SYNTH_CMD) $(TOP) $(SYNTH_DIR) syn/constraints.sdc $< "DMSC_ASAP7_MACROS" > $(SYNTH_DIR)/synth.log 2>&1 \
+	  || { tail -40 $(SYNTH_DIR)/synth.log; echo "FAIL synth"; exit 1; }
+	@grep -qE '^-?[0-9.e+-]+$$' $(SYNTH_DIR)/worst_slack.txt || { echo "FAIL synth: no worst slack"; exit 1; }
+	@cat $(SYNTH_DIR)/summary.txt
+	@if awk '{ exit !($$1 < 0) }' $(SYNTH_DIR)/worst_slack.txt; then \
+	  echo "negative slack at the slow corner"; test "$(SYNTH_STRICT)" != 1; \
+	fi
+
+pnr: $(BUILD)/dmsc_files.txt
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/netlist
+	@$(SYNTH_CMD) $(TOP) $(PNR_DIR)/netlist syn/constraints.sdc $< "DMSC_BUILD_PNR DMSC_ASAP7_MACROS" > $(PNR_DIR)/synth.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/synth.log; echo "FAIL pnr synthesis"; exit 1; }
+	$(FLOW_CMD) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/netlist/$(TOP).v) \
+	  WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(TOP)
+	@python3 -c "$$layout_check" $(PNR_DIR)/logs/asap7/$(TOP)/base
+	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/equivalence,$(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v,-DDMSC_BUILD_PNR -DDMSC_ASAP7_MACROS)
+
+# Sign-off figures of the layout, read from the flow's metrics
+define layout_check
+import json, sys
+route = json.load(open(sys.argv[1] + "/5_2_route.json"))
+final = json.load(open(sys.argv[1] + "/6_report.json"))
+unrouted = final["finish__design__nets"] - route["detailedroute__route__net"] - route["detailedroute__route__net__special"]
+checks = [
+    ("router DRC violations", route["detailedroute__route__drc_errors"], 0, 0),
+    ("nets not routed", unrouted, 0, 0),
+    ("worst setup slack over both corners (ps)", final["finish__timing__setup__ws"], 0, 1e9),
+    ("worst hold slack over both corners (ps)", final["finish__timing__hold__ws"], 0, 1e9),
+]
+failed = 0
+for name, value, low, high in checks:
+    ok = low <= value <= high
+    failed += not ok
+    print("%-4s  %s: %s" % ("ok" if ok else "FAIL", name, value))
+sys.exit(failed > 0)
+endef
+export layout_check
+
+# MUTANTS
+mutants:
+	@JOBS=$(JOBS) bash dv/mutants/run.sh all
+
+mutants-ci:
+	@JOBS=$(JOBS) bash dv/mutants/run.sh ci
+
+clean:
+	rm -rf $(BUILD) obj_dir

@@ -1,0 +1,140 @@
+#!/usr/bin/env bash
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=${1:-dv/mutants/mutants.tsv}
+seed=dv/mutants/seed
+per_kind=15
+work=build/mutants/draw
+
+if [[ -e $table ]]; then
+  echo "$table exists: its rows are drawn once, and later draws only add rows"
+  exit 1
+fi
+rm -rf "$work" && mkdir -p "$work"
+
+# FILES AND UNITS
+# A file's unit is the list that names it. Macro models are not drawn from.
+for list in $(awk '$1 == "-f" { print $2 }' rtl/dmsc.f); do
+  [[ -f $list ]] || { echo "$list is missing: draw once every unit's RTL is in place"; exit 1; }
+  grep -E '^rtl/.*\.v$' "$list" | grep -v -e '^rtl/checkers/' -e '/asap7/' |
+    awk -v unit="$(basename "$list" .f)" '{ print unit "\t" $1 }'
+done | sort -u -t $'\t' -k2,2 > "$work/files.tsv"
+
+# TESTS
+# A file's test is its unit's own test, else the unit test with the shortest
+# file list that names the file.
+expand() {
+  local first second rest
+  while read -r first second rest; do
+    case $first in
+      -f) expand < "$second" ;;
+      "" | +* | //*) ;;
+      *) echo "$first" ;;
+    esac
+  done
+}
+for list in $(find dv/unit -name '*.f' | sort); do
+  name=${list#dv/unit/}
+  name=${name%.f}
+  name=${name%/tb}
+  echo "$name" >> "$work/names.txt"
+  expand < "$list" | sort -u | awk -v name="$name" '{ files[NR] = $1 } END { for (i in files) print name "\t" NR "\t" files[i] }'
+done | sort -t $'\t' -k2,2n | awk -F '\t' '!seen[$3]++ { print $3 "\t" $1 }' > "$work/tests.tsv"
+
+# CANDIDATES
+# One row for each line and operator that applies to it.
+perl - "$work/files.tsv" > "$work/candidates.tsv" <<'PERL'
+use strict;
+use warnings;
+
+sub flip {
+  my ($literal) = @_;
+  return "1" if $literal eq "0";
+  my ($size, $base, $digits) = $literal =~ /^(\d+)'([bdh])([0-9a-fA-F_]+)$/ or return;
+  $digits =~ s/_//g;
+  if ($base eq "b") { $digits =~ s/(.)$/$1 ? "0" : "1"/e }
+  elsif ($base eq "d") { $digits ^= 1 }
+  else { $digits =~ s/(.)$/sprintf("%x", hex($1) ^ 1)/e }
+  return "$size'$base$digits";
+}
+
+my $paren = qr/(\((?:[^()]++|(?-1))*\))/;
+my $one = qr/(?:\d+'[bdh]0*)?1\b/;
+open my $files, "<", $ARGV[0] or die;
+while (my $entry = <$files>) {
+  chomp $entry;
+  my ($unit, $file) = split /\t/, $entry;
+  open my $source, "<", $file or die "$file: $!";
+  my ($depth, $in_always, $in_reset, $in_macros) = (0, 0, 0, 0);
+  while (my $text = <$source>) {
+    my $line = $.;
+    (my $code = $text) =~ s{//.*}{}s;
+    $code =~ s/^\s+|\s+$//g;
+
+    # CONTEXT
+    $in_macros = 1 if $code =~ /^`ifdef\s+DMSC_ASAP7_MACROS/;
+    $in_macros = 0 if $code =~ /^`(else|endif)/;
+    ($in_always, $depth) = (1, 0) if $code =~ /^always\b/;
+    if ($in_always) {
+      $depth += () = $code =~ /\b(begin|case[xz]?)\b/g;
+      $depth -= () = $code =~ /\b(end|endcase)\b/g;
+    }
+    $in_reset = 1 if $in_always && $code =~ /^if\s*\(\s*\w*rst\w*\s*\)\s*begin/;
+    $in_reset = 0 if $code =~ /^(end\s+)?else\b/;
+    my $control = $in_always && $code =~ /\b(if|case)\s*\(|\w+_(reg|next)\s*<?=|valid|ready/;
+    my $reset_line = $in_reset && $code =~ /^\w+(\[.*\])?\s*<=/;
+    ($in_always, $in_reset) = (0, 0) if $in_always && $depth <= 0;
+    next if $code eq "" || $code =~ /^(`|for\b|localparam\b|parameter\b)/ || $in_macros;
+
+    # OPERATORS
+    my @faults;
+    push @faults, ["== to !=", $code =~ s/ == / != /r];
+    push @faults, ["& to |", $code =~ s/ & / | /r];
+    push @faults, ["~ removed", $code =~ s/~(?![&|^])//r];
+    push @faults, ["+1 to -1", $code =~ s/ \+ ($one)/ - $1/r];
+    push @faults, ["+1 to +0", $code =~ s/ \+ ($one)/" + " . ($1 =~ s|1$|0|r)/er];
+    push @faults, ["< to <=", $code =~ s/ < / <= /r];
+    push @faults, ["condition negated", $code =~ s/\bif\s*$paren/if (!$1)/r]
+      if $in_always && $code !~ /\bif\s*\(\s*\w*rst\w*\s*\)/;
+    if ($code =~ /(\d+'[bdh][0-9a-fA-F_]+)/ || ($reset_line && $code =~ /<=\s*(0);/)) {
+      my ($literal, $new) = ($1, flip($1));
+      my $name = $reset_line ? "reset value changed" : "constant bit flipped";
+      push @faults, [$name, $code =~ s/\Q$literal\E(?=[^\d'])/$new/r] if defined $new;
+    }
+    for my $fault (@faults) {
+      next if $fault->[1] eq $code;
+      print join("\t", $control ? "control" : "any", $file, $line, $fault->[0], $code, $fault->[1], $unit), "\n";
+    }
+  }
+}
+PERL
+
+# DRAW
+# Each half takes one fault on each of fifteen lines, so a line is drawn once.
+pick() {
+  shuf --random-source="$seed" | awk -F '\t' -v count="$per_kind" 'n < count && !seen[$2 FS $3]++ { print; n++ }'
+}
+grep -P '^control\t' "$work/candidates.tsv" | pick > "$work/control.tsv"
+awk -F '\t' 'NR == FNR { taken[$2 FS $3] = 1; next } !taken[$2 FS $3]' \
+  "$work/control.tsv" "$work/candidates.tsv" | pick > "$work/any.tsv"
+drawn=$(cat "$work/control.tsv" "$work/any.tsv" | wc -l)
+if (( drawn != 2 * per_kind )); then
+  echo "only $drawn faults found in $(wc -l < "$work/files.tsv") files"
+  exit 1
+fi
+
+# TABLE
+{
+  echo "# Deliberate faults for measuring the testbench, each planted only in a copy of the tree under build/mutants and never in the product."
+  printf 'id\tfile\tline\tkind\toperator\told\tnew\tunit\ttest\tin_ci\n'
+  cat "$work/control.tsv" "$work/any.tsv" | awk -F '\t' '
+    FILENAME ~ /names/ { own[$1] = 1; next }
+    FILENAME ~ /tests/ { test[$1] = $2; next }
+    {
+      name = ($7 in own) ? $7 : ($2 in test) ? test[$2] : "-"
+      printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tno\n", ++id, $2, $3, $1, $4, $5, $6, $7, name
+    }
+  ' "$work/names.txt" "$work/tests.tsv" -
+} > "$table"
+echo "drew $drawn faults into $table"

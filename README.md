@@ -1,0 +1,54 @@
+# Duitama-MSC
+
+Duitama-MSC is a memory-side cache and coherent home agent for a pooled-memory appliance, written in Verilog-2005. Host ports send coherent requests that are hashed by line address to one of several slices. Each slice is the point of coherence for its lines, holds the cache tags, the data and a directory of the hosts that may hold each line, and sends snoops back to the hosts. Misses and dirty victims go to memory through AXI4 master ports. Configuration, the error log and the counters sit on APB.
+
+```text
+   host ports                    slices                          memory ports
+ +-------------+  requests  +--------------------------+
+ |  host port  |----------->|      request router      |
+ |  ingress    |            +------------+-------------+
+ |  queues     |  responses |  slice     v             |  reads   +-------------+
+ |             |  snoop     |  trackers <-> tag pipe   |--------->| AXI4 master |---> AXI4
+ |  egress     |  data      |  line buffer  directory  |<---------|  ID pools   |
+ |  queues     |<-----------|  snoop engine data array |  fills   +-------------+
+ |  snoop queue|            |  miss, victim, writes    |
+ +-------------+            +--------------------------+
+                             registers (APB), maintenance
+```
+
+## Features
+
+- 2 to 64 hosts, 1 to 16 slices and 1 to 16 memory ports, set by one configuration include.
+- Four independently credited channels per host port (request, snoop, response and 256-bit data), with a snoop queue that never waits behind requests.
+- Directory entries of 1 to 8 pointers with broadcast overflow, or a full bit vector where the pointers cover every host.
+- Set-associative tags with RRIP replacement, SECDED on tags and on every 64-bit data word, and poison for uncorrectable dirty data.
+- 512-bit AXI4 memory ports with out-of-order returns, and SLVERR turned into poison.
+- Range flush and invalidate, directory scrub and host removal.
+
+The large build has 16 hosts, 8 slices of 4 MiB and 8 memory ports. The small build has 4 hosts, 2 slices of 1 MiB and 2 memory ports.
+
+## Building and testing
+
+```sh
+make lint elab test
+```
+
+A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice. `make model` model-checks the coherence protocol. `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`.
+
+The tool flow, the tools' versions and the step each runs are described in [tools/README.rst](tools/README.rst).
+
+## Measured results
+
+| Target | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| Read hit latency, unloaded, first data beat | 16 cycles or fewer | | `make test` |
+| Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | | `make test` |
+| Broadcast snoops with no line shared past the pointer count | 0 | | `make test` |
+| All hosts request ownership of one line | each done within hosts x 40 cycles | | `make test` |
+| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | | `make synth` |
+| Routed small build, DRC, setup and hold at both corners | clean | | `make pnr` |
+| Planted faults killed | 30, at most 2 waived | | `make mutants` |
+
+## Known issues
+
+Open issues, failing tests, missed targets and features not yet built are listed in [dv/known_issues.txt](dv/known_issues.txt), one line each with its reason.
