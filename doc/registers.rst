@@ -1,0 +1,448 @@
+The registers sit behind an APB4 slave on the block clock. Every register is 32 bits wide at a word-aligned byte address in a 12-bit space. The slave adds no wait states: ``s_apb_pready`` is high in every cycle except while ``rst`` is high, so a transfer started in the first cycle after reset completes normally.
+
+A read returns the register value as it stood in the setup phase of the transfer. A write takes effect at the clock edge that ends its access phase, so a read whose setup phase follows that edge sees the new value. Byte lanes not set in ``s_apb_pstrb`` leave their bits of a read-write register unchanged, and on a command or clear register they count as zero. ``s_apb_pprot`` is not decoded.
+
+An access to an address that is not in the map below, including any address whose two low bits are not zero, completes with ``s_apb_pslverr`` high. It returns zero and changes nothing. A write to a read-only register, or a read of a write-only one, is not an error. The write has no effect and the read returns zero.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 8 16 40
+
+   * - offset
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x444D5343
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - register map version
+   * - 0x008
+     - ``PARAM0``
+     - RO
+     - build
+     - host, pointer, slice and memory port counts
+   * - 0x00C
+     - ``PARAM1``
+     - RO
+     - build
+     - cache and directory geometry
+   * - 0x010
+     - ``PARAM2``
+     - RO
+     - build
+     - tracker pool sizes
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0
+     - initialization and maintenance state
+   * - 0x020
+     - ``HOST_ENABLE_LO``
+     - RW
+     - one per host
+     - enable of hosts 31 to 0
+   * - 0x024
+     - ``HOST_ENABLE_HI``
+     - RW
+     - one per host
+     - enable of hosts 63 to 32
+   * - 0x028
+     - ``SCRUB_INTERVAL``
+     - RW
+     - 0
+     - directory scrub interval
+   * - 0x030
+     - ``MAINT_CMD``
+     - WO
+     - none
+     - starts a maintenance command
+   * - 0x034
+     - ``MAINT_START_LO``
+     - RW
+     - 0
+     - first line address, bits 31 to 0
+   * - 0x038
+     - ``MAINT_START_HI``
+     - RW
+     - 0
+     - first line address, bits 41 to 32
+   * - 0x03C
+     - ``MAINT_END_LO``
+     - RW
+     - 0
+     - last line address, bits 31 to 0
+   * - 0x040
+     - ``MAINT_END_HI``
+     - RW
+     - 0
+     - last line address, bits 41 to 32
+   * - 0x044
+     - ``MAINT_STATUS``
+     - RO
+     - 0
+     - maintenance progress and result
+   * - 0x050
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt causes
+   * - 0x054
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - interrupt enables
+   * - 0x060
+     - ``ERR_FIRST_INFO``
+     - RO
+     - 0
+     - first logged error, type, source, way and set
+   * - 0x064
+     - ``ERR_FIRST_ADDR_LO``
+     - RO
+     - 0
+     - first logged error, line address bits 31 to 0
+   * - 0x068
+     - ``ERR_FIRST_ADDR_HI``
+     - RO
+     - 0
+     - first logged error, line address bits 41 to 32
+   * - 0x06C
+     - ``ERR_FIRST_SYNDROME``
+     - RO
+     - 0
+     - first logged error, syndrome
+   * - 0x070 to 0x07C
+     - ``ERR_LAST_*``
+     - RO
+     - 0
+     - last logged error, same layout as the first
+   * - 0x080
+     - ``ERR_COUNT_CORRECTED``
+     - RO
+     - 0
+     - corrected errors
+   * - 0x084
+     - ``ERR_COUNT_UNCORRECTED``
+     - RO
+     - 0
+     - uncorrectable and fatal errors
+   * - 0x088
+     - ``ERR_COUNT_OTHER``
+     - RO
+     - 0
+     - memory, protocol and unknown errors
+   * - 0x08C
+     - ``ERR_CONTROL``
+     - WO
+     - none
+     - clears the error log
+   * - 0x100 to 0x134
+     - counters
+     - RO
+     - 0
+     - seven 48-bit event counters, low word then high word
+   * - 0x140
+     - ``COUNTER_CONTROL``
+     - WO
+     - none
+     - clears the event counters
+
+Identification and parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ID`` and ``VERSION`` are constants. The parameter registers report the build, so software can size its tables without knowing which configuration it runs on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - register
+     - bits
+     - field
+   * - ``PARAM0``
+     - 7:0
+     - ``HOSTS``
+   * -
+     - 15:8
+     - ``POINTERS`` per directory entry
+   * -
+     - 23:16
+     - ``SLICES``
+   * -
+     - 31:24
+     - ``MEM_PORTS``
+   * - ``PARAM1``
+     - 7:0
+     - ``CACHE_WAYS``
+   * -
+     - 15:8
+     - ``DIR_WAYS``
+   * -
+     - 23:16
+     - log2 of ``CACHE_SETS``
+   * -
+     - 31:24
+     - log2 of ``DIR_SETS``
+   * - ``PARAM2``
+     - 15:0
+     - ``TRACKERS`` per slice, all pools
+   * -
+     - 23:16
+     - ``EVICT_TRACKERS``
+   * -
+     - 31:24
+     - ``MAINT_TRACKERS``
+   * - ``STATUS``
+     - 0
+     - init done, every slice has cleared its tag and directory arrays
+   * -
+     - 1
+     - maintenance busy, the same bit as ``MAINT_STATUS`` bit 0
+
+Configuration
+~~~~~~~~~~~~~
+
+``HOST_ENABLE_LO`` and ``HOST_ENABLE_HI`` hold one enable bit per host, host ``h`` at bit ``h`` of the 64-bit pair. Bits of hosts that the build does not have read as zero and ignore writes. Every existing host is enabled after reset.
+
+``SCRUB_INTERVAL`` sets the period of the background directory scrub in units of 1,024 cycles. Zero turns the background scrub off. A scrub can still be started by command.
+
+Maintenance
+~~~~~~~~~~~
+
+A write to ``MAINT_CMD`` starts a command on the line address range set in ``MAINT_START`` and ``MAINT_END``. Both ends are inclusive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - register
+     - bits
+     - field
+   * - ``MAINT_CMD``
+     - 2:0
+     - opcode: 1 flush range, 2 invalidate range, 3 directory scrub, 4 remove host, 5 release failed writes
+   * -
+     - 13:8
+     - host, for remove host
+   * - ``MAINT_STATUS``
+     - 0
+     - busy
+   * -
+     - 1
+     - done since the last accepted command
+   * -
+     - 2
+     - a write error was met by the last command
+
+A command is refused while a command is busy, and so is an unknown opcode or the removal of a host that the build does not have. A refused command changes nothing and is logged as a host protocol error from the register interface (see below). An accepted command clears the done and write error bits. The unit is busy from the edge that accepts the command until the maintenance engine reports it finished.
+
+The register block passes an accepted command to the maintenance engine as a one-cycle ``maint_start`` pulse in the cycle after the access phase, with ``maint_op``, ``maint_host``, ``maint_start_la`` and ``maint_end_la``. The engine samples them with the pulse. The engine returns ``maint_busy`` while it works and a one-cycle ``maint_done`` at the end, with ``maint_error`` high in that cycle if a write failed.
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` collects interrupt causes. A bit is set by its cause and stays set until software writes a one to it. If a cause arrives in the same cycle as the clearing write, the bit stays set. ``IRQ_ENABLE`` has the same layout and resets to zero. The ``irq`` output is a register that is high while any bit is set in both registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - bit
+     - name
+     - set by
+   * - 0
+     - corrected
+     - a slice error of type 1, 2 or 3
+   * - 1
+     - uncorrectable
+     - a slice error of type 5, 6 or 7
+   * - 2
+     - fatal
+     - a slice error of type 4
+   * - 3
+     - memory
+     - a memory port error, or a slice error of type 8 or 9
+   * - 4
+     - protocol
+     - a host port protocol error, a refused maintenance command, or a slice error of type 10
+   * - 5
+     - maintenance done
+     - the end of a maintenance command
+   * - 6
+     - log overflow
+     - an error that sets the log overflow condition
+
+Error log
+~~~~~~~~~
+
+The log keeps a record of the first error since it was last cleared, a record of the most recent error, and three counts. It takes errors from three kinds of source. Each slice reports tag, directory and data errors, each memory port reports failed reads and writes with their line address, and each host port reports protocol errors. Refused maintenance commands are logged as protocol errors of the register interface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 48 14 28
+
+   * - type
+     - meaning
+     - class
+     - counted in
+   * - 1
+     - tag corrected
+     - corrected
+     - ``ERR_COUNT_CORRECTED``
+   * - 2
+     - directory corrected
+     - corrected
+     - ``ERR_COUNT_CORRECTED``
+   * - 3
+     - data corrected
+     - corrected
+     - ``ERR_COUNT_CORRECTED``
+   * - 4
+     - tag address uncorrectable
+     - fatal
+     - ``ERR_COUNT_UNCORRECTED``
+   * - 5
+     - tag or directory state uncorrectable
+     - uncorrectable
+     - ``ERR_COUNT_UNCORRECTED``
+   * - 6
+     - data uncorrectable on a clean line
+     - uncorrectable
+     - ``ERR_COUNT_UNCORRECTED``
+   * - 7
+     - data uncorrectable on a dirty line
+     - uncorrectable
+     - ``ERR_COUNT_UNCORRECTED``
+   * - 8
+     - memory read error
+     - memory
+     - ``ERR_COUNT_OTHER``
+   * - 9
+     - memory write error
+     - memory
+     - ``ERR_COUNT_OTHER``
+   * - 10
+     - host protocol error
+     - protocol
+     - ``ERR_COUNT_OTHER``
+
+A slice reporting type 0 or 11 to 15 is logged as it is and counted as other. An empty record reads as zero.
+
+Each record holds an info word, a line address and a syndrome. What the fields hold depends on the source.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 20 18 18
+
+   * - source
+     - type (3:0)
+     - source (7:4)
+     - set (31:16)
+     - way (11:8)
+     - address, syndrome
+   * - slice
+     - as reported
+     - slice
+     - set
+     - way
+     - as reported
+   * - memory port
+     - 8 or 9
+     - port
+     - 0
+     - 0
+     - line address, 0
+   * - host port
+     - 10
+     - 0
+     - host
+     - 0
+     - as reported, cause in syndrome bits 3:0
+   * - register interface
+     - 10
+     - 0
+     - 0xFFFF
+     - 0
+     - 0, 0
+
+Bits 15:12 of the info word read as zero. The line address is split over ``ADDR_LO`` (bits 31 to 0) and ``ADDR_HI`` (bits 41 to 32 in bits 9:0). The syndrome is in bits 7:0.
+
+Several errors can arrive in one cycle. They are ordered by source: slices in index order, then memory ports in index order with the read error of a port before its write error, then host ports in index order, then the register interface. The first record takes the earliest error in that order if it is empty, and holds it until the log is cleared. The last record takes the latest error of every cycle that has one. Every error is counted.
+
+The overflow condition marks that the log has missed detail on a serious error. It is set by the second uncorrectable or fatal error (types 4 to 7) since the log was cleared, whether the two arrive in one cycle or apart. Every uncorrectable or fatal error after the first also sets ``IRQ_STATUS`` bit 6, which is where software sees the condition.
+
+The counts saturate at 0xFFFFFFFF. Writing one to ``ERR_CONTROL`` bit 0 (with byte lane 0 strobed) clears both records, the three counts and the overflow condition. It does not change ``IRQ_STATUS``.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Seven 48-bit counters add up events from all slices. Several slices can report in one cycle, and the snoop counters take a count per slice per cycle, so a counter can grow by more than one per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 26 46
+
+   * - low word
+     - high word
+     - name
+     - counts
+   * - 0x100
+     - 0x104
+     - ``HITS``
+     - requests that hit the cache
+   * - 0x108
+     - 0x10C
+     - ``MISSES``
+     - requests that missed the cache
+   * - 0x110
+     - 0x114
+     - ``BROADCAST_SNOOPS``
+     - snoops sent in broadcast mode
+   * - 0x118
+     - 0x11C
+     - ``BACK_INVALIDATIONS``
+     - snoops sent by directory evictions
+   * - 0x120
+     - 0x124
+     - ``SNOOPS``
+     - every snoop sent
+   * - 0x128
+     - 0x12C
+     - ``EVICTIONS``
+     - cache lines evicted
+   * - 0x130
+     - 0x134
+     - ``POISONED_READS``
+     - reads answered with poisoned data
+
+A low word holds counter bits 31 to 0. Reading it also copies bits 47 to 32 of the same sample into a shadow register of that counter, and a read of the high word returns the shadow in bits 15:0. Software reads the low word first and then the high word to get a consistent 48-bit value. A high word read without a low word read before it returns the shadow of the last low word read, or zero after reset. The counters wrap at 2^48. Writing one to ``COUNTER_CONTROL`` bit 0 (with byte lane 0 strobed) clears all seven counters.
+
+Timing of the log and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The log and the counters are pipelined, so a pulse shows in the registers a few cycles after it arrives. A clear discards every pulse that arrived before the access phase of the clearing write and keeps every pulse from that cycle on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - effect of a pulse in cycle n
+     - seen by a read whose setup phase is in cycle
+   * - error record, overflow, ``IRQ_STATUS`` bits 0 to 4 and 6
+     - n + 2 or later
+   * - error counts
+     - n + 3 or later
+   * - event counters
+     - n + 3 or later
+   * - ``IRQ_STATUS`` bit 5 from ``maint_done``
+     - n + 1 or later

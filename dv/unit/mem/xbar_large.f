@@ -1,0 +1,10 @@
+-GXBAR=1
+-GSLICES=8
+-GMEM_PORTS=8
+-GAXI_READS=128
+-GAXI_WRITES=128
+-GSEED=111
++incdir+dv/unit/common
+dv/unit/mem/tb_axi_master.sv
+dv/unit/mem/tb_mem_xbar.sv
+dv/unit/mem/tb.sv

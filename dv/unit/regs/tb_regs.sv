@@ -1,0 +1,722 @@
+// Register block test by APB against a cycle model of the register map.
+`include "dmsc_defs.vh"
+
+module tb_regs #(
+    parameter HOSTS = 16,
+    parameter SLICES = 8,
+    parameter MEM_PORTS = 8,
+    parameter SEED = 1,
+    parameter CYCLES = 30000
+) (
+    input      clk,
+    output bit done
+);
+
+  `include "tb_random.svh"
+
+  localparam LA_W = `DMSC_LA_W;
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam CW = HOST_W + 1;
+  localparam POINTERS = 3;
+  localparam CACHE_WAYS = 12;
+  localparam CACHE_SETS = 2048;
+  localparam DIR_WAYS = 6;
+  localparam DIR_SETS = 512;
+  localparam TRACKERS = 200;
+  localparam EVICT_TRACKERS = 9;
+  localparam MAINT_TRACKERS = 3;
+  localparam COUNTERS = 7;
+
+  // DUT
+  logic                      rst;
+  logic                      psel;
+  logic                      penable;
+  logic                      pwrite;
+  logic [              11:0] paddr;
+  logic [              31:0] pwdata;
+  logic [               3:0] pstrb;
+  logic [               2:0] pprot;
+  logic                      pready;
+  logic [              31:0] prdata;
+  logic                      pslverr;
+  logic                      irq;
+  logic [         HOSTS-1:0] host_enable;
+  logic [              31:0] scrub_interval;
+  logic [        SLICES-1:0] init_done;
+  logic                      maint_start;
+  logic [               2:0] maint_op;
+  logic [               5:0] maint_host;
+  logic [              41:0] maint_start_la;
+  logic [              41:0] maint_end_la;
+  logic                      maint_busy;
+  logic                      maint_done;
+  logic                      maint_error;
+  logic [        SLICES-1:0] event_hit;
+  logic [        SLICES-1:0] event_miss;
+  logic [     SLICES*CW-1:0] event_snoop;
+  logic [     SLICES*CW-1:0] event_broadcast;
+  logic [     SLICES*CW-1:0] event_back_invalidate;
+  logic [        SLICES-1:0] event_evict;
+  logic [        SLICES-1:0] event_poison_read;
+  logic [        SLICES-1:0] error_valid;
+  logic [      SLICES*4-1:0] error_type;
+  logic [   SLICES*LA_W-1:0] error_la;
+  logic [      SLICES*8-1:0] error_syndrome;
+  logic [     SLICES*16-1:0] error_set;
+  logic [      SLICES*4-1:0] error_way;
+  logic [     MEM_PORTS-1:0] mem_error_read;
+  logic [     MEM_PORTS-1:0] mem_error_write;
+  logic [MEM_PORTS*LA_W-1:0] mem_error_la;
+  logic [         HOSTS-1:0] host_error_valid;
+  logic [       HOSTS*4-1:0] host_error_cause;
+  logic [    HOSTS*LA_W-1:0] host_error_la;
+
+  dmsc_regs #(
+      .HOSTS         (HOSTS),
+      .POINTERS      (POINTERS),
+      .SLICES        (SLICES),
+      .CACHE_WAYS    (CACHE_WAYS),
+      .CACHE_SETS    (CACHE_SETS),
+      .DIR_WAYS      (DIR_WAYS),
+      .DIR_SETS      (DIR_SETS),
+      .TRACKERS      (TRACKERS),
+      .EVICT_TRACKERS(EVICT_TRACKERS),
+      .MAINT_TRACKERS(MAINT_TRACKERS),
+      .MEM_PORTS     (MEM_PORTS)
+  ) u_dut (
+      .clk                  (clk),
+      .rst                  (rst),
+      .s_apb_psel           (psel),
+      .s_apb_penable        (penable),
+      .s_apb_pwrite         (pwrite),
+      .s_apb_paddr          (paddr),
+      .s_apb_pwdata         (pwdata),
+      .s_apb_pstrb          (pstrb),
+      .s_apb_pprot          (pprot),
+      .s_apb_pready         (pready),
+      .s_apb_prdata         (prdata),
+      .s_apb_pslverr        (pslverr),
+      .irq                  (irq),
+      .host_enable          (host_enable),
+      .scrub_interval       (scrub_interval),
+      .init_done            (init_done),
+      .maint_start          (maint_start),
+      .maint_op             (maint_op),
+      .maint_host           (maint_host),
+      .maint_start_la       (maint_start_la),
+      .maint_end_la         (maint_end_la),
+      .maint_busy           (maint_busy),
+      .maint_done           (maint_done),
+      .maint_error          (maint_error),
+      .event_hit            (event_hit),
+      .event_miss           (event_miss),
+      .event_snoop          (event_snoop),
+      .event_broadcast      (event_broadcast),
+      .event_back_invalidate(event_back_invalidate),
+      .event_evict          (event_evict),
+      .event_poison_read    (event_poison_read),
+      .error_valid          (error_valid),
+      .error_type           (error_type),
+      .error_la             (error_la),
+      .error_syndrome       (error_syndrome),
+      .error_set            (error_set),
+      .error_way            (error_way),
+      .mem_error_read       (mem_error_read),
+      .mem_error_write      (mem_error_write),
+      .mem_error_la         (mem_error_la),
+      .host_error_valid     (host_error_valid),
+      .host_error_cause     (host_error_cause),
+      .host_error_la        (host_error_la)
+  );
+
+  // ===========================================================================================
+  // MODEL
+  // ===========================================================================================
+  // Written from the register description. A read returns the state at its setup phase.
+  // An error is logged two cycles after its pulse and counted three cycles after it, an
+  // event is counted three cycles after its pulse, and a clear drops whatever arrived
+  // before the access phase of its write.
+
+  typedef struct {
+    logic [31:0] info;
+    logic [41:0] la;
+    logic [7:0]  syndrome;
+  } record_t;
+
+  typedef struct {
+    record_t records[$];
+    int corrected;
+    int uncorrected;
+    int other;
+    int severe;
+    logic [6:0] causes;  // interrupt causes except maintenance done and overflow
+  } error_cycle_t;
+
+  // configuration
+  logic [63:0] model_host_enable;
+  logic [31:0] model_scrub;
+  logic [41:0] model_start_la;
+  logic [41:0] model_end_la;
+  logic [6:0] model_irq_status;
+  logic [6:0] model_irq_enable;
+
+  // maintenance
+  bit model_pending;
+  bit model_done_seen;
+  bit model_error_seen;
+  bit expect_start;
+  logic [2:0] expect_op;
+  logic [5:0] expect_host;
+
+  // error log
+  bit model_first_valid;
+  record_t model_first;
+  record_t model_last;
+  bit model_severe_seen;
+  longint model_count_corrected;
+  longint model_count_uncorrected;
+  longint model_count_other;
+
+  // counters
+  longint model_counter[COUNTERS];
+  logic [15:0] model_shadow[COUNTERS];
+
+  // delay lines, index 0 is the cycle just driven
+  error_cycle_t error_history[3];
+  longint event_history[3][COUNTERS];
+  bit log_clear_history[2];
+  bit counter_clear_history[2];
+  bit register_error_next;
+
+  function automatic void model_reset();
+    model_host_enable = '0;
+    for (int host = 0; host < HOSTS; host++) model_host_enable[host] = 1'b1;
+    model_scrub = '0;
+    model_start_la = '0;
+    model_end_la = '0;
+    model_irq_status = '0;
+    model_irq_enable = '0;
+    model_pending = 0;
+    model_done_seen = 0;
+    model_error_seen = 0;
+    expect_start = 0;
+    model_first_valid = 0;
+    model_first = '{0, 0, 0};
+    model_last = '{0, 0, 0};
+    model_severe_seen = 0;
+    model_count_corrected = 0;
+    model_count_uncorrected = 0;
+    model_count_other = 0;
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      model_counter[counter] = 0;
+      model_shadow[counter]  = '0;
+    end
+    for (int index = 0; index < 3; index++) begin
+      error_history[index].records.delete();
+      error_history[index].corrected = 0;
+      error_history[index].uncorrected = 0;
+      error_history[index].other = 0;
+      error_history[index].severe = 0;
+      error_history[index].causes = '0;
+      for (int counter = 0; counter < COUNTERS; counter++) event_history[index][counter] = 0;
+    end
+    log_clear_history = '{0, 0};
+    counter_clear_history = '{0, 0};
+    register_error_next = 0;
+  endfunction
+
+  function automatic bit model_busy();
+    return maint_busy || model_pending;
+  endfunction
+
+  // Read value and mapping of an address at the setup phase.
+  function automatic void model_read(input logic [11:0] address, output logic [31:0] value,
+                                     output bit mapped);
+    value  = '0;
+    mapped = 1;
+    if (address >= 12'h100 && address < 12'h138 && address[1:0] == 2'b00) begin
+      logic [2:0] counter = address[5:3];
+      if (address[2]) value = {16'd0, model_shadow[counter]};
+      else begin
+        value = model_counter[counter][31:0];
+        model_shadow[counter] = model_counter[counter][47:32];
+      end
+      return;
+    end
+    case (address)
+      12'h000: value = 32'h444D5343;
+      12'h004: value = 32'h00010000;
+      12'h008: value = {8'(MEM_PORTS), 8'(SLICES), 8'(POINTERS), 8'(HOSTS)};
+      12'h00C: value = {8'(9), 8'(11), 8'(DIR_WAYS), 8'(CACHE_WAYS)};
+      12'h010: value = {8'(MAINT_TRACKERS), 8'(EVICT_TRACKERS), 16'(TRACKERS)};
+      12'h014: value = {30'd0, model_busy(), &init_done};
+      12'h020: value = model_host_enable[31:0];
+      12'h024: value = model_host_enable[63:32];
+      12'h028: value = model_scrub;
+      12'h030: value = 0;
+      12'h034: value = model_start_la[31:0];
+      12'h038: value = {22'd0, model_start_la[41:32]};
+      12'h03C: value = model_end_la[31:0];
+      12'h040: value = {22'd0, model_end_la[41:32]};
+      12'h044: value = {29'd0, model_error_seen, model_done_seen, model_busy()};
+      12'h050: value = {25'd0, model_irq_status};
+      12'h054: value = {25'd0, model_irq_enable};
+      12'h060: value = model_first.info;
+      12'h064: value = model_first.la[31:0];
+      12'h068: value = {22'd0, model_first.la[41:32]};
+      12'h06C: value = {24'd0, model_first.syndrome};
+      12'h070: value = model_last.info;
+      12'h074: value = model_last.la[31:0];
+      12'h078: value = {22'd0, model_last.la[41:32]};
+      12'h07C: value = {24'd0, model_last.syndrome};
+      12'h080: value = model_count_corrected[31:0];
+      12'h084: value = model_count_uncorrected[31:0];
+      12'h088: value = model_count_other[31:0];
+      12'h08C: value = 0;
+      12'h140: value = 0;
+      default: mapped = 0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
+                                        logic [3:0] strobe);
+    logic [31:0] result = old_value;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (strobe[lane]) result[lane*8+:8] = new_value[lane*8+:8];
+    end
+    return result;
+  endfunction
+
+  // Write effects at the clock edge that ends the access phase.
+  logic [6:0] write_one_clear;
+  bit log_clear_now;
+  bit counter_clear_now;
+
+  function automatic void model_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe);
+    logic [63:0] enable_mask = '0;
+    for (int host = 0; host < HOSTS; host++) enable_mask[host] = 1'b1;
+    case (address)
+      12'h020: begin
+        model_host_enable[31:0] = merge(model_host_enable[31:0], data, strobe);
+        model_host_enable &= enable_mask;
+      end
+      12'h024: begin
+        model_host_enable[63:32] = merge(model_host_enable[63:32], data, strobe);
+        model_host_enable &= enable_mask;
+      end
+      12'h028: model_scrub = merge(model_scrub, data, strobe);
+      12'h030: begin
+        logic [2:0] op = data[2:0] & {3{strobe[0]}};
+        logic [5:0] host = data[13:8] & {6{strobe[1]}};
+        bit legal = op >= 1 && op <= 5 && (op != 4 || int'(host) < HOSTS);
+        if (legal && !model_busy()) begin
+          expect_start = 1;
+          expect_op = op;
+          expect_host = host;
+        end else begin
+          register_error_next = 1;
+        end
+      end
+      12'h034: model_start_la[31:0] = merge(model_start_la[31:0], data, strobe);
+      12'h038: model_start_la[41:32] = 10'(merge({22'd0, model_start_la[41:32]}, data, strobe));
+      12'h03C: model_end_la[31:0] = merge(model_end_la[31:0], data, strobe);
+      12'h040: model_end_la[41:32] = 10'(merge({22'd0, model_end_la[41:32]}, data, strobe));
+      12'h050: write_one_clear = data[6:0] & {7{strobe[0]}};
+      12'h054: if (strobe[0]) model_irq_enable = data[6:0];
+      12'h08C: log_clear_now = strobe[0] && data[0];
+      12'h140: counter_clear_now = strobe[0] && data[0];
+      default: ;
+    endcase
+  endfunction
+
+  // ===========================================================================================
+  // STIMULUS
+  // ===========================================================================================
+  int cycle;
+  int error_percent;
+  int event_percent;
+  int maint_countdown;
+  int maint_phase;  // 0 idle, 1 before busy, 2 busy
+  error_cycle_t driven;
+
+  function automatic logic [41:0] random_la();
+    return {10'(random_word()), random_word()};
+  endfunction
+
+  // Drives the error and event inputs of one cycle and records them in slice order.
+  task automatic drive_sources();
+    driven.records.delete();
+    driven.corrected = 0;
+    driven.uncorrected = 0;
+    driven.other = 0;
+    driven.severe = 0;
+    driven.causes = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      logic [3:0] kind;
+      error_valid[slice] = random_chance(error_percent);
+      kind = random_chance(90) ? 4'(1 + random_below(10)) : 4'(random_word());
+      error_type[slice*4+:4] = kind;
+      error_la[slice*LA_W+:LA_W] = random_la();
+      error_syndrome[slice*8+:8] = 8'(random_word());
+      error_set[slice*16+:16] = 16'(random_word());
+      error_way[slice*4+:4] = 4'(random_word());
+      if (error_valid[slice]) begin
+        driven.records.push_back(
+            '{{error_set[slice*16+:16], 4'd0, error_way[slice*4+:4], 4'(slice), kind},
+            error_la[slice*LA_W+:LA_W], error_syndrome[slice*8+:8]});
+        if (kind >= 1 && kind <= 3) begin
+          driven.corrected++;
+          driven.causes[0] = 1;
+        end else if (kind >= 4 && kind <= 7) begin
+          driven.uncorrected++;
+          driven.severe++;
+          if (kind == 4) driven.causes[2] = 1;
+          else driven.causes[1] = 1;
+        end else begin
+          driven.other++;
+          if (kind == 8 || kind == 9) driven.causes[3] = 1;
+          if (kind == 10) driven.causes[4] = 1;
+        end
+      end
+    end
+    for (int port = 0; port < MEM_PORTS; port++) begin
+      mem_error_read[port] = random_chance(error_percent / 2);
+      mem_error_write[port] = random_chance(error_percent / 2);
+      mem_error_la[port*LA_W+:LA_W] = random_la();
+      if (mem_error_read[port]) begin
+        driven.records.push_back('{{16'd0, 4'd0, 4'd0, 4'(port), 4'd8},
+                                 mem_error_la[port*LA_W+:LA_W], 8'd0});
+      end
+      if (mem_error_write[port]) begin
+        driven.records.push_back('{{16'd0, 4'd0, 4'd0, 4'(port), 4'd9},
+                                 mem_error_la[port*LA_W+:LA_W], 8'd0});
+      end
+      if (mem_error_read[port] || mem_error_write[port]) begin
+        driven.other += int'(mem_error_read[port]) + int'(mem_error_write[port]);
+        driven.causes[3] = 1;
+      end
+    end
+    for (int host = 0; host < HOSTS; host++) begin
+      host_error_valid[host] = random_chance(error_percent / 4);
+      host_error_cause[host*4+:4] = 4'(random_word());
+      host_error_la[host*LA_W+:LA_W] = random_la();
+      if (host_error_valid[host]) begin
+        driven.records.push_back('{{16'(host), 4'd0, 4'd0, 4'd0, 4'd10},
+                                 host_error_la[host*LA_W+:LA_W], {4'd0, host_error_cause[host*4+:4]}
+                                 });
+        driven.other++;
+        driven.causes[4] = 1;
+      end
+    end
+    // the register interface error of a command refused in the previous cycle
+    if (register_error_next) begin
+      driven.records.push_back('{{16'hFFFF, 4'd0, 4'd0, 4'd0, 4'd10}, 42'd0, 8'd0});
+      driven.other++;
+      driven.causes[4] = 1;
+      register_error_next = 0;
+    end
+
+    for (int slice = 0; slice < SLICES; slice++) begin
+      event_hit[slice] = random_chance(event_percent);
+      event_miss[slice] = random_chance(event_percent);
+      event_snoop[slice*CW+:CW] = random_chance(event_percent) ? CW'(random_word()) : '0;
+      event_broadcast[slice*CW+:CW] = random_chance(event_percent) ? CW'(random_word()) : '0;
+      event_back_invalidate[slice*CW+:CW] = random_chance(event_percent) ? CW'(random_word()) : '0;
+      event_evict[slice] = random_chance(event_percent);
+      event_poison_read[slice] = random_chance(event_percent);
+    end
+  endtask
+
+  function automatic void record_events();
+    longint sums[COUNTERS];
+    for (int counter = 0; counter < COUNTERS; counter++) sums[counter] = 0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      sums[0] += longint'(event_hit[slice]);
+      sums[1] += longint'(event_miss[slice]);
+      sums[2] += longint'(event_broadcast[slice*CW+:CW]);
+      sums[3] += longint'(event_back_invalidate[slice*CW+:CW]);
+      sums[4] += longint'(event_snoop[slice*CW+:CW]);
+      sums[5] += longint'(event_evict[slice]);
+      sums[6] += longint'(event_poison_read[slice]);
+    end
+    for (int counter = 0; counter < COUNTERS; counter++) event_history[0][counter] = sums[counter];
+  endfunction
+
+  // The test's own maintenance engine, busy for a while after each start.
+  task automatic drive_engine();
+    maint_done  = 1'b0;
+    maint_error = 1'b0;
+    case (maint_phase)
+      1: begin
+        if (maint_countdown == 0) begin
+          maint_phase = 2;
+          maint_busy = 1'b1;
+          maint_countdown = random_below(30);
+        end else maint_countdown--;
+      end
+      2: begin
+        if (maint_countdown == 0) begin
+          maint_phase = 0;
+          maint_busy  = 1'b0;
+          maint_done  = 1'b1;
+          maint_error = random_chance(30);
+        end else maint_countdown--;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ===========================================================================================
+  // APB MASTER
+  // ===========================================================================================
+  int apb_phase;  // 0 idle, 1 setup, 2 access
+  logic [31:0] expected_read;
+  bit expected_mapped;
+  int reads_checked;
+  int writes_done;
+
+  function automatic logic [11:0] random_address();
+    int choice = random_below(100);
+    if (choice < 45) return 12'h100 + 12'(random_below(16) * 4);
+    if (choice < 93) return 12'(random_below(36) * 4);
+    if (choice < 97) return 12'(random_word());
+    return 12'h140;
+  endfunction
+
+  task automatic drive_apb(int access_percent);
+    if (apb_phase == 1) begin
+      penable   = 1'b1;
+      apb_phase = 2;
+    end else if ((apb_phase == 2 || apb_phase == 0) && random_chance(access_percent)) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = random_chance(40);
+      paddr = random_address();
+      pwdata = random_word();
+      pstrb = pwrite ? (random_chance(70) ? 4'hF : 4'(random_word())) : 4'h0;
+      pprot = 3'(random_word());
+      // a read of a low word is followed often by its high word
+      if (!pwrite && paddr >= 12'h100 && paddr < 12'h138 && random_chance(50)) begin
+        paddr[2] = 1'b0;
+      end
+      // commands and clears are steered to useful values
+      if (pwrite && paddr == 12'h030)
+        pwdata = {18'd0, 6'(random_below(HOSTS + 2)), 5'd0, 3'(random_below(7))};
+      if (pwrite && (paddr == 12'h08C || paddr == 12'h140)) pwdata = random_chance(20) ? 1 : 0;
+      apb_phase = 1;
+    end else begin
+      psel = 1'b0;
+      penable = 1'b0;
+      apb_phase = 0;
+    end
+  endtask
+
+  // ===========================================================================================
+  // CYCLE
+  // ===========================================================================================
+  task automatic observe_and_update();
+    error_cycle_t log_input;
+    logic [6:0] irq_set;
+    bit overflow_event;
+
+    // outputs that show the state before this edge
+    if (irq != |(model_irq_status & model_irq_enable)) begin
+      $fatal(1, "tb_regs: irq %0b, status %h enable %h", irq, model_irq_status, model_irq_enable);
+    end
+    if (host_enable != model_host_enable[HOSTS-1:0]) $fatal(1, "tb_regs: host_enable");
+    if (scrub_interval != model_scrub) $fatal(1, "tb_regs: scrub_interval");
+    if (maint_start != expect_start) $fatal(1, "tb_regs: maint_start %0b", maint_start);
+    if (maint_start) begin
+      if (maint_op != expect_op || maint_host != expect_host ||
+          maint_start_la != model_start_la || maint_end_la != model_end_la) begin
+        $fatal(1, "tb_regs: maintenance command fields");
+      end
+      maint_phase = 1;
+      maint_countdown = random_below(4);
+    end
+    expect_start = 0;
+    if (!pready) $fatal(1, "tb_regs: wait state");
+
+    // APB
+    write_one_clear = '0;
+    log_clear_now = 0;
+    counter_clear_now = 0;
+    if (psel && !penable) begin
+      model_read(paddr, expected_read, expected_mapped);
+    end
+    if (psel && penable) begin
+      if (pslverr != !expected_mapped) begin
+        $fatal(1, "tb_regs: pslverr %0b at %h", pslverr, paddr);
+      end
+      if (!pwrite) begin
+        if (prdata != expected_read) begin
+          $fatal(1, "tb_regs: read %h at %h, expected %h (cycle %0d)", prdata, paddr,
+                 expected_read, cycle);
+        end
+        reads_checked++;
+      end else begin
+        if (expected_mapped) model_write(paddr, pwdata, pstrb);
+        writes_done++;
+      end
+    end
+
+    // maintenance status at this edge
+    if (expect_start) begin
+      model_pending = 1;
+      model_done_seen = 0;
+      model_error_seen = 0;
+    end else begin
+      if (maint_busy || maint_done) model_pending = 0;
+      if (maint_done) begin
+        model_done_seen = 1;
+        model_error_seen |= maint_error;
+      end
+    end
+
+    // error log, one cycle behind the pulses
+    log_input = error_history[1];
+    overflow_event = 0;
+    if (log_clear_now) begin
+      model_first_valid = 0;
+      model_first = '{0, 0, 0};
+      model_last = '{0, 0, 0};
+        model_severe_seen = 0;
+    end else begin
+      if (log_input.records.size() != 0) begin
+        if (!model_first_valid) begin
+          model_first_valid = 1;
+          model_first = log_input.records[0];
+        end
+        model_last = log_input.records[log_input.records.size()-1];
+      end
+      overflow_event = log_input.severe >= 2 || (log_input.severe >= 1 && model_severe_seen);
+      if (log_input.severe >= 1) model_severe_seen = 1;
+    end
+
+    // error counts, two cycles behind
+    if (log_clear_now) begin
+      model_count_corrected = 0;
+      model_count_uncorrected = 0;
+      model_count_other = 0;
+    end else if (!log_clear_history[0]) begin
+      model_count_corrected += longint'(error_history[2].corrected);
+      model_count_uncorrected += longint'(error_history[2].uncorrected);
+      model_count_other += longint'(error_history[2].other);
+    end
+
+    // counters, two cycles behind
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      if (counter_clear_now) model_counter[counter] = 0;
+      else if (!counter_clear_history[0]) begin
+        model_counter[counter] = (model_counter[counter] + event_history[2][counter]) &
+            64'hFFFF_FFFF_FFFF;
+      end
+    end
+
+    // interrupts
+    irq_set = log_input.causes;
+    irq_set[5] = maint_done;
+    irq_set[6] = overflow_event;
+    model_irq_status = (model_irq_status & ~write_one_clear) | irq_set;
+
+    // history shifts
+    error_history[2] = error_history[1];
+    error_history[1] = error_history[0];
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      event_history[2][counter] = event_history[1][counter];
+      event_history[1][counter] = event_history[0][counter];
+    end
+    log_clear_history[1] = log_clear_history[0];
+    log_clear_history[0] = log_clear_now;
+    counter_clear_history[1] = counter_clear_history[0];
+    counter_clear_history[0] = counter_clear_now;
+  endtask
+
+  task automatic step(int access_percent);
+    @(negedge clk);
+    rst = 1'b0;
+    drive_engine();
+    drive_sources();
+    error_history[0] = driven;
+    record_events();
+    drive_apb(access_percent);
+    #1;
+    observe_and_update();
+    cycle++;
+  endtask
+
+  task automatic reset_dut(int cycles);
+    rst = 1'b1;
+    repeat (cycles) begin
+      @(negedge clk);
+      psel = random_chance(50);
+      penable = random_chance(50);
+      #1;
+      if (pready) $fatal(1, "tb_regs: pready during reset");
+      cycle++;
+    end
+    // reset falls at the next cycle's edge
+    psel = 1'b0;
+    penable = 1'b0;
+    apb_phase = 0;
+    maint_busy = 1'b0;
+    maint_phase = 0;
+    model_reset();
+  endtask
+
+  initial begin
+    random_seed();
+    cycle = 0;
+    reads_checked = 0;
+    writes_done = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    maint_busy = 1'b0;
+    maint_done = 1'b0;
+    maint_error = 1'b0;
+    maint_phase = 0;
+    init_done = '1;
+    error_percent = 5;
+    event_percent = 50;
+    reset_dut(3);
+
+    // An access in the first cycle after reset is served without a wait state.
+    @(negedge clk);
+    rst = 1'b0;
+    drive_sources();
+    error_history[0] = driven;
+    record_events();
+    psel = 1'b1;
+    pwrite = 1'b0;
+    paddr = 12'h000;
+    apb_phase = 1;
+    #1;
+    observe_and_update();
+    cycle++;
+    step(100);
+    if (prdata != 32'h444D5343) $fatal(1, "tb_regs: ID read after reset");
+
+    while (cycle < CYCLES) begin
+      if (cycle % 1000 == 0) begin
+        error_percent = random_chance(30) ? 40 : 3;
+        event_percent = random_below(101);
+        init_done = random_chance(80) ? '1 : SLICES'(random_word());
+      end
+      if (cycle % 9000 == 8999) reset_dut(1 + random_below(3));
+      step(60);
+    end
+
+    if (reads_checked < CYCLES / 10 || writes_done < CYCLES / 20) begin
+      $fatal(1, "tb_regs: too few accesses (%0d reads, %0d writes)", reads_checked, writes_done);
+    end
+    $display("PASS regs HOSTS=%0d SLICES=%0d MEM_PORTS=%0d (%0d reads, %0d writes)", HOSTS, SLICES,
+             MEM_PORTS, reads_checked, writes_done);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,43 @@
+// Assertions on the error log, whose first record holds until a clear.
+`include "dmsc_defs.vh"
+
+module dmsc_error_log_checker (
+    input                  clk,
+    input                  rst,
+    input                  clear,
+    input                  first_valid_reg,
+    input [          31:0] first_info,
+    input [`DMSC_LA_W-1:0] first_la,
+    input [           7:0] first_syndrome,
+    input                  overflow,
+    input [          31:0] count_corrected,
+    input [          31:0] count_uncorrected,
+    input [          31:0] count_other
+);
+
+  a_first_held :
+  assert property (@(posedge clk) disable iff (rst) first_valid_reg && !clear |=>
+      first_valid_reg && $stable(
+      {first_info, first_la, first_syndrome}
+  ));
+
+  a_overflow_sticky :
+  assert property (@(posedge clk) disable iff (rst) overflow && !clear |=> overflow);
+
+  a_counts_grow :
+  assert property (@(posedge clk) disable iff (rst) !clear |=> count_corrected >= $past(
+      count_corrected
+  ) && count_uncorrected >= $past(
+      count_uncorrected
+  ) && count_other >= $past(
+      count_other
+  ));
+
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (rst) clear |=>
+      !first_valid_reg && !overflow && count_corrected == '0 && count_uncorrected == '0 &&
+      count_other == '0);
+
+endmodule
+
+bind dmsc_error_log dmsc_error_log_checker u_checker (.*);

@@ -1,0 +1,508 @@
+// Error log with the first and last error, per-class counts and the overflow flag.
+`include "dmsc_defs.vh"
+
+module dmsc_error_log #(
+    parameter SLICES = 8,
+    parameter MEM_PORTS = 8,
+    parameter HOSTS = 16
+) (
+    input clk,
+    input rst,
+    input clear,
+
+    // SLICE ERRORS
+    input [           SLICES-1:0] slice_error_valid,
+    input [         SLICES*4-1:0] slice_error_type,
+    input [SLICES*`DMSC_LA_W-1:0] slice_error_la,
+    input [         SLICES*8-1:0] slice_error_syndrome,
+    input [        SLICES*16-1:0] slice_error_set,
+    input [         SLICES*4-1:0] slice_error_way,
+
+    // MEMORY PORT ERRORS
+    input [           MEM_PORTS-1:0] mem_error_read,
+    input [           MEM_PORTS-1:0] mem_error_write,
+    input [MEM_PORTS*`DMSC_LA_W-1:0] mem_error_la,
+
+    // HOST PROTOCOL ERRORS
+    input [           HOSTS-1:0] host_error_valid,
+    input [         HOSTS*4-1:0] host_error_cause,
+    input [HOSTS*`DMSC_LA_W-1:0] host_error_la,
+
+    // REGISTER INTERFACE ERROR
+    input reg_error,
+
+    // LOG
+    output [          31:0] first_info,
+    output [`DMSC_LA_W-1:0] first_la,
+    output [           7:0] first_syndrome,
+    output [          31:0] last_info,
+    output [`DMSC_LA_W-1:0] last_la,
+    output [           7:0] last_syndrome,
+    output [          31:0] count_corrected,
+    output [          31:0] count_uncorrected,
+    output [          31:0] count_other,
+    output                  overflow,
+
+    // INTERRUPT CAUSES, ONE-CYCLE PULSES
+    output cause_corrected,
+    output cause_uncorrectable,
+    output cause_fatal,
+    output cause_memory,
+    output cause_protocol,
+    output cause_overflow
+);
+
+  // ERROR TYPES
+  localparam [3:0] TYPE_DATA_CORRECTED = 4'd3;
+  localparam [3:0] TYPE_TAG_ADDRESS = 4'd4;
+  localparam [3:0] TYPE_DATA_DIRTY = 4'd7;
+  localparam [3:0] TYPE_MEMORY_READ = 4'd8;
+  localparam [3:0] TYPE_MEMORY_WRITE = 4'd9;
+  localparam [3:0] TYPE_PROTOCOL = 4'd10;
+
+  // RECORD FIELDS
+  localparam RECORD_W = 4 + 4 + 4 + 16 + `DMSC_LA_W + 8;
+  localparam MEM_SOURCES = 2 * MEM_PORTS;
+  localparam SLICE_INDEX_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+  localparam MEM_INDEX_W = (MEM_SOURCES > 1) ? $clog2(MEM_SOURCES) : 1;
+  localparam HOST_INDEX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam [15:0] REGISTER_SOURCE = 16'hFFFF;  // set field of a register interface error
+
+  function [RECORD_W-1:0] record;
+    input [3:0] record_type;
+    input [3:0] record_source;
+    input [3:0] record_way;
+    input [15:0] record_set;
+    input [`DMSC_LA_W-1:0] record_la;
+    input [7:0] record_syndrome;
+    begin
+      record = {record_type, record_source, record_way, record_set, record_la, record_syndrome};
+    end
+  endfunction
+
+  function [SLICES-1:0] reverse_slices;
+    input [SLICES-1:0] value;
+    integer bit_index;
+    begin
+      reverse_slices = {SLICES{1'b0}};
+      for (bit_index = 0; bit_index < SLICES; bit_index = bit_index + 1) begin
+        reverse_slices[bit_index] = value[SLICES-1-bit_index];
+      end
+    end
+  endfunction
+
+  function [MEM_SOURCES-1:0] reverse_mem;
+    input [MEM_SOURCES-1:0] value;
+    integer bit_index;
+    begin
+      reverse_mem = {MEM_SOURCES{1'b0}};
+      for (bit_index = 0; bit_index < MEM_SOURCES; bit_index = bit_index + 1) begin
+        reverse_mem[bit_index] = value[MEM_SOURCES-1-bit_index];
+      end
+    end
+  endfunction
+
+  function [HOSTS-1:0] reverse_hosts;
+    input [HOSTS-1:0] value;
+    integer bit_index;
+    begin
+      reverse_hosts = {HOSTS{1'b0}};
+      for (bit_index = 0; bit_index < HOSTS; bit_index = bit_index + 1) begin
+        reverse_hosts[bit_index] = value[HOSTS-1-bit_index];
+      end
+    end
+  endfunction
+
+  // ===========================================================================================
+  // STAGE 1, FIRST AND LAST OF EACH SOURCE GROUP
+  // ===========================================================================================
+  // Sources are ordered slices, memory ports (read then write per port), hosts, then the
+  // register interface. The lowest active source of a cycle is its first error.
+
+  // SLICES
+  wire [SLICE_INDEX_W-1:0] slice_low;
+  wire [SLICE_INDEX_W-1:0] slice_high_reversed;
+  wire [SLICE_INDEX_W-1:0] slice_high = SLICES[SLICE_INDEX_W-1:0] - 1'b1 - slice_high_reversed;
+  wire                     slice_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                     slice_any_reversed;
+  wire                     mem_any_reversed;
+  wire                     host_any_reversed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dmsc_priority_encode #(
+      .N(SLICES)
+  ) u_slice_low (
+      .request(slice_error_valid),
+      .index  (slice_low),
+      .found  (slice_any)
+  );
+
+  dmsc_priority_encode #(
+      .N(SLICES)
+  ) u_slice_high (
+      .request(reverse_slices(slice_error_valid)),
+      .index  (slice_high_reversed),
+      .found  (slice_any_reversed)
+  );
+
+  function [RECORD_W-1:0] slice_record;
+    input [SLICE_INDEX_W-1:0] source_slice;
+    reg [3:0] source;
+    begin
+      source = 4'd0;
+      source[SLICE_INDEX_W-1:0] = source_slice;
+      slice_record = record(
+          slice_error_type[source_slice*4+:4],
+          source,
+          slice_error_way[source_slice*4+:4],
+          slice_error_set[source_slice*16+:16],
+          slice_error_la[source_slice*`DMSC_LA_W+:`DMSC_LA_W],
+          slice_error_syndrome[source_slice*8+:8]
+      );
+    end
+  endfunction
+
+  // MEMORY PORTS
+  reg [MEM_SOURCES-1:0] mem_sources;
+  integer port;
+
+  always @* begin
+    for (port = 0; port < MEM_PORTS; port = port + 1) begin
+      mem_sources[2*port]   = mem_error_read[port];
+      mem_sources[2*port+1] = mem_error_write[port];
+    end
+  end
+
+  wire [MEM_INDEX_W-1:0] mem_low;
+  wire [MEM_INDEX_W-1:0] mem_high_reversed;
+  wire [MEM_INDEX_W-1:0] mem_high = MEM_SOURCES[MEM_INDEX_W-1:0] - 1'b1 - mem_high_reversed;
+  wire                   mem_any;
+
+  dmsc_priority_encode #(
+      .N(MEM_SOURCES)
+  ) u_mem_low (
+      .request(mem_sources),
+      .index  (mem_low),
+      .found  (mem_any)
+  );
+
+  dmsc_priority_encode #(
+      .N(MEM_SOURCES)
+  ) u_mem_high (
+      .request(reverse_mem(mem_sources)),
+      .index  (mem_high_reversed),
+      .found  (mem_any_reversed)
+  );
+
+  function [RECORD_W-1:0] mem_record;
+    input [MEM_INDEX_W-1:0] source_index;
+    reg [4:0] wide_index;
+    begin
+      wide_index = 5'd0;
+      wide_index[MEM_INDEX_W-1:0] = source_index;
+      mem_record = record(
+          wide_index[0] ? TYPE_MEMORY_WRITE : TYPE_MEMORY_READ,
+          wide_index[4:1],
+          4'd0,
+          16'd0,
+          mem_error_la[wide_index[4:1]*`DMSC_LA_W+:`DMSC_LA_W],
+          8'd0
+      );
+    end
+  endfunction
+
+  // HOSTS
+  wire [HOST_INDEX_W-1:0] host_low;
+  wire [HOST_INDEX_W-1:0] host_high_reversed;
+  wire [HOST_INDEX_W-1:0] host_high = HOSTS[HOST_INDEX_W-1:0] - 1'b1 - host_high_reversed;
+  wire                    host_any;
+
+  dmsc_priority_encode #(
+      .N(HOSTS)
+  ) u_host_low (
+      .request(host_error_valid),
+      .index  (host_low),
+      .found  (host_any)
+  );
+
+  dmsc_priority_encode #(
+      .N(HOSTS)
+  ) u_host_high (
+      .request(reverse_hosts(host_error_valid)),
+      .index  (host_high_reversed),
+      .found  (host_any_reversed)
+  );
+
+  function [RECORD_W-1:0] host_record;
+    input [HOST_INDEX_W-1:0] host;
+    reg [15:0] set;
+    begin
+      set = 16'd0;
+      set[HOST_INDEX_W-1:0] = host;
+      host_record = record(
+          TYPE_PROTOCOL,
+          4'd0,
+          4'd0,
+          set,
+          host_error_la[host*`DMSC_LA_W+:`DMSC_LA_W],
+          {
+            4'd0, host_error_cause[host*4+:4]
+          }
+      );
+    end
+  endfunction
+
+  // CLASSES PER SLICE
+  reg [SLICES-1:0] slice_corrected;
+  reg [SLICES-1:0] slice_fatal;
+  reg [SLICES-1:0] slice_uncorrectable;
+  reg [SLICES-1:0] slice_memory;
+  reg [SLICES-1:0] slice_protocol;
+  integer slice;
+
+  always @* begin
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      slice_corrected[slice] = slice_error_valid[slice] &
+          (slice_error_type[slice*4+:4] != 4'd0) &
+          (slice_error_type[slice*4+:4] <= TYPE_DATA_CORRECTED);
+      slice_fatal[slice] = slice_error_valid[slice] &
+          (slice_error_type[slice*4+:4] == TYPE_TAG_ADDRESS);
+      slice_uncorrectable[slice] = slice_error_valid[slice] &
+          (slice_error_type[slice*4+:4] > TYPE_TAG_ADDRESS) &
+          (slice_error_type[slice*4+:4] <= TYPE_DATA_DIRTY);
+      slice_memory[slice] = slice_error_valid[slice] &
+          ((slice_error_type[slice*4+:4] == TYPE_MEMORY_READ) |
+           (slice_error_type[slice*4+:4] == TYPE_MEMORY_WRITE));
+      slice_protocol[slice] = slice_error_valid[slice] &
+          (slice_error_type[slice*4+:4] == TYPE_PROTOCOL);
+    end
+  end
+
+  // STAGE 1 REGISTERS
+  reg [RECORD_W-1:0] slice_first_reg;
+  reg [RECORD_W-1:0] slice_last_reg;
+  reg [RECORD_W-1:0] mem_first_reg;
+  reg [RECORD_W-1:0] mem_last_reg;
+  reg [RECORD_W-1:0] host_first_reg;
+  reg [RECORD_W-1:0] host_last_reg;
+  reg slice_any_reg;
+  reg mem_any_reg;
+  reg host_any_reg;
+  reg register_error_reg;
+  reg [SLICES-1:0] corrected_reg;
+  reg [SLICES-1:0] severe_reg;  // fatal or uncorrectable
+  reg [SLICES-1:0] slice_other_reg;
+  reg [MEM_SOURCES-1:0] mem_sources_reg;
+  reg [HOSTS-1:0] host_sources_reg;
+  reg fatal_reg;
+  reg uncorrectable_reg;
+  reg memory_reg;
+  reg protocol_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slice_any_reg      <= 1'b0;
+      mem_any_reg        <= 1'b0;
+      host_any_reg       <= 1'b0;
+      register_error_reg <= 1'b0;
+      corrected_reg      <= {SLICES{1'b0}};
+      severe_reg         <= {SLICES{1'b0}};
+      slice_other_reg    <= {SLICES{1'b0}};
+      mem_sources_reg    <= {MEM_SOURCES{1'b0}};
+      host_sources_reg   <= {HOSTS{1'b0}};
+      fatal_reg          <= 1'b0;
+      uncorrectable_reg  <= 1'b0;
+      memory_reg         <= 1'b0;
+      protocol_reg       <= 1'b0;
+    end else begin
+      slice_any_reg <= slice_any;
+      mem_any_reg <= mem_any;
+      host_any_reg <= host_any;
+      register_error_reg <= reg_error;
+      corrected_reg <= slice_corrected;
+      severe_reg <= slice_fatal | slice_uncorrectable;
+      slice_other_reg <= slice_error_valid & ~slice_corrected & ~slice_fatal & ~slice_uncorrectable;
+      mem_sources_reg <= mem_sources;
+      host_sources_reg <= host_error_valid;
+      fatal_reg <= |slice_fatal;
+      uncorrectable_reg <= |slice_uncorrectable;
+      memory_reg <= (|slice_memory) | mem_any;
+      protocol_reg <= (|slice_protocol) | host_any | reg_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    slice_first_reg <= slice_record(slice_low);
+    slice_last_reg  <= slice_record(slice_high);
+    mem_first_reg   <= mem_record(mem_low);
+    mem_last_reg    <= mem_record(mem_high);
+    host_first_reg  <= host_record(host_low);
+    host_last_reg   <= host_record(host_high);
+  end
+
+  assign cause_corrected     = |corrected_reg;
+  assign cause_uncorrectable = uncorrectable_reg;
+  assign cause_fatal         = fatal_reg;
+  assign cause_memory        = memory_reg;
+  assign cause_protocol      = protocol_reg;
+
+  // ===========================================================================================
+  // STAGE 2, LOG UPDATE
+  // ===========================================================================================
+  localparam [RECORD_W-1:0] REGISTER_RECORD = {
+    TYPE_PROTOCOL, 4'd0, 4'd0, REGISTER_SOURCE, {`DMSC_LA_W{1'b0}}, 8'd0
+  };
+
+  wire cycle_any = slice_any_reg | mem_any_reg | host_any_reg | register_error_reg;
+  wire [RECORD_W-1:0] cycle_first = slice_any_reg ? slice_first_reg :
+      mem_any_reg ? mem_first_reg : host_any_reg ? host_first_reg : REGISTER_RECORD;
+  wire [RECORD_W-1:0] cycle_last = register_error_reg ? REGISTER_RECORD :
+      host_any_reg ? host_last_reg : mem_any_reg ? mem_last_reg : slice_last_reg;
+
+  // Overflow marks a second uncorrectable or fatal error since the log was cleared.
+  wire severe_any = |severe_reg;
+  wire severe_several = |(severe_reg & (severe_reg - 1'b1));
+
+  reg first_valid_reg;
+  reg [RECORD_W-1:0] first_reg;
+  reg [RECORD_W-1:0] last_reg;
+  reg severe_seen_reg;
+  reg overflow_reg;
+
+  wire overflow_event = ~clear & (severe_several | (severe_any & severe_seen_reg));
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      first_valid_reg <= 1'b0;
+      first_reg       <= {RECORD_W{1'b0}};
+      last_reg        <= {RECORD_W{1'b0}};
+      severe_seen_reg <= 1'b0;
+      overflow_reg    <= 1'b0;
+    end else begin
+      if (cycle_any && !first_valid_reg) begin
+        first_valid_reg <= 1'b1;
+        first_reg       <= cycle_first;
+      end
+      if (cycle_any) begin
+        last_reg <= cycle_last;
+      end
+      severe_seen_reg <= severe_seen_reg | severe_any;
+      overflow_reg    <= overflow_reg | overflow_event;
+    end
+  end
+
+  assign cause_overflow = overflow_event;
+  assign overflow = overflow_reg;
+
+  // STAGE 2 COUNT SUMS
+  localparam SLICE_COUNT_W = $clog2(SLICES + 1);
+  localparam OTHER_COUNT_W = $clog2(SLICES + MEM_SOURCES + HOSTS + 2);
+
+  wire [SLICE_COUNT_W-1:0] corrected_sum;
+  wire [SLICE_COUNT_W-1:0] severe_sum;
+  wire [OTHER_COUNT_W-1:0] other_sum;
+
+  dmsc_sum_tree #(
+      .COUNT  (SLICES),
+      .INPUT_W(1),
+      .SUM_W  (SLICE_COUNT_W)
+  ) u_corrected_sum (
+      .values(corrected_reg),
+      .sum   (corrected_sum)
+  );
+
+  dmsc_sum_tree #(
+      .COUNT  (SLICES),
+      .INPUT_W(1),
+      .SUM_W  (SLICE_COUNT_W)
+  ) u_severe_sum (
+      .values(severe_reg),
+      .sum   (severe_sum)
+  );
+
+  dmsc_sum_tree #(
+      .COUNT  (SLICES + MEM_SOURCES + HOSTS + 1),
+      .INPUT_W(1),
+      .SUM_W  (OTHER_COUNT_W)
+  ) u_other_sum (
+      .values({register_error_reg, host_sources_reg, mem_sources_reg, slice_other_reg}),
+      .sum   (other_sum)
+  );
+
+  reg [SLICE_COUNT_W-1:0] corrected_sum_reg;
+  reg [SLICE_COUNT_W-1:0] severe_sum_reg;
+  reg [OTHER_COUNT_W-1:0] other_sum_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      corrected_sum_reg <= {SLICE_COUNT_W{1'b0}};
+      severe_sum_reg    <= {SLICE_COUNT_W{1'b0}};
+      other_sum_reg     <= {OTHER_COUNT_W{1'b0}};
+    end else begin
+      corrected_sum_reg <= corrected_sum;
+      severe_sum_reg    <= severe_sum;
+      other_sum_reg     <= other_sum;
+    end
+  end
+
+  // ===========================================================================================
+  // STAGE 3, SATURATING COUNTS
+  // ===========================================================================================
+  function [31:0] saturate_add;
+    input [31:0] count;
+    input [31:0] increment;
+    reg [32:0] sum;
+    begin
+      sum = {1'b0, count} + {1'b0, increment};
+      saturate_add = sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+    end
+  endfunction
+
+  reg [31:0] corrected_count_reg;
+  reg [31:0] uncorrected_count_reg;
+  reg [31:0] other_count_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      corrected_count_reg   <= 32'd0;
+      uncorrected_count_reg <= 32'd0;
+      other_count_reg       <= 32'd0;
+    end else begin
+      corrected_count_reg <= saturate_add(
+          corrected_count_reg, {{(32 - SLICE_COUNT_W) {1'b0}}, corrected_sum_reg}
+      );
+      uncorrected_count_reg <= saturate_add(
+          uncorrected_count_reg, {{(32 - SLICE_COUNT_W) {1'b0}}, severe_sum_reg}
+      );
+      other_count_reg <= saturate_add(
+          other_count_reg, {{(32 - OTHER_COUNT_W) {1'b0}}, other_sum_reg}
+      );
+    end
+  end
+
+  // OUTPUTS
+  // Info word: set in 31:16, way in 11:8, source in 7:4, type in 3:0.
+  assign first_info = {
+    first_reg[RECORD_W-13-:16],
+    4'd0,
+    first_reg[RECORD_W-9-:4],
+    first_reg[RECORD_W-5-:4],
+    first_reg[RECORD_W-1-:4]
+  };
+  assign first_la = first_reg[8+:`DMSC_LA_W];
+  assign first_syndrome = first_reg[7:0];
+  assign last_info = {
+    last_reg[RECORD_W-13-:16],
+    4'd0,
+    last_reg[RECORD_W-9-:4],
+    last_reg[RECORD_W-5-:4],
+    last_reg[RECORD_W-1-:4]
+  };
+  assign last_la = last_reg[8+:`DMSC_LA_W];
+  assign last_syndrome = last_reg[7:0];
+  assign count_corrected = corrected_count_reg;
+  assign count_uncorrected = uncorrected_count_reg;
+  assign count_other = other_count_reg;
+
+endmodule

@@ -1,0 +1,598 @@
+// APB4 register block with configuration, maintenance commands, error log and counters.
+`include "dmsc_defs.vh"
+
+module dmsc_regs #(
+    parameter HOSTS = 16,
+    parameter POINTERS = 4,
+    parameter SLICES = 8,
+    parameter CACHE_WAYS = 16,
+    parameter CACHE_SETS = 4096,
+    parameter DIR_WAYS = 8,
+    parameter DIR_SETS = 4096,
+    parameter TRACKERS = 128,
+    parameter EVICT_TRACKERS = 16,
+    parameter MAINT_TRACKERS = 4,
+    parameter MEM_PORTS = 8
+) (
+    input clk,
+    input rst,
+
+    // APB4 SLAVE
+    input                         s_apb_psel,
+    input                         s_apb_penable,
+    input                         s_apb_pwrite,
+    input  [`DMSC_APB_ADDR_W-1:0] s_apb_paddr,
+    input  [`DMSC_APB_DATA_W-1:0] s_apb_pwdata,
+    input  [                 3:0] s_apb_pstrb,
+    // Every access is served alike, so the protection bits are not decoded.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [                 2:0] s_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output                        s_apb_pready,
+    output [`DMSC_APB_DATA_W-1:0] s_apb_prdata,
+    output                        s_apb_pslverr,
+
+    output irq,
+
+    // CONFIGURATION AND STATUS
+    output [ HOSTS-1:0] host_enable,
+    output [      31:0] scrub_interval,
+    input  [SLICES-1:0] init_done,
+
+    // MAINTENANCE ENGINE
+    output                       maint_start,
+    output [                2:0] maint_op,
+    output [`DMSC_HOST_ID_W-1:0] maint_host,
+    output [     `DMSC_LA_W-1:0] maint_start_la,
+    output [     `DMSC_LA_W-1:0] maint_end_la,
+    input                        maint_busy,
+    input                        maint_done,
+    input                        maint_error,
+
+    // EVENTS FROM THE SLICES
+    input [                                      SLICES-1:0] event_hit,
+    input [                                      SLICES-1:0] event_miss,
+    input [SLICES*(((HOSTS > 1) ? $clog2(HOSTS) : 1)+1)-1:0] event_snoop,
+    input [SLICES*(((HOSTS > 1) ? $clog2(HOSTS) : 1)+1)-1:0] event_broadcast,
+    input [SLICES*(((HOSTS > 1) ? $clog2(HOSTS) : 1)+1)-1:0] event_back_invalidate,
+    input [                                      SLICES-1:0] event_evict,
+    input [                                      SLICES-1:0] event_poison_read,
+
+    // SLICE ERRORS
+    input [           SLICES-1:0] error_valid,
+    input [         SLICES*4-1:0] error_type,
+    input [SLICES*`DMSC_LA_W-1:0] error_la,
+    input [         SLICES*8-1:0] error_syndrome,
+    input [        SLICES*16-1:0] error_set,
+    input [         SLICES*4-1:0] error_way,
+
+    // MEMORY PORT ERRORS
+    input [           MEM_PORTS-1:0] mem_error_read,
+    input [           MEM_PORTS-1:0] mem_error_write,
+    input [MEM_PORTS*`DMSC_LA_W-1:0] mem_error_la,
+
+    // HOST PROTOCOL ERRORS
+    input [           HOSTS-1:0] host_error_valid,
+    input [         HOSTS*4-1:0] host_error_cause,
+    input [HOSTS*`DMSC_LA_W-1:0] host_error_la
+);
+
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam EVENT_COUNT_W = HOST_W + 1;
+  localparam COUNTERS = 7;
+  localparam [`DMSC_HOST_ID_W:0] HOST_LIMIT = HOSTS[`DMSC_HOST_ID_W:0];
+
+  // ADDRESS MAP
+  localparam [11:0] ADDR_ID = 12'h000;
+  localparam [11:0] ADDR_VERSION = 12'h004;
+  localparam [11:0] ADDR_PARAM0 = 12'h008;
+  localparam [11:0] ADDR_PARAM1 = 12'h00C;
+  localparam [11:0] ADDR_PARAM2 = 12'h010;
+  localparam [11:0] ADDR_STATUS = 12'h014;
+  localparam [11:0] ADDR_HOST_ENABLE_LO = 12'h020;
+  localparam [11:0] ADDR_HOST_ENABLE_HI = 12'h024;
+  localparam [11:0] ADDR_SCRUB_INTERVAL = 12'h028;
+  localparam [11:0] ADDR_MAINT_CMD = 12'h030;
+  localparam [11:0] ADDR_MAINT_START_LO = 12'h034;
+  localparam [11:0] ADDR_MAINT_START_HI = 12'h038;
+  localparam [11:0] ADDR_MAINT_END_LO = 12'h03C;
+  localparam [11:0] ADDR_MAINT_END_HI = 12'h040;
+  localparam [11:0] ADDR_MAINT_STATUS = 12'h044;
+  localparam [11:0] ADDR_IRQ_STATUS = 12'h050;
+  localparam [11:0] ADDR_IRQ_ENABLE = 12'h054;
+  localparam [11:0] ADDR_ERR_FIRST_INFO = 12'h060;
+  localparam [11:0] ADDR_ERR_FIRST_ADDR_LO = 12'h064;
+  localparam [11:0] ADDR_ERR_FIRST_ADDR_HI = 12'h068;
+  localparam [11:0] ADDR_ERR_FIRST_SYNDROME = 12'h06C;
+  localparam [11:0] ADDR_ERR_LAST_INFO = 12'h070;
+  localparam [11:0] ADDR_ERR_LAST_ADDR_LO = 12'h074;
+  localparam [11:0] ADDR_ERR_LAST_ADDR_HI = 12'h078;
+  localparam [11:0] ADDR_ERR_LAST_SYNDROME = 12'h07C;
+  localparam [11:0] ADDR_ERR_COUNT_CORRECTED = 12'h080;
+  localparam [11:0] ADDR_ERR_COUNT_UNCORRECTED = 12'h084;
+  localparam [11:0] ADDR_ERR_COUNT_OTHER = 12'h088;
+  localparam [11:0] ADDR_ERR_CONTROL = 12'h08C;
+  localparam [11:0] ADDR_COUNTER_BASE = 12'h100;  // LO at base + 8k, HI at base + 8k + 4
+  localparam [11:0] ADDR_COUNTER_CONTROL = 12'h140;
+
+  // FIXED VALUES
+  localparam [31:0] ID_VALUE = 32'h444D_5343;
+  localparam [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam [7:0] HOSTS_FIELD = HOSTS[7:0];
+  localparam [7:0] POINTERS_FIELD = POINTERS[7:0];
+  localparam [7:0] SLICES_FIELD = SLICES[7:0];
+  localparam [7:0] MEM_PORTS_FIELD = MEM_PORTS[7:0];
+  localparam [7:0] CACHE_WAYS_FIELD = CACHE_WAYS[7:0];
+  localparam [7:0] DIR_WAYS_FIELD = DIR_WAYS[7:0];
+  localparam integer CACHE_SETS_LOG = $clog2(CACHE_SETS);
+  localparam integer DIR_SETS_LOG = $clog2(DIR_SETS);
+  localparam [7:0] CACHE_SETS_LOG_FIELD = CACHE_SETS_LOG[7:0];
+  localparam [7:0] DIR_SETS_LOG_FIELD = DIR_SETS_LOG[7:0];
+  localparam [15:0] TRACKERS_FIELD = TRACKERS[15:0];
+  localparam [7:0] EVICT_TRACKERS_FIELD = EVICT_TRACKERS[7:0];
+  localparam [7:0] MAINT_TRACKERS_FIELD = MAINT_TRACKERS[7:0];
+
+  // MAINTENANCE OPCODES
+  localparam [2:0] OP_FLUSH = 3'd1;
+  localparam [2:0] OP_REMOVE_HOST = 3'd4;
+  localparam [2:0] OP_RELEASE_FAILED = 3'd5;
+
+  // INTERRUPT BITS
+  localparam IRQ_BITS = 7;
+  localparam IRQ_CORRECTED = 0;
+  localparam IRQ_UNCORRECTABLE = 1;
+  localparam IRQ_FATAL = 2;
+  localparam IRQ_MEMORY = 3;
+  localparam IRQ_PROTOCOL = 4;
+  localparam IRQ_MAINT_DONE = 5;
+  localparam IRQ_OVERFLOW = 6;
+
+  function [31:0] merge_bytes;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [3:0] strobe;
+    integer lane;
+    begin
+      merge_bytes = old_value;
+      for (lane = 0; lane < 4; lane = lane + 1) begin
+        merge_bytes[lane*8+:8] = strobe[lane] ? new_value[lane*8+:8] : old_value[lane*8+:8];
+      end
+    end
+  endfunction
+
+  // Line address bits 41:32 sit in byte lanes 0 and 1.
+  function [9:0] merge_high;
+    input [9:0] old_value;
+    input [9:0] new_value;
+    input [1:0] strobe;
+    begin
+      merge_high[7:0] = strobe[0] ? new_value[7:0] : old_value[7:0];
+      merge_high[9:8] = strobe[1] ? new_value[9:8] : old_value[9:8];
+    end
+  endfunction
+
+  // ===========================================================================================
+  // APB HANDSHAKE
+  // ===========================================================================================
+  // Read data and the decode are registered in the setup phase, so the access phase
+  // completes at once. A transfer held in the access phase through a reset is decoded again
+  // on each reset cycle.
+  wire capture = s_apb_psel & (~s_apb_penable | rst);
+  wire write_access = s_apb_psel & s_apb_penable & s_apb_pwrite & ~rst;
+  wire [11:0] address = s_apb_paddr;
+  wire [31:0] write_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+  // Only the command and interrupt fields of the masked word are decoded.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] write_word = s_apb_pwdata & write_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function write_hit;
+    input [11:0] target;
+    begin
+      write_hit = write_access & (address == target);
+    end
+  endfunction
+
+  // ===========================================================================================
+  // CONFIGURATION
+  // ===========================================================================================
+  reg [HOSTS-1:0] host_enable_reg;
+  reg [     31:0] scrub_interval_reg;
+  reg [     63:0] host_enable_view;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [     63:0] host_enable_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    host_enable_view = 64'd0;
+    host_enable_view[HOSTS-1:0] = host_enable_reg;
+    host_enable_next = host_enable_view;
+    if (write_hit(ADDR_HOST_ENABLE_LO)) begin
+      host_enable_next[31:0] = merge_bytes(host_enable_view[31:0], s_apb_pwdata, s_apb_pstrb);
+    end
+    if (write_hit(ADDR_HOST_ENABLE_HI)) begin
+      host_enable_next[63:32] = merge_bytes(host_enable_view[63:32], s_apb_pwdata, s_apb_pstrb);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      host_enable_reg    <= {HOSTS{1'b1}};
+      scrub_interval_reg <= 32'd0;
+    end else begin
+      host_enable_reg <= host_enable_next[HOSTS-1:0];
+      if (write_hit(ADDR_SCRUB_INTERVAL)) begin
+        scrub_interval_reg <= merge_bytes(scrub_interval_reg, s_apb_pwdata, s_apb_pstrb);
+      end
+    end
+  end
+
+  assign host_enable    = host_enable_reg;
+  assign scrub_interval = scrub_interval_reg;
+
+  // ===========================================================================================
+  // MAINTENANCE
+  // ===========================================================================================
+  reg [31:0] maint_start_lo_reg;
+  reg [9:0] maint_start_hi_reg;
+  reg [31:0] maint_end_lo_reg;
+  reg [9:0] maint_end_hi_reg;
+  reg maint_start_reg;
+  reg [2:0] maint_op_reg;
+  reg [`DMSC_HOST_ID_W-1:0] maint_host_reg;
+  reg command_pending_reg;  // started, engine not yet busy
+  reg maint_done_seen_reg;
+  reg maint_error_seen_reg;
+  reg command_error_reg;
+
+  wire maint_busy_now = maint_busy | command_pending_reg;
+  wire [2:0] command_op = write_word[2:0];
+  wire [`DMSC_HOST_ID_W-1:0] command_host = write_word[8+:`DMSC_HOST_ID_W];
+  wire command_write = write_hit(ADDR_MAINT_CMD);
+  wire        command_legal = (command_op >= OP_FLUSH) & (command_op <= OP_RELEASE_FAILED) &
+      ((command_op != OP_REMOVE_HOST) | ({1'b0, command_host} < HOST_LIMIT));
+  wire command_accept = command_write & command_legal & ~maint_busy_now;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      maint_start_lo_reg <= 32'd0;
+      maint_start_hi_reg <= 10'd0;
+      maint_end_lo_reg   <= 32'd0;
+      maint_end_hi_reg   <= 10'd0;
+    end else begin
+      if (write_hit(ADDR_MAINT_START_LO)) begin
+        maint_start_lo_reg <= merge_bytes(maint_start_lo_reg, s_apb_pwdata, s_apb_pstrb);
+      end
+      if (write_hit(ADDR_MAINT_START_HI)) begin
+        maint_start_hi_reg <= merge_high(maint_start_hi_reg, s_apb_pwdata[9:0], s_apb_pstrb[1:0]);
+      end
+      if (write_hit(ADDR_MAINT_END_LO)) begin
+        maint_end_lo_reg <= merge_bytes(maint_end_lo_reg, s_apb_pwdata, s_apb_pstrb);
+      end
+      if (write_hit(ADDR_MAINT_END_HI)) begin
+        maint_end_hi_reg <= merge_high(maint_end_hi_reg, s_apb_pwdata[9:0], s_apb_pstrb[1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      maint_start_reg      <= 1'b0;
+      maint_op_reg         <= 3'd0;
+      maint_host_reg       <= {`DMSC_HOST_ID_W{1'b0}};
+      command_pending_reg  <= 1'b0;
+      maint_done_seen_reg  <= 1'b0;
+      maint_error_seen_reg <= 1'b0;
+      command_error_reg    <= 1'b0;
+    end else begin
+      maint_start_reg   <= command_accept;
+      command_error_reg <= command_write & ~command_accept;
+      if (command_accept) begin
+        maint_op_reg   <= command_op;
+        maint_host_reg <= command_host;
+      end
+      if (command_accept) begin
+        command_pending_reg <= 1'b1;
+      end else if (maint_busy || maint_done) begin
+        command_pending_reg <= 1'b0;
+      end
+      if (command_accept) begin
+        maint_done_seen_reg  <= 1'b0;
+        maint_error_seen_reg <= 1'b0;
+      end else if (maint_done) begin
+        maint_done_seen_reg  <= 1'b1;
+        maint_error_seen_reg <= maint_error_seen_reg | maint_error;
+      end
+    end
+  end
+
+  assign maint_start    = maint_start_reg;
+  assign maint_op       = maint_op_reg;
+  assign maint_host     = maint_host_reg;
+  assign maint_start_la = {maint_start_hi_reg, maint_start_lo_reg};
+  assign maint_end_la   = {maint_end_hi_reg, maint_end_lo_reg};
+
+  // ===========================================================================================
+  // ERROR LOG
+  // ===========================================================================================
+  wire [31:0] first_info;
+  wire [`DMSC_LA_W-1:0] first_la;
+  wire [7:0] first_syndrome;
+  wire [31:0] last_info;
+  wire [`DMSC_LA_W-1:0] last_la;
+  wire [7:0] last_syndrome;
+  wire [31:0] count_corrected;
+  wire [31:0] count_uncorrected;
+  wire [31:0] count_other;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire log_overflow;  // shown through its interrupt status bit
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cause_corrected;
+  wire cause_uncorrectable;
+  wire cause_fatal;
+  wire cause_memory;
+  wire cause_protocol;
+  wire cause_overflow;
+  wire log_clear = write_hit(ADDR_ERR_CONTROL) & s_apb_pstrb[0] & s_apb_pwdata[0];
+
+  dmsc_error_log #(
+      .SLICES   (SLICES),
+      .MEM_PORTS(MEM_PORTS),
+      .HOSTS    (HOSTS)
+  ) u_error_log (
+      .clk                 (clk),
+      .rst                 (rst),
+      .clear               (log_clear),
+      .slice_error_valid   (error_valid),
+      .slice_error_type    (error_type),
+      .slice_error_la      (error_la),
+      .slice_error_syndrome(error_syndrome),
+      .slice_error_set     (error_set),
+      .slice_error_way     (error_way),
+      .mem_error_read      (mem_error_read),
+      .mem_error_write     (mem_error_write),
+      .mem_error_la        (mem_error_la),
+      .host_error_valid    (host_error_valid),
+      .host_error_cause    (host_error_cause),
+      .host_error_la       (host_error_la),
+      .reg_error           (command_error_reg),
+      .first_info          (first_info),
+      .first_la            (first_la),
+      .first_syndrome      (first_syndrome),
+      .last_info           (last_info),
+      .last_la             (last_la),
+      .last_syndrome       (last_syndrome),
+      .count_corrected     (count_corrected),
+      .count_uncorrected   (count_uncorrected),
+      .count_other         (count_other),
+      .overflow            (log_overflow),
+      .cause_corrected     (cause_corrected),
+      .cause_uncorrectable (cause_uncorrectable),
+      .cause_fatal         (cause_fatal),
+      .cause_memory        (cause_memory),
+      .cause_protocol      (cause_protocol),
+      .cause_overflow      (cause_overflow)
+  );
+
+  // ===========================================================================================
+  // INTERRUPTS
+  // ===========================================================================================
+  reg [IRQ_BITS-1:0] irq_status_reg;
+  reg [IRQ_BITS-1:0] irq_enable_reg;
+  reg [IRQ_BITS-1:0] irq_status_next;
+  reg [IRQ_BITS-1:0] irq_enable_next;
+  reg [IRQ_BITS-1:0] irq_set;
+  reg                irq_reg;
+
+  always @* begin
+    irq_set = {IRQ_BITS{1'b0}};
+    irq_set[IRQ_CORRECTED] = cause_corrected;
+    irq_set[IRQ_UNCORRECTABLE] = cause_uncorrectable;
+    irq_set[IRQ_FATAL] = cause_fatal;
+    irq_set[IRQ_MEMORY] = cause_memory;
+    irq_set[IRQ_PROTOCOL] = cause_protocol;
+    irq_set[IRQ_MAINT_DONE] = maint_done;
+    irq_set[IRQ_OVERFLOW] = cause_overflow;
+
+    // A cause in the cycle of a write-one-to-clear keeps its bit set.
+    irq_status_next = irq_status_reg;
+    if (write_hit(ADDR_IRQ_STATUS)) begin
+      irq_status_next = irq_status_reg & ~write_word[IRQ_BITS-1:0];
+    end
+    irq_status_next = irq_status_next | irq_set;
+
+    irq_enable_next = irq_enable_reg;
+    if (write_hit(ADDR_IRQ_ENABLE) && s_apb_pstrb[0]) begin
+      irq_enable_next = s_apb_pwdata[IRQ_BITS-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_status_reg <= {IRQ_BITS{1'b0}};
+      irq_enable_reg <= {IRQ_BITS{1'b0}};
+      irq_reg        <= 1'b0;
+    end else begin
+      irq_status_reg <= irq_status_next;
+      irq_enable_reg <= irq_enable_next;
+      irq_reg        <= |(irq_status_next & irq_enable_next);
+    end
+  end
+
+  assign irq = irq_reg;
+
+  // ===========================================================================================
+  // COUNTERS
+  // ===========================================================================================
+  // Counter k sits at ADDR_COUNTER_BASE + 8k in the order of this list.
+  wire [COUNTERS*48-1:0] counters;
+  wire counter_clear = write_hit(ADDR_COUNTER_CONTROL) & s_apb_pstrb[0] & s_apb_pwdata[0];
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(1)
+  ) u_hits (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(event_hit),
+      .count (counters[0*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(1)
+  ) u_misses (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(event_miss),
+      .count (counters[1*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(EVENT_COUNT_W)
+  ) u_broadcast_snoops (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(event_broadcast),
+      .count (counters[2*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(EVENT_COUNT_W)
+  ) u_back_invalidations (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(event_back_invalidate),
+      .count (counters[3*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(EVENT_COUNT_W)
+  ) u_snoops (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(event_snoop),
+      .count (counters[4*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(1)
+  ) u_evictions (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(event_evict),
+      .count (counters[5*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(1)
+  ) u_poisoned_reads (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(event_poison_read),
+      .count (counters[6*48+:48])
+  );
+
+  // HIGH WORD SHADOWS
+  // Reading a low word keeps the high word of the same sample for the next high read.
+  wire        counter_window = (address[11:6] == ADDR_COUNTER_BASE[11:6]) &
+      (address[5:3] != 3'd7) & (address[1:0] == 2'd0);
+  wire [2:0] counter_index = address[5:3];
+  wire counter_high = address[2];
+  reg [15:0] shadow_reg[0:COUNTERS-1];
+  integer counter;
+
+  always @(posedge clk) begin
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
+      if (rst) begin
+        shadow_reg[counter] <= 16'd0;
+      end else if (capture && !s_apb_pwrite && counter_window && !counter_high &&
+                   counter_index == counter[2:0]) begin
+        shadow_reg[counter] <= counters[counter*48+32+:16];
+      end
+    end
+  end
+
+  // ===========================================================================================
+  // READ DECODE
+  // ===========================================================================================
+  reg [31:0] read_value;
+  reg        mapped;
+
+  always @* begin
+    read_value = 32'd0;
+    mapped = 1'b1;
+    if (counter_window) begin
+      read_value = counter_high ? {16'd0, shadow_reg[counter_index]} :
+          counters[counter_index*48+:32];
+    end else begin
+      case (address)
+        ADDR_ID: read_value = ID_VALUE;
+        ADDR_VERSION: read_value = VERSION_VALUE;
+        ADDR_PARAM0: read_value = {MEM_PORTS_FIELD, SLICES_FIELD, POINTERS_FIELD, HOSTS_FIELD};
+        ADDR_PARAM1:
+        read_value = {DIR_SETS_LOG_FIELD, CACHE_SETS_LOG_FIELD, DIR_WAYS_FIELD, CACHE_WAYS_FIELD};
+        ADDR_PARAM2: read_value = {MAINT_TRACKERS_FIELD, EVICT_TRACKERS_FIELD, TRACKERS_FIELD};
+        ADDR_STATUS: read_value = {30'd0, maint_busy_now, &init_done};
+        ADDR_HOST_ENABLE_LO: read_value = host_enable_view[31:0];
+        ADDR_HOST_ENABLE_HI: read_value = host_enable_view[63:32];
+        ADDR_SCRUB_INTERVAL: read_value = scrub_interval_reg;
+        ADDR_MAINT_CMD: read_value = 32'd0;
+        ADDR_MAINT_START_LO: read_value = maint_start_lo_reg;
+        ADDR_MAINT_START_HI: read_value = {22'd0, maint_start_hi_reg};
+        ADDR_MAINT_END_LO: read_value = maint_end_lo_reg;
+        ADDR_MAINT_END_HI: read_value = {22'd0, maint_end_hi_reg};
+        ADDR_MAINT_STATUS:
+        read_value = {29'd0, maint_error_seen_reg, maint_done_seen_reg, maint_busy_now};
+        ADDR_IRQ_STATUS: read_value = {{(32 - IRQ_BITS) {1'b0}}, irq_status_reg};
+        ADDR_IRQ_ENABLE: read_value = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_reg};
+        ADDR_ERR_FIRST_INFO: read_value = first_info;
+        ADDR_ERR_FIRST_ADDR_LO: read_value = first_la[31:0];
+        ADDR_ERR_FIRST_ADDR_HI: read_value = {22'd0, first_la[41:32]};
+        ADDR_ERR_FIRST_SYNDROME: read_value = {24'd0, first_syndrome};
+        ADDR_ERR_LAST_INFO: read_value = last_info;
+        ADDR_ERR_LAST_ADDR_LO: read_value = last_la[31:0];
+        ADDR_ERR_LAST_ADDR_HI: read_value = {22'd0, last_la[41:32]};
+        ADDR_ERR_LAST_SYNDROME: read_value = {24'd0, last_syndrome};
+        ADDR_ERR_COUNT_CORRECTED: read_value = count_corrected;
+        ADDR_ERR_COUNT_UNCORRECTED: read_value = count_uncorrected;
+        ADDR_ERR_COUNT_OTHER: read_value = count_other;
+        ADDR_ERR_CONTROL: read_value = 32'd0;
+        ADDR_COUNTER_CONTROL: read_value = 32'd0;
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  reg [31:0] prdata_reg;
+  reg        pslverr_reg;
+
+  always @(posedge clk) begin
+    if (capture) begin
+      prdata_reg  <= s_apb_pwrite ? 32'd0 : read_value;
+      pslverr_reg <= ~mapped;
+    end else if (rst) begin
+      prdata_reg  <= 32'd0;
+      pslverr_reg <= 1'b0;
+    end
+  end
+
+  assign s_apb_pready  = ~rst;
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pslverr = pslverr_reg;
+
+endmodule

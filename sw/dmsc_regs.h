@@ -1,0 +1,152 @@
+#ifndef DMSC_REGS_H
+#define DMSC_REGS_H
+
+/* Register offsets in bytes from the APB base */
+#define DMSC_ID                     0x000u
+#define DMSC_VERSION                0x004u
+#define DMSC_PARAM0                 0x008u
+#define DMSC_PARAM1                 0x00Cu
+#define DMSC_PARAM2                 0x010u
+#define DMSC_STATUS                 0x014u
+#define DMSC_HOST_ENABLE_LO         0x020u
+#define DMSC_HOST_ENABLE_HI         0x024u
+#define DMSC_SCRUB_INTERVAL         0x028u
+#define DMSC_MAINT_CMD              0x030u
+#define DMSC_MAINT_START_LO         0x034u
+#define DMSC_MAINT_START_HI         0x038u
+#define DMSC_MAINT_END_LO           0x03Cu
+#define DMSC_MAINT_END_HI           0x040u
+#define DMSC_MAINT_STATUS           0x044u
+#define DMSC_IRQ_STATUS             0x050u
+#define DMSC_IRQ_ENABLE             0x054u
+#define DMSC_ERR_FIRST_INFO         0x060u
+#define DMSC_ERR_FIRST_ADDR_LO      0x064u
+#define DMSC_ERR_FIRST_ADDR_HI      0x068u
+#define DMSC_ERR_FIRST_SYNDROME     0x06Cu
+#define DMSC_ERR_LAST_INFO          0x070u
+#define DMSC_ERR_LAST_ADDR_LO       0x074u
+#define DMSC_ERR_LAST_ADDR_HI       0x078u
+#define DMSC_ERR_LAST_SYNDROME      0x07Cu
+#define DMSC_ERR_COUNT_CORRECTED    0x080u
+#define DMSC_ERR_COUNT_UNCORRECTED  0x084u
+#define DMSC_ERR_COUNT_OTHER        0x088u
+#define DMSC_ERR_CONTROL            0x08Cu
+#define DMSC_HITS_LO                0x100u
+#define DMSC_HITS_HI                0x104u
+#define DMSC_MISSES_LO              0x108u
+#define DMSC_MISSES_HI              0x10Cu
+#define DMSC_BROADCAST_SNOOPS_LO    0x110u
+#define DMSC_BROADCAST_SNOOPS_HI    0x114u
+#define DMSC_BACK_INVALIDATIONS_LO  0x118u
+#define DMSC_BACK_INVALIDATIONS_HI  0x11Cu
+#define DMSC_SNOOPS_LO              0x120u
+#define DMSC_SNOOPS_HI              0x124u
+#define DMSC_EVICTIONS_LO           0x128u
+#define DMSC_EVICTIONS_HI           0x12Cu
+#define DMSC_POISONED_READS_LO      0x130u
+#define DMSC_POISONED_READS_HI      0x134u
+#define DMSC_COUNTER_CONTROL        0x140u
+
+/* Fixed values */
+#define DMSC_ID_VALUE               0x444D5343u
+#define DMSC_VERSION_VALUE          0x00010000u
+
+/* PARAM0 */
+#define DMSC_PARAM0_HOSTS_SHIFT          0u
+#define DMSC_PARAM0_HOSTS_MASK           0x000000FFu
+#define DMSC_PARAM0_POINTERS_SHIFT       8u
+#define DMSC_PARAM0_POINTERS_MASK        0x0000FF00u
+#define DMSC_PARAM0_SLICES_SHIFT         16u
+#define DMSC_PARAM0_SLICES_MASK          0x00FF0000u
+#define DMSC_PARAM0_MEM_PORTS_SHIFT      24u
+#define DMSC_PARAM0_MEM_PORTS_MASK       0xFF000000u
+
+/* PARAM1 */
+#define DMSC_PARAM1_CACHE_WAYS_SHIFT     0u
+#define DMSC_PARAM1_CACHE_WAYS_MASK      0x000000FFu
+#define DMSC_PARAM1_DIR_WAYS_SHIFT       8u
+#define DMSC_PARAM1_DIR_WAYS_MASK        0x0000FF00u
+#define DMSC_PARAM1_CACHE_SETS_LOG_SHIFT 16u
+#define DMSC_PARAM1_CACHE_SETS_LOG_MASK  0x00FF0000u
+#define DMSC_PARAM1_DIR_SETS_LOG_SHIFT   24u
+#define DMSC_PARAM1_DIR_SETS_LOG_MASK    0xFF000000u
+
+/* PARAM2 */
+#define DMSC_PARAM2_TRACKERS_SHIFT       0u
+#define DMSC_PARAM2_TRACKERS_MASK        0x0000FFFFu
+#define DMSC_PARAM2_EVICT_TRACKERS_SHIFT 16u
+#define DMSC_PARAM2_EVICT_TRACKERS_MASK  0x00FF0000u
+#define DMSC_PARAM2_MAINT_TRACKERS_SHIFT 24u
+#define DMSC_PARAM2_MAINT_TRACKERS_MASK  0xFF000000u
+
+/* STATUS */
+#define DMSC_STATUS_INIT_DONE            0x00000001u
+#define DMSC_STATUS_MAINT_BUSY           0x00000002u
+
+/* MAINT_CMD */
+#define DMSC_MAINT_CMD_OP_SHIFT          0u
+#define DMSC_MAINT_CMD_OP_MASK           0x00000007u
+#define DMSC_MAINT_CMD_HOST_SHIFT        8u
+#define DMSC_MAINT_CMD_HOST_MASK         0x00003F00u
+
+/* Maintenance opcodes */
+#define DMSC_MAINT_OP_FLUSH_RANGE        1u
+#define DMSC_MAINT_OP_INVALIDATE_RANGE   2u
+#define DMSC_MAINT_OP_DIRECTORY_SCRUB    3u
+#define DMSC_MAINT_OP_REMOVE_HOST        4u
+#define DMSC_MAINT_OP_RELEASE_FAILED     5u
+
+/* MAINT_START_HI and MAINT_END_HI, line address bits 41:32 */
+#define DMSC_MAINT_LA_HI_MASK            0x000003FFu
+
+/* MAINT_STATUS */
+#define DMSC_MAINT_STATUS_BUSY           0x00000001u
+#define DMSC_MAINT_STATUS_DONE           0x00000002u
+#define DMSC_MAINT_STATUS_WRITE_ERROR    0x00000004u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define DMSC_IRQ_CORRECTED               0x00000001u
+#define DMSC_IRQ_UNCORRECTABLE           0x00000002u
+#define DMSC_IRQ_FATAL                   0x00000004u
+#define DMSC_IRQ_MEMORY                  0x00000008u
+#define DMSC_IRQ_PROTOCOL                0x00000010u
+#define DMSC_IRQ_MAINT_DONE              0x00000020u
+#define DMSC_IRQ_LOG_OVERFLOW            0x00000040u
+#define DMSC_IRQ_ALL                     0x0000007Fu
+
+/* ERR_FIRST_INFO and ERR_LAST_INFO */
+#define DMSC_ERR_INFO_TYPE_SHIFT         0u
+#define DMSC_ERR_INFO_TYPE_MASK          0x0000000Fu
+#define DMSC_ERR_INFO_SOURCE_SHIFT       4u
+#define DMSC_ERR_INFO_SOURCE_MASK        0x000000F0u
+#define DMSC_ERR_INFO_WAY_SHIFT          8u
+#define DMSC_ERR_INFO_WAY_MASK           0x00000F00u
+#define DMSC_ERR_INFO_SET_SHIFT          16u
+#define DMSC_ERR_INFO_SET_MASK           0xFFFF0000u
+#define DMSC_ERR_INFO_REGISTER_SOURCE    0xFFFFu /* set field of a refused command */
+
+/* ERR_*_ADDR_HI and ERR_*_SYNDROME */
+#define DMSC_ERR_ADDR_HI_MASK            0x000003FFu
+#define DMSC_ERR_SYNDROME_MASK           0x000000FFu
+
+/* Error types */
+#define DMSC_ERR_NONE                    0u
+#define DMSC_ERR_TAG_CORRECTED           1u
+#define DMSC_ERR_DIR_CORRECTED           2u
+#define DMSC_ERR_DATA_CORRECTED          3u
+#define DMSC_ERR_TAG_ADDRESS_FATAL       4u
+#define DMSC_ERR_STATE_UNCORRECTABLE     5u
+#define DMSC_ERR_DATA_UNCORRECTABLE_CLEAN 6u
+#define DMSC_ERR_DATA_UNCORRECTABLE_DIRTY 7u
+#define DMSC_ERR_MEMORY_READ             8u
+#define DMSC_ERR_MEMORY_WRITE            9u
+#define DMSC_ERR_HOST_PROTOCOL           10u
+
+/* ERR_CONTROL and COUNTER_CONTROL */
+#define DMSC_ERR_CONTROL_CLEAR           0x00000001u
+#define DMSC_COUNTER_CONTROL_CLEAR       0x00000001u
+
+/* Counter high words hold bits 47:32 */
+#define DMSC_COUNTER_HI_MASK             0x0000FFFFu
+
+#endif
