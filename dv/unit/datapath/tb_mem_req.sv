@@ -1,0 +1,785 @@
+// Memory request unit test: random misses and victims against a reordering memory model.
+// Integer indices below use only their low bits.
+/* verilator lint_off UNUSEDSIGNAL */
+module tb;
+
+  parameter TRACKERS = 16;
+  parameter VICTIM_LINES = 4;
+  parameter WRITE_TABLE = 8;
+  parameter FAILED_TABLE = 4;
+  parameter BLOCKED_READS = 2;
+  parameter ADDRESSES = 12;
+  parameter SEED = 1;
+  parameter CYCLES = 40000;
+
+  `include "tb_random.svh"
+
+  localparam TRACKER_W = $clog2(TRACKERS);
+
+  bit clk;
+  initial forever #5 clk = ~clk;
+
+  logic                 rst;
+  logic                 s_miss_valid;
+  logic [TRACKER_W-1:0] s_miss_tracker;
+  logic [         41:0] s_miss_la;
+  logic                 victim_available;
+  logic                 victim_reserve;
+  logic                 s_victim_valid;
+  logic [         41:0] s_victim_la;
+  logic [        511:0] s_victim_data;
+  logic [         63:0] s_victim_strb;
+  logic [          7:0] s_victim_poison;
+  logic                 m_fill_valid;
+  logic                 m_fill_ready;
+  logic [TRACKER_W-1:0] m_fill_tracker;
+  logic [        511:0] m_fill_data;
+  logic [          7:0] m_fill_poison;
+  logic                 m_mrd_valid;
+  logic                 m_mrd_ready;
+  logic [         41:0] m_mrd_la;
+  logic [          7:0] m_mrd_tag;
+  logic                 s_mrd_valid;
+  logic                 s_mrd_ready;
+  logic [          7:0] s_mrd_tag;
+  logic [        511:0] s_mrd_data;
+  logic [          7:0] s_mrd_poison;
+  logic                 s_mrd_error;
+  logic                 m_mwr_valid;
+  logic                 m_mwr_ready;
+  logic [         41:0] m_mwr_la;
+  logic [          7:0] m_mwr_tag;
+  logic [        511:0] m_mwr_data;
+  logic [         63:0] m_mwr_strb;
+  logic [          7:0] m_mwr_poison;
+  logic                 s_mwr_valid;
+  logic [          7:0] s_mwr_tag;
+  logic                 s_mwr_error;
+  logic                 release_all;
+  logic                 error_read;
+  logic                 error_write;
+  logic [         41:0] error_la;
+
+  dmsc_mem_req #(
+      .TRACKERS     (TRACKERS),
+      .VICTIM_LINES (VICTIM_LINES),
+      .WRITE_TABLE  (WRITE_TABLE),
+      .FAILED_TABLE (FAILED_TABLE),
+      .BLOCKED_READS(BLOCKED_READS)
+  ) dut (
+      .clk             (clk),
+      .rst             (rst),
+      .s_miss_valid    (s_miss_valid),
+      .s_miss_tracker  (s_miss_tracker),
+      .s_miss_la       (s_miss_la),
+      .victim_available(victim_available),
+      .victim_reserve  (victim_reserve),
+      .s_victim_valid  (s_victim_valid),
+      .s_victim_la     (s_victim_la),
+      .s_victim_data   (s_victim_data),
+      .s_victim_strb   (s_victim_strb),
+      .s_victim_poison (s_victim_poison),
+      .m_fill_valid    (m_fill_valid),
+      .m_fill_ready    (m_fill_ready),
+      .m_fill_tracker  (m_fill_tracker),
+      .m_fill_data     (m_fill_data),
+      .m_fill_poison   (m_fill_poison),
+      .m_mrd_valid     (m_mrd_valid),
+      .m_mrd_ready     (m_mrd_ready),
+      .m_mrd_la        (m_mrd_la),
+      .m_mrd_tag       (m_mrd_tag),
+      .s_mrd_valid     (s_mrd_valid),
+      .s_mrd_ready     (s_mrd_ready),
+      .s_mrd_tag       (s_mrd_tag),
+      .s_mrd_data      (s_mrd_data),
+      .s_mrd_poison    (s_mrd_poison),
+      .s_mrd_error     (s_mrd_error),
+      .m_mwr_valid     (m_mwr_valid),
+      .m_mwr_ready     (m_mwr_ready),
+      .m_mwr_la        (m_mwr_la),
+      .m_mwr_tag       (m_mwr_tag),
+      .m_mwr_data      (m_mwr_data),
+      .m_mwr_strb      (m_mwr_strb),
+      .m_mwr_poison    (m_mwr_poison),
+      .s_mwr_valid     (s_mwr_valid),
+      .s_mwr_tag       (s_mwr_tag),
+      .s_mwr_error     (s_mwr_error),
+      .release_all     (release_all),
+      .error_read      (error_read),
+      .error_write     (error_write),
+      .error_la        (error_la)
+  );
+
+  // MEMORY MODEL
+  typedef struct {
+    bit [511:0] data;
+    bit [63:0]  strb;
+    bit [7:0]   poison;
+  } line_write_t;
+
+  typedef struct {
+    int          tag;
+    bit [41:0]   la;
+    line_write_t payload;
+    int          due;
+    bit          error;
+  } memory_write_t;
+
+  typedef struct {
+    int        tracker;
+    bit [41:0] la;
+    int        due;
+  } memory_read_t;
+
+  bit [41:0] address_pool[ADDRESSES];
+  bit [511:0] memory_data[bit [41:0]];
+  bit [7:0] memory_poison[bit [41:0]];
+  int accepted_writes[bit [41:0]];
+  int completed_writes[bit [41:0]];
+  line_write_t victim_queue[bit [41:0]][$];
+  memory_write_t memory_writes[$];
+  memory_read_t memory_reads[$];
+  bit hold_la_valid;
+  bit [41:0] hold_la;
+
+  // FAILED-TABLE MODEL
+  bit [41:0] failed[$];
+  bit failed_overflow;
+  bit [41:0] response_la;
+  bit response_valid;
+  bit response_error;
+  bit response_full;
+
+  // TRACKERS
+  bit tracker_busy[TRACKERS];
+  bit tracker_issued[TRACKERS];
+  bit tracker_returned[TRACKERS];
+  bit [41:0] tracker_la[TRACKERS];
+  int tracker_needed[TRACKERS];  // writes to complete before the read may issue
+  bit [511:0] tracker_data[TRACKERS];
+  bit [7:0] tracker_poison[TRACKERS];
+  bit tracker_error[TRACKERS];
+  bit tracker_overflow[TRACKERS];
+
+  // ERROR LOG
+  bit [41:0] expected_write_error[$];
+  bit [41:0] expected_read_error[$];
+
+  int cycle;
+  int tokens;
+  bit spend_tokens;
+  int reads_done;
+  int writes_done;
+  int write_errors;
+  int read_errors;
+  int poisoned_fills;
+  int parked_reads;
+  int chained_writes;
+  int overflows;
+  int miss_percent;
+  int victim_percent;
+  int ready_percent;
+  int error_percent;
+
+  // R CHANNEL
+  bit r_active;
+  bit r_taken;
+  bit fill_taken;
+  bit mrd_taken;
+  bit mwr_taken;
+
+  function automatic logic [511:0] random_line();
+    logic [511:0] value;
+    for (int word = 0; word < 16; word++) value[word*32+:32] = random_word();
+    return value;
+  endfunction
+
+  function automatic bit [511:0] read_memory(bit [41:0] la);
+    if (!memory_data.exists(la)) begin
+      memory_data[la]   = 512'({12{la}});
+      memory_poison[la] = '0;
+    end
+    return memory_data[la];
+  endfunction
+
+  function automatic bit is_failed(bit [41:0] la);
+    foreach (failed[entry]) if (failed[entry] == la) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit la_read_busy(bit [41:0] la);
+    for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+      if (tracker_busy[tracker] && tracker_la[tracker] == la) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int count(bit [41:0] la, ref int table_of[bit [41:0]]);
+    return table_of.exists(la) ? table_of[la] : 0;
+  endfunction
+
+  // The table sees a response one cycle after memory sends it, in the same cycle as a
+  // release driven then, and the release wins.
+  task automatic apply_response();
+    if (!response_valid) return;
+    response_valid = 1'b0;
+    if (response_error) begin
+      if (!is_failed(response_la)) begin
+        if (failed.size() < FAILED_TABLE) failed.push_back(response_la);
+        else begin
+          if (!failed_overflow) overflows++;
+          failed_overflow = 1'b1;
+        end
+      end
+    end else if (response_full) begin
+      foreach (failed[entry]) begin
+        if (failed[entry] == response_la) begin
+          failed.delete(entry);
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic clear_for_reset();
+    // Writes still in flight are dropped with the memory side, which is reset too.
+    accepted_writes.delete();
+    completed_writes.delete();
+    victim_queue.delete();
+    memory_writes.delete();
+    memory_reads.delete();
+    failed.delete();
+    failed_overflow = 1'b0;
+    response_valid  = 1'b0;
+    for (int tracker = 0; tracker < TRACKERS; tracker++) tracker_busy[tracker] = 1'b0;
+    expected_write_error.delete();
+    expected_read_error.delete();
+    tokens = 0;
+    r_active = 1'b0;
+    s_mrd_valid = 1'b0;
+  endtask
+
+  // CHECKS AT THE CLOCK EDGE
+  // Inputs are driven after the falling edge and everything that transfers at the next
+  // rising edge is checked and modelled a step later.
+  task automatic check_transfers();
+    // memory read request
+    mrd_taken = m_mrd_valid && m_mrd_ready;
+    if (mrd_taken) begin
+      int tracker;
+      tracker = int'(m_mrd_tag);
+      if (tracker >= TRACKERS || !tracker_busy[tracker] || tracker_issued[tracker]) begin
+        $fatal(1, "cycle %0d: unexpected read tag %0d", cycle, m_mrd_tag);
+      end
+      if (m_mrd_la != tracker_la[tracker]) $fatal(1, "read tag %0d with wrong address", tracker);
+      if (count(m_mrd_la, completed_writes) < tracker_needed[tracker]) begin
+        $fatal(1, "cycle %0d: read of %h issued before %0d older writes completed", cycle,
+               m_mrd_la, tracker_needed[tracker] - count(m_mrd_la, completed_writes));
+      end
+      tracker_issued[tracker] = 1'b1;
+      memory_reads.push_back('{tracker, m_mrd_la, cycle + 1 + random_below(30)});
+    end
+
+    // memory write
+    mwr_taken = m_mwr_valid && m_mwr_ready;
+    if (mwr_taken) begin
+      line_write_t expected;
+      foreach (memory_writes[entry]) begin
+        if (memory_writes[entry].la == m_mwr_la) begin
+          $fatal(1, "cycle %0d: second write to %h outstanding", cycle, m_mwr_la);
+        end
+        if (memory_writes[entry].tag == int'(m_mwr_tag)) begin
+          $fatal(1, "cycle %0d: write tag %0d reused", cycle, m_mwr_tag);
+        end
+      end
+      if (!victim_queue.exists(m_mwr_la) || victim_queue[m_mwr_la].size() == 0) begin
+        $fatal(1, "cycle %0d: write to %h with no victim", cycle, m_mwr_la);
+      end
+      expected = victim_queue[m_mwr_la].pop_front();
+      if (m_mwr_data != expected.data || m_mwr_strb != expected.strb ||
+          m_mwr_poison != expected.poison) begin
+        $fatal(1, "cycle %0d: write to %h out of order or corrupted", cycle, m_mwr_la);
+      end
+      memory_writes.push_back('{int'(m_mwr_tag), m_mwr_la, expected, cycle + 1 + random_below(40),
+                              random_chance(error_percent)});
+    end
+
+    // read return
+    r_taken = s_mrd_valid && s_mrd_ready;
+    if (r_taken) begin
+      int tracker;
+      tracker                   = int'(s_mrd_tag);
+      tracker_returned[tracker] = 1'b1;
+      tracker_data[tracker]     = s_mrd_data;
+      tracker_poison[tracker]   = s_mrd_poison;
+      tracker_error[tracker]    = s_mrd_error;
+      tracker_overflow[tracker] = failed_overflow;
+      if (s_mrd_error) begin
+        expected_read_error.push_back(tracker_la[tracker]);
+        read_errors++;
+      end
+      r_active = 1'b0;
+    end
+
+    // fill
+    fill_taken = m_fill_valid && m_fill_ready;
+    if (fill_taken) begin
+      int tracker;
+      bit [7:0] plain;
+      bit [7:0] expected_poison;
+      bit either;
+      tracker = int'(m_fill_tracker);
+      if (!tracker_busy[tracker] || !tracker_returned[tracker]) begin
+        $fatal(1, "cycle %0d: unexpected fill for tracker %0d", cycle, tracker);
+      end
+      plain  = tracker_poison[tracker];
+      either = 1'b0;
+      if (tracker_error[tracker] || is_failed(tracker_la[tracker])) begin
+        expected_poison = 8'hff;
+      end else if (tracker_overflow[tracker] != failed_overflow) begin
+        expected_poison = 8'hff;
+        either = 1'b1;
+      end else begin
+        expected_poison = failed_overflow ? 8'hff : plain;
+      end
+      if (m_fill_poison != expected_poison && !(either && m_fill_poison == plain)) begin
+        $fatal(1, "cycle %0d: fill of %h poison %h, expected %h", cycle, tracker_la[tracker],
+               m_fill_poison, expected_poison);
+      end
+      if (m_fill_data != tracker_data[tracker]) begin
+        $fatal(1, "cycle %0d: fill of %h returned other data", cycle, tracker_la[tracker]);
+      end
+      if (m_fill_poison == 8'hff && plain != 8'hff) poisoned_fills++;
+      tracker_busy[tracker] = 1'b0;
+      reads_done++;
+    end
+  endtask
+
+  task automatic check_errors();
+    if (error_read && error_write) $fatal(1, "read and write errors in one cycle");
+    if (error_write) begin
+      if (expected_write_error.size() == 0) $fatal(1, "unexpected write error");
+      if (error_la != expected_write_error.pop_front()) $fatal(1, "write error address");
+    end
+    if (error_read) begin
+      if (expected_read_error.size() == 0) $fatal(1, "unexpected read error");
+      if (error_la != expected_read_error.pop_front()) $fatal(1, "read error address");
+    end
+  endtask
+
+  // MEMORY SIDE
+  task automatic drive_memory();
+    int pick;
+    // write response, one per cycle, in any order
+    s_mwr_valid = 1'b0;
+    pick = -1;
+    foreach (memory_writes[entry]) begin
+      if (memory_writes[entry].due <= cycle &&
+          !(hold_la_valid && memory_writes[entry].la == hold_la) && (pick < 0 || random_chance(
+              30
+          )))
+        pick = entry;
+    end
+    if (pick >= 0) begin
+      memory_write_t write;
+      write = memory_writes[pick];
+      memory_writes.delete(pick);
+      if (!write.error) begin
+        bit [511:0] data;
+        data = read_memory(write.la);
+        for (int byte_index = 0; byte_index < 64; byte_index++) begin
+          if (write.payload.strb[byte_index])
+            data[byte_index*8+:8] = write.payload.data[byte_index*8+:8];
+        end
+        memory_data[write.la] = data;
+        for (int word = 0; word < 8; word++) begin
+          if (write.payload.strb[word*8+:8] != 0)
+            memory_poison[write.la][word] = write.payload.poison[word];
+        end
+      end else begin
+        expected_write_error.push_back(write.la);
+        write_errors++;
+      end
+      completed_writes[write.la] = count(write.la, completed_writes) + 1;
+      writes_done++;
+      s_mwr_valid = 1'b1;
+      s_mwr_tag = 8'(write.tag);
+      s_mwr_error = write.error;
+      response_valid = 1'b1;
+      response_la = write.la;
+      response_error = write.error;
+      response_full = (write.payload.strb == '1);
+    end
+
+    // read data, held until taken
+    if (!r_active) begin
+      pick = -1;
+      foreach (memory_reads[entry]) begin
+        if (memory_reads[entry].due <= cycle && (pick < 0 || random_chance(30))) pick = entry;
+      end
+      s_mrd_valid = 1'b0;
+      if (pick >= 0) begin
+        memory_read_t read;
+        read = memory_reads[pick];
+        memory_reads.delete(pick);
+        r_active = 1'b1;
+        s_mrd_valid = 1'b1;
+        s_mrd_tag = 8'(read.tracker);
+        s_mrd_data = read_memory(read.la);
+        s_mrd_poison = random_chance(10) ? 8'(random_word()) : memory_poison[read.la];
+        s_mrd_error = random_chance(error_percent);
+      end
+    end
+
+    m_mrd_ready  = random_chance(ready_percent);
+    m_mwr_ready  = random_chance(ready_percent);
+    m_fill_ready = random_chance(ready_percent);
+  endtask
+
+  // SLICE SIDE
+  task automatic drive_slice(input bit traffic);
+    s_miss_valid = 1'b0;
+    s_victim_valid = 1'b0;
+    victim_reserve = 1'b0;
+    release_all = 1'b0;
+    if (!traffic) begin
+      if (tokens > 0 && spend_tokens) begin
+        // Spend the remaining reservations on addresses with no read outstanding.
+        for (int attempt = 0; attempt < ADDRESSES; attempt++) begin
+          bit [41:0] la;
+          la = address_pool[random_below(ADDRESSES)];
+          if (!la_read_busy(la)) begin
+            drive_victim(la);
+            break;
+          end
+        end
+      end
+      return;
+    end
+
+    // miss
+    if (random_chance(miss_percent)) begin
+      int start;
+      start = random_below(TRACKERS);
+      for (int step = 0; step < TRACKERS; step++) begin
+        int tracker;
+        bit [41:0] la;
+        tracker = (start + step) % TRACKERS;
+        la = address_pool[random_below(ADDRESSES)];
+        if (!tracker_busy[tracker] && !la_read_busy(la)) begin
+          s_miss_valid = 1'b1;
+          s_miss_tracker = TRACKER_W'(tracker);
+          s_miss_la = la;
+          tracker_busy[tracker] = 1'b1;
+          tracker_issued[tracker] = 1'b0;
+          tracker_returned[tracker] = 1'b0;
+          tracker_la[tracker] = la;
+          tracker_needed[tracker] = count(la, accepted_writes);
+          break;
+        end
+      end
+    end
+
+    // victim into an earlier reservation
+    if (tokens > 0 && random_chance(victim_percent)) begin
+      bit [41:0] la;
+      la = address_pool[random_below(ADDRESSES)];
+      if (!la_read_busy(la)) drive_victim(la);
+    end
+
+    // reservation
+    if (victim_available && random_chance(victim_percent + 10)) begin
+      victim_reserve = 1'b1;
+      tokens++;
+    end
+
+    // release, only with no read outstanding so every fill has one expected outcome
+    if (random_chance(1)) begin
+      bit idle;
+      idle = 1'b1;
+      for (int tracker = 0; tracker < TRACKERS; tracker++) if (tracker_busy[tracker]) idle = 1'b0;
+      if (idle) begin
+        release_all = 1'b1;
+        failed.delete();
+        failed_overflow = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic drive_victim(bit [41:0] la);
+    line_write_t write;
+    write.data = random_line();
+    write.strb = random_chance(60) ? '1 : {random_word(), random_word()};
+    write.poison = random_chance(10) ? 8'(random_word()) : '0;
+    s_victim_valid = 1'b1;
+    s_victim_la = la;
+    s_victim_data = write.data;
+    s_victim_strb = write.strb;
+    s_victim_poison = write.poison;
+    tokens--;
+    victim_queue[la].push_back(write);
+    if (count(la, accepted_writes) != count(la, completed_writes)) chained_writes++;
+    accepted_writes[la] = count(la, accepted_writes) + 1;
+  endtask
+
+  task automatic step(input bit traffic);
+    @(negedge clk);
+    cycle++;
+    check_errors();
+    apply_response();
+    drive_memory();
+    drive_slice(traffic);
+    #1;
+    if (dut.u_read_issue.candidate_park) parked_reads++;
+    check_transfers();
+  endtask
+
+  // WRITE RESPONSE RACE
+  // A read or a second write of an address arrives a few cycles before, with or after the
+  // response that frees the address, and must go out soon after that response.
+  task automatic race_test(input bit read_case, input int offset);
+    bit [41:0] la;
+    int issue;
+    int needed_tokens;
+    la = address_pool[2];
+    hold_la_valid = 1'b1;
+    hold_la = la;
+    error_percent = 0;
+    ready_percent = 100;
+    spend_tokens = 1'b0;
+    issue = -100;
+    needed_tokens = read_case ? 1 : 2;
+    for (int token = 0; token < needed_tokens; token++) begin
+      step(1'b0);
+      victim_reserve = 1'b1;
+      tokens++;
+    end
+    step(1'b0);
+    drive_victim(la);
+    #1;
+    check_transfers();
+    for (int wait_cycle = 0; wait_cycle < 20; wait_cycle++) step(1'b0);
+    if (memory_writes.size() != 1) $fatal(1, "race: first write not at memory");
+
+    for (int race_cycle = -4; race_cycle < 40; race_cycle++) begin
+      @(negedge clk);
+      cycle++;
+      check_errors();
+      apply_response();
+      if (race_cycle == 0) begin
+        hold_la_valid = 1'b0;
+        foreach (memory_writes[entry]) memory_writes[entry].due = cycle;
+      end
+      drive_memory();
+      drive_slice(1'b0);
+      if (race_cycle == 0 && !s_mwr_valid) $fatal(1, "race: response not sent");
+      if (race_cycle == offset) begin
+        if (read_case) begin
+          s_miss_valid = 1'b1;
+          s_miss_tracker = '0;
+          s_miss_la = la;
+          tracker_busy[0] = 1'b1;
+          tracker_issued[0] = 1'b0;
+          tracker_returned[0] = 1'b0;
+          tracker_la[0] = la;
+          tracker_needed[0] = count(la, accepted_writes);
+        end else begin
+          drive_victim(la);
+        end
+      end
+      #1;
+      if (read_case && m_mrd_valid && m_mrd_ready && m_mrd_la == la) issue = race_cycle;
+      if (!read_case && m_mwr_valid && m_mwr_ready && m_mwr_la == la) issue = race_cycle;
+      check_transfers();
+    end
+    if (issue < 0 || issue > (offset > 0 ? offset : 0) + 10) begin
+      $fatal(1, "race %s offset %0d: issued at %0d", read_case ? "read" : "write", offset, issue);
+    end
+    spend_tokens = 1'b1;
+    for (int drain = 0; drain < 200 && !all_idle(); drain++) step(1'b0);
+    if (!all_idle()) $fatal(1, "race traffic not drained");
+  endtask
+
+  function automatic bit all_idle();
+    for (int tracker = 0; tracker < TRACKERS; tracker++) if (tracker_busy[tracker]) return 1'b0;
+    foreach (victim_queue[la]) if (victim_queue[la].size() != 0) return 1'b0;
+    return memory_writes.size() == 0 && memory_reads.size() == 0 && !r_active && tokens == 0;
+  endfunction
+
+  initial begin
+    random_seed();
+    for (int address = 0; address < ADDRESSES; address++) begin
+      address_pool[address] = {random_word() [9:0], random_word()};
+    end
+    rst = 1'b1;
+    s_miss_valid = 1'b0;
+    s_miss_tracker = '0;
+    s_miss_la = '0;
+    victim_reserve = 1'b0;
+    s_victim_valid = 1'b0;
+    s_victim_la = '0;
+    s_victim_data = '0;
+    s_victim_strb = '0;
+    s_victim_poison = '0;
+    m_fill_ready = 1'b0;
+    m_mrd_ready = 1'b0;
+    s_mrd_valid = 1'b0;
+    s_mrd_tag = '0;
+    s_mrd_data = '0;
+    s_mrd_poison = '0;
+    s_mrd_error = 1'b0;
+    m_mwr_ready = 1'b0;
+    s_mwr_valid = 1'b0;
+    s_mwr_tag = '0;
+    s_mwr_error = 1'b0;
+    release_all = 1'b0;
+    hold_la_valid = 1'b0;
+    spend_tokens = 1'b1;
+    cycle = 0;
+    tokens = 0;
+    reads_done = 0;
+    writes_done = 0;
+    write_errors = 0;
+    read_errors = 0;
+    poisoned_fills = 0;
+    parked_reads = 0;
+    chained_writes = 0;
+    overflows = 0;
+    failed_overflow = 1'b0;
+    response_valid = 1'b0;
+    r_active = 1'b0;
+    miss_percent = 40;
+    victim_percent = 30;
+    ready_percent = 70;
+    error_percent = 5;
+    for (int tracker = 0; tracker < TRACKERS; tracker++) tracker_busy[tracker] = 1'b0;
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
+
+    for (int step_count = 0; step_count < CYCLES; step_count++) begin
+      if (step_count % 1000 == 0) begin
+        miss_percent   = 10 + random_below(90);
+        victim_percent = 10 + random_below(60);
+        ready_percent  = (random_below(4) == 0) ? 100 : 20 + random_below(80);
+        error_percent  = random_below(3) == 0 ? 20 : 2;
+      end
+
+      if (step_count == CYCLES / 2) begin
+        // Reset in traffic, then a miss and a reservation in the first cycle after it.
+        @(negedge clk);
+        cycle++;
+        rst = 1'b1;
+        @(negedge clk);
+        cycle++;
+        rst = 1'b0;
+        clear_for_reset();
+        s_mwr_valid  = 1'b0;
+        miss_percent = 100;
+        drive_slice(1'b1);
+        if (!victim_available) $fatal(1, "no victim entry after reset");
+        if (!victim_reserve) begin
+          victim_reserve = 1'b1;
+          tokens++;
+        end
+        if (!s_miss_valid) $fatal(1, "no miss after reset");
+        #1;
+        check_transfers();
+        continue;
+      end
+
+      step(1'b1);
+    end
+
+    // DRAIN
+    ready_percent = 100;
+    for (int drain = 0; drain < 2000 && !all_idle(); drain++) step(1'b0);
+    repeat (4) step(1'b0);
+    if (!all_idle()) $fatal(1, "traffic not drained");
+    if (expected_write_error.size() != 0 || expected_read_error.size() != 0) begin
+      $fatal(1, "error pulses missing");
+    end
+    if (!victim_available || int'(dut.victim_credit_reg) != VICTIM_LINES ||
+        int'(dut.table_credit_reg) != WRITE_TABLE) begin
+      $fatal(1, "reservations not returned");
+    end
+
+    // BLOCKED READ DOES NOT STALL OTHERS
+    // A read waits behind an unanswered write while a read of another address goes out.
+    begin
+      bit [41:0] blocked_la;
+      bit [41:0] other_la;
+      int blocked_issue;
+      int other_issue;
+      blocked_la = address_pool[0];
+      other_la = address_pool[1];
+      hold_la_valid = 1'b1;
+      hold_la = blocked_la;
+      error_percent = 0;
+      spend_tokens = 1'b0;
+      step(1'b0);
+      victim_reserve = 1'b1;
+      tokens++;
+      #1;
+      step(1'b0);
+      victim_reserve = 1'b0;
+      drive_victim(blocked_la);
+      #1;
+      check_transfers();
+      for (int wait_cycle = 0; wait_cycle < 20; wait_cycle++) step(1'b0);
+      if (memory_writes.size() != 1) $fatal(1, "held write not at memory");
+      blocked_issue = -1;
+      other_issue   = -1;
+      for (int wait_cycle = 0; wait_cycle < 60; wait_cycle++) begin
+        @(negedge clk);
+        cycle++;
+        check_errors();
+        apply_response();
+        drive_memory();
+        drive_slice(1'b0);
+        if (wait_cycle == 0 || wait_cycle == 1) begin
+          s_miss_valid = 1'b1;
+          s_miss_tracker = TRACKER_W'(wait_cycle);
+          s_miss_la = (wait_cycle == 0) ? blocked_la : other_la;
+          tracker_busy[wait_cycle] = 1'b1;
+          tracker_issued[wait_cycle] = 1'b0;
+          tracker_returned[wait_cycle] = 1'b0;
+          tracker_la[wait_cycle] = s_miss_la;
+          tracker_needed[wait_cycle] = count(s_miss_la, accepted_writes);
+        end
+        if (wait_cycle == 40) hold_la_valid = 1'b0;
+        #1;
+        if (m_mrd_valid && m_mrd_ready) begin
+          if (m_mrd_la == blocked_la) blocked_issue = wait_cycle;
+          if (m_mrd_la == other_la) other_issue = wait_cycle;
+        end
+        check_transfers();
+      end
+      spend_tokens = 1'b1;
+      if (other_issue < 0 || other_issue > 10) $fatal(1, "read behind a blocked read stalled");
+      if (blocked_issue <= 40) $fatal(1, "blocked read issued at %0d", blocked_issue);
+      for (int drain = 0; drain < 200 && !all_idle(); drain++) step(1'b0);
+      if (!all_idle()) $fatal(1, "directed traffic not drained");
+    end
+
+    for (int offset = -3; offset <= 3; offset++) begin
+      race_test(1'b1, offset);
+      race_test(1'b0, offset);
+    end
+
+    if (write_errors == 0 || read_errors == 0 || poisoned_fills == 0 || parked_reads == 0 ||
+        chained_writes == 0 || overflows == 0 || reads_done < CYCLES / 20) begin
+      $fatal(
+          1,
+          "weak coverage: %0d write errors, %0d read errors, %0d poisoned, %0d parked, %0d chained, %0d overflows, %0d reads",
+          write_errors, read_errors, poisoned_fills, parked_reads, chained_writes, overflows,
+          reads_done);
+    end
+    $display(
+        "PASS mem_req TRACKERS=%0d VICTIM_LINES=%0d WRITE_TABLE=%0d FAILED_TABLE=%0d SEED=%0d (%0d reads, %0d writes, %0d parked, %0d chained, %0d write errors, %0d overflows)",
+        TRACKERS, VICTIM_LINES, WRITE_TABLE, FAILED_TABLE, SEED, reads_done, writes_done,
+        parked_reads, chained_writes, write_errors, overflows);
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

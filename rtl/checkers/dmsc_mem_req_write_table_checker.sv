@@ -1,0 +1,69 @@
+// Assertions on the pending-write table and its per-address chains.
+module dmsc_mem_req_write_table_checker #(
+    parameter WRITE_TABLE = 8
+) (
+    input                                                     clk,
+    input                                                     rst,
+    input                                                     alloc_valid,
+    input                                                     free_entry_found,
+    input                                                     issue_fire,
+    input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] issue_index,
+    input                                                     free_valid,
+    input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] free_index,
+    input [                                  WRITE_TABLE-1:0] valid_reg,
+    input [                                  WRITE_TABLE-1:0] issued_reg,
+    input [                                  WRITE_TABLE-1:0] waiting_reg,
+    input [                                  WRITE_TABLE-1:0] tail_reg,
+    input [                                             41:0] la_reg          [WRITE_TABLE]
+);
+
+  // ONE WRITE PER ADDRESS
+  // Among the entries of one address, at most one is issued, at most one is not waiting
+  // and exactly one is the tail.
+  logic chain_error;
+
+  always_comb begin
+    chain_error = 1'b0;
+    for (int first = 0; first < WRITE_TABLE; first++) begin
+      int issued;
+      int running;
+      int tails;
+      issued  = 0;
+      running = 0;
+      tails   = 0;
+      if (valid_reg[first]) begin
+        for (int second = 0; second < WRITE_TABLE; second++) begin
+          if (valid_reg[second] && la_reg[second] == la_reg[first]) begin
+            issued += int'(issued_reg[second]);
+            running += int'(!waiting_reg[second]);
+            tails += int'(tail_reg[second]);
+          end
+        end
+        if (issued > 1 || running > 1 || tails != 1) chain_error = 1'b1;
+      end
+    end
+  end
+
+  a_one_write_per_address :
+  assert property (@(posedge clk) disable iff (rst) !chain_error);
+
+  // ENTRY LIFE
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (rst) alloc_valid |-> free_entry_found);
+
+  a_issue_once :
+  assert property (@(posedge clk) disable iff (rst) issue_fire |-> valid_reg[issue_index] &&
+      !issued_reg[issue_index] && !waiting_reg[issue_index]);
+
+  a_free_issued :
+  assert property (@(posedge clk) disable iff (rst) free_valid |-> valid_reg[free_index] &&
+      issued_reg[free_index]);
+
+  a_waiting_not_issued :
+  assert property (@(posedge clk) disable iff (rst) (valid_reg & waiting_reg & issued_reg) == '0);
+
+endmodule
+
+bind dmsc_mem_req_write_table dmsc_mem_req_write_table_checker #(
+    .WRITE_TABLE(WRITE_TABLE)
+) u_checker (.*);

@@ -1,0 +1,285 @@
+// Banked cache line store with SECDED and poison per word and a bank write queue.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+
+module dmsc_data_array #(
+    parameter CACHE_WAYS        = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS        = `DMSC_CFG_CACHE_SETS,
+    parameter DATA_BANKS        = 8,
+    parameter TAG_W             = 8,
+    parameter WRITE_QUEUE_DEPTH = 8
+) (
+    input clk,
+    input rst,
+
+    // P4 COMMAND
+    input                          s_cmd_valid,
+    input                          s_cmd_write,
+    input [$clog2(CACHE_SETS)-1:0] s_cmd_set,
+    input [$clog2(CACHE_WAYS)-1:0] s_cmd_way,
+    input [             TAG_W-1:0] s_cmd_tag,
+    input [      `DMSC_LINE_W-1:0] s_cmd_data,
+    input [  `DMSC_LINE_WORDS-1:0] s_cmd_poison,
+
+    // P6 READ RESULT
+    output                        m_rd_valid,
+    output [           TAG_W-1:0] m_rd_tag,
+    output [    `DMSC_LINE_W-1:0] m_rd_data,
+    output [`DMSC_LINE_WORDS-1:0] m_rd_poison,
+    output [`DMSC_LINE_WORDS-1:0] m_rd_single,
+    output [`DMSC_LINE_WORDS-1:0] m_rd_double,
+    output [                 7:0] m_rd_syndrome,
+
+    // BANK WRITE QUEUE
+    input                           s_bwq_valid,
+    output                          s_bwq_ready,
+    input  [$clog2(CACHE_SETS)-1:0] s_bwq_set,
+    input  [$clog2(CACHE_WAYS)-1:0] s_bwq_way,
+    input  [             TAG_W-1:0] s_bwq_tag,
+    input  [      `DMSC_LINE_W-1:0] s_bwq_data,
+    input  [  `DMSC_LINE_WORDS-1:0] s_bwq_poison,
+    output                          m_bwq_done_valid,
+    output [             TAG_W-1:0] m_bwq_done_tag
+);
+
+  localparam SET_W = $clog2(CACHE_SETS);
+  localparam WAY_W = $clog2(CACHE_WAYS);
+  localparam BANK_W = $clog2(DATA_BANKS);
+  localparam BANK_INDEX_W = (DATA_BANKS > 1) ? BANK_W : 1;
+  localparam ROW_W = SET_W - BANK_W;
+  localparam BANK_ADDRESS_W = ROW_W + WAY_W;
+  localparam BANK_DEPTH = (CACHE_SETS >> BANK_W) * CACHE_WAYS;
+  localparam WORDS = `DMSC_LINE_WORDS;
+  localparam WORD_W = `DMSC_WORD_W;
+  localparam LINE_W = `DMSC_LINE_W;
+
+  // The code covers the poison bit with the data, so a flipped poison bit is corrected
+  // like any other and never hides a poisoned word.
+  localparam CODE_DATA_W = WORD_W + 1;
+  localparam CHECK_W = 8;  // seven Hamming bits and one overall parity bit
+  localparam STORE_WORD_W = CODE_DATA_W + CHECK_W;
+  localparam STORE_LINE_W = STORE_WORD_W * WORDS;
+  localparam QUEUE_W = TAG_W + SET_W + WAY_W + WORDS + LINE_W;
+  localparam QUEUE_LEVEL_W = $clog2(WRITE_QUEUE_DEPTH + 1);
+
+  // P5 COMMAND
+  reg              cmd_valid_reg;
+  reg              cmd_write_reg;
+  reg [ SET_W-1:0] cmd_set_reg;
+  reg [ WAY_W-1:0] cmd_way_reg;
+  reg [ TAG_W-1:0] cmd_tag_reg;
+  reg [LINE_W-1:0] cmd_data_reg;
+  reg [ WORDS-1:0] cmd_poison_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_valid_reg <= 1'b0;
+    end else begin
+      cmd_valid_reg <= s_cmd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_cmd_valid) begin
+      cmd_write_reg  <= s_cmd_write;
+      cmd_set_reg    <= s_cmd_set;
+      cmd_way_reg    <= s_cmd_way;
+      cmd_tag_reg    <= s_cmd_tag;
+      cmd_data_reg   <= s_cmd_data;
+      cmd_poison_reg <= s_cmd_poison;
+    end
+  end
+
+  wire [  BANK_INDEX_W-1:0] cmd_bank;
+  wire [BANK_ADDRESS_W-1:0] cmd_address;
+
+  // BANK WRITE QUEUE
+  wire                      queue_valid;
+  wire [       QUEUE_W-1:0] queue_data;
+  wire                      queue_write;
+  // The level is read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ QUEUE_LEVEL_W-1:0] queue_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dmsc_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(WRITE_QUEUE_DEPTH)
+  ) u_write_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_bwq_valid),
+      .s_ready(s_bwq_ready),
+      .s_data ({s_bwq_tag, s_bwq_set, s_bwq_way, s_bwq_poison, s_bwq_data}),
+      .m_valid(queue_valid),
+      .m_ready(queue_write),
+      .m_data (queue_data),
+      .level  (queue_level)
+  );
+
+  wire [         TAG_W-1:0] queue_tag = queue_data[QUEUE_W-1-:TAG_W];
+  wire [         SET_W-1:0] queue_set = queue_data[WAY_W+WORDS+LINE_W+:SET_W];
+  wire [         WAY_W-1:0] queue_way = queue_data[WORDS+LINE_W+:WAY_W];
+  wire [         WORDS-1:0] queue_poison = queue_data[LINE_W+:WORDS];
+  wire [        LINE_W-1:0] queue_line = queue_data[LINE_W-1:0];
+  wire [  BANK_INDEX_W-1:0] queue_bank;
+  wire [BANK_ADDRESS_W-1:0] queue_address;
+
+  // BANK SELECT
+  // The low set bits pick the bank, and the rest of the set with the way address a line.
+  generate
+    if (DATA_BANKS > 1) begin : g_banked
+      assign cmd_bank      = cmd_set_reg[BANK_W-1:0];
+      assign cmd_address   = {cmd_set_reg[SET_W-1:BANK_W], cmd_way_reg};
+      assign queue_bank    = queue_set[BANK_W-1:0];
+      assign queue_address = {queue_set[SET_W-1:BANK_W], queue_way};
+    end else begin : g_single
+      assign cmd_bank      = 1'b0;
+      assign cmd_address   = {cmd_set_reg, cmd_way_reg};
+      assign queue_bank    = 1'b0;
+      assign queue_address = {queue_set, queue_way};
+    end
+  endgenerate
+
+  // The head write takes its bank only when the P5 command does not use it.
+  assign queue_write = queue_valid & ~(cmd_valid_reg & (queue_bank == cmd_bank));
+
+  reg             done_valid_reg;
+  reg [TAG_W-1:0] done_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      done_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= queue_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_write) begin
+      done_tag_reg <= queue_tag;
+    end
+  end
+
+  assign m_bwq_done_valid = done_valid_reg;
+  assign m_bwq_done_tag   = done_tag_reg;
+
+  // ENCODE
+  wire [STORE_LINE_W-1:0] cmd_store;
+  wire [STORE_LINE_W-1:0] queue_store;
+
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_encode
+      wire [CODE_DATA_W-1:0] cmd_word = {cmd_poison_reg[word], cmd_data_reg[word*WORD_W+:WORD_W]};
+      wire [CODE_DATA_W-1:0] queue_word = {queue_poison[word], queue_line[word*WORD_W+:WORD_W]};
+      wire [    CHECK_W-1:0] cmd_check;
+      wire [    CHECK_W-1:0] queue_check;
+
+      dmsc_secded_encode #(
+          .DATA_W(CODE_DATA_W)
+      ) u_cmd_encode (
+          .data (cmd_word),
+          .check(cmd_check)
+      );
+
+      dmsc_secded_encode #(
+          .DATA_W(CODE_DATA_W)
+      ) u_queue_encode (
+          .data (queue_word),
+          .check(queue_check)
+      );
+
+      assign cmd_store[word*STORE_WORD_W+:STORE_WORD_W]   = {cmd_check, cmd_word};
+      assign queue_store[word*STORE_WORD_W+:STORE_WORD_W] = {queue_check, queue_word};
+    end
+  endgenerate
+
+  // BANKS
+  wire [STORE_LINE_W-1:0] bank_read_data[0:DATA_BANKS-1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < DATA_BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_INDEX_W-1:0] BANK_ID = bank;
+      wire cmd_hit = cmd_valid_reg & (cmd_bank == BANK_ID);
+      wire queue_hit = queue_write & (queue_bank == BANK_ID);
+
+      dmsc_ram_sp #(
+          .WIDTH(STORE_LINE_W),
+          .DEPTH(BANK_DEPTH)
+      ) u_ram (
+          .clk       (clk),
+          .enable    (cmd_hit | queue_hit),
+          .write     (cmd_hit ? cmd_write_reg : 1'b1),
+          .address   (cmd_hit ? cmd_address : queue_address),
+          .write_data(cmd_hit ? cmd_store : queue_store),
+          .read_data (bank_read_data[bank])
+      );
+    end
+  endgenerate
+
+  // P6 READ
+  reg                    read_valid_reg;
+  reg [BANK_INDEX_W-1:0] read_bank_reg;
+  reg [       TAG_W-1:0] read_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= cmd_valid_reg & ~cmd_write_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_valid_reg && !cmd_write_reg) begin
+      read_bank_reg <= cmd_bank;
+      read_tag_reg  <= cmd_tag_reg;
+    end
+  end
+
+  wire [ STORE_LINE_W-1:0] read_store = bank_read_data[read_bank_reg];
+
+  // CORRECT
+  wire [WORDS*CHECK_W-1:0] word_syndrome;
+
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_decode
+      wire [STORE_WORD_W-1:0] stored = read_store[word*STORE_WORD_W+:STORE_WORD_W];
+      wire [ CODE_DATA_W-1:0] corrected;
+
+      dmsc_secded_decode #(
+          .DATA_W(CODE_DATA_W)
+      ) u_decode (
+          .data        (stored[CODE_DATA_W-1:0]),
+          .check       (stored[STORE_WORD_W-1:CODE_DATA_W]),
+          .corrected   (corrected),
+          .syndrome    (word_syndrome[word*CHECK_W+:CHECK_W]),
+          .single_error(m_rd_single[word]),
+          .double_error(m_rd_double[word])
+      );
+
+      assign m_rd_data[word*WORD_W+:WORD_W] = corrected[WORD_W-1:0];
+      assign m_rd_poison[word] = corrected[WORD_W];
+    end
+  endgenerate
+
+  // FIRST FAILING SYNDROME
+  reg [CHECK_W-1:0] first_syndrome;
+  integer scan;
+
+  always @* begin
+    first_syndrome = {CHECK_W{1'b0}};
+    for (scan = WORDS - 1; scan >= 0; scan = scan - 1) begin
+      if (|word_syndrome[scan*CHECK_W+:CHECK_W]) begin
+        first_syndrome = word_syndrome[scan*CHECK_W+:CHECK_W];
+      end
+    end
+  end
+
+  assign m_rd_valid    = read_valid_reg;
+  assign m_rd_tag      = read_tag_reg;
+  assign m_rd_syndrome = first_syndrome;
+
+endmodule

@@ -1,0 +1,403 @@
+// Memory request unit of a slice: misses, victim writes, write ordering and fills.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+
+module dmsc_mem_req #(
+    parameter TRACKERS      = `DMSC_CFG_TRACKERS,
+    parameter VICTIM_LINES  = `DMSC_CFG_VICTIM_LINES,
+    parameter WRITE_TABLE   = `DMSC_CFG_WRITE_TABLE,
+    parameter FAILED_TABLE  = `DMSC_CFG_FAILED_TABLE,
+    parameter BLOCKED_READS = 8
+) (
+    input clk,
+    input rst,
+
+    // MISSES FROM P4
+    input                        s_miss_valid,
+    input [$clog2(TRACKERS)-1:0] s_miss_tracker,
+    input [      `DMSC_LA_W-1:0] s_miss_la,
+
+    // VICTIM RESERVATION AT P0
+    output victim_available,
+    input  victim_reserve,
+
+    // VICTIM AND WRITE-AROUND DATA
+    input                         s_victim_valid,
+    input [       `DMSC_LA_W-1:0] s_victim_la,
+    input [     `DMSC_LINE_W-1:0] s_victim_data,
+    input [`DMSC_LINE_MASK_W-1:0] s_victim_strb,
+    input [ `DMSC_LINE_WORDS-1:0] s_victim_poison,
+
+    // FILLS
+    output                        m_fill_valid,
+    input                         m_fill_ready,
+    output [$clog2(TRACKERS)-1:0] m_fill_tracker,
+    output [    `DMSC_LINE_W-1:0] m_fill_data,
+    output [`DMSC_LINE_WORDS-1:0] m_fill_poison,
+
+    // MEMORY READS
+    output                       m_mrd_valid,
+    input                        m_mrd_ready,
+    output [     `DMSC_LA_W-1:0] m_mrd_la,
+    output [`DMSC_MEM_TAG_W-1:0] m_mrd_tag,
+
+    input                         s_mrd_valid,
+    output                        s_mrd_ready,
+    // Tags above the tracker or table index are zero.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [ `DMSC_MEM_TAG_W-1:0] s_mrd_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [    `DMSC_LINE_W-1:0] s_mrd_data,
+    input  [`DMSC_LINE_WORDS-1:0] s_mrd_poison,
+    input                         s_mrd_error,
+
+    // MEMORY WRITES
+    output                         m_mwr_valid,
+    input                          m_mwr_ready,
+    output [       `DMSC_LA_W-1:0] m_mwr_la,
+    output [  `DMSC_MEM_TAG_W-1:0] m_mwr_tag,
+    output [     `DMSC_LINE_W-1:0] m_mwr_data,
+    output [`DMSC_LINE_MASK_W-1:0] m_mwr_strb,
+    output [ `DMSC_LINE_WORDS-1:0] m_mwr_poison,
+
+    input                       s_mwr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [`DMSC_MEM_TAG_W-1:0] s_mwr_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input                       s_mwr_error,
+
+    // FAILED-WRITE RELEASE
+    input release_all,
+
+    // ERRORS
+    output                  error_read,
+    output                  error_write,
+    output [`DMSC_LA_W-1:0] error_la
+);
+
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam LA_W = `DMSC_LA_W;
+  localparam LINE_W = `DMSC_LINE_W;
+  localparam MASK_W = `DMSC_LINE_MASK_W;
+  localparam WORDS = `DMSC_LINE_WORDS;
+  localparam TAG_W = `DMSC_MEM_TAG_W;
+  localparam INDEX_W = (WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1;
+  localparam SLOT_W = (VICTIM_LINES > 1) ? $clog2(VICTIM_LINES) : 1;
+  localparam VICTIM_COUNT_W = $clog2(VICTIM_LINES + 1);
+  localparam TABLE_COUNT_W = $clog2(WRITE_TABLE + 1);
+  localparam FILL_W = TRACKER_W + WORDS + LINE_W;
+
+  // WRITE RESPONSE STAGE
+  reg               b_valid_reg;
+  reg [INDEX_W-1:0] b_index_reg;
+  reg               b_error_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= s_mwr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_mwr_valid) begin
+      b_index_reg <= s_mwr_tag[INDEX_W-1:0];
+      b_error_reg <= s_mwr_error;
+    end
+  end
+
+  wire                      write_failed = b_valid_reg & b_error_reg;
+
+  // RESERVATIONS
+  // A reservation takes a victim slot, freed when memory accepts the write, and a table
+  // entry, freed by the write response.
+  reg  [VICTIM_COUNT_W-1:0] victim_credit_reg;
+  reg  [ TABLE_COUNT_W-1:0] table_credit_reg;
+  wire                      write_accept = m_mwr_valid & m_mwr_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      victim_credit_reg <= VICTIM_LINES[VICTIM_COUNT_W-1:0];
+      table_credit_reg  <= WRITE_TABLE[TABLE_COUNT_W-1:0];
+    end else begin
+      victim_credit_reg <= victim_credit_reg - {{(VICTIM_COUNT_W - 1) {1'b0}}, victim_reserve}
+          + {{(VICTIM_COUNT_W - 1) {1'b0}}, write_accept};
+      table_credit_reg <= table_credit_reg - {{(TABLE_COUNT_W - 1) {1'b0}}, victim_reserve}
+          + {{(TABLE_COUNT_W - 1) {1'b0}}, b_valid_reg};
+    end
+  end
+
+  assign victim_available = (victim_credit_reg != {VICTIM_COUNT_W{1'b0}}) &
+      (table_credit_reg != {TABLE_COUNT_W{1'b0}});
+
+  // VICTIM BUFFER
+  wire [SLOT_W-1:0] victim_slot;
+  wire              buffer_read;
+  wire [SLOT_W-1:0] buffer_read_slot;
+  wire [LINE_W-1:0] buffer_data;
+  wire [MASK_W-1:0] buffer_strb;
+  wire [ WORDS-1:0] buffer_poison;
+  reg               w2_valid_reg;
+  reg  [SLOT_W-1:0] w2_slot_reg;
+
+  dmsc_mem_req_victim_buffer #(
+      .VICTIM_LINES(VICTIM_LINES)
+  ) u_victim_buffer (
+      .clk         (clk),
+      .rst         (rst),
+      .write_valid (s_victim_valid),
+      .write_data  (s_victim_data),
+      .write_strb  (s_victim_strb),
+      .write_poison(s_victim_poison),
+      .write_slot  (victim_slot),
+      .read_enable (buffer_read),
+      .read_slot   (buffer_read_slot),
+      .read_data   (buffer_data),
+      .read_strb   (buffer_strb),
+      .read_poison (buffer_poison),
+      .free_valid  (write_accept),
+      .free_slot   (w2_slot_reg)
+  );
+
+  // PENDING-WRITE TABLE
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [INDEX_W-1:0] alloc_index;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   LA_W-1:0] lookup_la;
+  wire               lookup_blocked;
+  wire [INDEX_W-1:0] lookup_wait_index;
+  wire               issue_enable;
+  wire               issue_valid;
+  wire [INDEX_W-1:0] issue_index;
+  wire [   LA_W-1:0] issue_la;
+  wire [   LA_W-1:0] free_la;
+  wire               free_full;
+
+  dmsc_mem_req_write_table #(
+      .WRITE_TABLE (WRITE_TABLE),
+      .VICTIM_LINES(VICTIM_LINES)
+  ) u_write_table (
+      .clk              (clk),
+      .rst              (rst),
+      .alloc_valid      (s_victim_valid),
+      .alloc_la         (s_victim_la),
+      .alloc_slot       (victim_slot),
+      .alloc_full       (&s_victim_strb),
+      .alloc_index      (alloc_index),
+      .lookup_la        (lookup_la),
+      .lookup_blocked   (lookup_blocked),
+      .lookup_wait_index(lookup_wait_index),
+      .issue_enable     (issue_enable),
+      .issue_valid      (issue_valid),
+      .issue_index      (issue_index),
+      .issue_slot       (buffer_read_slot),
+      .issue_la         (issue_la),
+      .free_valid       (b_valid_reg),
+      .free_index       (b_index_reg),
+      .free_la          (free_la),
+      .free_full        (free_full)
+  );
+
+  // WRITE ISSUE
+  // Stage one reads the victim buffer and stage two holds the write for memory. A new
+  // read starts only when stage one moves on, so the buffer output holds while it waits.
+  reg                w1_valid_reg;
+  reg  [INDEX_W-1:0] w1_index_reg;
+  reg  [ SLOT_W-1:0] w1_slot_reg;
+  reg  [   LA_W-1:0] w1_la_reg;
+  reg  [INDEX_W-1:0] w2_index_reg;
+  reg  [   LA_W-1:0] w2_la_reg;
+  reg  [ LINE_W-1:0] w2_data_reg;
+  reg  [ MASK_W-1:0] w2_strb_reg;
+  reg  [  WORDS-1:0] w2_poison_reg;
+
+  wire               w2_open = ~w2_valid_reg | m_mwr_ready;
+  wire               w1_move = w1_valid_reg & w2_open;
+  wire               issue_fire = issue_valid & issue_enable;
+
+  assign issue_enable = ~w1_valid_reg | w1_move;
+  assign buffer_read  = issue_fire;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w1_valid_reg <= 1'b0;
+      w2_valid_reg <= 1'b0;
+    end else begin
+      if (issue_enable) begin
+        w1_valid_reg <= issue_valid;
+      end
+      if (w2_open) begin
+        w2_valid_reg <= w1_valid_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_fire) begin
+      w1_index_reg <= issue_index;
+      w1_slot_reg  <= buffer_read_slot;
+      w1_la_reg    <= issue_la;
+    end
+    if (w1_move) begin
+      w2_index_reg  <= w1_index_reg;
+      w2_slot_reg   <= w1_slot_reg;
+      w2_la_reg     <= w1_la_reg;
+      w2_data_reg   <= buffer_data;
+      w2_strb_reg   <= buffer_strb;
+      w2_poison_reg <= buffer_poison;
+    end
+  end
+
+  reg [TAG_W-1:0] write_tag;
+  always @* begin
+    write_tag = {TAG_W{1'b0}};
+    write_tag[INDEX_W-1:0] = w2_index_reg;
+  end
+
+  assign m_mwr_valid  = w2_valid_reg;
+  assign m_mwr_la     = w2_la_reg;
+  assign m_mwr_tag    = write_tag;
+  assign m_mwr_data   = w2_data_reg;
+  assign m_mwr_strb   = w2_strb_reg;
+  assign m_mwr_poison = w2_poison_reg;
+
+  // READ ISSUE
+  dmsc_mem_req_read_issue #(
+      .TRACKERS     (TRACKERS),
+      .WRITE_TABLE  (WRITE_TABLE),
+      .BLOCKED_READS(BLOCKED_READS)
+  ) u_read_issue (
+      .clk              (clk),
+      .rst              (rst),
+      .s_miss_valid     (s_miss_valid),
+      .s_miss_tracker   (s_miss_tracker),
+      .s_miss_la        (s_miss_la),
+      .lookup_la        (lookup_la),
+      .lookup_blocked   (lookup_blocked),
+      .lookup_wait_index(lookup_wait_index),
+      .free_valid       (b_valid_reg),
+      .free_index       (b_index_reg),
+      .m_mrd_valid      (m_mrd_valid),
+      .m_mrd_ready      (m_mrd_ready),
+      .m_mrd_la         (m_mrd_la),
+      .m_mrd_tag        (m_mrd_tag)
+  );
+
+  // MISS ADDRESSES
+  // The fill path looks up its address by tracker for the failed table and the log.
+  wire [LA_W-1:0] fill_la;
+  wire            fill_accept = s_mrd_valid & s_mrd_ready;
+
+  dmsc_ram_1r1w #(
+      .WIDTH(LA_W),
+      .DEPTH(TRACKERS)
+  ) u_miss_address (
+      .clk          (clk),
+      .read_enable  (fill_accept),
+      .read_address (s_mrd_tag[TRACKER_W-1:0]),
+      .read_data    (fill_la),
+      .write_enable (s_miss_valid),
+      .write_address(s_miss_tracker),
+      .write_data   (s_miss_la)
+  );
+
+  // FAILED-WRITE TABLE
+  wire fill_failed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire failed_overflow;  // read by the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dmsc_mem_req_failed_table #(
+      .FAILED_TABLE(FAILED_TABLE)
+  ) u_failed_table (
+      .clk          (clk),
+      .rst          (rst),
+      .add_valid    (write_failed),
+      .clear_valid  (b_valid_reg & ~b_error_reg & free_full),
+      .update_la    (free_la),
+      .release_all  (release_all),
+      .lookup_la    (fill_la),
+      .lookup_poison(fill_failed),
+      .overflow     (failed_overflow)
+  );
+
+  // FILL STAGE
+  // A read error waits one cycle when a write error takes the log port in the same cycle.
+  reg                  f1_valid_reg;
+  reg  [TRACKER_W-1:0] f1_tracker_reg;
+  reg  [   LINE_W-1:0] f1_data_reg;
+  reg  [    WORDS-1:0] f1_poison_reg;
+  reg                  f1_error_reg;
+
+  wire                 fill_skid_ready;
+  wire                 f1_conflict = f1_error_reg & write_failed;
+  wire                 f1_move = f1_valid_reg & ~f1_conflict & fill_skid_ready;
+  wire [    WORDS-1:0] f1_poison = (f1_error_reg | fill_failed) ? {WORDS{1'b1}} : f1_poison_reg;
+
+  assign s_mrd_ready = ~f1_valid_reg | f1_move;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f1_valid_reg <= 1'b0;
+    end else if (s_mrd_ready) begin
+      f1_valid_reg <= s_mrd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_accept) begin
+      f1_tracker_reg <= s_mrd_tag[TRACKER_W-1:0];
+      f1_data_reg    <= s_mrd_data;
+      f1_poison_reg  <= s_mrd_poison;
+      f1_error_reg   <= s_mrd_error;
+    end
+  end
+
+  wire [FILL_W-1:0] fill_out;
+
+  dmsc_skid #(
+      .WIDTH(FILL_W)
+  ) u_fill_skid (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(f1_valid_reg & ~f1_conflict),
+      .s_ready(fill_skid_ready),
+      .s_data ({f1_tracker_reg, f1_poison, f1_data_reg}),
+      .m_valid(m_fill_valid),
+      .m_ready(m_fill_ready),
+      .m_data (fill_out)
+  );
+
+  assign m_fill_tracker = fill_out[FILL_W-1-:TRACKER_W];
+  assign m_fill_poison  = fill_out[LINE_W+:WORDS];
+  assign m_fill_data    = fill_out[LINE_W-1:0];
+
+  // ERROR REPORT
+  reg            error_read_reg;
+  reg            error_write_reg;
+  reg [LA_W-1:0] error_la_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      error_read_reg  <= 1'b0;
+      error_write_reg <= 1'b0;
+    end else begin
+      error_read_reg  <= f1_move & f1_error_reg;
+      error_write_reg <= write_failed;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_failed) begin
+      error_la_reg <= free_la;
+    end else if (f1_move && f1_error_reg) begin
+      error_la_reg <= fill_la;
+    end
+  end
+
+  assign error_read  = error_read_reg;
+  assign error_write = error_write_reg;
+  assign error_la    = error_la_reg;
+
+endmodule

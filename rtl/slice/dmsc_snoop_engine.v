@@ -1,0 +1,183 @@
+// Snoop job queue with per-host fan-out and one-job look-ahead.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+
+module dmsc_snoop_engine #(
+    parameter HOSTS    = `DMSC_CFG_HOSTS,
+    parameter TRACKERS = `DMSC_CFG_TRACKERS
+) (
+    input clk,
+    input rst,
+
+    // JOBS
+    input                        s_job_valid,
+    input [$clog2(TRACKERS)-1:0] s_job_tracker,
+    input                        s_job_op,
+    input [      `DMSC_LA_W-1:0] s_job_la,
+    input [           HOSTS-1:0] s_job_targets,
+
+    // SNOOPS
+    output [             HOSTS-1:0] m_snp_valid,
+    input  [             HOSTS-1:0] m_snp_ready,
+    output                          m_snp_op,
+    output [`DMSC_TRACKER_ID_W-1:0] m_snp_tracker,
+    output [        `DMSC_LA_W-1:0] m_snp_la,
+
+    // EVENTS
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_snoop_sent
+);
+
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam COUNT_W = HOST_W + 1;
+  localparam LA_W = `DMSC_LA_W;
+  localparam JOB_W = HOSTS + LA_W + 1 + TRACKER_W;
+  localparam LEVEL_W = $clog2(TRACKERS + 1);
+
+  // JOB QUEUE
+  // Every tracker holds at most one job, so a queue of TRACKERS entries never fills. A job
+  // with no target is dropped here, so its tracker may reuse the slot at once.
+  wire               job_push = s_job_valid & (|s_job_targets);
+  wire               queue_valid;
+  wire [  JOB_W-1:0] queue_data;
+  wire               queue_pop;
+  // Ready and level are read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire               queue_ready;
+  wire [LEVEL_W-1:0] queue_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dmsc_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(TRACKERS)
+  ) u_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(job_push),
+      .s_ready(queue_ready),
+      .s_data ({s_job_targets, s_job_la, s_job_op, s_job_tracker}),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_data (queue_data),
+      .level  (queue_level)
+  );
+
+  wire [HOSTS-1:0] queue_targets = queue_data[JOB_W-1-:HOSTS];
+  wire [LA_W-1:0] queue_la = queue_data[TRACKER_W+1+:LA_W];
+  wire queue_op = queue_data[TRACKER_W];
+  wire [TRACKER_W-1:0] queue_tracker = queue_data[TRACKER_W-1:0];
+
+  // HEAD AND NEXT JOB
+  // Target masks are zero in an empty slot, so the masks alone say who still needs a snoop.
+  reg head_valid_reg;
+  reg head_op_reg;
+  reg [TRACKER_W-1:0] head_tracker_reg;
+  reg [LA_W-1:0] head_la_reg;
+  reg [HOSTS-1:0] head_targets_reg;
+  reg next_valid_reg;
+  reg next_op_reg;
+  reg [TRACKER_W-1:0] next_tracker_reg;
+  reg [LA_W-1:0] next_la_reg;
+  reg [HOSTS-1:0] next_targets_reg;
+
+  // SEND
+  // The next job sends only in a cycle where no host that the head job still targets is
+  // ready, so it never passes the head job at any host and needs no mask of its own.
+  wire [HOSTS-1:0] head_send = head_targets_reg & m_snp_ready;
+  wire head_sends = |head_send;
+  wire [HOSTS-1:0] next_send = head_sends ? {HOSTS{1'b0}} : (next_targets_reg & m_snp_ready);
+
+  wire [HOSTS-1:0] head_left = head_targets_reg & ~head_send;
+  wire [HOSTS-1:0] next_left = next_targets_reg & ~next_send;
+  wire head_live = head_valid_reg & (|head_left);
+  wire next_live = next_valid_reg & (|next_left);
+
+  assign m_snp_valid = head_send | next_send;
+  assign m_snp_op    = head_sends ? head_op_reg : next_op_reg;
+  assign m_snp_la    = head_sends ? head_la_reg : next_la_reg;
+
+  reg [`DMSC_TRACKER_ID_W-1:0] snoop_tracker;
+  always @* begin
+    snoop_tracker = {`DMSC_TRACKER_ID_W{1'b0}};
+    snoop_tracker[TRACKER_W-1:0] = head_sends ? head_tracker_reg : next_tracker_reg;
+  end
+  assign m_snp_tracker = snoop_tracker;
+
+  // REFILL
+  // A retired slot is refilled from the queue, one job per cycle, keeping head older
+  // than next.
+  wire both_live = head_live & next_live;
+  wire head_from_next = ~head_live & next_live;
+  wire head_from_queue = ~head_live & ~next_live;
+  wire next_from_queue = head_live ^ next_live;
+
+  assign queue_pop = queue_valid & ~both_live;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_valid_reg   <= 1'b0;
+      head_targets_reg <= {HOSTS{1'b0}};
+      next_valid_reg   <= 1'b0;
+      next_targets_reg <= {HOSTS{1'b0}};
+    end else begin
+      if (head_live) begin
+        head_targets_reg <= head_left;
+      end else if (head_from_next) begin
+        head_valid_reg   <= 1'b1;
+        head_targets_reg <= next_left;
+      end else begin
+        head_valid_reg   <= queue_valid;
+        head_targets_reg <= queue_valid ? queue_targets : {HOSTS{1'b0}};
+      end
+
+      if (both_live) begin
+        next_targets_reg <= next_left;
+      end else begin
+        next_valid_reg   <= next_from_queue & queue_valid;
+        next_targets_reg <= (next_from_queue && queue_valid) ? queue_targets : {HOSTS{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_from_next) begin
+      head_op_reg      <= next_op_reg;
+      head_tracker_reg <= next_tracker_reg;
+      head_la_reg      <= next_la_reg;
+    end else if (head_from_queue && queue_valid) begin
+      head_op_reg      <= queue_op;
+      head_tracker_reg <= queue_tracker;
+      head_la_reg      <= queue_la;
+    end
+
+    if (next_from_queue && queue_valid) begin
+      next_op_reg      <= queue_op;
+      next_tracker_reg <= queue_tracker;
+      next_la_reg      <= queue_la;
+    end
+  end
+
+  // SNOOP COUNT
+  // The count is registered, so the event trails the snoops by one cycle.
+  reg [COUNT_W-1:0] sent_count;
+  reg [COUNT_W-1:0] event_count_reg;
+  integer host;
+
+  always @* begin
+    sent_count = {COUNT_W{1'b0}};
+    for (host = 0; host < HOSTS; host = host + 1) begin
+      sent_count = sent_count + {{(COUNT_W - 1) {1'b0}}, m_snp_valid[host]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      event_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      event_count_reg <= sent_count;
+    end
+  end
+
+  assign event_snoop_sent = event_count_reg;
+
+endmodule
