@@ -378,6 +378,10 @@ Each request takes a tracker in the slice that owns its line. The tracker orders
 
 Dirty data in a snoop response is forwarded to the requester and always written into the cache as dirty before the tracker completes. A host therefore never receives a line in a dirty state, and a line that its new owner drops silently is still current in the cache.
 
+A host that dropped a clean unique line silently is still named as exclusive owner. Its next ReadShared or ReadOwn of the line sends it no snoop. A CleanEvict from a host that the entry does not name changes nothing, and a CleanEvict from the exclusive owner or the last sharer frees the entry. A granted WriteBack keeps naming its requester until its data has arrived.
+
+Snoop data travels on the data channel and its SnpResp on the response channel, so the data can reach the home first. The home keeps it and matches it to the response.
+
 A read that misses the cache allocates a way and reads memory. A WriteNoSnoop that misses is written around to memory with the byte mask as AXI write strobes, and nothing is allocated. A WriteBack that misses allocates a way for its data.
 
 The home sends a response that opens a transaction (read data beat 0, WriteGrant, WbCancel, Comp) only after every snoop of its own transaction has been answered and any dirty data has arrived, with one exception: a ReadShared or ReadOnce whose only snoop targets are the pointers of an overflow probe is answered at once.
@@ -552,6 +556,42 @@ Memory ports
 ------------
 
 Each memory port is an AXI4 master with 8-bit IDs. Every transfer is one 512-bit beat (``len`` 0, ``size`` 6, ``burst`` INCR) at a line-aligned address. Reads and writes return out of order across IDs. Write strobes are all ones except for a WriteNoSnoop written around the cache. ``wuser`` carries the poison bit of each word and ``ruser`` returns it. At most one write per line is outstanding at a time, and no read of a line is issued while a write of it is outstanding.
+
+Maintenance
+-----------
+
+Software starts a maintenance command by writing ``MAINT_CMD`` after setting the range registers. One command runs at a time, and ``MAINT_STATUS`` shows busy until it ends. Range commands walk sets, not addresses, so their time depends on the cache and directory size and not on the range.
+
+Flush range
+  Every exclusive owner of a line in the range is downgraded with SnpData, and its dirty data is written into the cache. Every dirty cache line in the range is then written to memory and kept clean.
+
+Invalidate range
+  Every host copy of a line in the range is invalidated with SnpInv. Every cache line in the range is then written back if dirty and invalidated.
+
+Directory scrub
+  Every directory entry is read, and an entry with a corrected error is written back. A scrub also runs every ``SCRUB_INTERVAL`` x 1024 cycles when the interval is not zero.
+
+Release failed writes
+  The failed-write tables and their overflow flags are cleared, so later reads of those lines return memory data again.
+
+When a range command ends, memory holds every write whose WriteGrant, or whose snoop data, reached the block before the command was written. To keep that promise the engine finishes its directory walk first, then waits until every tracker that was busy at that point has completed, and only then walks the cache. ``MAINT_STATUS`` reports a memory write error met during the command.
+
+Requests keep flowing during a command. A maintenance operation takes its place in a line's order like a request, so a request to a line in the range is served either before the operation or after it.
+
+Host removal
+------------
+
+Software removes a host with the remove host command. The block fences the host's port at once.
+
+* The port accepts nothing more from the host and returns no credits. It drops the requests in its ingress queue.
+* The port answers every snoop it holds, owes, or later receives for the host with a SnpResp that the slice treats as removed.
+* The port drops egress to the host. For dropped read data it acts as the CompAck, and for a WriteGrant it acts as a cancel.
+* Once the messages already accepted from the host have drained, each slice closes every wait on the host: a CompAck, write data or snoop data that has not arrived. A line whose dirty data is missing this way is poisoned.
+* Requests from the host that were already past the port complete without changing the directory.
+
+The engine then waits until the router holds no request from the host and every tracker busy at fence time has completed. It walks the directory, removes the host from every entry, and poisons every line the host held as exclusive owner, because the home cannot tell a clean unique line from a dirty one. A removed answer from an owner also poisons the line.
+
+The host's ``HOST_ENABLE`` bit is cleared at the fence. Setting it again is refused until the walk has ended. After it is set, the port returns its initial credits as it does after reset.
 
 Registers
 ---------

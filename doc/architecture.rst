@@ -1,0 +1,127 @@
+Duitama-MSC design notes
+========================
+
+Duitama-MSC is a memory-side cache and coherent home agent. Requests from the host ports are hashed by line address to one of the slices. Each slice is the point of coherence for its lines. It orders requests per line in its trackers, reads and updates the cache tags and the directory in one pipeline pass, and sends snoops to the host ports through its snoop engine. Misses and dirty victims go out through AXI4 memory ports. The block runs on one clock, 360 MHz in the reference flow, with one synchronous reset. APB shares the clock.
+
+The ports, messages and the behaviour seen from outside are specified in the interface specification. These notes describe how the block meets it.
+
+Units
+-----
+
+.. code-block:: text
+
+      host ports (H)            slices (S)                         memory ports (M)
+    +---------------+  req   +-------------------------------+
+    | dmsc_host_port|------->| dmsc_request_router           |
+    |  ingress req  |        +---------------+---------------+
+    |  ingress rsp  |  ack/  | dmsc_slice    v               |  rd/wr  +-----------------+
+    |  ingress data |  snprsp|  tracker <-> tag pipe         |-------->| dmsc_axi_master |--> AXI4
+    |  egress snoop |<-------|  line buf    directory        |<--------|  ID free lists  |
+    |  egress rsp   |<-------|  snoop eng   data array       |  fills  +-----------------+
+    |  egress data  |<-------|  mem req (miss, victim, write table)
+    +---------------+        +-------------------------------+
+                              dmsc_regs (APB), dmsc_maint
+
+Per host port
+  ``dmsc_host_port`` holds ingress queues for requests, responses and data, each returning its own credits, and egress queues for snoops, responses and data, each spending credits that the host returns. The snoop path has its own queue and credits. A table of snoops outstanding at the host lets the port answer for a removed host.
+
+Between ports, slices and memory
+  ``dmsc_request_router`` hashes each request to a slice and arbitrates per slice, round-robin over hosts. Crossbars carry snoops, responses and whole lines from slices to host ports, CompAck and snoop responses on two separate paths from host ports to slices, data beats by home ID, and memory reads, writes and returns between slices and memory ports. Every crossbar output arbitrates round-robin.
+
+Per slice
+  ``dmsc_tracker`` holds every accepted request until it completes. ``dmsc_tag_pipe`` runs one operation per cycle over the tag, RRPV and directory arrays. ``dmsc_directory`` encodes and decodes entries, adds and removes pointers, and picks directory victims. ``dmsc_data_array`` holds the lines in banked single-port RAMs with SECDED per 64-bit word. ``dmsc_snoop_engine`` fans a tracker's snoop job out to the hosts. ``dmsc_mem_req`` keeps the miss queue, the victim buffer, the pending-write table and the failed-write table.
+
+Per memory port
+  ``dmsc_axi_master`` allocates read and write IDs from free lists, keeps an ID table for out-of-order returns, and turns SLVERR and DECERR into poison.
+
+Once
+  ``dmsc_regs`` is the APB4 slave with configuration, error log, counters and interrupts. ``dmsc_maint`` runs range flush and invalidate, directory scrub and host removal.
+
+Common blocks are the FIFO, the round-robin arbiter, the SECDED encoder and decoder, credit counters, a skid buffer, and the RAM wrappers. A RAM wrapper is a behavioral array in simulation. In synthesis, arrays over 4,096 bits map onto ASAP7 fakeram macros (single port) or fakeregfile macros (one read, one write), and smaller arrays are flops.
+
+Slice pipeline
+--------------
+
+A request gets a tracker when it leaves the router, and the tracker's line buffer entry is reserved with it. The tag pipeline then takes one operation per cycle from three sources in priority order: tracker continuations (woken successors, write data, dirty snoop data, probe results), maintenance operations with a guaranteed share, and new requests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - P0 issue
+     - source arbitration, set and bank conflict check, victim buffer reservation
+   * - P1 read
+     - tag, RRPV and directory RAM read, tracker address compare starts
+   * - P2 check
+     - raw tag and directory compare with the SECDED syndrome in parallel, ordering check, recorded-way and pending-way masks
+   * - P3 decide
+     - coherence decision, next directory entry, cache and directory victims, snoop plan
+   * - P4 write
+     - tag, RRPV and directory write, data array command, snoop job and miss queue push
+   * - P5 data
+     - data array access
+   * - P6 correct
+     - data SECDED correction, line to the tracker's line buffer or the victim buffer
+
+These rules hold the pipeline together.
+
+* Ordering. At P2 an operation compares its line with every tracker ordered on a line. If another tracker is ordered on the same line, the operation joins the tail of that chain and leaves with no effect. Chains wake in order, so requests to one line complete in arrival order. A tracker that completes in the cycle an operation chains behind it hands its wake-up to that operation.
+* Set conflict. P0 holds an operation whose cache set or directory set matches an operation in P1 to P3. An operation therefore never reads state that an older one is about to write, and no bypass is needed.
+* Bank conflict. The tag, RRPV and directory arrays are banked by set index, each bank a single-port RAM. P0 holds an operation whose bank is written by the operation in P3 this cycle.
+* ECC replay. Tags are compared raw. A nonzero syndrome on any way makes the operation write the corrected entry and replay, which keeps the correction off the hit path.
+* Pending ways. Every operation that will write the data array later without a new lookup (a miss fill, a WriteBack, a merged write) records its way as pending in its tracker. Victim choice skips pending ways, and the mark is cleared when the array write is done. When every way of a set is pending, a read is served without allocating.
+* Data-only writes. Fill data and WriteBack data whose tag was written in the first pass go to the data array through a bank write queue, which writes any bank that P5 does not use in that cycle. Dirty snoop data and merged writes take a second pass.
+* No stall after P0. Everything a pass can need (victim buffer entry, miss queue slot, snoop job slot) is reserved at P0 or held per tracker.
+
+The line buffer of a slice is two 256-bit halves, each a one-read one-write RAM of one entry per tracker with byte mask and poison. A host beat writes one half, so no write mask is needed. P6 owns the write port in its cycle. Memory fills and host beats wait in skid FIFOs for a free write slot. The send scheduler picks any tracker whose destination host has egress space, so one slow host never blocks another, and a hit bypasses the buffer from P6.
+
+Directory
+---------
+
+An entry is I, shared with pointers, shared in broadcast mode, or exclusive with one owner. With ``POINTERS`` at or above ``HOSTS`` the pointer field is a sharer vector and broadcast never occurs.
+
+Entries are allocated by ReadShared and ReadOwn. Each chain head whose line has an entry records that entry's set and way and passes the record to its successor when it completes. When a set is full, the pipeline picks a victim among the ways that no tracker records, preferring invalid, then pointer-mode shared, then exclusive, then broadcast entries, with a rotating tie-break. An eviction tracker takes the victim's hosts and back-invalidates them, and the way goes to the request at once. If every way is recorded, the eviction tracker joins the tail of the chosen way's chain, and when it reaches the head it takes the hosts, reserves the way for the waiting request and wakes it.
+
+The pipeline model found one more case here. A way chosen for an eviction that joins a chain could be freed by a WriteBack ahead of it in that chain and taken by another line, and the eviction tracker, reaching the head, would then overwrite that line's entry. A way chosen this way is therefore held for the victim line until the eviction tracker reaches the head, and only a request for the victim line may allocate it meanwhile. The eviction tracker evicts whatever entry the victim line then holds in the way, reserves it for the waiting request, and the woken request records it from that edge on. A tracker that receives the completion hand-off also receives the completing tracker's recorded way, and a tracker with a cache fill completes only after the bank write queue has written the fill.
+
+Adding a sharer to an entry whose pointers are all used starts an overflow probe. The read is answered at once, the requester stays in its tracker, and SnpData goes to the named hosts. Hosts that answer I are removed, and only if every named host still holds the line does the entry move to broadcast mode.
+
+Trackers come from three pools: requests, evictions (``EVICT_TRACKERS``) and maintenance (``MAINT_TRACKERS``). An eviction never waits for a request tracker and maintenance never holds an eviction tracker. A request that finds no free eviction tracker at P3 retries when one frees, and waiting requests are woken in order.
+
+The directory is written in the first pass, before any snoop leaves. Hosts being invalidated or probed stay named by their tracker until they answer.
+
+Snoops and completion
+---------------------
+
+A tracker counts snoop responses against its number of targets. A response that says data follows adds an expected data message, and the snoop phase ends when the count reaches zero and the expected data has arrived. Only an exclusive owner can be dirty, so at most one snoop returns data. Dirty snoop data is forwarded to the requester and written into the cache as dirty before the tracker completes. A snoop phase that brings no dirty data and no probe result needs no second pass.
+
+A snoop that crosses a WriteBack is answered from the host's writeback buffer. The snooping tracker completes and the directory no longer names the host, so the WriteBack, chained behind it, gets WbCancel. A directory eviction that races a WriteBack resolves the same way, because the eviction tracker is ordered on its victim line.
+
+Memory side
+-----------
+
+``dmsc_mem_req`` keeps a miss queue with one entry per tracker, a victim buffer of ``VICTIM_LINES`` lines with byte strobes, a pending-write table of ``WRITE_TABLE`` addresses, and a failed-write table of ``FAILED_TABLE`` addresses. A write's data leaves the victim buffer when the AXI master accepts it, and its address stays in the pending-write table until the write response. At most one write per line is outstanding, and a read or write to a pending line waits for that response. A failed write moves its address to the failed-write table, and reads of that line return poison until a full-line write succeeds or software releases the table.
+
+Each AXI master has up to ``AXI_READS`` reads and ``AXI_WRITES`` writes outstanding, single-beat 512-bit bursts, and ``wuser``/``ruser`` carrying poison per 64-bit word.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - budget
+   * - read hit, unloaded, acceptance to first data beat, 16 cycles or fewer
+     - ingress 1, router 1, P0 to P6 7, send and crossbar 2, egress 1, so the first beat leaves in cycle 12
+   * - 70% of aggregate host-port bandwidth, uniform random ReadShared, 90% hits, large build
+     - 16 ports at one 256-bit beat per cycle carry 8 lines per cycle, so 70% is 5.6 lines per cycle, or 0.7 per slice. Reads and misses take one pass each, so the pipeline runs at about 0.7 and conflict stalls must stay under about 0.25 of cycles. Each read returns a CompAck and each directory eviction about one snoop response, so CompAck and snoop responses use separate paths into each slice, each taking one message per cycle
+   * - zero broadcast snoops while no line has more than ``POINTERS`` sharers
+     - broadcast happens only after an overflow probe finds every pointer live
+   * - all hosts ReadOwn one line, each within ``HOSTS`` x 40 cycles of acceptance, memory unloaded
+     - one ownership handoff (wake, pass, SnpInv out, host answer, snoop data in, data forward, CompAck back) stays under 35 cycles. At two hosts the first request's miss and one handoff must fit in 80 cycles
+   * - trackers and memory
+     - 72 lines in flight per port at 200 ns is 576 for 8 ports, against 8 x 108 request trackers
+   * - timing at 360 MHz
+     - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2
