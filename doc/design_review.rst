@@ -115,3 +115,8 @@ Findings
      - high
      - Failed addresses go to a separate table and the pending-write entry is freed on every write response. A full failed table sets a sticky flag that poisons every later read from memory.
      - memory request unit test with write errors on every write
+   * - M-1
+     - Found by the pipeline model. A read of Y records the only free directory way and a WriteBack of Y chains behind it. A read of X finds every way recorded, so its eviction tracker joins Y's chain. The WriteBack frees Y's entry, a read of Z takes the way, and the eviction tracker then overwrites Z's entry, so Z's sharers are no longer named.
+     - high
+     - A way chosen for an eviction that joins a chain is held for the victim line until the eviction tracker reaches the head.
+     - ``make model`` run ``pipeline_one_way``, and the case ``dir_evict_held_way``
