@@ -9,10 +9,15 @@ module dmsc_axi_master_checker #(
     input clk,
     input rst,
 
-    input                        s_rd_valid,
-    input [`DMSC_SLICE_ID_W-1:0] s_rd_slice,
-    input                        s_wr_valid,
-    input [`DMSC_SLICE_ID_W-1:0] s_wr_slice,
+    input                         s_rd_valid,
+    input [ `DMSC_SLICE_ID_W-1:0] s_rd_slice,
+    input                         s_wr_valid,
+    input                         s_wr_ready,
+    input [ `DMSC_SLICE_ID_W-1:0] s_wr_slice,
+    input [       `DMSC_LA_W-1:0] s_wr_la,
+    input [     `DMSC_LINE_W-1:0] s_wr_data,
+    input [`DMSC_LINE_MASK_W-1:0] s_wr_strb,
+    input [ `DMSC_LINE_WORDS-1:0] s_wr_poison,
 
     input                        m_rd_valid,
     input                        m_rd_ready,
@@ -127,19 +132,16 @@ module dmsc_axi_master_checker #(
   // ID USE
   logic [IDS-1:0] read_outstanding;
   logic [IDS-1:0] write_outstanding;
-  int aw_ahead;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      read_outstanding <= '0;
+      read_outstanding  <= '0;
       write_outstanding <= '0;
-      aw_ahead <= 0;
     end else begin
       if (ar_fire) read_outstanding[m_axi_arid] <= 1'b1;
       if (r_fire) read_outstanding[m_axi_rid] <= 1'b0;
       if (aw_fire) write_outstanding[m_axi_awid] <= 1'b1;
       if (b_fire) write_outstanding[m_axi_bid] <= 1'b0;
-      aw_ahead <= aw_ahead + int'(aw_fire) - int'(w_fire);
     end
   end
 
@@ -158,8 +160,50 @@ module dmsc_axi_master_checker #(
   assert property (@(posedge clk) disable iff (rst) b_fire |-> write_outstanding[m_axi_bid]);
 
   // W ORDER
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (rst) w_fire |-> aw_ahead > 0);
+  // Each channel carries the writes in the order they were taken from the crossbar, so
+  // the n-th beat belongs to the n-th address whichever of the two is taken first.
+  localparam W_BEAT_W = `DMSC_LINE_W + `DMSC_LINE_MASK_W + `DMSC_LINE_WORDS;
+
+  logic [`DMSC_LA_W-1:0] aw_owed        [$];
+  logic [  W_BEAT_W-1:0] w_owed         [$];
+  logic                  aw_order_error;
+  logic                  w_order_error;
+
+  always_comb begin
+    aw_order_error = aw_fire &&
+        (aw_owed.size() == 0 || aw_owed[0] != m_axi_awaddr[`DMSC_ADDR_W-1:`DMSC_OFFSET_W]);
+    w_order_error = w_fire &&
+        (w_owed.size() == 0 || w_owed[0] != {m_axi_wdata, m_axi_wstrb, m_axi_wuser});
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aw_owed.delete();
+      w_owed.delete();
+    end else begin
+      if (aw_fire && aw_owed.size() != 0) begin
+        void'(aw_owed.pop_front());
+      end
+      if (w_fire && w_owed.size() != 0) begin
+        void'(w_owed.pop_front());
+      end
+      if (s_wr_valid && s_wr_ready) begin
+        aw_owed.push_back(s_wr_la);
+        w_owed.push_back({s_wr_data, s_wr_strb, s_wr_poison});
+      end
+    end
+  end
+
+  a_aw_in_order :
+  assert property (@(posedge clk) disable iff (rst) !aw_order_error);
+
+  a_w_in_order :
+  assert property (@(posedge clk) disable iff (rst) !w_order_error);
+
+  // The address of the beat's write has not been taken yet.
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (rst)
+      w_fire && !aw_fire && aw_owed.size() >= w_owed.size());
 
   // PROGRESS
   c_read_round_trip :

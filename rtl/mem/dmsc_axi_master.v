@@ -102,8 +102,7 @@ module dmsc_axi_master #(
   localparam SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
   localparam ENTRY_W = SLICE_W + `DMSC_MEM_TAG_W + `DMSC_LA_W;  // ID table entry
   localparam RETURN_DEPTH = 4;  // covers the loop from RREADY to the crossbar pop
-  localparam WRITE_DEPTH = 4;  // W beats waiting for their AW
-  localparam AHEAD_W = $clog2(WRITE_DEPTH + 1);
+  localparam WRITE_DEPTH = 4;  // W beats not yet taken
   localparam READ_DATA_W = `DMSC_LINE_W + `DMSC_LINE_WORDS + 1;
   localparam META_W = 1 + SLICE_W + `DMSC_MEM_TAG_W;
   localparam W_BEAT_W = `DMSC_LINE_W + `DMSC_LINE_MASK_W + `DMSC_LINE_WORDS;
@@ -351,24 +350,13 @@ module dmsc_axi_master #(
   assign m_axi_awburst = `DMSC_AXI_BURST_INCR;
 
   // W CHANNEL
-  // A beat is offered only once its AW has been taken, so W never runs ahead of AW.
+  // A write enters the AW slice and the W queue in the same cycle and both leave in
+  // order, so the beats keep the order of their addresses. Either channel may go first.
   wire                             w_head_valid;
   wire                             w_fire = m_axi_wvalid & m_axi_wready;
-  wire                             aw_fire = m_axi_awvalid & m_axi_awready;
-  reg  [              AHEAD_W-1:0] aw_ahead_reg;  // addresses taken whose beat has not left
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(WRITE_DEPTH+1)-1:0] w_level;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (rst) begin
-      aw_ahead_reg <= {AHEAD_W{1'b0}};
-    end else if (aw_fire && !w_fire) begin
-      aw_ahead_reg <= aw_ahead_reg + 1'b1;
-    end else if (w_fire && !aw_fire) begin
-      aw_ahead_reg <= aw_ahead_reg - 1'b1;
-    end
-  end
 
   dmsc_fifo #(
       .WIDTH(W_BEAT_W),
@@ -385,7 +373,7 @@ module dmsc_axi_master #(
       .level  (w_level)
   );
 
-  assign m_axi_wvalid = w_head_valid & (aw_ahead_reg != {AHEAD_W{1'b0}});
+  assign m_axi_wvalid = w_head_valid;
   assign m_axi_wlast  = 1'b1;
 
   // ===========================================================================================

@@ -1,4 +1,5 @@
 // AXI master test against a reordering memory model with stalls, errors and resets.
+// The model may also hold AWREADY until it sees WVALID, or WREADY until it sees AWVALID.
 `include "dmsc_defs.vh"
 
 module tb_axi_master #(
@@ -180,7 +181,8 @@ module tb_axi_master #(
   } pending_t;
 
   read_t                  reads_accepted     [$];
-  write_t                 writes_accepted    [$];
+  write_t                 writes_for_aw      [$];
+  write_t                 writes_for_w       [$];
   read_t                  read_by_id         [int];
   write_t                 write_by_id        [int];
   int                     writes_without_data[$];
@@ -202,9 +204,16 @@ module tb_axi_master #(
     return random_chance(50) ? `DMSC_AXI_RESP_SLVERR : `DMSC_AXI_RESP_DECERR;
   endfunction
 
+  // CHANNEL BALANCE
+  int w_ahead;  // W beats taken whose AW has not been
+  int aw_ahead;  // AWs taken whose W has not been
+
   function automatic void clear_models();
     reads_accepted.delete();
-    writes_accepted.delete();
+    writes_for_aw.delete();
+    writes_for_w.delete();
+    w_ahead  = 0;
+    aw_ahead = 0;
     read_by_id.delete();
     write_by_id.delete();
     writes_without_data.delete();
@@ -217,11 +226,30 @@ module tb_axi_master #(
   endfunction
 
   function automatic bit models_empty();
-    return reads_accepted.size() == 0 && writes_accepted.size() == 0 &&
+    return reads_accepted.size() == 0 && writes_for_aw.size() == 0 &&
+        writes_for_w.size() == 0 && w_ahead == 0 &&
         read_by_id.num() == 0 && write_by_id.num() == 0 && writes_without_data.size() == 0 &&
         read_returns.size() == 0 && write_responses.size() == 0 &&
         read_error_la.size() == 0 && write_error_la.size() == 0 && !rvalid && !bvalid;
   endfunction
+
+  // SLAVE MODES
+  localparam SLAVE_FREE = 0;
+  localparam SLAVE_AW_WAITS_W = 1;
+  localparam SLAVE_W_WAITS_AW = 2;
+  localparam SLAVE_MODES = 3;
+
+  int   slave_mode;
+  logic aw_offer;
+  logic w_offer;
+
+  // A waiting channel also opens once the other channel has run ahead of it, as a slave
+  // that has buffered the other half of the write would.
+  wire  aw_gate = slave_mode != SLAVE_AW_WAITS_W || wvalid || w_ahead != 0;
+  wire  w_gate = slave_mode != SLAVE_W_WAITS_AW || awvalid || aw_ahead != 0;
+
+  assign awready = aw_offer && aw_gate;
+  assign wready  = w_offer && w_gate;
 
   // STIMULUS SETTINGS
   int cycle;
@@ -239,6 +267,12 @@ module tb_axi_master #(
   int write_faults;
   int read_stalls;
   int write_stalls;
+  int aw_waited;  // AWs taken by a slave that waits for WVALID
+  int w_waited;  // W beats taken by a slave that waits for AWVALID
+  int w_first;  // writes whose W was taken before their AW
+  int ar_idle;  // cycles with an address owed on AR and none taken
+  int aw_idle;
+  int w_idle;
 
   task automatic drive();
     // slice-side requests hold until taken
@@ -260,8 +294,8 @@ module tb_axi_master #(
     m_rd_ready    = random_chance(ready_percent);
     m_wresp_ready = random_chance(ready_percent);
     arready       = random_chance(axi_ready_percent);
-    awready       = random_chance(axi_ready_percent);
-    wready        = random_chance(axi_ready_percent);
+    aw_offer      = random_chance(axi_ready_percent);
+    w_offer       = random_chance(axi_ready_percent);
 
     // memory model answers in any order once a request is due
     if (!rvalid || rready) begin
@@ -296,8 +330,9 @@ module tb_axi_master #(
     // requests taken from the crossbar side
     if (s_rd_valid && s_rd_ready) reads_accepted.push_back('{s_rd_slice, s_rd_tag, s_rd_la});
     if (s_wr_valid && s_wr_ready) begin
-      writes_accepted.push_back('{s_wr_slice, s_wr_tag, s_wr_la, s_wr_data, s_wr_strb, s_wr_poison
-                                });
+      write_t request = '{s_wr_slice, s_wr_tag, s_wr_la, s_wr_data, s_wr_strb, s_wr_poison};
+      writes_for_aw.push_back(request);
+      writes_for_w.push_back(request);
     end
     if (s_rd_valid && !s_rd_ready) read_stalls++;
     if (s_wr_valid && !s_wr_ready) write_stalls++;
@@ -312,24 +347,42 @@ module tb_axi_master #(
       read_by_id[int'(arid)] = request;
       reads_pending.push_back('{int'(arid), cycle + 1 + random_below(latency_max)});
     end
+    if (awvalid && awready && slave_mode == SLAVE_AW_WAITS_W) aw_waited++;
+    if (wvalid && wready && slave_mode == SLAVE_W_WAITS_AW) w_waited++;
+
+    // AW and W each leave in acceptance order, and the n-th beat completes the n-th AW
     if (awvalid && awready) begin
-      write_t request = writes_accepted.pop_front();
+      write_t request;
+      if (writes_for_aw.size() == 0) $fatal(1, "tb_axi_master: AW with no write taken");
+      request = writes_for_aw.pop_front();
       if (awaddr != {request.la, 6'd0}) $fatal(1, "tb_axi_master: AW address %h", awaddr);
       if (awlen != 8'd0 || awsize != 3'd6 || awburst != 2'b01) $fatal(1, "tb_axi_master: AW burst");
       if (write_by_id.exists(int'(awid))) $fatal(1, "tb_axi_master: write ID %0d reused", awid);
       if (int'(awid) >= AXI_WRITES) $fatal(1, "tb_axi_master: write ID %0d out of range", awid);
       write_by_id[int'(awid)] = request;
-      writes_without_data.push_back(int'(awid));
+      if (w_ahead != 0) begin
+        w_ahead--;
+        w_first++;
+        writes_pending.push_back('{int'(awid), cycle + 1 + random_below(latency_max)});
+      end else begin
+        writes_without_data.push_back(int'(awid));
+        aw_ahead++;
+      end
     end
     if (wvalid && wready) begin
-      int id;
-      if (writes_without_data.size() == 0) $fatal(1, "tb_axi_master: W ahead of its AW");
-      id = writes_without_data.pop_front();
-      if (wdata != write_by_id[id].data || wstrb != write_by_id[id].strb ||
-          wuser != write_by_id[id].poison || !wlast) begin
-        $fatal(1, "tb_axi_master: W payload of ID %0d", id);
+      write_t request;
+      if (writes_for_w.size() == 0) $fatal(1, "tb_axi_master: W with no write taken");
+      request = writes_for_w.pop_front();
+      if (wdata != request.data || wstrb != request.strb || wuser != request.poison || !wlast) begin
+        $fatal(1, "tb_axi_master: W payload of the write to %h", {request.la, 6'd0});
       end
-      writes_pending.push_back('{id, cycle + 1 + random_below(latency_max)});
+      if (aw_ahead != 0) begin
+        int id = writes_without_data.pop_front();
+        aw_ahead--;
+        writes_pending.push_back('{id, cycle + 1 + random_below(latency_max)});
+      end else begin
+        w_ahead++;
+      end
     end
 
     // returns from memory
@@ -429,6 +482,7 @@ module tb_axi_master #(
           axi_ready_percent = 10 + random_below(91);
           latency_max = 1 + random_below(200);
           error_percent = random_chance(20) ? 50 : 5;
+          slave_mode = random_below(SLAVE_MODES);
         end
         if (cycle % 13000 == 12999) reset_cycles = 1 + random_below(3);
         if (cycle >= CYCLES) begin
@@ -439,6 +493,7 @@ module tb_axi_master #(
           axi_ready_percent = 100;
           error_percent = 0;
           latency_max = 1;
+          slave_mode = SLAVE_FREE;
           phase = (AXI_READS >= 16 && AXI_WRITES >= 16) ? PHASE_WARM : PHASE_DRAIN;
           phase_cycles = 0;
         end
@@ -454,11 +509,16 @@ module tb_axi_master #(
       PHASE_MEASURE: begin
         if (phase_cycles == 1000) begin
           if (read_accepts < 990 || write_accepts < 990) begin
-            $fatal(1, "tb_axi_master: %0d reads and %0d writes taken in 1000 cycles", read_accepts,
-                   write_accepts);
+            $fatal(1,
+                   "tb_axi_master: %0d reads and %0d writes taken in 1000 cycles, slave mode %0d",
+                   read_accepts, write_accepts, slave_mode);
           end
-          phase = PHASE_DRAIN;
-          phase_cycles = 0;
+          // each slave mode is measured in turn
+          phase_cycles  = 0;
+          read_accepts  = 0;
+          write_accepts = 0;
+          if (slave_mode + 1 < SLAVE_MODES) slave_mode++;
+          else phase = PHASE_DRAIN;
         end
       end
       PHASE_DRAIN: begin
@@ -496,6 +556,13 @@ module tb_axi_master #(
     write_faults = 0;
     read_stalls = 0;
     write_stalls = 0;
+    aw_waited = 0;
+    w_waited = 0;
+    w_first = 0;
+    ar_idle = 0;
+    aw_idle = 0;
+    w_idle = 0;
+    slave_mode = SLAVE_FREE;
     s_rd_valid = 1'b0;
     s_wr_valid = 1'b0;
     rvalid = 1'b0;
@@ -543,6 +610,9 @@ module tb_axi_master #(
           $fatal(1, "tb_axi_master: ready during reset");
         end
         clear_models();
+        ar_idle = 0;
+        aw_idle = 0;
+        w_idle  = 0;
       end else begin
         if (first_after_reset && (!s_rd_ready || !s_wr_ready)) begin
           $fatal(1, "tb_axi_master: not ready after reset");
@@ -553,6 +623,7 @@ module tb_axi_master #(
           write_accepts += int'(s_wr_valid && s_wr_ready);
         end
         observe();
+        watchdog();
       end
       cycle++;
       if (phase == PHASE_DONE && phase_cycles >= 10) begin
@@ -564,16 +635,33 @@ module tb_axi_master #(
 
   /* verilator lint_on BLKSEQ */
 
+  // WATCHDOG
+  // Each channel is watched alone, so that reads going on cannot hide a write hang.
+  localparam WATCHDOG_CYCLES = 500;
+
+  task automatic watchdog();
+    ar_idle = (reads_accepted.size() != 0 && !(arvalid && arready)) ? ar_idle + 1 : 0;
+    aw_idle = (writes_for_aw.size() != 0 && !(awvalid && awready)) ? aw_idle + 1 : 0;
+    w_idle  = (writes_for_w.size() != 0 && !(wvalid && wready)) ? w_idle + 1 : 0;
+    if (ar_idle >= WATCHDOG_CYCLES || aw_idle >= WATCHDOG_CYCLES || w_idle >= WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_axi_master: hang for %0d cycles, AR %0d AW %0d W %0d idle, slave mode %0d",
+             WATCHDOG_CYCLES, ar_idle, aw_idle, w_idle, slave_mode);
+    end
+  endtask
+
   task automatic finish();
     if (!models_empty()) begin
       $fatal(1, "tb_axi_master: left over, %0d reads, %0d writes, %0d returns", read_by_id.num(),
              write_by_id.num(), read_returns.size());
     end
-    if (read_faults == 0 || write_faults == 0 || read_stalls == 0 || write_stalls == 0) begin
-      $fatal(1, "tb_axi_master: a case was never reached");
+    if (read_faults == 0 || write_faults == 0 || read_stalls == 0 || write_stalls == 0 ||
+        aw_waited == 0 || w_waited == 0 || w_first == 0) begin
+      $fatal(1, "tb_axi_master: a case was never reached, %0d %0d %0d %0d %0d %0d %0d",
+             read_faults, write_faults, read_stalls, write_stalls, aw_waited, w_waited, w_first);
     end
-    $display("PASS axi_master READS=%0d WRITES=%0d (%0d reads, %0d writes, %0d/%0d errors)",
-             AXI_READS, AXI_WRITES, reads_done, writes_done, read_faults, write_faults);
+    $display(
+        "PASS axi_master READS=%0d WRITES=%0d (%0d reads, %0d writes, %0d/%0d errors, %0d W before AW)",
+        AXI_READS, AXI_WRITES, reads_done, writes_done, read_faults, write_faults, w_first);
     done = 1'b1;
   endtask
 
