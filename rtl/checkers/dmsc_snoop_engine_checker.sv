@@ -1,4 +1,5 @@
 // Assertions on the snoop job queue and per-host snoop order.
+`include "dmsc_defs.vh"
 module dmsc_snoop_engine_checker #(
     parameter HOSTS = 4
 ) (
@@ -10,10 +11,9 @@ module dmsc_snoop_engine_checker #(
     input [                          HOSTS-1:0] m_snp_ready,
     input                                       head_valid_reg,
     input [                          HOSTS-1:0] head_targets_reg,
-    input                                       next_valid_reg,
-    input [                          HOSTS-1:0] next_targets_reg,
-    input                                       head_sends,
-    input [                          HOSTS-1:0] next_send,
+    input [                          HOSTS-1:0] head_send,
+    input                                       m_snp_op,
+    input [                     `DMSC_LA_W-1:0] m_snp_la,
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_snoop_sent
 );
 
@@ -25,31 +25,32 @@ module dmsc_snoop_engine_checker #(
   a_reset_idle :
   assert property (@(posedge clk) rst |=> m_snp_valid == '0);
 
-  a_send_ready :
-  assert property (@(posedge clk) disable iff (rst) (m_snp_valid & ~m_snp_ready) == '0);
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (rst) ((m_snp_valid & ~m_snp_ready) != '0) |=>
+      ((m_snp_valid & $past(
+      m_snp_valid & ~m_snp_ready
+  )) == $past(
+      m_snp_valid & ~m_snp_ready
+  )));
 
-  a_next_behind_head :
-  assert property (@(posedge clk) disable iff (rst) (next_send & head_targets_reg) == '0);
+  a_payload_held :
+  assert property (@(posedge clk) disable iff (rst) ((m_snp_valid & ~m_snp_ready) != '0) |=>
+      (m_snp_op == $past(
+      m_snp_op
+  )) && (m_snp_la == $past(
+      m_snp_la
+  )));
 
-  a_one_job_per_cycle :
-  assert property (@(posedge clk) disable iff (rst) head_sends |-> next_send == '0);
-
-  // SLOTS
+  // SLOT
   a_head_empty_mask :
   assert property (@(posedge clk) disable iff (rst) !head_valid_reg |-> head_targets_reg == '0);
-
-  a_next_empty_mask :
-  assert property (@(posedge clk) disable iff (rst) !next_valid_reg |-> next_targets_reg == '0);
-
-  a_next_after_head :
-  assert property (@(posedge clk) disable iff (rst) next_valid_reg |-> head_valid_reg);
 
   // EVENT
   a_event_count :
   assert property (@(posedge clk) disable iff (rst) !$past(
       rst
   ) |-> int'(event_snoop_sent) == $countones(
-      $past(m_snp_valid)
+      $past(head_send)
   ));
 
 endmodule

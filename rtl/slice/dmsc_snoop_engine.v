@@ -1,4 +1,4 @@
-// Snoop job queue with per-host fan-out and one-job look-ahead.
+// Snoop job queue with per-host fan-out.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 
@@ -67,93 +67,52 @@ module dmsc_snoop_engine #(
   wire queue_op = queue_data[TRACKER_W];
   wire [TRACKER_W-1:0] queue_tracker = queue_data[TRACKER_W-1:0];
 
-  // HEAD AND NEXT JOB
-  // Target masks are zero in an empty slot, so the masks alone say who still needs a snoop.
+  // HEAD JOB
+  // The target mask is zero in an empty slot, so the mask alone says who still needs a snoop.
   reg head_valid_reg;
   reg head_op_reg;
   reg [TRACKER_W-1:0] head_tracker_reg;
   reg [LA_W-1:0] head_la_reg;
   reg [HOSTS-1:0] head_targets_reg;
-  reg next_valid_reg;
-  reg next_op_reg;
-  reg [TRACKER_W-1:0] next_tracker_reg;
-  reg [LA_W-1:0] next_la_reg;
-  reg [HOSTS-1:0] next_targets_reg;
 
   // SEND
-  // The next job sends only in a cycle where no host that the head job still targets is
-  // ready, so it never passes the head job at any host and needs no mask of its own.
+  // Valid never depends on ready, so a crossbar may derive its ready from valid.
   wire [HOSTS-1:0] head_send = head_targets_reg & m_snp_ready;
-  wire head_sends = |head_send;
-  wire [HOSTS-1:0] next_send = head_sends ? {HOSTS{1'b0}} : (next_targets_reg & m_snp_ready);
-
   wire [HOSTS-1:0] head_left = head_targets_reg & ~head_send;
-  wire [HOSTS-1:0] next_left = next_targets_reg & ~next_send;
   wire head_live = head_valid_reg & (|head_left);
-  wire next_live = next_valid_reg & (|next_left);
 
-  assign m_snp_valid = head_send | next_send;
-  assign m_snp_op    = head_sends ? head_op_reg : next_op_reg;
-  assign m_snp_la    = head_sends ? head_la_reg : next_la_reg;
+  assign m_snp_valid = head_targets_reg;
+  assign m_snp_op    = head_op_reg;
+  assign m_snp_la    = head_la_reg;
 
   reg [`DMSC_TRACKER_ID_W-1:0] snoop_tracker;
   always @* begin
     snoop_tracker = {`DMSC_TRACKER_ID_W{1'b0}};
-    snoop_tracker[TRACKER_W-1:0] = head_sends ? head_tracker_reg : next_tracker_reg;
+    snoop_tracker[TRACKER_W-1:0] = head_tracker_reg;
   end
   assign m_snp_tracker = snoop_tracker;
 
   // REFILL
-  // A retired slot is refilled from the queue, one job per cycle, keeping head older
-  // than next.
-  wire both_live = head_live & next_live;
-  wire head_from_next = ~head_live & next_live;
-  wire head_from_queue = ~head_live & ~next_live;
-  wire next_from_queue = head_live ^ next_live;
-
-  assign queue_pop = queue_valid & ~both_live;
+  // A retiring head is replaced from the queue in the same cycle, so jobs go out back to back.
+  assign queue_pop = queue_valid & ~head_live;
 
   always @(posedge clk) begin
     if (rst) begin
       head_valid_reg   <= 1'b0;
       head_targets_reg <= {HOSTS{1'b0}};
-      next_valid_reg   <= 1'b0;
-      next_targets_reg <= {HOSTS{1'b0}};
+    end else if (head_live) begin
+      head_targets_reg <= head_left;
     end else begin
-      if (head_live) begin
-        head_targets_reg <= head_left;
-      end else if (head_from_next) begin
-        head_valid_reg   <= 1'b1;
-        head_targets_reg <= next_left;
-      end else begin
-        head_valid_reg   <= queue_valid;
-        head_targets_reg <= queue_valid ? queue_targets : {HOSTS{1'b0}};
-      end
-
-      if (both_live) begin
-        next_targets_reg <= next_left;
-      end else begin
-        next_valid_reg   <= next_from_queue & queue_valid;
-        next_targets_reg <= (next_from_queue && queue_valid) ? queue_targets : {HOSTS{1'b0}};
-      end
+      head_valid_reg   <= queue_valid;
+      head_targets_reg <= queue_valid ? queue_targets : {HOSTS{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    if (head_from_next) begin
-      head_op_reg      <= next_op_reg;
-      head_tracker_reg <= next_tracker_reg;
-      head_la_reg      <= next_la_reg;
-    end else if (head_from_queue && queue_valid) begin
+    if (!head_live && queue_valid) begin
       head_op_reg      <= queue_op;
       head_tracker_reg <= queue_tracker;
       head_la_reg      <= queue_la;
-    end
-
-    if (next_from_queue && queue_valid) begin
-      next_op_reg      <= queue_op;
-      next_tracker_reg <= queue_tracker;
-      next_la_reg      <= queue_la;
     end
   end
 
@@ -166,7 +125,7 @@ module dmsc_snoop_engine #(
   always @* begin
     sent_count = {COUNT_W{1'b0}};
     for (host = 0; host < HOSTS; host = host + 1) begin
-      sent_count = sent_count + {{(COUNT_W - 1) {1'b0}}, m_snp_valid[host]};
+      sent_count = sent_count + {{(COUNT_W - 1) {1'b0}}, head_send[host]};
     end
   end
 

@@ -54,17 +54,18 @@ module tb;
     bit [41:0] la;
   } snoop_t;
 
-  snoop_t expected          [   HOSTS] [$];
-  int     job_remaining     [int];
-  bit     tracker_busy      [TRACKERS];
-  int     next_job;
-  int     snoops_sent;
-  int     snoops_expected;
-  int     jobs_done;
-  int     sent_last_cycle;
-  int     job_percent;
-  int     ready_percent;
-  int     broadcast_percent;
+  snoop_t             expected          [   HOSTS] [$];
+  int                 job_remaining     [int];
+  bit                 tracker_busy      [TRACKERS];
+  int                 next_job;
+  int                 snoops_sent;
+  int                 snoops_expected;
+  int                 jobs_done;
+  int                 sent_last_cycle;
+  int                 job_percent;
+  int                 ready_percent;
+  logic   [HOSTS-1:0] held_offer;
+  int                 broadcast_percent;
 
   function automatic logic [HOSTS-1:0] random_targets();
     logic [HOSTS-1:0] targets;
@@ -93,6 +94,7 @@ module tb;
   task automatic clear_model();
     for (int host = 0; host < HOSTS; host++) expected[host].delete();
     job_remaining.delete();
+    held_offer = '0;
     for (int tracker = 0; tracker < TRACKERS; tracker++) tracker_busy[tracker] = 1'b0;
   endtask
 
@@ -105,9 +107,11 @@ module tb;
       $fatal(1, "event_snoop_sent %0d, expected %0d", event_snoop_sent, sent_last_cycle);
     end
     for (int host = 0; host < HOSTS; host++) begin
-      if (m_snp_valid[host]) begin
+      if (held_offer[host] && !m_snp_valid[host]) begin
+        $fatal(1, "snoop offer to host %0d withdrawn", host);
+      end
+      if (m_snp_valid[host] && m_snp_ready[host]) begin
         snoop_t head;
-        if (!m_snp_ready[host]) $fatal(1, "snoop to host %0d without ready", host);
         if (expected[host].size() == 0) $fatal(1, "unexpected snoop to host %0d", host);
         head = expected[host].pop_front();
         if (int'(m_snp_tracker) != head.tracker || m_snp_op != head.op || m_snp_la != head.la) begin
@@ -124,6 +128,7 @@ module tb;
         sent++;
       end
     end
+    held_offer = m_snp_valid & ~m_snp_ready;
     snoops_sent += sent;
     sent_last_cycle = sent;
   endtask
