@@ -235,19 +235,19 @@ module dmsc_error_log #(
   );
 
   function [RECORD_W-1:0] host_record;
-    input [HOST_INDEX_W-1:0] host;
+    input [HOST_INDEX_W-1:0] error_host;
     reg [15:0] set;
     begin
       set = 16'd0;
-      set[HOST_INDEX_W-1:0] = host;
+      set[HOST_INDEX_W-1:0] = error_host;
       host_record = record(
           TYPE_PROTOCOL,
           4'd0,
           4'd0,
           set,
-          host_error_la[host*`DMSC_LA_W+:`DMSC_LA_W],
+          host_error_la[error_host*`DMSC_LA_W+:`DMSC_LA_W],
           {
-            4'd0, host_error_cause[host*4+:4]
+            4'd0, host_error_cause[error_host*4+:4]
           }
       );
     end

@@ -1,0 +1,985 @@
+// Host port against a host model and slice-side models, with credit, order and error checks.
+`include "dmsc_defs.vh"
+
+module tb_host_port #(
+    parameter SLICES = 3,
+    parameter REQ_CREDITS = 4,
+    parameter RSP_CREDITS = 6,
+    parameter DAT_CREDITS = 5,
+    parameter SNOOP_TABLE = 4,
+    parameter SEED = 1,
+    parameter CYCLES = 20000
+) (
+    input      clk,
+    output bit done
+);
+
+  `include "tb_random.svh"
+
+  localparam EGRESS_CREDIT_MAX = 32;
+  localparam CAUSES = 6;
+  localparam CAUSE_REQUEST_OP = 1;
+  localparam CAUSE_RESPONSE_HOME = 2;
+  localparam CAUSE_RESPONSE_OP = 3;
+  localparam CAUSE_SNOOP_RESPONSE = 4;
+  localparam CAUSE_DATA_HOME = 5;
+  localparam BOGUS_TRACKER = 200;  // snoops use trackers below 128
+
+  // DUT SIGNALS
+  logic                    rst;
+  logic                    init_done;
+  logic                    s_req_valid;
+  logic [ `DMSC_REQ_W-1:0] s_req_msg;
+  wire                     s_req_credit;
+  logic                    s_rsp_valid;
+  logic [`DMSC_RSPI_W-1:0] s_rsp_msg;
+  wire                     s_rsp_credit;
+  logic                    s_dat_valid;
+  logic [`DMSC_DATI_W-1:0] s_dat_msg;
+  wire                     s_dat_credit;
+  wire                     m_snp_valid;
+  wire  [ `DMSC_SNP_W-1:0] m_snp_msg;
+  logic                    m_snp_credit;
+  wire                     m_rsp_valid;
+  wire  [`DMSC_RSPO_W-1:0] m_rsp_msg;
+  logic                    m_rsp_credit;
+  wire                     m_dat_valid;
+  wire  [`DMSC_DATO_W-1:0] m_dat_msg;
+  logic                    m_dat_credit;
+  wire                     m_route_valid;
+  logic                    m_route_ready;
+  wire  [             3:0] m_route_slice;
+  wire  [             2:0] m_route_op;
+  wire  [             7:0] m_route_rid;
+  wire  [            41:0] m_route_la;
+  wire                     m_ack_valid;
+  logic                    m_ack_ready;
+  wire  [             3:0] m_ack_slice;
+  wire  [             7:0] m_ack_tracker;
+  wire                     m_snprsp_valid;
+  logic                    m_snprsp_ready;
+  wire  [             3:0] m_snprsp_slice;
+  wire  [             7:0] m_snprsp_tracker;
+  wire                     m_snprsp_shared;
+  wire                     m_snprsp_data;
+  wire                     m_wdat_valid;
+  logic                    m_wdat_ready;
+  wire  [             3:0] m_wdat_slice;
+  wire  [             7:0] m_wdat_tracker;
+  wire                     m_wdat_beat;
+  wire                     m_wdat_kind;
+  wire  [             3:0] m_wdat_poison;
+  wire  [            31:0] m_wdat_mask;
+  wire  [           255:0] m_wdat_data;
+  logic                    s_snoop_valid;
+  wire                     s_snoop_ready;
+  logic [ `DMSC_SNP_W-1:0] s_snoop_msg;
+  logic                    s_comp_valid;
+  wire                     s_comp_ready;
+  logic [`DMSC_RSPO_W-1:0] s_comp_msg;
+  logic                    s_line_valid;
+  wire                     s_line_ready;
+  logic [             7:0] s_line_rid;
+  logic [            11:0] s_line_home;
+  logic [             1:0] s_line_state;
+  logic [             7:0] s_line_poison;
+  logic [           511:0] s_line_data;
+  wire                     error_valid;
+  wire  [             3:0] error_cause;
+  wire  [            41:0] error_la;
+
+  dmsc_host_port #(
+      .SLICES           (SLICES),
+      .REQ_CREDITS      (REQ_CREDITS),
+      .RSP_CREDITS      (RSP_CREDITS),
+      .DAT_CREDITS      (DAT_CREDITS),
+      .EGRESS_CREDIT_MAX(EGRESS_CREDIT_MAX),
+      .SNOOP_TABLE      (SNOOP_TABLE)
+  ) u_dut (
+      .clk             (clk),
+      .rst             (rst),
+      .init_done       (init_done),
+      .fence           (1'b0),
+      .s_req_valid     (s_req_valid),
+      .s_req_msg       (s_req_msg),
+      .s_req_credit    (s_req_credit),
+      .s_rsp_valid     (s_rsp_valid),
+      .s_rsp_msg       (s_rsp_msg),
+      .s_rsp_credit    (s_rsp_credit),
+      .s_dat_valid     (s_dat_valid),
+      .s_dat_msg       (s_dat_msg),
+      .s_dat_credit    (s_dat_credit),
+      .m_snp_valid     (m_snp_valid),
+      .m_snp_msg       (m_snp_msg),
+      .m_snp_credit    (m_snp_credit),
+      .m_rsp_valid     (m_rsp_valid),
+      .m_rsp_msg       (m_rsp_msg),
+      .m_rsp_credit    (m_rsp_credit),
+      .m_dat_valid     (m_dat_valid),
+      .m_dat_msg       (m_dat_msg),
+      .m_dat_credit    (m_dat_credit),
+      .m_route_valid   (m_route_valid),
+      .m_route_ready   (m_route_ready),
+      .m_route_slice   (m_route_slice),
+      .m_route_op      (m_route_op),
+      .m_route_rid     (m_route_rid),
+      .m_route_la      (m_route_la),
+      .m_ack_valid     (m_ack_valid),
+      .m_ack_ready     (m_ack_ready),
+      .m_ack_slice     (m_ack_slice),
+      .m_ack_tracker   (m_ack_tracker),
+      .m_snprsp_valid  (m_snprsp_valid),
+      .m_snprsp_ready  (m_snprsp_ready),
+      .m_snprsp_slice  (m_snprsp_slice),
+      .m_snprsp_tracker(m_snprsp_tracker),
+      .m_snprsp_shared (m_snprsp_shared),
+      .m_snprsp_data   (m_snprsp_data),
+      .m_wdat_valid    (m_wdat_valid),
+      .m_wdat_ready    (m_wdat_ready),
+      .m_wdat_slice    (m_wdat_slice),
+      .m_wdat_tracker  (m_wdat_tracker),
+      .m_wdat_beat     (m_wdat_beat),
+      .m_wdat_kind     (m_wdat_kind),
+      .m_wdat_poison   (m_wdat_poison),
+      .m_wdat_mask     (m_wdat_mask),
+      .m_wdat_data     (m_wdat_data),
+      .s_snoop_valid   (s_snoop_valid),
+      .s_snoop_ready   (s_snoop_ready),
+      .s_snoop_msg     (s_snoop_msg),
+      .s_comp_valid    (s_comp_valid),
+      .s_comp_ready    (s_comp_ready),
+      .s_comp_msg      (s_comp_msg),
+      .s_line_valid    (s_line_valid),
+      .s_line_ready    (s_line_ready),
+      .s_line_rid      (s_line_rid),
+      .s_line_home     (s_line_home),
+      .s_line_state    (s_line_state),
+      .s_line_poison   (s_line_poison),
+      .s_line_data     (s_line_data),
+      .error_valid     (error_valid),
+      .error_cause     (error_cause),
+      .error_la        (error_la)
+  );
+
+  // RANDOM FIELDS
+  function automatic logic [41:0] random_la();
+    logic [9:0] high;
+    high = 10'(random_word());
+    return {high, random_word()};
+  endfunction
+
+  function automatic logic [255:0] random_beat();
+    logic [255:0] value;
+    for (int word = 0; word < 8; word++) value[word*32+:32] = random_word();
+    return value;
+  endfunction
+
+  function automatic int reference_slice(logic [41:0] address);
+    logic [15:0] folded;
+    longint fold;
+    folded = address[15:0] ^ address[31:16] ^ {6'b0, address[41:32]};
+    fold   = longint'(folded);
+    return int'((fold * SLICES) / 65536);
+  endfunction
+
+  // EXPECTED MESSAGES
+  typedef struct packed {
+    logic [3:0]  slice;
+    logic [2:0]  op;
+    logic [7:0]  rid;
+    logic [41:0] la;
+  } route_t;
+
+  typedef struct packed {
+    logic [3:0] slice;
+    logic [7:0] tracker;
+    logic       shared;
+    logic       data;
+  } answer_t;
+
+  typedef struct packed {
+    logic [3:0]   slice;
+    logic [7:0]   tracker;
+    logic         beat;
+    logic         kind;
+    logic [3:0]   poison;
+    logic [31:0]  mask;
+    logic [255:0] data;
+  } wdat_t;
+
+  typedef struct packed {
+    logic [7:0]   rid;
+    logic [11:0]  home;
+    logic [1:0]   state;
+    logic [7:0]   poison;
+    logic [511:0] data;
+  } line_t;
+
+  typedef struct {
+    logic [11:0] home;
+    int          due;
+  } owed_t;
+
+  route_t route_queue[$];
+  logic [7:0] error_rid_queue[$];
+  answer_t ack_queue[$];
+  answer_t snprsp_queue[$];
+  wdat_t wdat_queue[$];
+  logic [`DMSC_SNP_W-1:0] snoop_queue[$];
+  logic [`DMSC_RSPO_W-1:0] comp_queue[$];
+  line_t line_queue[$];
+  owed_t answers[$];  // snoops the host still has to answer
+  logic [41:0] illegal_la[$];
+  int snoop_sent_cycle[$];
+  int route_sent_cycle[$];
+  int line_sent_cycle[$];
+
+  // HOST AND SLICE MODEL STATE
+  int cycle;
+  int req_credits;
+  int rsp_credits;
+  int dat_credits;
+  int snp_given;
+  int rsp_given;
+  int dat_given;
+  int snp_owed;
+  int rsp_owed;
+  int dat_owed;
+  int snp_initial;
+  int rsp_initial;
+  int dat_initial;
+  bit busy_home[4096];
+  int at_host;  // snoops received and not yet answered
+  bit line_beat_one;
+  int expected_errors[CAUSES+1];
+  int observed_errors[CAUSES+1];
+  int total_errors[CAUSES+1];
+  line_t current_line;
+  bit snoop_offer;
+  bit comp_offer;
+  bit line_offer;
+
+  // Traffic knobs
+  int send_percent;
+  int ready_percent;
+  int return_percent;
+  int offer_percent;
+  int error_percent;
+  bit block_data;
+  bit hold_host;  // the host sends nothing while its initial credits are counted
+  bit draining_now;  // only snoop answers leave the host, every ready is high
+
+  // Counts for the report
+  int requests_routed;
+  int snoops_delivered;
+  int lines_delivered;
+  int blocked_snoops;
+  int worst_snoop_latency;
+  int fastest_route;  // cycles from the host's send to the router taking the request
+  int fastest_line;  // cycles from the slice offering a line to its first beat at the host
+
+  task automatic clear_model();
+    route_queue.delete();
+    error_rid_queue.delete();
+    ack_queue.delete();
+    snprsp_queue.delete();
+    wdat_queue.delete();
+    snoop_queue.delete();
+    comp_queue.delete();
+    line_queue.delete();
+    answers.delete();
+    illegal_la.delete();
+    snoop_sent_cycle.delete();
+    route_sent_cycle.delete();
+    line_sent_cycle.delete();
+    req_credits = 0;
+    rsp_credits = 0;
+    dat_credits = 0;
+    snp_given = 0;
+    rsp_given = 0;
+    dat_given = 0;
+    snp_owed = 0;
+    rsp_owed = 0;
+    dat_owed = 0;
+    snp_initial = 3 + random_below(6);
+    rsp_initial = 2 + random_below(6);
+    dat_initial = 2 + random_below(8);
+    for (int home = 0; home < 4096; home++) busy_home[home] = 1'b0;
+    at_host = 0;
+    line_beat_one = 1'b0;
+    for (int cause = 0; cause <= CAUSES; cause++) begin
+      expected_errors[cause] = 0;
+      observed_errors[cause] = 0;
+    end
+    snoop_offer = 1'b0;
+    comp_offer  = 1'b0;
+    line_offer  = 1'b0;
+  endtask
+
+  // OUTPUT CHECKS AT THE NEGATIVE EDGE
+  task automatic check_host_side();
+    if (m_snp_valid) begin
+      logic [11:0] home;
+      owed_t answer;
+      if (snp_given == 0) $fatal(1, "tb_host_port: snoop sent without a credit");
+      snp_given--;
+      if (snoop_queue.size() == 0) $fatal(1, "tb_host_port: unexpected snoop %h", m_snp_msg);
+      if (m_snp_msg != snoop_queue[0]) begin
+        $fatal(1, "tb_host_port: snoop %h, expected %h", m_snp_msg, snoop_queue[0]);
+      end
+      void'(snoop_queue.pop_front());
+      if (block_data && cycle - snoop_sent_cycle[0] > 40) begin
+        $fatal(1, "tb_host_port: snoop took %0d cycles while data was blocked",
+               cycle - snoop_sent_cycle[0]);
+      end
+      if (cycle - snoop_sent_cycle[0] > worst_snoop_latency) begin
+        worst_snoop_latency = cycle - snoop_sent_cycle[0];
+      end
+      void'(snoop_sent_cycle.pop_front());
+      home = m_snp_msg[`DMSC_SNP_HOME_LSB+:`DMSC_HOME_ID_W];
+      answer.home = home;
+      answer.due = cycle + 1 + random_below(block_data ? 3 : 12);
+      answers.push_back(answer);
+      at_host++;
+      if (at_host > SNOOP_TABLE) $fatal(1, "tb_host_port: %0d snoops at the host", at_host);
+      snp_owed++;
+      snoops_delivered++;
+      if (block_data) blocked_snoops++;
+    end
+
+    if (m_rsp_valid) begin
+      if (rsp_given == 0) $fatal(1, "tb_host_port: response sent without a credit");
+      rsp_given--;
+      // Slice-side responses in this test never use the Error opcode.
+      if (m_rsp_msg[`DMSC_RSPO_OP_LSB+:2] == `DMSC_RSPO_ERROR) begin
+        if (error_rid_queue.size() == 0 || m_rsp_msg[`DMSC_RSPO_HOME_LSB+:12] != '0 ||
+            m_rsp_msg[`DMSC_RSPO_RID_LSB+:8] != error_rid_queue[0]) begin
+          $fatal(1, "tb_host_port: error response rid %h, expected %h",
+                 m_rsp_msg[`DMSC_RSPO_RID_LSB+:8],
+                 (error_rid_queue.size() != 0) ? error_rid_queue[0] : 8'h0);
+        end
+        void'(error_rid_queue.pop_front());
+      end else begin
+        if (comp_queue.size() == 0 || m_rsp_msg != comp_queue[0]) begin
+          $fatal(1, "tb_host_port: response %h not expected", m_rsp_msg);
+        end
+        void'(comp_queue.pop_front());
+      end
+      rsp_owed++;
+    end
+
+    if (m_dat_valid) begin
+      logic [`DMSC_DATO_W-1:0] expected;
+      if (dat_given == 0) $fatal(1, "tb_host_port: data beat sent without a credit");
+      dat_given--;
+      if (!line_beat_one) begin
+        if (line_queue.size() == 0) $fatal(1, "tb_host_port: unexpected data beat");
+        current_line = line_queue.pop_front();
+        if (cycle - line_sent_cycle[0] < fastest_line) fastest_line = cycle - line_sent_cycle[0];
+        void'(line_sent_cycle.pop_front());
+      end
+      expected = '0;
+      expected[`DMSC_DATO_RID_LSB+:8] = current_line.rid;
+      expected[`DMSC_DATO_HOME_LSB+:12] = current_line.home;
+      expected[`DMSC_DATO_BEAT_BIT] = line_beat_one;
+      expected[`DMSC_DATO_STATE_LSB+:2] = current_line.state;
+      expected[`DMSC_DATO_POISON_LSB+:4] = line_beat_one ? current_line.poison[7:4] :
+          current_line.poison[3:0];
+      expected[`DMSC_DATO_DATA_LSB+:256] = line_beat_one ? current_line.data[511:256] :
+          current_line.data[255:0];
+      if (m_dat_msg != expected) begin
+        $fatal(1, "tb_host_port: data beat %0d of rid %h differs", line_beat_one, current_line.rid);
+      end
+      if (line_beat_one) lines_delivered++;
+      line_beat_one = !line_beat_one;
+      dat_owed++;
+    end
+
+    if (error_valid) begin
+      int cause;
+      cause = int'(error_cause);
+      if (cause < 1 || cause > CAUSES) $fatal(1, "tb_host_port: error cause %0d", cause);
+      observed_errors[cause]++;
+      total_errors[cause]++;
+      if (observed_errors[cause] > expected_errors[cause]) begin
+        $fatal(1, "tb_host_port: error cause %0d reported %0d times, %0d expected", cause,
+               observed_errors[cause], expected_errors[cause]);
+      end
+      if (cause == CAUSE_REQUEST_OP) begin
+        bit found;
+        found = 1'b0;
+        foreach (illegal_la[index]) if (illegal_la[index] == error_la) found = 1'b1;
+        if (!found) $fatal(1, "tb_host_port: error address %h was no illegal request", error_la);
+      end else if (error_la != '0) begin
+        $fatal(1, "tb_host_port: error cause %0d with address %h", cause, error_la);
+      end
+    end
+  endtask
+
+  // HOST SENDS
+  // Credits seen in this cycle's pulses are counted after the sends, so a credit is used
+  // from the cycle after its pulse.
+  task automatic host_send();
+    s_req_valid = 1'b0;
+    s_rsp_valid = 1'b0;
+    s_dat_valid = 1'b0;
+    if (hold_host) return;
+
+    if (req_credits > 0 && !draining_now && random_chance(send_percent)) begin
+      route_t route;
+      logic [2:0] op;
+      op = random_chance(error_percent) ? 3'(6 + random_below(2)) : 3'(random_below(6));
+      route.op = op;
+      route.rid = 8'(random_word());
+      route.la = random_la();
+      route.slice = 4'(reference_slice(route.la));
+      s_req_msg = '0;
+      s_req_msg[`DMSC_REQ_OP_LSB+:3] = op;
+      s_req_msg[`DMSC_REQ_RID_LSB+:8] = route.rid;
+      s_req_msg[`DMSC_REQ_LA_LSB+:42] = route.la;
+      s_req_valid = 1'b1;
+      req_credits--;
+      if (op > 3'd5) begin
+        error_rid_queue.push_back(route.rid);
+        illegal_la.push_back(route.la);
+        expected_errors[CAUSE_REQUEST_OP]++;
+      end else begin
+        route_queue.push_back(route);
+        route_sent_cycle.push_back(cycle);
+      end
+    end
+
+    if (rsp_credits > 0) begin
+      answer_t answer;
+      logic [1:0] op;
+      logic [11:0] home;
+      bit send;
+      send = 1'b0;
+      op = `DMSC_RSPI_COMP_ACK;
+      home = '0;
+      answer = '0;
+      if (answers.size() != 0 && answers[0].due <= cycle) begin
+        owed_t owed;
+        owed = answers.pop_front();
+        at_host--;
+        op = `DMSC_RSPI_SNP_RESP;
+        home = owed.home;
+        answer.slice = home[11:8];
+        answer.tracker = home[7:0];
+        answer.shared = random_chance(50);
+        answer.data = random_chance(50);
+        snprsp_queue.push_back(answer);
+        send = 1'b1;
+      end else if (!draining_now && random_chance(send_percent)) begin
+        send = 1'b1;
+        answer.shared = random_chance(50);
+        answer.data = random_chance(50);
+        if (random_chance(error_percent)) begin
+          case (random_below(
+              3
+          ) + ((SLICES == 16) ? 1 : 0))
+            0: begin
+              op   = 2'(random_below(4));
+              home = {4'(SLICES + random_below(16 - SLICES)), 8'(random_word())};
+              expected_errors[CAUSE_RESPONSE_HOME]++;
+            end
+            1: begin
+              op   = 2'(2 + random_below(2));
+              home = {4'(random_below(SLICES)), 8'(random_word())};
+              expected_errors[CAUSE_RESPONSE_OP]++;
+            end
+            default: begin
+              op   = `DMSC_RSPI_SNP_RESP;
+              home = {4'(random_below(SLICES)), 8'(BOGUS_TRACKER + random_below(50))};
+              expected_errors[CAUSE_SNOOP_RESPONSE]++;
+            end
+          endcase
+        end else begin
+          home = {4'(random_below(SLICES)), 8'(random_word())};
+          answer.slice = home[11:8];
+          answer.tracker = home[7:0];
+          ack_queue.push_back(answer);
+        end
+      end
+      if (send) begin
+        s_rsp_msg = '0;
+        s_rsp_msg[`DMSC_RSPI_OP_LSB+:2] = op;
+        s_rsp_msg[`DMSC_RSPI_HOME_LSB+:12] = home;
+        s_rsp_msg[`DMSC_RSPI_STATE_BIT] = answer.shared;
+        s_rsp_msg[`DMSC_RSPI_DATA_BIT] = answer.data;
+        s_rsp_valid = 1'b1;
+        rsp_credits--;
+      end
+    end
+
+    if (dat_credits > 0 && !draining_now && random_chance(send_percent)) begin
+      wdat_t beat;
+      logic [11:0] home;
+      beat.tracker = 8'(random_word());
+      beat.beat = random_chance(50);
+      beat.kind = random_chance(50);
+      beat.poison = 4'(random_word());
+      beat.mask = random_word();
+      beat.data = random_beat();
+      if (SLICES < 16 && random_chance(error_percent)) begin
+        beat.slice = 4'(SLICES + random_below(16 - SLICES));
+        expected_errors[CAUSE_DATA_HOME]++;
+      end else begin
+        beat.slice = 4'(random_below(SLICES));
+        wdat_queue.push_back(beat);
+      end
+      home = {beat.slice, beat.tracker};
+      s_dat_msg = '0;
+      s_dat_msg[`DMSC_DATI_HOME_LSB+:12] = home;
+      s_dat_msg[`DMSC_DATI_BEAT_BIT] = beat.beat;
+      s_dat_msg[`DMSC_DATI_KIND_BIT] = beat.kind;
+      s_dat_msg[`DMSC_DATI_POISON_LSB+:4] = beat.poison;
+      s_dat_msg[`DMSC_DATI_MASK_LSB+:32] = beat.mask;
+      s_dat_msg[`DMSC_DATI_DATA_LSB+:256] = beat.data;
+      s_dat_valid = 1'b1;
+      dat_credits--;
+    end
+  endtask
+
+  // EGRESS CREDIT RETURN BY THE HOST
+  task automatic host_return();
+    m_snp_credit = 1'b0;
+    m_rsp_credit = 1'b0;
+    m_dat_credit = 1'b0;
+    if (snp_initial > 0) begin
+      m_snp_credit = 1'b1;
+      snp_initial--;
+    end else if (snp_owed > 0 && random_chance(return_percent)) begin
+      m_snp_credit = 1'b1;
+      snp_owed--;
+    end
+    if (rsp_initial > 0) begin
+      m_rsp_credit = 1'b1;
+      rsp_initial--;
+    end else if (rsp_owed > 0 && random_chance(return_percent)) begin
+      m_rsp_credit = 1'b1;
+      rsp_owed--;
+    end
+    if (dat_initial > 0) begin
+      m_dat_credit = 1'b1;
+      dat_initial--;
+    end else if (dat_owed > 0 && !block_data && random_chance(return_percent)) begin
+      m_dat_credit = 1'b1;
+      dat_owed--;
+    end
+    snp_given += int'(m_snp_credit);
+    rsp_given += int'(m_rsp_credit);
+    dat_given += int'(m_dat_credit);
+  endtask
+
+  // SLICE-SIDE SOURCES
+  // Each source holds its offer until it is taken.
+  task automatic slice_offer(bit draining);
+    if (!snoop_offer && !draining && random_chance(offer_percent)) begin
+      logic [11:0] home;
+      home = {4'(random_below(SLICES)), 8'(random_below(128))};
+      if (!busy_home[home]) begin
+        s_snoop_msg = '0;
+        s_snoop_msg[`DMSC_SNP_OP_LSB] = random_chance(50);
+        s_snoop_msg[`DMSC_SNP_HOME_LSB+:12] = home;
+        s_snoop_msg[`DMSC_SNP_LA_LSB+:42] = random_la();
+        snoop_offer = 1'b1;
+      end
+    end
+    if (!comp_offer && !draining && random_chance(offer_percent)) begin
+      s_comp_msg = '0;
+      s_comp_msg[`DMSC_RSPO_OP_LSB+:2] = 2'(random_below(3));
+      s_comp_msg[`DMSC_RSPO_RID_LSB+:8] = 8'(random_word());
+      s_comp_msg[`DMSC_RSPO_HOME_LSB+:12] = {4'(random_below(SLICES)), 8'(random_word())};
+      comp_offer = 1'b1;
+    end
+    if (!line_offer && !draining && random_chance(offer_percent)) begin
+      s_line_rid = 8'(random_word());
+      s_line_home = {4'(random_below(SLICES)), 8'(random_word())};
+      s_line_state = 2'(random_below(3));
+      s_line_poison = 8'(random_word());
+      s_line_data = {random_beat(), random_beat()};
+      line_offer = 1'b1;
+    end
+    s_snoop_valid = snoop_offer;
+    s_comp_valid  = comp_offer;
+    s_line_valid  = line_offer;
+  endtask
+
+  // HANDSHAKES AFTER THE INPUTS SETTLE
+  task automatic take_handshakes();
+    if (s_snoop_valid && s_snoop_ready) begin
+      snoop_queue.push_back(s_snoop_msg);
+      snoop_sent_cycle.push_back(cycle);
+      busy_home[s_snoop_msg[`DMSC_SNP_HOME_LSB+:12]] = 1'b1;
+      snoop_offer = 1'b0;
+    end
+    if (s_comp_valid && s_comp_ready) begin
+      comp_queue.push_back(s_comp_msg);
+      comp_offer = 1'b0;
+    end
+    if (s_line_valid && s_line_ready) begin
+      line_t line;
+      line.rid = s_line_rid;
+      line.home = s_line_home;
+      line.state = s_line_state;
+      line.poison = s_line_poison;
+      line.data = s_line_data;
+      line_queue.push_back(line);
+      line_sent_cycle.push_back(cycle);
+      line_offer = 1'b0;
+    end
+
+    if (m_route_valid && m_route_ready) begin
+      route_t route;
+      route.slice = m_route_slice;
+      route.op = m_route_op;
+      route.rid = m_route_rid;
+      route.la = m_route_la;
+      if (route_queue.size() == 0 || route != route_queue[0]) begin
+        $fatal(1, "tb_host_port: routed request %h not expected", route);
+      end
+      void'(route_queue.pop_front());
+      if (cycle - route_sent_cycle[0] < fastest_route) fastest_route = cycle - route_sent_cycle[0];
+      void'(route_sent_cycle.pop_front());
+      requests_routed++;
+    end
+    if (m_ack_valid && m_ack_ready) begin
+      if (ack_queue.size() == 0 || m_ack_slice != ack_queue[0].slice ||
+          m_ack_tracker != ack_queue[0].tracker) begin
+        $fatal(1, "tb_host_port: CompAck %h/%h not expected", m_ack_slice, m_ack_tracker);
+      end
+      void'(ack_queue.pop_front());
+    end
+    if (m_snprsp_valid && m_snprsp_ready) begin
+      answer_t answer;
+      answer.slice = m_snprsp_slice;
+      answer.tracker = m_snprsp_tracker;
+      answer.shared = m_snprsp_shared;
+      answer.data = m_snprsp_data;
+      if (snprsp_queue.size() == 0 || answer != snprsp_queue[0]) begin
+        $fatal(1, "tb_host_port: snoop response %h not expected", answer);
+      end
+      void'(snprsp_queue.pop_front());
+      busy_home[{m_snprsp_slice, m_snprsp_tracker}] = 1'b0;
+    end
+    if (m_wdat_valid && m_wdat_ready) begin
+      wdat_t beat;
+      beat.slice = m_wdat_slice;
+      beat.tracker = m_wdat_tracker;
+      beat.beat = m_wdat_beat;
+      beat.kind = m_wdat_kind;
+      beat.poison = m_wdat_poison;
+      beat.mask = m_wdat_mask;
+      beat.data = m_wdat_data;
+      if (wdat_queue.size() == 0 || beat != wdat_queue[0]) begin
+        $fatal(1, "tb_host_port: data beat for %h/%h not expected", m_wdat_slice, m_wdat_tracker);
+      end
+      void'(wdat_queue.pop_front());
+    end
+  endtask
+
+  task automatic step();
+    bit req_pulse;
+    bit rsp_pulse;
+    bit dat_pulse;
+    @(negedge clk);
+    cycle++;
+    check_host_side();
+    req_pulse = s_req_credit;
+    rsp_pulse = s_rsp_credit;
+    dat_pulse = s_dat_credit;
+    if (!init_done && (req_pulse || rsp_pulse || dat_pulse)) begin
+      $fatal(1, "tb_host_port: ingress credit before init done");
+    end
+
+    host_send();
+    if (draining_now) begin
+      m_route_ready  = 1'b1;
+      m_ack_ready    = 1'b1;
+      m_snprsp_ready = 1'b1;
+      m_wdat_ready   = 1'b1;
+    end else begin
+      m_route_ready  = !block_data && random_chance(ready_percent);
+      m_wdat_ready   = !block_data && random_chance(ready_percent);
+      m_ack_ready    = block_data || random_chance(ready_percent);
+      m_snprsp_ready = block_data || random_chance(ready_percent);
+    end
+    host_return();
+    slice_offer(draining_now);
+    #1;
+    take_handshakes();
+
+    req_credits += int'(req_pulse);
+    rsp_credits += int'(rsp_pulse);
+    dat_credits += int'(dat_pulse);
+    if (req_credits > REQ_CREDITS || rsp_credits > RSP_CREDITS || dat_credits > DAT_CREDITS) begin
+      $fatal(1, "tb_host_port: more ingress credits than the queues hold");
+    end
+  endtask
+
+  // TEST PLAN
+  // The plan is a list of segments run by one loop, so the cycle task is expanded once.
+  typedef enum {
+    SEGMENT_RESET,
+    SEGMENT_INIT_WAIT,
+    SEGMENT_INIT_COUNT,
+    SEGMENT_TRAFFIC,
+    SEGMENT_BLOCKED,
+    SEGMENT_DRAIN
+  } segment_kind_t;
+
+  typedef struct {
+    segment_kind_t kind;
+    int cycles;
+    int style;
+  } segment_t;
+
+  segment_t plan[$];
+  int req_seen;
+  int rsp_seen;
+  int dat_seen;
+  int snoops_before;
+
+  task automatic add_segment(segment_kind_t kind, int cycles, int style);
+    segment_t segment;
+    segment.kind   = kind;
+    segment.cycles = cycles;
+    segment.style  = style;
+    plan.push_back(segment);
+  endtask
+
+  // Credits must start in the cycle after init done and come one per cycle.
+  task automatic add_reset(int reset_cycles, int init_cycles);
+    add_segment(SEGMENT_RESET, reset_cycles, 0);
+    add_segment(SEGMENT_INIT_WAIT, init_cycles, 0);
+    add_segment(SEGMENT_INIT_COUNT, 12, 0);
+  endtask
+
+  task automatic set_style(int style);
+    case (style)
+      0: begin
+        send_percent   = 100;
+        ready_percent  = 100;
+        return_percent = 100;
+        offer_percent  = 100;
+        error_percent  = 2;
+      end
+      1: begin
+        send_percent   = 80;
+        ready_percent  = 30;
+        return_percent = 40;
+        offer_percent  = 80;
+        error_percent  = 10;
+      end
+      2: begin
+        send_percent   = 100;
+        ready_percent  = 100;
+        return_percent = 100;
+        offer_percent  = 100;
+        error_percent  = 0;
+      end
+      default: begin
+        send_percent   = 10 + random_below(91);
+        ready_percent  = 10 + random_below(91);
+        return_percent = 10 + random_below(91);
+        offer_percent  = 10 + random_below(91);
+        error_percent  = random_below(15);
+      end
+    endcase
+  endtask
+
+  task automatic begin_segment(segment_t segment);
+    block_data   = 1'b0;
+    draining_now = 1'b0;
+    case (segment.kind)
+      SEGMENT_RESET: begin
+        rst = 1'b1;
+        init_done = 1'b0;
+        clear_model();
+        s_req_valid   = 1'b0;
+        s_rsp_valid   = 1'b0;
+        s_dat_valid   = 1'b0;
+        s_snoop_valid = 1'b0;
+        s_comp_valid  = 1'b0;
+        s_line_valid  = 1'b0;
+        m_snp_credit  = 1'b0;
+        m_rsp_credit  = 1'b0;
+        m_dat_credit  = 1'b0;
+      end
+      SEGMENT_INIT_WAIT: begin
+        // Slice-side traffic starts in the first cycle after reset, the host waits for credits.
+        rst = 1'b0;
+        hold_host = 1'b1;
+      end
+      SEGMENT_INIT_COUNT: begin
+        init_done = 1'b1;
+        req_seen  = 0;
+        rsp_seen  = 0;
+        dat_seen  = 0;
+      end
+      SEGMENT_TRAFFIC: set_style(segment.style);
+      SEGMENT_BLOCKED: begin
+        // Data path blocked, the snoop path must keep moving.
+        set_style(2);
+        block_data = 1'b1;
+        snoops_before = blocked_snoops;
+      end
+      default: begin
+        return_percent = 100;
+        draining_now   = 1'b1;
+      end
+    endcase
+  endtask
+
+  task automatic within_segment(segment_t segment, int index);
+    if (segment.kind == SEGMENT_INIT_COUNT) begin
+      if (s_req_credit != (index < REQ_CREDITS) || s_rsp_credit != (index < RSP_CREDITS) ||
+          s_dat_credit != (index < DAT_CREDITS)) begin
+        $fatal(1, "tb_host_port: initial credits wrong %0d cycles after init done", index + 1);
+      end
+      req_seen += int'(s_req_credit);
+      rsp_seen += int'(s_rsp_credit);
+      dat_seen += int'(s_dat_credit);
+    end
+  endtask
+
+  task automatic end_segment(segment_t segment);
+    case (segment.kind)
+      SEGMENT_INIT_COUNT: begin
+        if (req_seen != REQ_CREDITS || rsp_seen != RSP_CREDITS || dat_seen != DAT_CREDITS) begin
+          $fatal(1, "tb_host_port: %0d/%0d/%0d initial credits", req_seen, rsp_seen, dat_seen);
+        end
+        hold_host = 1'b0;
+      end
+      SEGMENT_BLOCKED: begin
+        if (s_line_ready) $fatal(1, "tb_host_port: data path was not blocked");
+        if (blocked_snoops - snoops_before < segment.cycles / 8) begin
+          $fatal(1, "tb_host_port: %0d snoops while data was blocked",
+                 blocked_snoops - snoops_before);
+        end
+      end
+      SEGMENT_DRAIN: check_drained();
+      default: ;
+    endcase
+  endtask
+
+  task automatic check_drained();
+    if (route_queue.size() != 0 || error_rid_queue.size() != 0 || ack_queue.size() != 0 ||
+        snprsp_queue.size() != 0 || wdat_queue.size() != 0 || snoop_queue.size() != 0 ||
+        comp_queue.size() != 0 || line_queue.size() != 0 || answers.size() != 0 ||
+        snoop_offer || comp_offer || line_offer || line_beat_one) begin
+      $fatal(1, "tb_host_port: not drained (%0d %0d %0d %0d %0d %0d %0d %0d %0d)",
+             route_queue.size(), error_rid_queue.size(), ack_queue.size(), snprsp_queue.size(),
+             wdat_queue.size(), snoop_queue.size(), comp_queue.size(), line_queue.size(),
+             answers.size());
+    end
+    if (req_credits != REQ_CREDITS || rsp_credits != RSP_CREDITS || dat_credits != DAT_CREDITS)
+    begin
+      $fatal(1, "tb_host_port: host holds %0d/%0d/%0d credits after draining", req_credits,
+             rsp_credits, dat_credits);
+    end
+    for (int cause = 1; cause <= CAUSES; cause++) begin
+      if (expected_errors[cause] != 0 && observed_errors[cause] == 0) begin
+        $fatal(1, "tb_host_port: error cause %0d never reported", cause);
+      end
+    end
+  endtask
+
+  initial begin
+    random_seed();
+    cycle = 0;
+    requests_routed = 0;
+    snoops_delivered = 0;
+    lines_delivered = 0;
+    blocked_snoops = 0;
+    worst_snoop_latency = 0;
+    fastest_route = 1000;
+    fastest_line = 1000;
+    for (int cause = 0; cause <= CAUSES; cause++) total_errors[cause] = 0;
+    send_percent = 50;
+    ready_percent = 50;
+    return_percent = 50;
+    offer_percent = 50;
+    error_percent = 5;
+    block_data = 1'b0;
+    hold_host = 1'b0;
+    draining_now = 1'b0;
+    rst = 1'b1;
+    init_done = 1'b0;
+    s_req_msg = '0;
+    s_rsp_msg = '0;
+    s_dat_msg = '0;
+    s_snoop_msg = '0;
+    s_comp_msg = '0;
+    s_line_rid = '0;
+    s_line_home = '0;
+    s_line_state = '0;
+    s_line_poison = '0;
+    s_line_data = '0;
+    m_route_ready = 1'b0;
+    m_ack_ready = 1'b0;
+    m_snprsp_ready = 1'b0;
+    m_wdat_ready = 1'b0;
+
+    // PLAN
+    add_reset(3, 20);
+    for (int round = 0; round < CYCLES / 1000; round++) begin
+      if (round % 5 == 2) begin
+        add_segment(SEGMENT_BLOCKED, 1000, 0);
+        add_segment(SEGMENT_DRAIN, 400, 0);
+      end else if (round % 7 == 6) begin
+        // Reset in traffic
+        add_segment(SEGMENT_TRAFFIC, 300 + random_below(300), round % 5);
+        add_reset(1 + random_below(3), random_below(30));
+        add_segment(SEGMENT_TRAFFIC, 400, round % 5);
+      end else begin
+        add_segment(SEGMENT_TRAFFIC, 1000, round % 5);
+      end
+    end
+    add_segment(SEGMENT_DRAIN, 400, 0);
+
+    // RUN
+    foreach (plan[number]) begin
+      begin_segment(plan[number]);
+      for (int index = 0; index < plan[number].cycles; index++) begin
+        if (plan[number].kind == SEGMENT_RESET) begin
+          @(negedge clk);
+        end else begin
+          step();
+        end
+        within_segment(plan[number], index);
+      end
+      end_segment(plan[number]);
+    end
+
+    if (requests_routed < CYCLES / 10 || snoops_delivered < CYCLES / 10 ||
+        lines_delivered < CYCLES / 20) begin
+      $fatal(1, "tb_host_port: too little traffic (%0d requests, %0d snoops, %0d lines)",
+             requests_routed, snoops_delivered, lines_delivered);
+    end
+    // LATENCY
+    // Ingress takes one cycle to the router, and a line leaves as its first beat two cycles
+    // after the slice offers it.
+    if (fastest_route != 1 || fastest_line != 2) begin
+      $fatal(1, "tb_host_port: fastest request %0d cycles, fastest line %0d cycles", fastest_route,
+             fastest_line);
+    end
+
+    // Sending without a credit is a host fault that the bound checker rejects, so cause 6
+    // is not provoked here.
+    for (int cause = 1; cause <= CAUSES - 1; cause++) begin
+      bit reachable;
+      reachable = (SLICES < 16) || (cause != CAUSE_RESPONSE_HOME && cause != CAUSE_DATA_HOME);
+      if (reachable && total_errors[cause] == 0) begin
+        $fatal(1, "tb_host_port: error cause %0d never seen", cause);
+      end
+    end
+    $display(
+        "PASS host port %0d slices, table %0d (%0d requests, %0d snoops, %0d lines, snoop latency up to %0d)",
+        SLICES, SNOOP_TABLE, requests_routed, snoops_delivered, lines_delivered,
+        worst_snoop_latency);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,237 @@
+// Assertions on a host port's credit channels, handshakes and snoop table.
+`include "dmsc_defs.vh"
+
+module dmsc_host_port_checker #(
+    parameter SLICES = 8,
+    parameter REQ_CREDITS = 8,
+    parameter RSP_CREDITS = 8,
+    parameter DAT_CREDITS = 8,
+    parameter EGRESS_CREDIT_MAX = 32,
+    parameter SNOOP_TABLE = 16
+) (
+    input clk,
+    input rst,
+    input init_done,
+    input fence,
+    input credit_enable,
+
+    // INGRESS CHANNELS
+    input                             s_req_valid,
+    input                             req_accept,
+    input                             s_req_credit,
+    input [$clog2(REQ_CREDITS+1)-1:0] req_level,
+    input                             s_rsp_valid,
+    input                             rsp_accept,
+    input                             s_rsp_credit,
+    input [$clog2(RSP_CREDITS+1)-1:0] rsp_level,
+    input                             s_dat_valid,
+    input                             dat_accept,
+    input                             s_dat_credit,
+    input [$clog2(DAT_CREDITS+1)-1:0] dat_level,
+
+    // EGRESS CHANNELS
+    input                    m_snp_valid,
+    input                    m_snp_credit,
+    input                    m_rsp_valid,
+    input                    m_rsp_credit,
+    input                    m_dat_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input [`DMSC_DATO_W-1:0] m_dat_msg,     // beat and tag fields only
+    // verilator lint_on UNUSEDSIGNAL
+    input                    m_dat_credit,
+
+    // TOWARD THE SLICES
+    input                          m_route_valid,
+    input                          m_route_ready,
+    input [  `DMSC_SLICE_ID_W-1:0] m_route_slice,
+    input [    `DMSC_REQ_OP_W-1:0] m_route_op,
+    input [       `DMSC_RID_W-1:0] m_route_rid,
+    input [        `DMSC_LA_W-1:0] m_route_la,
+    input                          m_ack_valid,
+    input                          m_ack_ready,
+    input [  `DMSC_SLICE_ID_W-1:0] m_ack_slice,
+    input [`DMSC_TRACKER_ID_W-1:0] m_ack_tracker,
+    input                          m_snprsp_valid,
+    input                          m_snprsp_ready,
+    input [  `DMSC_SLICE_ID_W-1:0] m_snprsp_slice,
+    input [`DMSC_TRACKER_ID_W-1:0] m_snprsp_tracker,
+    input                          m_wdat_valid,
+    input                          m_wdat_ready,
+    input [  `DMSC_SLICE_ID_W-1:0] m_wdat_slice,
+    input [`DMSC_TRACKER_ID_W-1:0] m_wdat_tracker,
+    input [      `DMSC_BEAT_W-1:0] m_wdat_data,
+
+    // SNOOP TABLE
+    input [SNOOP_TABLE-1:0] table_valid_reg,
+    input                   snoop_head_ready,
+    input                   rsp_snoop_taken,
+    input                   snoop_owed,
+
+    input       error_valid,
+    input [3:0] error_cause
+);
+
+  // CREDIT CHANNELS
+  dmsc_ingress_credit_checker #(
+      .CREDITS(REQ_CREDITS)
+  ) u_req (
+      .clk      (clk),
+      .rst      (rst),
+      .init_done(init_done),
+      .enable   (credit_enable),
+      .valid    (s_req_valid),
+      .accept   (req_accept),
+      .credit   (s_req_credit),
+      .level    (req_level)
+  );
+
+  dmsc_ingress_credit_checker #(
+      .CREDITS(RSP_CREDITS)
+  ) u_rsp (
+      .clk      (clk),
+      .rst      (rst),
+      .init_done(init_done),
+      .enable   (credit_enable),
+      .valid    (s_rsp_valid),
+      .accept   (rsp_accept),
+      .credit   (s_rsp_credit),
+      .level    (rsp_level)
+  );
+
+  dmsc_ingress_credit_checker #(
+      .CREDITS(DAT_CREDITS)
+  ) u_dat (
+      .clk      (clk),
+      .rst      (rst),
+      .init_done(init_done),
+      .enable   (credit_enable),
+      .valid    (s_dat_valid),
+      .accept   (dat_accept),
+      .credit   (s_dat_credit),
+      .level    (dat_level)
+  );
+
+  dmsc_egress_credit_checker #(
+      .MAX(EGRESS_CREDIT_MAX)
+  ) u_snp (
+      .clk   (clk),
+      .rst   (rst),
+      .valid (m_snp_valid),
+      .credit(m_snp_credit)
+  );
+
+  dmsc_egress_credit_checker #(
+      .MAX(EGRESS_CREDIT_MAX)
+  ) u_rsp_out (
+      .clk   (clk),
+      .rst   (rst),
+      .valid (m_rsp_valid),
+      .credit(m_rsp_credit)
+  );
+
+  dmsc_egress_credit_checker #(
+      .MAX(EGRESS_CREDIT_MAX)
+  ) u_dat_out (
+      .clk   (clk),
+      .rst   (rst),
+      .valid (m_dat_valid),
+      .credit(m_dat_credit)
+  );
+
+  // REQUESTS TO THE ROUTER
+  function automatic logic [`DMSC_SLICE_ID_W-1:0] slice_of(logic [`DMSC_LA_W-1:0] la);
+    logic [15:0] fold;
+    fold = la[15:0] ^ la[31:16] ^ {6'b0, la[41:32]};
+    return `DMSC_SLICE_ID_W'((int'(fold) * SLICES) >> 16);
+  endfunction
+
+  a_route_legal :
+  assert property (@(posedge clk) disable iff (rst) m_route_valid |->
+      m_route_op <= `DMSC_REQ_CLEAN_EVICT && m_route_slice == slice_of(
+      m_route_la
+  ));
+
+  a_route_stable :
+  assert property (@(posedge clk) disable iff (rst) m_route_valid && !m_route_ready && !fence
+      |=> fence || (m_route_valid && $stable(
+      {m_route_slice, m_route_op, m_route_rid, m_route_la}
+  )));
+
+  // HANDSHAKES TOWARD THE SLICES
+  a_ack_stable :
+  assert property (@(posedge clk) disable iff (rst) m_ack_valid && !m_ack_ready |=>
+      m_ack_valid && $stable(
+      {m_ack_slice, m_ack_tracker}
+  ));
+
+  a_snprsp_stable :
+  assert property (@(posedge clk) disable iff (rst) m_snprsp_valid && !m_snprsp_ready |=>
+      m_snprsp_valid && $stable(
+      {m_snprsp_slice, m_snprsp_tracker}
+  ));
+
+  a_wdat_stable :
+  assert property (@(posedge clk) disable iff (rst) m_wdat_valid && !m_wdat_ready |=>
+      m_wdat_valid && $stable(
+      {m_wdat_slice, m_wdat_tracker, m_wdat_data}
+  ));
+
+  a_slices_known :
+  assert property (@(posedge clk) disable iff (rst)
+      (!m_ack_valid || int'(m_ack_slice) < SLICES) &&
+      (!m_snprsp_valid || int'(m_snprsp_slice) < SLICES) &&
+      (!m_wdat_valid || int'(m_wdat_slice) < SLICES));
+
+  // SNOOP TABLE
+  // Entries in use equal the snoops sent less the responses passed on.
+  int outstanding;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + int'(snoop_head_ready) - int'(rsp_snoop_taken);
+    end
+  end
+
+  a_table_count :
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      table_valid_reg
+  ) == outstanding && outstanding <= SNOOP_TABLE);
+
+  a_snprsp_owed :
+  assert property (@(posedge clk) disable iff (rst) m_snprsp_valid |-> snoop_owed);
+
+  // DATA BEATS
+  // Beat 1 follows beat 0 of the same line with no other data message between them.
+  logic                                   beat_open;
+  logic [`DMSC_RID_W+`DMSC_HOME_ID_W-1:0] beat_tag;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_open <= 1'b0;
+    end else if (m_dat_valid) begin
+      beat_open <= !m_dat_msg[`DMSC_DATO_BEAT_BIT];
+      beat_tag  <= m_dat_msg[`DMSC_DATO_RID_LSB+:`DMSC_RID_W+`DMSC_HOME_ID_W];
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (rst) m_dat_valid |->
+      (m_dat_msg[`DMSC_DATO_BEAT_BIT] == beat_open) &&
+      (!beat_open || m_dat_msg[`DMSC_DATO_RID_LSB+:`DMSC_RID_W+`DMSC_HOME_ID_W] == beat_tag));
+
+  // ERRORS
+  a_error_cause :
+  assert property (@(posedge clk) disable iff (rst) error_valid |-> error_cause inside {[1 : 6]});
+
+endmodule
+
+bind dmsc_host_port dmsc_host_port_checker #(
+    .SLICES(SLICES),
+    .REQ_CREDITS(REQ_CREDITS),
+    .RSP_CREDITS(RSP_CREDITS),
+    .DAT_CREDITS(DAT_CREDITS),
+    .EGRESS_CREDIT_MAX(EGRESS_CREDIT_MAX),
+    .SNOOP_TABLE(SNOOP_TABLE)
+) u_checker (.*);

@@ -1,0 +1,73 @@
+// Assertions on the request router's hash, host enables and slice handshakes.
+`include "dmsc_defs.vh"
+
+module dmsc_request_router_checker #(
+    parameter HOSTS  = 16,
+    parameter SLICES = 8
+) (
+    input                              clk,
+    input                              rst,
+    input [                 HOSTS-1:0] host_enable,
+    input [                 HOSTS-1:0] s_req_valid,
+    input [                 HOSTS-1:0] s_req_ready,
+    input [                SLICES-1:0] m_req_valid,
+    input [                SLICES-1:0] m_req_ready,
+    input [SLICES*`DMSC_HOST_ID_W-1:0] m_req_host,
+    input [ SLICES*`DMSC_REQ_OP_W-1:0] m_req_op,
+    input [    SLICES*`DMSC_RID_W-1:0] m_req_rid,
+    input [     SLICES*`DMSC_LA_W-1:0] m_req_la
+);
+
+  function automatic int slice_of(logic [`DMSC_LA_W-1:0] la);
+    logic [15:0] fold;
+    fold = la[15:0] ^ la[31:16] ^ {6'b0, la[41:32]};
+    return (int'(fold) * SLICES) >> 16;
+  endfunction
+
+  // HOST SIDE
+  a_ready_needs_request :
+  assert property (@(posedge clk) disable iff (rst) (s_req_ready & ~(s_req_valid & host_enable)) == '0);
+
+  a_reset_quiet :
+  assert property (@(posedge clk) rst |=> m_req_valid == '0);
+
+  // SLICE SIDE
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire [`DMSC_HOST_ID_W-1:0] host = m_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W];
+      wire [`DMSC_LA_W-1:0] la = m_req_la[slice*`DMSC_LA_W+:`DMSC_LA_W];
+      wire [`DMSC_REQ_OP_W+`DMSC_RID_W-1:0] tag = {
+        m_req_op[slice*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W], m_req_rid[slice*`DMSC_RID_W+:`DMSC_RID_W]
+      };
+
+      a_hash :
+      assert property (@(posedge clk) disable iff (rst) m_req_valid[slice] |-> slice_of(
+          la
+      ) == slice && int'(host) < HOSTS);
+
+      // Last cycle's stalled offer
+      logic waiting_reg;
+      logic [`DMSC_HOST_ID_W+`DMSC_LA_W+`DMSC_REQ_OP_W+`DMSC_RID_W-1:0] offer_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          waiting_reg <= 1'b0;
+        end else begin
+          waiting_reg <= m_req_valid[slice] && !m_req_ready[slice];
+        end
+        offer_reg <= {host, la, tag};
+      end
+
+      a_stable :
+      assert property (@(posedge clk) disable iff (rst) waiting_reg |->
+          m_req_valid[slice] && {host, la, tag} == offer_reg);
+    end
+  endgenerate
+
+endmodule
+
+bind dmsc_request_router dmsc_request_router_checker #(
+    .HOSTS (HOSTS),
+    .SLICES(SLICES)
+) u_checker (.*);

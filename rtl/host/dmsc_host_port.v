@@ -1,0 +1,690 @@
+// One host port with credited ingress and egress queues and its table of snoops at the host.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+
+module dmsc_host_port #(
+    parameter SLICES = `DMSC_CFG_SLICES,
+    parameter REQ_CREDITS = `DMSC_CFG_REQ_CREDITS,
+    parameter RSP_CREDITS = `DMSC_CFG_RSP_CREDITS,
+    parameter DAT_CREDITS = `DMSC_CFG_DAT_CREDITS,
+    parameter EGRESS_CREDIT_MAX = `DMSC_CFG_EGRESS_CREDIT_MAX,
+    parameter SNOOP_TABLE = `DMSC_CFG_SNOOP_TABLE,
+    parameter SNOOP_QUEUE = 2,
+    parameter RESPONSE_QUEUE = 2,
+    parameter LINE_QUEUE = 2
+) (
+    input clk,
+    input rst,
+    input init_done,
+    input fence,
+
+    // HOST INGRESS
+    input                     s_req_valid,
+    input  [ `DMSC_REQ_W-1:0] s_req_msg,
+    output                    s_req_credit,
+    input                     s_rsp_valid,
+    input  [`DMSC_RSPI_W-1:0] s_rsp_msg,
+    output                    s_rsp_credit,
+    input                     s_dat_valid,
+    input  [`DMSC_DATI_W-1:0] s_dat_msg,
+    output                    s_dat_credit,
+
+    // HOST EGRESS
+    output                    m_snp_valid,
+    output [ `DMSC_SNP_W-1:0] m_snp_msg,
+    input                     m_snp_credit,
+    output                    m_rsp_valid,
+    output [`DMSC_RSPO_W-1:0] m_rsp_msg,
+    input                     m_rsp_credit,
+    output                    m_dat_valid,
+    output [`DMSC_DATO_W-1:0] m_dat_msg,
+    input                     m_dat_credit,
+
+    // REQUESTS TO THE ROUTER
+    output                        m_route_valid,
+    input                         m_route_ready,
+    output [`DMSC_SLICE_ID_W-1:0] m_route_slice,
+    output [  `DMSC_REQ_OP_W-1:0] m_route_op,
+    output [     `DMSC_RID_W-1:0] m_route_rid,
+    output [      `DMSC_LA_W-1:0] m_route_la,
+
+    // COMPLETION ACKNOWLEDGEMENTS TO THE SLICES
+    output                          m_ack_valid,
+    input                           m_ack_ready,
+    output [  `DMSC_SLICE_ID_W-1:0] m_ack_slice,
+    output [`DMSC_TRACKER_ID_W-1:0] m_ack_tracker,
+
+    // SNOOP RESPONSES TO THE SLICES
+    output                          m_snprsp_valid,
+    input                           m_snprsp_ready,
+    output [  `DMSC_SLICE_ID_W-1:0] m_snprsp_slice,
+    output [`DMSC_TRACKER_ID_W-1:0] m_snprsp_tracker,
+    output                          m_snprsp_shared,
+    output                          m_snprsp_data,
+
+    // HOST DATA TO THE SLICES
+    output                          m_wdat_valid,
+    input                           m_wdat_ready,
+    output [  `DMSC_SLICE_ID_W-1:0] m_wdat_slice,
+    output [`DMSC_TRACKER_ID_W-1:0] m_wdat_tracker,
+    output                          m_wdat_beat,
+    output                          m_wdat_kind,
+    output [  `DMSC_BEAT_WORDS-1:0] m_wdat_poison,
+    output [ `DMSC_BEAT_MASK_W-1:0] m_wdat_mask,
+    output [      `DMSC_BEAT_W-1:0] m_wdat_data,
+
+    // SNOOPS FROM THE SLICES
+    input                    s_snoop_valid,
+    output                   s_snoop_ready,
+    input  [`DMSC_SNP_W-1:0] s_snoop_msg,
+
+    // RESPONSES FROM THE SLICES
+    input                     s_comp_valid,
+    output                    s_comp_ready,
+    input  [`DMSC_RSPO_W-1:0] s_comp_msg,
+
+    // READ LINES FROM THE SLICES
+    input                         s_line_valid,
+    output                        s_line_ready,
+    input  [     `DMSC_RID_W-1:0] s_line_rid,
+    input  [ `DMSC_HOME_ID_W-1:0] s_line_home,
+    input  [   `DMSC_STATE_W-1:0] s_line_state,
+    input  [`DMSC_LINE_WORDS-1:0] s_line_poison,
+    input  [    `DMSC_LINE_W-1:0] s_line_data,
+
+    // PROTOCOL ERRORS
+    output                  error_valid,
+    output [           3:0] error_cause,
+    output [`DMSC_LA_W-1:0] error_la
+);
+
+  localparam REQ_HELD_W = $clog2(REQ_CREDITS + 1);
+  localparam RSP_HELD_W = $clog2(RSP_CREDITS + 1);
+  localparam DAT_HELD_W = $clog2(DAT_CREDITS + 1);
+  localparam TABLE_INDEX_W = (SNOOP_TABLE > 1) ? $clog2(SNOOP_TABLE) : 1;
+  localparam [`DMSC_SLICE_ID_W:0] SLICE_LIMIT = SLICES[`DMSC_SLICE_ID_W:0];
+  localparam REQ_ENTRY_W = 1 + `DMSC_SLICE_ID_W + `DMSC_REQ_W;
+  localparam LINE_ENTRY_W = `DMSC_RID_W + `DMSC_HOME_ID_W + `DMSC_STATE_W + `DMSC_LINE_WORDS +
+      `DMSC_LINE_W;
+
+  // Error causes, logged as the syndrome of a host protocol error
+  localparam [3:0] CAUSE_NONE = 4'd0;
+  localparam [3:0] CAUSE_REQUEST_OP = 4'd1;
+  localparam [3:0] CAUSE_RESPONSE_HOME = 4'd2;
+  localparam [3:0] CAUSE_RESPONSE_OP = 4'd3;
+  localparam [3:0] CAUSE_SNOOP_RESPONSE = 4'd4;
+  localparam [3:0] CAUSE_DATA_HOME = 4'd5;
+  localparam [3:0] CAUSE_NO_CREDIT = 4'd6;
+
+  // CREDIT RETURN
+  // Credits start only once every slice has cleared its arrays, and a fenced port returns
+  // none, so its host cannot send.
+  wire credit_enable = init_done & ~fence;
+  wire req_free;
+  wire rsp_free;
+  wire dat_free;
+
+  dmsc_credit_return #(
+      .CREDITS(REQ_CREDITS)
+  ) u_req_credit (
+      .clk   (clk),
+      .rst   (rst),
+      .enable(credit_enable),
+      .free  (req_free),
+      .credit(s_req_credit)
+  );
+
+  dmsc_credit_return #(
+      .CREDITS(RSP_CREDITS)
+  ) u_rsp_credit (
+      .clk   (clk),
+      .rst   (rst),
+      .enable(credit_enable),
+      .free  (rsp_free),
+      .credit(s_rsp_credit)
+  );
+
+  dmsc_credit_return #(
+      .CREDITS(DAT_CREDITS)
+  ) u_dat_credit (
+      .clk   (clk),
+      .rst   (rst),
+      .enable(credit_enable),
+      .free  (dat_free),
+      .credit(s_dat_credit)
+  );
+
+  // CREDITS HELD BY THE HOST
+  // A message that arrives while the host holds no credit is logged and dropped, so the
+  // queues can never overflow.
+  reg [REQ_HELD_W-1:0] req_held_reg;
+  reg [RSP_HELD_W-1:0] rsp_held_reg;
+  reg [DAT_HELD_W-1:0] dat_held_reg;
+  wire req_queue_ready;
+  wire rsp_queue_ready;
+  wire dat_queue_ready;
+
+  wire req_accept = s_req_valid & (req_held_reg != {REQ_HELD_W{1'b0}}) & req_queue_ready;
+  wire rsp_accept = s_rsp_valid & (rsp_held_reg != {RSP_HELD_W{1'b0}}) & rsp_queue_ready;
+  wire dat_accept = s_dat_valid & (dat_held_reg != {DAT_HELD_W{1'b0}}) & dat_queue_ready;
+  wire no_credit = (s_req_valid & ~req_accept) | (s_rsp_valid & ~rsp_accept) |
+      (s_dat_valid & ~dat_accept);
+
+  always @(posedge clk) begin
+    if (rst || !credit_enable) begin
+      req_held_reg <= {REQ_HELD_W{1'b0}};
+      rsp_held_reg <= {RSP_HELD_W{1'b0}};
+      dat_held_reg <= {DAT_HELD_W{1'b0}};
+    end else begin
+      if (s_req_credit && !req_accept) begin
+        req_held_reg <= req_held_reg + 1'b1;
+      end else if (!s_req_credit && req_accept) begin
+        req_held_reg <= req_held_reg - 1'b1;
+      end
+      if (s_rsp_credit && !rsp_accept) begin
+        rsp_held_reg <= rsp_held_reg + 1'b1;
+      end else if (!s_rsp_credit && rsp_accept) begin
+        rsp_held_reg <= rsp_held_reg - 1'b1;
+      end
+      if (s_dat_credit && !dat_accept) begin
+        dat_held_reg <= dat_held_reg + 1'b1;
+      end else if (!s_dat_credit && dat_accept) begin
+        dat_held_reg <= dat_held_reg - 1'b1;
+      end
+    end
+  end
+
+  // REQUEST INGRESS
+  // The slice hash and the opcode check are taken on the way in, so the router's cycle holds
+  // only its arbitration.
+  wire [  `DMSC_REQ_OP_W-1:0] req_op_in = s_req_msg[`DMSC_REQ_OP_LSB+:`DMSC_REQ_OP_W];
+  wire                        req_illegal_in = (req_op_in > `DMSC_REQ_CLEAN_EVICT);
+  wire [`DMSC_SLICE_ID_W-1:0] req_slice_in;
+
+  dmsc_slice_hash #(
+      .SLICES(SLICES)
+  ) u_slice_hash (
+      .la   (s_req_msg[`DMSC_REQ_LA_LSB+:`DMSC_LA_W]),
+      .slice(req_slice_in)
+  );
+
+  wire                             req_head_valid;
+  wire                             req_head_ready;
+  wire [          REQ_ENTRY_W-1:0] req_head;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [$clog2(REQ_CREDITS+1)-1:0] req_level;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+
+  dmsc_fifo #(
+      .WIDTH(REQ_ENTRY_W),
+      .DEPTH(REQ_CREDITS)
+  ) u_req_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(req_accept),
+      .s_ready(req_queue_ready),
+      .s_data ({req_illegal_in, req_slice_in, s_req_msg}),
+      .m_valid(req_head_valid),
+      .m_ready(req_head_ready),
+      .m_data (req_head),
+      .level  (req_level)
+  );
+
+  wire                   req_head_illegal = req_head[REQ_ENTRY_W-1];
+  wire [`DMSC_RID_W-1:0] req_head_rid = req_head[`DMSC_REQ_RID_LSB+:`DMSC_RID_W];
+  wire [ `DMSC_LA_W-1:0] req_head_la = req_head[`DMSC_REQ_LA_LSB+:`DMSC_LA_W];
+
+  assign m_route_valid = req_head_valid & ~req_head_illegal & ~fence;
+  assign m_route_slice = req_head[`DMSC_REQ_W+:`DMSC_SLICE_ID_W];
+  assign m_route_op    = req_head[`DMSC_REQ_OP_LSB+:`DMSC_REQ_OP_W];
+  assign m_route_rid   = req_head_rid;
+  assign m_route_la    = req_head_la;
+
+  // A fenced port drops its queued requests.
+  wire error_request = req_head_valid & req_head_illegal & ~fence;
+  wire error_response_taken;
+
+  assign req_head_ready = (m_route_valid & m_route_ready) | error_response_taken |
+      (req_head_valid & fence);
+  assign req_free = req_head_valid & req_head_ready;
+
+  // RESPONSE INGRESS
+  wire                             rsp_head_valid;
+  wire                             rsp_head_ready;
+  wire [         `DMSC_RSPI_W-1:0] rsp_head;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [$clog2(RSP_CREDITS+1)-1:0] rsp_level;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+
+  dmsc_fifo #(
+      .WIDTH(`DMSC_RSPI_W),
+      .DEPTH(RSP_CREDITS)
+  ) u_rsp_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rsp_accept),
+      .s_ready(rsp_queue_ready),
+      .s_data (s_rsp_msg),
+      .m_valid(rsp_head_valid),
+      .m_ready(rsp_head_ready),
+      .m_data (rsp_head),
+      .level  (rsp_level)
+  );
+
+  wire [`DMSC_RSPI_OP_W-1:0] rsp_head_op = rsp_head[`DMSC_RSPI_OP_LSB+:`DMSC_RSPI_OP_W];
+  wire [`DMSC_HOME_ID_W-1:0] rsp_head_home = rsp_head[`DMSC_RSPI_HOME_LSB+:`DMSC_HOME_ID_W];
+  wire [`DMSC_SLICE_ID_W-1:0] rsp_head_slice =
+      rsp_head_home[`DMSC_HOME_SLICE_LSB+:`DMSC_SLICE_ID_W];
+  wire rsp_slice_known = ({1'b0, rsp_head_slice} < SLICE_LIMIT);
+  wire rsp_is_ack = (rsp_head_op == `DMSC_RSPI_COMP_ACK);
+  wire rsp_is_snoop = (rsp_head_op == `DMSC_RSPI_SNP_RESP);
+
+  // SNOOP TABLE
+  reg [SNOOP_TABLE-1:0] table_valid_reg;
+  reg [`DMSC_HOME_ID_W-1:0] table_home_reg[0:SNOOP_TABLE-1];
+  wire [SNOOP_TABLE-1:0] table_match;
+  wire [SNOOP_TABLE-1:0] table_allocate;
+  wire [SNOOP_TABLE-1:0] table_release;
+  wire [TABLE_INDEX_W-1:0] table_free_index;
+  wire table_free_found;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < SNOOP_TABLE; entry = entry + 1) begin : g_table_match
+      assign table_match[entry] = table_valid_reg[entry] & (table_home_reg[entry] == rsp_head_home);
+    end
+  endgenerate
+
+  dmsc_priority_encode #(
+      .N(SNOOP_TABLE)
+  ) u_table_free (
+      .request(~table_valid_reg),
+      .index  (table_free_index),
+      .found  (table_free_found)
+  );
+
+  wire snoop_owed = |table_match;
+
+  assign m_ack_valid      = rsp_head_valid & rsp_is_ack & rsp_slice_known;
+  assign m_ack_slice      = rsp_head_slice;
+  assign m_ack_tracker    = rsp_head_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
+
+  assign m_snprsp_valid   = rsp_head_valid & rsp_is_snoop & rsp_slice_known & snoop_owed;
+  assign m_snprsp_slice   = rsp_head_slice;
+  assign m_snprsp_tracker = rsp_head_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
+  assign m_snprsp_shared  = rsp_head[`DMSC_RSPI_STATE_BIT];
+  assign m_snprsp_data    = rsp_head[`DMSC_RSPI_DATA_BIT];
+
+  wire rsp_ack_taken = m_ack_valid & m_ack_ready;
+  wire rsp_snoop_taken = m_snprsp_valid & m_snprsp_ready;
+  wire rsp_drop = rsp_head_valid & ~m_ack_valid & ~m_snprsp_valid;
+
+  assign rsp_head_ready = rsp_ack_taken | rsp_snoop_taken | rsp_drop;
+  assign rsp_free = rsp_head_valid & rsp_head_ready;
+
+  // Only the lowest matching entry is released, in case a home ID was sent twice.
+  assign table_release = rsp_snoop_taken ? (table_match & (~table_match + 1'b1)) :
+      {SNOOP_TABLE{1'b0}};
+
+  // DATA INGRESS
+  wire                             dat_head_valid;
+  wire                             dat_head_ready;
+  wire [         `DMSC_DATI_W-1:0] dat_head;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [$clog2(DAT_CREDITS+1)-1:0] dat_level;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+
+  dmsc_fifo #(
+      .WIDTH(`DMSC_DATI_W),
+      .DEPTH(DAT_CREDITS)
+  ) u_dat_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(dat_accept),
+      .s_ready(dat_queue_ready),
+      .s_data (s_dat_msg),
+      .m_valid(dat_head_valid),
+      .m_ready(dat_head_ready),
+      .m_data (dat_head),
+      .level  (dat_level)
+  );
+
+  wire [`DMSC_HOME_ID_W-1:0] dat_head_home = dat_head[`DMSC_DATI_HOME_LSB+:`DMSC_HOME_ID_W];
+  wire [`DMSC_SLICE_ID_W-1:0] dat_head_slice =
+      dat_head_home[`DMSC_HOME_SLICE_LSB+:`DMSC_SLICE_ID_W];
+  wire dat_slice_known = ({1'b0, dat_head_slice} < SLICE_LIMIT);
+
+  assign m_wdat_valid   = dat_head_valid & dat_slice_known;
+  assign m_wdat_slice   = dat_head_slice;
+  assign m_wdat_tracker = dat_head_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
+  assign m_wdat_beat    = dat_head[`DMSC_DATI_BEAT_BIT];
+  assign m_wdat_kind    = dat_head[`DMSC_DATI_KIND_BIT];
+  assign m_wdat_poison  = dat_head[`DMSC_DATI_POISON_LSB+:`DMSC_BEAT_WORDS];
+  assign m_wdat_mask    = dat_head[`DMSC_DATI_MASK_LSB+:`DMSC_BEAT_MASK_W];
+  assign m_wdat_data    = dat_head[`DMSC_DATI_DATA_LSB+:`DMSC_BEAT_W];
+
+  wire dat_drop = dat_head_valid & ~dat_slice_known;
+
+  assign dat_head_ready = (m_wdat_valid & m_wdat_ready) | dat_drop;
+  assign dat_free = dat_head_valid & dat_head_ready;
+
+  // SNOOP EGRESS
+  wire                             snoop_head_valid;
+  wire                             snoop_head_ready;
+  wire [          `DMSC_SNP_W-1:0] snoop_head;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [$clog2(SNOOP_QUEUE+1)-1:0] snoop_level;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  wire                             snoop_credit_available;
+  reg                              snp_valid_reg;
+  reg  [          `DMSC_SNP_W-1:0] snp_msg_reg;
+
+  dmsc_fifo #(
+      .WIDTH(`DMSC_SNP_W),
+      .DEPTH(SNOOP_QUEUE)
+  ) u_snoop_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_snoop_valid),
+      .s_ready(s_snoop_ready),
+      .s_data (s_snoop_msg),
+      .m_valid(snoop_head_valid),
+      .m_ready(snoop_head_ready),
+      .m_data (snoop_head),
+      .level  (snoop_level)
+  );
+
+  dmsc_credit_count #(
+      .MAX(EGRESS_CREDIT_MAX)
+  ) u_snp_credit (
+      .clk      (clk),
+      .rst      (rst),
+      .credit   (m_snp_credit),
+      .spend    (snoop_head_ready),
+      .available(snoop_credit_available)
+  );
+
+  // A snoop leaves only with a free table entry, so every snoop at the host can be answered.
+  assign snoop_head_ready = snoop_head_valid & table_free_found & snoop_credit_available;
+
+  generate
+    for (entry = 0; entry < SNOOP_TABLE; entry = entry + 1) begin : g_table_entry
+      assign table_allocate[entry] = snoop_head_ready & (table_free_index == entry);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          table_valid_reg[entry] <= 1'b0;
+        end else if (table_allocate[entry]) begin
+          table_valid_reg[entry] <= 1'b1;
+        end else if (table_release[entry]) begin
+          table_valid_reg[entry] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (table_allocate[entry]) begin
+          table_home_reg[entry] <= snoop_head[`DMSC_SNP_HOME_LSB+:`DMSC_HOME_ID_W];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      snp_valid_reg <= 1'b0;
+    end else begin
+      snp_valid_reg <= snoop_head_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snoop_head_ready) begin
+      snp_msg_reg <= snoop_head;
+    end
+  end
+
+  assign m_snp_valid = snp_valid_reg;
+  assign m_snp_msg   = snp_msg_reg;
+
+  // RESPONSE EGRESS
+  // Error answers to illegal requests share the queue with slice responses and alternate
+  // with them, so neither side can hold the other off.
+  wire comp_queue_ready;
+  wire comp_head_valid;
+  wire comp_head_ready;
+  wire [`DMSC_RSPO_W-1:0] comp_head;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [$clog2(RESPONSE_QUEUE+1)-1:0] comp_level;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  wire comp_credit_available;
+  reg error_first_reg;
+  reg rsp_valid_reg;
+  reg [`DMSC_RSPO_W-1:0] rsp_msg_reg;
+  reg [`DMSC_RSPO_W-1:0] error_response;
+
+  wire error_response_chosen = error_request & (error_first_reg | ~s_comp_valid);
+
+  assign error_response_taken = error_response_chosen & comp_queue_ready;
+  assign s_comp_ready = comp_queue_ready & ~(error_request & error_first_reg);
+
+  always @* begin
+    error_response = {`DMSC_RSPO_W{1'b0}};
+    error_response[`DMSC_RSPO_OP_LSB+:`DMSC_RSPO_OP_W] = `DMSC_RSPO_ERROR;
+    error_response[`DMSC_RSPO_RID_LSB+:`DMSC_RID_W] = req_head_rid;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      error_first_reg <= 1'b0;
+    end else if (error_response_taken) begin
+      error_first_reg <= 1'b0;
+    end else if (error_request && s_comp_valid && s_comp_ready) begin
+      error_first_reg <= 1'b1;
+    end
+  end
+
+  dmsc_fifo #(
+      .WIDTH(`DMSC_RSPO_W),
+      .DEPTH(RESPONSE_QUEUE)
+  ) u_comp_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(error_response_chosen | s_comp_valid),
+      .s_ready(comp_queue_ready),
+      .s_data (error_response_chosen ? error_response : s_comp_msg),
+      .m_valid(comp_head_valid),
+      .m_ready(comp_head_ready),
+      .m_data (comp_head),
+      .level  (comp_level)
+  );
+
+  dmsc_credit_count #(
+      .MAX(EGRESS_CREDIT_MAX)
+  ) u_rsp_credit_count (
+      .clk      (clk),
+      .rst      (rst),
+      .credit   (m_rsp_credit),
+      .spend    (comp_head_ready),
+      .available(comp_credit_available)
+  );
+
+  assign comp_head_ready = comp_head_valid & comp_credit_available;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= comp_head_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (comp_head_ready) begin
+      rsp_msg_reg <= comp_head;
+    end
+  end
+
+  assign m_rsp_valid = rsp_valid_reg;
+  assign m_rsp_msg   = rsp_msg_reg;
+
+  // DATA EGRESS
+  // A line leaves as beat 0 then beat 1, each on its own credit, and nothing else uses the
+  // data channel between them.
+  wire                            line_head_valid;
+  wire                            line_head_ready;
+  wire [        LINE_ENTRY_W-1:0] line_head;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [$clog2(LINE_QUEUE+1)-1:0] line_level;  // read by the bound checker
+  // verilator lint_on UNUSEDSIGNAL
+  wire                            line_credit_available;
+  reg                             beat_reg;
+  reg                             dat_valid_reg;
+  reg  [        `DMSC_DATO_W-1:0] dat_msg_reg;
+  reg  [        `DMSC_DATO_W-1:0] beat_msg;
+
+  wire                            beat_send = line_head_valid & line_credit_available;
+
+  dmsc_fifo #(
+      .WIDTH(LINE_ENTRY_W),
+      .DEPTH(LINE_QUEUE)
+  ) u_line_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_line_valid),
+      .s_ready(s_line_ready),
+      .s_data ({s_line_data, s_line_poison, s_line_state, s_line_home, s_line_rid}),
+      .m_valid(line_head_valid),
+      .m_ready(line_head_ready),
+      .m_data (line_head),
+      .level  (line_level)
+  );
+
+  dmsc_credit_count #(
+      .MAX(EGRESS_CREDIT_MAX)
+  ) u_dat_credit_count (
+      .clk      (clk),
+      .rst      (rst),
+      .credit   (m_dat_credit),
+      .spend    (beat_send),
+      .available(line_credit_available)
+  );
+
+  localparam LINE_HOME_LSB = `DMSC_RID_W;
+  localparam LINE_STATE_LSB = LINE_HOME_LSB + `DMSC_HOME_ID_W;
+  localparam LINE_POISON_LSB = LINE_STATE_LSB + `DMSC_STATE_W;
+  localparam LINE_DATA_LSB = LINE_POISON_LSB + `DMSC_LINE_WORDS;
+
+  assign line_head_ready = beat_send & beat_reg;
+
+  always @* begin
+    beat_msg = {`DMSC_DATO_W{1'b0}};
+    beat_msg[`DMSC_DATO_RID_LSB+:`DMSC_RID_W] = line_head[0+:`DMSC_RID_W];
+    beat_msg[`DMSC_DATO_HOME_LSB+:`DMSC_HOME_ID_W] = line_head[LINE_HOME_LSB+:`DMSC_HOME_ID_W];
+    beat_msg[`DMSC_DATO_BEAT_BIT] = beat_reg;
+    beat_msg[`DMSC_DATO_STATE_LSB+:`DMSC_STATE_W] = line_head[LINE_STATE_LSB+:`DMSC_STATE_W];
+    if (beat_reg) begin
+      beat_msg[`DMSC_DATO_POISON_LSB+:`DMSC_BEAT_WORDS] =
+          line_head[LINE_POISON_LSB+`DMSC_BEAT_WORDS+:`DMSC_BEAT_WORDS];
+      beat_msg[`DMSC_DATO_DATA_LSB+:`DMSC_BEAT_W] =
+          line_head[LINE_DATA_LSB+`DMSC_BEAT_W+:`DMSC_BEAT_W];
+    end else begin
+      beat_msg[`DMSC_DATO_POISON_LSB+:`DMSC_BEAT_WORDS] =
+          line_head[LINE_POISON_LSB+:`DMSC_BEAT_WORDS];
+      beat_msg[`DMSC_DATO_DATA_LSB+:`DMSC_BEAT_W] = line_head[LINE_DATA_LSB+:`DMSC_BEAT_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_reg      <= 1'b0;
+      dat_valid_reg <= 1'b0;
+    end else begin
+      dat_valid_reg <= beat_send;
+      if (beat_send) begin
+        beat_reg <= ~beat_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_send) begin
+      dat_msg_reg <= beat_msg;
+    end
+  end
+
+  assign m_dat_valid = dat_valid_reg;
+  assign m_dat_msg   = dat_msg_reg;
+
+  // PROTOCOL ERRORS
+  // Each cause stays pending until it is reported, one cause per cycle, so errors that meet
+  // in a cycle are all logged. Repeats of a pending cause merge into one report.
+  localparam CAUSES = 6;
+
+  reg  [      CAUSES:1] error_pending_reg;
+  reg  [`DMSC_LA_W-1:0] error_request_la_reg;
+  reg                   error_valid_reg;
+  reg  [           3:0] error_cause_reg;
+  reg  [`DMSC_LA_W-1:0] error_la_reg;
+  reg  [           3:0] error_cause_next;
+  wire [      CAUSES:1] error_event;
+  wire [      CAUSES:1] error_waiting;
+  wire [      CAUSES:1] error_reported;
+
+  assign error_event[CAUSE_REQUEST_OP] = error_response_taken;
+  assign error_event[CAUSE_RESPONSE_HOME] = rsp_head_valid & ~rsp_slice_known;
+  assign error_event[CAUSE_RESPONSE_OP] = rsp_head_valid & rsp_slice_known & ~rsp_is_ack &
+      ~rsp_is_snoop;
+  assign error_event[CAUSE_SNOOP_RESPONSE] = rsp_head_valid & rsp_slice_known & rsp_is_snoop &
+      ~snoop_owed;
+  assign error_event[CAUSE_DATA_HOME] = dat_drop;
+  assign error_event[CAUSE_NO_CREDIT] = no_credit;
+
+  assign error_waiting = error_pending_reg | error_event;
+
+  genvar report;
+  generate
+    for (report = 1; report <= CAUSES; report = report + 1) begin : g_reported
+      assign error_reported[report] = (error_cause_next == report);
+    end
+  endgenerate
+
+  integer cause;
+  always @* begin
+    error_cause_next = CAUSE_NONE;
+    for (cause = CAUSES; cause >= 1; cause = cause - 1) begin
+      if (error_waiting[cause]) begin
+        error_cause_next = cause[3:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      error_pending_reg <= {CAUSES{1'b0}};
+      error_valid_reg   <= 1'b0;
+    end else begin
+      error_pending_reg <= error_waiting & ~error_reported;
+      error_valid_reg   <= (error_cause_next != CAUSE_NONE);
+    end
+  end
+
+  // The address of the first pending illegal request is kept for its report.
+  always @(posedge clk) begin
+    if (error_event[CAUSE_REQUEST_OP] && !error_pending_reg[CAUSE_REQUEST_OP]) begin
+      error_request_la_reg <= req_head_la;
+    end
+  end
+
+  wire [`DMSC_LA_W-1:0] request_la = error_pending_reg[CAUSE_REQUEST_OP] ?
+      error_request_la_reg : req_head_la;
+
+  always @(posedge clk) begin
+    error_cause_reg <= error_cause_next;
+    error_la_reg <= (error_cause_next == CAUSE_REQUEST_OP) ? request_la : {`DMSC_LA_W{1'b0}};
+  end
+
+  assign error_valid = error_valid_reg;
+  assign error_cause = error_cause_reg;
+  assign error_la    = error_la_reg;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/top/dmsc_top.v
