@@ -1,0 +1,168 @@
+Slice coherence core
+====================
+
+A slice is the home of the lines that hash to it. Its trackers hold every request from acceptance to completion and order requests to one line in a chain. Its tag pipeline reads and writes the cache tags, the RRPVs and the directory in one pass per operation, and it drives the data array, the snoop engine and the memory request unit. The line buffer gives every tracker a line of storage that is reserved with the tracker, so snoop data and write data always have a place to land.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``dmsc_slice``
+     - integration of the units below with the data array, snoop engine and memory request unit
+   * - ``dmsc_tracker``
+     - tracker allocation, the new-request queue, the continuation arbiter, the address compare for P2, message checks
+   * - ``dmsc_tracker_entry``
+     - state of one tracker: request, chain links, pass requests, snoop targets, data and response waits
+   * - ``dmsc_tag_pipe``
+     - stages P0 to P6, resource reservation and the P6 merge
+   * - ``dmsc_tag_decide``
+     - the P3 decision: lookup, ECC replay, directory update, cache and directory victims, snoop plan
+   * - ``dmsc_tag_arrays``
+     - banked tag, RRPV and directory RAMs, the two SECDED codes per entry, the init walker
+   * - ``dmsc_directory``
+     - entry decode, pointer add and remove, next entry, snoop targets and directory victim choice
+   * - ``dmsc_tag_victim``
+     - cache victim choice and RRPV update for SRRIP with 2-bit RRPVs
+   * - ``dmsc_line_buffer``
+     - the two line buffer halves, the host data and fill skids, the bank write queues toward the data array
+   * - ``dmsc_send``
+     - the send scheduler for read data and responses, with the P6 bypass for hits
+
+Trackers
+--------
+
+A slice has ``TRACKERS`` entries in three pools by index: requests first, then ``EVICT_TRACKERS`` eviction trackers, then ``MAINT_TRACKERS`` maintenance trackers. A request is accepted only when a request tracker is free. The entry's index is also its line buffer entry and its home ID.
+
+An entry is not a single state variable. It is a set of flags, each cleared by the event it waits for, and the entry completes in the cycle when none is left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - set by
+     - cleared by
+   * - new
+     - acceptance
+     - ordering at P2
+   * - waiting
+     - joining a chain at P2
+     - completion of the predecessor
+   * - in pipe
+     - issue at P0
+     - leaving P6, or joining a chain
+   * - first pass
+     - acceptance, replay, or a directory state error
+     - the decision at P4
+   * - update pass
+     - dirty snoop data, write data of a merge or of a WriteBack without a way, replay
+     - the decision at P4
+   * - snoop targets
+     - the decision at P4, or eviction allocation
+     - one bit per snoop response
+   * - snoop data
+     - a response that says data follows
+     - both snoop data beats
+   * - fill
+     - a miss at P4
+     - the memory fill
+   * - bank writes
+     - a push into a bank write queue
+     - the bank write done report
+   * - write data
+     - WriteGrant decided
+     - both write beats
+   * - feed
+     - WriteBack beats for a way held since the first pass
+     - the push of the line into the bank write queue
+   * - read data
+     - a read's decision
+     - the send, then the handshake at the slice output
+   * - response
+     - the decision
+     - the send, then the handshake at the slice output
+   * - CompAck
+     - a ReadShared or ReadOwn decision
+     - the CompAck from the requester
+
+A tracker completes only after its read data or response has been taken at the slice output, so a later request to the same line cannot get its first response out ahead of it.
+
+An entry asks for a pass when it is quiet (valid, ordered, not waiting, not in the pipeline) and settled (no snoop target or snoop data pending, no fill outstanding, no bank write outstanding). Read data leaves once the line is in the buffer and the snoop phase has ended. A WriteGrant for WriteNoSnoop waits until the snoop phase has ended and any dirty data is written into the cache.
+
+Chains
+------
+
+Every tracker ordered on a line is marked chained, and the last one of a line is the tail. At P2 a new request compares its line with every chained tail. If it finds one, it joins behind it: its waiting flag is set, its predecessor index is stored and the old tail hands over the tail mark. The operation then goes on down the pipeline as a killed operation that only returns its reservations at P3.
+
+A waiting tracker wakes in the cycle its predecessor completes, and takes over the predecessor's recorded directory way with it. Each tracker stores its predecessor rather than its successor, so every waiting tracker watches one completion. When a tracker completes in the cycle an operation joins behind it, the joiner is never marked waiting and takes the record at once, which is the hand-off of the wake-up.
+
+The compare is split over two stages. At P1 the line, cache set and directory set of the operation are compared with every entry and registered. At P2 the results are qualified with the entries' current chain, record and pending-way state. An entry allocated between the two halves is masked, since its old line was compared. The set conflict check at P0 keeps any other operation on the same line out of this window.
+
+Pipeline
+--------
+
+The pipeline takes one operation per cycle from three sources in priority order: continuations (a registered pick of the round-robin arbiter over entries that ask for a pass), the maintenance share (tied off until the maintenance walker exists, with a share of one cycle in four when it asks) and new requests in acceptance order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - reads
+     - writes
+   * - P0
+     - candidate fields from the tracker, sets of P1 to P3, bank of P3, reservation counts
+     - victim token claim, eviction tracker claim, bank write claim
+   * - P1
+     - nothing
+     - tag, RRPV and directory RAM read, tracker compare inputs
+   * - P2
+     - RAM rows, tracker compare results
+     - raw compares and syndromes, ordering (order or join) to the tracker
+   * - P3
+     - P2 results, pending-way and recorded-way masks
+     - decision, next rows, victims and snoop plan into P4 registers
+   * - P4
+     - P4 registers
+     - tag, RRPV and directory write, data array command, snoop job, miss, tracker decision, eviction tracker allocation
+   * - P5
+     - nothing
+     - data array access, line buffer read for update passes
+   * - P6
+     - data array result, line buffer data
+     - line buffer write or bypass send, victim buffer push, merged line into the bank write queue
+
+Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P6.
+
+Pass kinds
+----------
+
+There are two kinds of pass.
+
+* A first pass runs the request's coherence action: lookup, directory update, snoop plan, cache allocation on a read miss or a granted WriteBack, and the miss request.
+* An update pass writes the tracker's line buffer into the cache. It is taken for dirty snoop data (full line), for WriteNoSnoop data (merged under the byte mask) and for a WriteBack whose first pass found every way pending. A hit reads the old line at P5 and the merged line goes to the bank write queue at P6. A miss allocates a way for a full line, or writes a merged line around the cache to memory.
+
+Fill data and WriteBack data whose way was allocated or hit in the first pass go to the data array through the bank write queues without a pass. The way stays pending until the tracker completes, which is after every bank write it made.
+
+Directory
+---------
+
+An entry holds a state (I, shared, broadcast, exclusive) and a pointer field, with one SECDED code over the tag and one over state and pointers. The pointer field is ``POINTERS`` slots of a valid bit and a host, or a bit per host when ``POINTERS`` is at or above ``HOSTS``. An exclusive entry keeps its owner in slot 0.
+
+The entry is written in the first pass. A ReadShared that finds an exclusive owner sends SnpData and writes the owner and the requester as sharers at once, so the owner keeps a pointer even if it answers I. Adding a sharer to full pointers moves the entry to broadcast at once, since the overflow probe is not built yet.
+
+Victim choice skips ways recorded by a tracker and takes invalid ways first, then shared, then exclusive, then broadcast or unreadable entries, with a rotating start. A victim that still names holders gets an eviction tracker, which is chained on the victim line in the same cycle, snoops the holders with SnpInv (every enabled host for broadcast or an unreadable entry) and writes any dirty data into the cache with an update pass. When every way is recorded, the request replays its first pass.
+
+Errors
+------
+
+A nonzero syndrome in any tag entry, or in a directory entry during a first pass, makes the pass write the corrected set and replay. A tag whose address code is uncorrectable is dropped and reported as fatal. A tag whose state code is uncorrectable is written back as dirty and dropped, one such way per pass. A directory entry whose state code is uncorrectable is handled by the request that hits it: every enabled host gets SnpInv, the entry is written as I, and the request runs its first pass again once the snoops are answered. A directory entry that no request hits keeps its stored bits and is treated as a broadcast entry when it is chosen as a victim.
+
+Data words with an uncorrectable error are returned and written with their poison bit set. The refetch of a clean line from memory is not built yet.
+
+Unit test
+---------
+
+The unit test in ``dv/unit/slice`` drives one slice with a host cache model per host, a memory model with out-of-order returns and an independent coherence model. Every read is checked against the last write in the line's coherence order, the single-writer invariant is checked every cycle and a watchdog bounds every request. The test runs directed flows first, then random traffic on 96 lines that share four cache sets and four directory sets, then writes back and reads every line. It also measures the read hit latency from acceptance to ``m_dat_valid``, which is 8 cycles.

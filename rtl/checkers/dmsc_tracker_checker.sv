@@ -1,0 +1,123 @@
+// Assertions on tracker allocation, address chains, wake-ups and sends.
+`include "dmsc_defs.vh"
+module dmsc_tracker_checker #(
+    parameter TRACKERS       = 128,
+    parameter EVICT_TRACKERS = 16,
+    parameter MAINT_TRACKERS = 4
+) (
+    input                                 clk,
+    input                                 rst,
+    input                                 init_done,
+    input                                 s_req_ready,
+    input [                 TRACKERS-1:0] valid,
+    input [                 TRACKERS-1:0] chained,
+    input [                 TRACKERS-1:0] tail,
+    input [                 TRACKERS-1:0] waiting,
+    input [                 TRACKERS-1:0] in_pipe,
+    input [TRACKERS*$clog2(TRACKERS)-1:0] prev_index,
+    input [      TRACKERS*`DMSC_LA_W-1:0] la,
+    input                                 order_valid,
+    input                                 order_join,
+    input [         $clog2(TRACKERS)-1:0] order_predecessor,
+    input                                 dec_valid,
+    input [         $clog2(TRACKERS)-1:0] dec_tracker,
+    input                                 data_sent,
+    input [         $clog2(TRACKERS)-1:0] data_sent_index,
+    input                                 rsp_sent,
+    input [         $clog2(TRACKERS)-1:0] rsp_sent_index,
+    input [                 TRACKERS-1:0] send_data_ready,
+    input [                 TRACKERS-1:0] send_rsp_ready,
+    input                                 evict_alloc_valid,
+    input [         $clog2(TRACKERS)-1:0] evict_alloc_index,
+    input [                 TRACKERS-1:0] complete
+);
+
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam LA_W = `DMSC_LA_W;
+  localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
+
+  // CHAIN SHAPE
+  // Pairwise checks over all entries, for simulation only.
+  logic two_heads;
+  logic two_tails;
+  logic shared_predecessor;
+  logic orphan;
+
+  always_comb begin
+    two_heads = 1'b0;
+    two_tails = 1'b0;
+    shared_predecessor = 1'b0;
+    orphan = 1'b0;
+    for (int first = 0; first < TRACKERS; first++) begin
+      int prev;
+      prev = int'(prev_index[first*TRACKER_W+:TRACKER_W]);
+      if (waiting[first] && (!valid[prev] || !chained[prev] || prev == first ||
+                             la[prev*LA_W+:LA_W] != la[first*LA_W+:LA_W])) begin
+        orphan = 1'b1;
+      end
+      for (int second = first + 1; second < TRACKERS; second++) begin
+        if (la[first*LA_W+:LA_W] == la[second*LA_W+:LA_W]) begin
+          if (valid[first] && valid[second] && chained[first] && chained[second] &&
+              !waiting[first] && !waiting[second])
+            two_heads = 1'b1;
+          if (valid[first] && valid[second] && tail[first] && tail[second]) two_tails = 1'b1;
+        end
+        if (waiting[first] && waiting[second] &&
+            prev_index[first*TRACKER_W+:TRACKER_W] == prev_index[second*TRACKER_W+:TRACKER_W])
+          shared_predecessor = 1'b1;
+      end
+    end
+  end
+
+  a_one_head_per_line :
+  assert property (@(posedge clk) disable iff (rst) !two_heads);
+
+  a_one_tail_per_line :
+  assert property (@(posedge clk) disable iff (rst) !two_tails);
+
+  a_waiter_has_predecessor :
+  assert property (@(posedge clk) disable iff (rst) !orphan);
+
+  // A predecessor wakes exactly one successor, so no tracker is woken twice.
+  a_single_successor :
+  assert property (@(posedge clk) disable iff (rst) !shared_predecessor);
+
+  a_join_at_tail :
+  assert property (@(posedge clk) disable iff (rst) order_valid && order_join |->
+      valid[order_predecessor] && chained[order_predecessor] && tail[order_predecessor]);
+
+  // The wake-up hand-off to an operation that joins a completing tail.
+  c_handoff :
+  cover property (@(posedge clk) disable iff (rst) order_valid && order_join &&
+      complete[order_predecessor]);
+
+  // ALLOCATION AND PASSES
+  a_accept_after_init :
+  assert property (@(posedge clk) disable iff (rst) s_req_ready |-> init_done);
+
+  a_decision_in_flight :
+  assert property (@(posedge clk) disable iff (rst) dec_valid |->
+      valid[dec_tracker] && in_pipe[dec_tracker]);
+
+  a_evict_from_free :
+  assert property (@(posedge clk) disable iff (rst) evict_alloc_valid |->
+      !valid[evict_alloc_index] && int'(evict_alloc_index) >= REQUEST_POOL &&
+      int'(evict_alloc_index) < REQUEST_POOL + EVICT_TRACKERS);
+
+  // SENDS
+  // A tracker sends only from its own reserved line buffer entry while it is live.
+  a_data_send_reserved :
+  assert property (@(posedge clk) disable iff (rst) data_sent |->
+      valid[data_sent_index] && send_data_ready[data_sent_index]);
+
+  a_response_send_live :
+  assert property (@(posedge clk) disable iff (rst) rsp_sent |->
+      valid[rsp_sent_index] && send_rsp_ready[rsp_sent_index]);
+
+endmodule
+
+bind dmsc_tracker dmsc_tracker_checker #(
+    .TRACKERS(TRACKERS),
+    .EVICT_TRACKERS(EVICT_TRACKERS),
+    .MAINT_TRACKERS(MAINT_TRACKERS)
+) u_checker (.*);

@@ -1,0 +1,60 @@
+// Assertions on one tracker entry: passes, snoop counting and bank writes.
+module dmsc_tracker_entry_checker #(
+    parameter HOSTS = 16
+) (
+    input             clk,
+    input             rst,
+    input             valid_reg,
+    input             in_pipe_reg,
+    input             waiting_reg,
+    input             new_reg,
+    input             issue,
+    input             wake,
+    input             complete,
+    input             dec,
+    input             dec_replay,
+    input [HOSTS-1:0] dec_snoop_targets,
+    input [HOSTS-1:0] targets_reg,
+    input             snoop_response,
+    input             snoop_bit,
+    input [      1:0] bank_reg,
+    input             bank_up,
+    input             bank_done,
+    input             snoop_data_reg,
+    input             snoop_data_announced
+);
+
+  // PASSES
+  a_issue_when_quiet :
+  assert property (@(posedge clk) disable iff (rst) issue |->
+      valid_reg && !in_pipe_reg && !waiting_reg);
+
+  a_wake_only_waiting :
+  assert property (@(posedge clk) disable iff (rst) wake |-> valid_reg && waiting_reg && !new_reg);
+
+  a_complete_out_of_pipe :
+  assert property (@(posedge clk) disable iff (rst) complete |-> !in_pipe_reg && !waiting_reg);
+
+  // SNOOP COUNT
+  // A new snoop phase starts only when the last one has ended, and a response is taken only
+  // for a target still pending, so the count can neither be lost nor underflow.
+  a_targets_not_overwritten :
+  assert property (@(posedge clk) disable iff (rst)
+      dec && !dec_replay && dec_snoop_targets != '0 |-> targets_reg == '0 && !snoop_data_reg);
+
+  a_response_to_target :
+  assert property (@(posedge clk) disable iff (rst) snoop_response |-> snoop_bit);
+
+  a_one_data_response :
+  assert property (@(posedge clk) disable iff (rst) snoop_data_announced |-> !snoop_data_reg);
+
+  // BANK WRITES
+  a_bank_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) bank_done |-> bank_reg != 2'd0 || bank_up);
+
+  a_bank_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) bank_up && !bank_done |-> bank_reg != 2'd3);
+
+endmodule
+
+bind dmsc_tracker_entry dmsc_tracker_entry_checker #(.HOSTS(HOSTS)) u_checker (.*);

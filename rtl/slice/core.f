@@ -1,0 +1,10 @@
+rtl/slice/dmsc_directory.v
+rtl/slice/dmsc_tag_victim.v
+rtl/slice/dmsc_tag_decide.v
+rtl/slice/dmsc_tag_arrays.v
+rtl/slice/dmsc_tag_pipe.v
+rtl/slice/dmsc_tracker_entry.v
+rtl/slice/dmsc_tracker.v
+rtl/slice/dmsc_line_buffer.v
+rtl/slice/dmsc_send.v
+rtl/slice/dmsc_slice.v

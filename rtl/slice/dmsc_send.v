@@ -1,0 +1,235 @@
+// Send scheduler for read data and responses, with the P6 bypass for hits.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+module dmsc_send #(
+    parameter HOSTS    = `DMSC_CFG_HOSTS,
+    parameter TRACKERS = `DMSC_CFG_TRACKERS
+) (
+    input clk,
+    input rst,
+
+    // TRACKER STATE
+    input  [                                  TRACKERS-1:0] send_data_ready,
+    input  [                                  TRACKERS-1:0] send_rsp_ready,
+    input  [TRACKERS*((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] tracker_host,
+    input  [                      TRACKERS*`DMSC_RID_W-1:0] tracker_rid,
+    input  [                    TRACKERS*`DMSC_STATE_W-1:0] tracker_grant,
+    input  [                  TRACKERS*`DMSC_RSPO_OP_W-1:0] tracker_rsp_op,
+    output                                                  data_sent,
+    output [                          $clog2(TRACKERS)-1:0] data_sent_index,
+    output                                                  data_delivered,
+    output [                          $clog2(TRACKERS)-1:0] data_delivered_index,
+    output                                                  rsp_sent,
+    output [                          $clog2(TRACKERS)-1:0] rsp_sent_index,
+    output                                                  rsp_delivered,
+    output [                          $clog2(TRACKERS)-1:0] rsp_delivered_index,
+
+    // LINE BUFFER READ
+    output                        lb_request,
+    output [$clog2(TRACKERS)-1:0] lb_index,
+    input                         lb_grant,
+    input  [    `DMSC_LINE_W-1:0] lb_data,
+    input  [`DMSC_LINE_WORDS-1:0] lb_poison,
+
+    // P6 BYPASS
+    input                         p6_valid,
+    input                         p6_bypass_ok,
+    input  [$clog2(TRACKERS)-1:0] p6_tracker,
+    input  [    `DMSC_LINE_W-1:0] p6_data,
+    input  [`DMSC_LINE_WORDS-1:0] p6_poison,
+    output                        bypass_sent,
+
+    // READ DATA TO HOSTS
+    output                          m_dat_valid,
+    input                           m_dat_ready,
+    output [   `DMSC_HOST_ID_W-1:0] m_dat_host,
+    output [       `DMSC_RID_W-1:0] m_dat_rid,
+    output [`DMSC_TRACKER_ID_W-1:0] m_dat_tracker,
+    output [     `DMSC_STATE_W-1:0] m_dat_state,
+    output [  `DMSC_LINE_WORDS-1:0] m_dat_poison,
+    output [      `DMSC_LINE_W-1:0] m_dat_data,
+
+    // RESPONSES TO HOSTS
+    output                          m_rsp_valid,
+    input                           m_rsp_ready,
+    output [   `DMSC_HOST_ID_W-1:0] m_rsp_host,
+    output [   `DMSC_RSPO_OP_W-1:0] m_rsp_op,
+    output [       `DMSC_RID_W-1:0] m_rsp_rid,
+    output [`DMSC_TRACKER_ID_W-1:0] m_rsp_tracker,
+
+    output event_poison_read
+);
+
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam RID_W = `DMSC_RID_W;
+  localparam STATE_W = `DMSC_STATE_W;
+  localparam RSP_OP_W = `DMSC_RSPO_OP_W;
+  localparam LINE_W = `DMSC_LINE_W;
+  localparam WORDS = `DMSC_LINE_WORDS;
+  localparam HEADER_W = HOST_W + RID_W + TRACKER_W + STATE_W;
+  localparam DATA_ENTRY_W = HEADER_W + WORDS + LINE_W;
+  localparam RSP_ENTRY_W = HOST_W + RSP_OP_W + RID_W + TRACKER_W;
+  localparam OUT_DEPTH = 2;
+
+  function [HEADER_W-1:0] header_of;
+    input [TRACKER_W-1:0] index;
+    begin
+      header_of = {
+        tracker_host[index*HOST_W+:HOST_W],
+        tracker_rid[index*RID_W+:RID_W],
+        index,
+        tracker_grant[index*STATE_W+:STATE_W]
+      };
+    end
+  endfunction
+
+  // DATA OUTPUT QUEUE
+  // A slot is counted as taken from the cycle its line buffer read is issued.
+  wire [1:0] data_level;
+  // Slots are counted before a push, so the ready is read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire data_queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DATA_ENTRY_W-1:0] data_head;
+  reg read_pending_reg;
+  reg [HEADER_W-1:0] read_header_reg;
+  wire [2:0] data_used = {1'b0, data_level} + {2'b00, read_pending_reg};
+  wire bypass_go = p6_valid & p6_bypass_ok & ~read_pending_reg & (data_used < OUT_DEPTH);
+  wire [2:0] data_after_bypass = data_used + {2'b00, bypass_go};
+
+  // SCHEDULE
+  // The arbiter index is used, not its one-hot grant.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] data_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRACKER_W-1:0] data_grant_index;
+  wire data_grant_valid;
+
+  dmsc_rr_arbiter #(
+      .N(TRACKERS)
+  ) u_data_arbiter (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (send_data_ready),
+      .advance    (lb_grant),
+      .grant      (data_grant),
+      .grant_index(data_grant_index),
+      .grant_valid(data_grant_valid)
+  );
+
+  assign lb_request = data_grant_valid & (data_after_bypass < OUT_DEPTH);
+  assign lb_index = data_grant_index;
+  assign data_sent = lb_grant;
+  assign data_sent_index = data_grant_index;
+  assign bypass_sent = bypass_go;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_pending_reg <= 1'b0;
+    end else begin
+      read_pending_reg <= lb_grant;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lb_grant) read_header_reg <= header_of(data_grant_index);
+  end
+
+  // The queue takes one line per cycle, so the bypass yields to a returning read.
+  wire data_push = read_pending_reg | bypass_go;
+  wire [DATA_ENTRY_W-1:0] data_entry = read_pending_reg ?
+      {read_header_reg, lb_poison, lb_data} : {header_of(
+      p6_tracker
+  ), p6_poison, p6_data};
+
+  dmsc_fifo #(
+      .WIDTH(DATA_ENTRY_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_data_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(data_push),
+      .s_ready(data_queue_ready),
+      .s_data (data_entry),
+      .m_valid(m_dat_valid),
+      .m_ready(m_dat_ready),
+      .m_data (data_head),
+      .level  (data_level)
+  );
+
+  wire [HOST_W-1:0] data_host = data_head[DATA_ENTRY_W-1-:HOST_W];
+  wire [TRACKER_W-1:0] data_tracker = data_head[LINE_W+WORDS+STATE_W+:TRACKER_W];
+
+  assign m_dat_host           = {{(`DMSC_HOST_ID_W - HOST_W) {1'b0}}, data_host};
+  assign m_dat_rid            = data_head[LINE_W+WORDS+STATE_W+TRACKER_W+:RID_W];
+  assign m_dat_tracker        = {{(`DMSC_TRACKER_ID_W - TRACKER_W) {1'b0}}, data_tracker};
+  assign m_dat_state          = data_head[LINE_W+WORDS+:STATE_W];
+  assign m_dat_poison         = data_head[LINE_W+:WORDS];
+  assign m_dat_data           = data_head[LINE_W-1:0];
+
+  assign event_poison_read    = m_dat_valid & m_dat_ready & (|m_dat_poison);
+  assign data_delivered       = m_dat_valid & m_dat_ready;
+  assign data_delivered_index = data_tracker;
+
+  // RESPONSES
+  // Responses wait on the ready, not the level.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            1:0] rsp_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   rsp_queue_ready;
+  wire [RSP_ENTRY_W-1:0] rsp_head;
+  // The arbiter index is used, not its one-hot grant.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   TRACKERS-1:0] rsp_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  TRACKER_W-1:0] rsp_grant_index;
+  wire                   rsp_grant_valid;
+  wire                   rsp_go = rsp_grant_valid & rsp_queue_ready;
+
+  dmsc_rr_arbiter #(
+      .N(TRACKERS)
+  ) u_rsp_arbiter (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (send_rsp_ready),
+      .advance    (rsp_go),
+      .grant      (rsp_grant),
+      .grant_index(rsp_grant_index),
+      .grant_valid(rsp_grant_valid)
+  );
+
+  assign rsp_sent = rsp_go;
+  assign rsp_sent_index = rsp_grant_index;
+
+  dmsc_fifo #(
+      .WIDTH(RSP_ENTRY_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_rsp_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(rsp_go),
+      .s_ready(rsp_queue_ready),
+      .s_data({
+        tracker_host[rsp_grant_index*HOST_W+:HOST_W],
+        tracker_rsp_op[rsp_grant_index*RSP_OP_W+:RSP_OP_W],
+        tracker_rid[rsp_grant_index*RID_W+:RID_W],
+        rsp_grant_index
+      }),
+      .m_valid(m_rsp_valid),
+      .m_ready(m_rsp_ready),
+      .m_data(rsp_head),
+      .level(rsp_level)
+  );
+
+  wire [HOST_W-1:0] rsp_host = rsp_head[RSP_ENTRY_W-1-:HOST_W];
+  wire [TRACKER_W-1:0] rsp_tracker = rsp_head[TRACKER_W-1:0];
+
+  assign rsp_delivered       = m_rsp_valid & m_rsp_ready;
+  assign rsp_delivered_index = rsp_tracker;
+  assign m_rsp_host          = {{(`DMSC_HOST_ID_W - HOST_W) {1'b0}}, rsp_host};
+  assign m_rsp_op            = rsp_head[RID_W+TRACKER_W+:RSP_OP_W];
+  assign m_rsp_rid           = rsp_head[TRACKER_W+:RID_W];
+  assign m_rsp_tracker       = {{(`DMSC_TRACKER_ID_W - TRACKER_W) {1'b0}}, rsp_tracker};
+
+endmodule

@@ -1,0 +1,849 @@
+// One cache and home slice: trackers, tag pipeline, line buffer, data array, snoops and memory requests.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+module dmsc_slice #(
+    // The slice index and count are part of the common parameter set but select nothing here.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter SLICE_INDEX    = 0,
+    parameter HOSTS          = `DMSC_CFG_HOSTS,
+    parameter POINTERS       = `DMSC_CFG_POINTERS,
+    parameter SLICES         = `DMSC_CFG_SLICES,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
+    parameter TRACKERS       = `DMSC_CFG_TRACKERS,
+    parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
+    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS,
+    parameter TAG_BANKS      = `DMSC_CFG_TAG_BANKS,
+    parameter VICTIM_LINES   = `DMSC_CFG_VICTIM_LINES,
+    parameter WRITE_TABLE    = `DMSC_CFG_WRITE_TABLE,
+    parameter FAILED_TABLE   = `DMSC_CFG_FAILED_TABLE
+) (
+    input clk,
+    input rst,
+
+    // REQUESTS
+    input                        s_req_valid,
+    output                       s_req_ready,
+    input  [`DMSC_HOST_ID_W-1:0] s_req_host,
+    input  [ `DMSC_REQ_OP_W-1:0] s_req_op,
+    input  [    `DMSC_RID_W-1:0] s_req_rid,
+    input  [     `DMSC_LA_W-1:0] s_req_la,
+
+    // COMPACK
+    input                          s_ack_valid,
+    input [   `DMSC_HOST_ID_W-1:0] s_ack_host,
+    input [`DMSC_TRACKER_ID_W-1:0] s_ack_tracker,
+
+    // SNOOP RESPONSES
+    input                          s_snprsp_valid,
+    input [   `DMSC_HOST_ID_W-1:0] s_snprsp_host,
+    input [`DMSC_TRACKER_ID_W-1:0] s_snprsp_tracker,
+    input                          s_snprsp_shared,
+    input                          s_snprsp_data,
+    input                          s_snprsp_removed,
+
+    // HOST DATA BEATS
+    input                           s_dat_valid,
+    output                          s_dat_ready,
+    input  [   `DMSC_HOST_ID_W-1:0] s_dat_host,
+    input  [`DMSC_TRACKER_ID_W-1:0] s_dat_tracker,
+    input                           s_dat_beat,
+    input                           s_dat_kind,
+    input  [  `DMSC_BEAT_WORDS-1:0] s_dat_poison,
+    input  [ `DMSC_BEAT_MASK_W-1:0] s_dat_mask,
+    input  [      `DMSC_BEAT_W-1:0] s_dat_data,
+
+    // SNOOPS
+    output [             HOSTS-1:0] m_snp_valid,
+    input  [             HOSTS-1:0] m_snp_ready,
+    output                          m_snp_op,
+    output [`DMSC_TRACKER_ID_W-1:0] m_snp_tracker,
+    output [        `DMSC_LA_W-1:0] m_snp_la,
+
+    // RESPONSES
+    output                          m_rsp_valid,
+    input                           m_rsp_ready,
+    output [   `DMSC_HOST_ID_W-1:0] m_rsp_host,
+    output [   `DMSC_RSPO_OP_W-1:0] m_rsp_op,
+    output [       `DMSC_RID_W-1:0] m_rsp_rid,
+    output [`DMSC_TRACKER_ID_W-1:0] m_rsp_tracker,
+
+    // READ DATA
+    output                          m_dat_valid,
+    input                           m_dat_ready,
+    output [   `DMSC_HOST_ID_W-1:0] m_dat_host,
+    output [       `DMSC_RID_W-1:0] m_dat_rid,
+    output [`DMSC_TRACKER_ID_W-1:0] m_dat_tracker,
+    output [     `DMSC_STATE_W-1:0] m_dat_state,
+    output [  `DMSC_LINE_WORDS-1:0] m_dat_poison,
+    output [      `DMSC_LINE_W-1:0] m_dat_data,
+
+    // MEMORY READS
+    output                        m_mrd_valid,
+    input                         m_mrd_ready,
+    output [      `DMSC_LA_W-1:0] m_mrd_la,
+    output [ `DMSC_MEM_TAG_W-1:0] m_mrd_tag,
+    input                         s_mrd_valid,
+    output                        s_mrd_ready,
+    input  [ `DMSC_MEM_TAG_W-1:0] s_mrd_tag,
+    input  [    `DMSC_LINE_W-1:0] s_mrd_data,
+    input  [`DMSC_LINE_WORDS-1:0] s_mrd_poison,
+    input                         s_mrd_error,
+
+    // MEMORY WRITES
+    output                         m_mwr_valid,
+    input                          m_mwr_ready,
+    output [       `DMSC_LA_W-1:0] m_mwr_la,
+    output [  `DMSC_MEM_TAG_W-1:0] m_mwr_tag,
+    output [     `DMSC_LINE_W-1:0] m_mwr_data,
+    output [`DMSC_LINE_MASK_W-1:0] m_mwr_strb,
+    output [ `DMSC_LINE_WORDS-1:0] m_mwr_poison,
+    input                          s_mwr_valid,
+    input  [  `DMSC_MEM_TAG_W-1:0] s_mwr_tag,
+    input                          s_mwr_error,
+
+    // CONFIGURATION AND STATUS
+    input  [HOSTS-1:0] host_enable,
+    output             init_done,
+
+    // EVENTS
+    output event_hit,
+    output event_miss,
+    output event_snoop,
+    output event_broadcast,
+    output event_back_invalidate,
+    output event_evict,
+    output event_poison_read,
+
+    // ERRORS
+    output        error_valid,
+    output [ 3:0] error_type,
+    output [41:0] error_la,
+    output [ 7:0] error_syndrome,
+    output [15:0] error_set,
+    output [ 3:0] error_way
+);
+
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam CSET_W = $clog2(CACHE_SETS);
+  localparam CWAY_W = $clog2(CACHE_WAYS);
+  localparam DWAY_W = $clog2(DIR_WAYS);
+  localparam LA_W = `DMSC_LA_W;
+  localparam OP_W = `DMSC_REQ_OP_W;
+  localparam LINE_W = `DMSC_LINE_W;
+  localparam MASK_W = `DMSC_LINE_MASK_W;
+  localparam WORDS = `DMSC_LINE_WORDS;
+  localparam DATA_BANKS = (CACHE_SETS >= 8) ? 8 : CACHE_SETS;
+  localparam UPDATE_SLOTS = 8;
+  localparam BWQ_COUNT_W = $clog2(UPDATE_SLOTS + 1);
+  localparam [3:0] ERROR_MEMORY_READ = 4'd8;
+  localparam [3:0] ERROR_MEMORY_WRITE = 4'd9;
+  localparam [3:0] ERROR_PROTOCOL = 4'd10;
+
+  // PIPE SOURCES
+  wire                                new_valid;
+  wire                                new_ready;
+  wire [               TRACKER_W-1:0] new_tracker;
+  wire [                    OP_W-1:0] new_op;
+  wire [                  HOST_W-1:0] new_host;
+  wire [                    LA_W-1:0] new_la;
+  wire                                cont_valid;
+  wire                                cont_ready;
+  wire [               TRACKER_W-1:0] cont_tracker;
+  wire                                cont_kind;
+  wire [                    OP_W-1:0] cont_op;
+  wire                                cont_evict;
+  wire [                  HOST_W-1:0] cont_host;
+  wire [                    LA_W-1:0] cont_la;
+  wire                                cont_record_valid;
+  wire [                  DWAY_W-1:0] cont_record_way;
+  wire                                cont_merge;
+  // The maintenance walker is not built yet, so its share of the pipeline stays idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                maint_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // COMPARE AND ORDERING
+  wire                                p1_valid;
+  wire [                    LA_W-1:0] p1_la;
+  wire                                p2_chain_hit;
+  wire [               TRACKER_W-1:0] p2_chain_index;
+  wire [              CACHE_WAYS-1:0] p2_cache_pending;
+  wire [                DIR_WAYS-1:0] p2_dir_recorded;
+  wire                                order_valid;
+  wire [               TRACKER_W-1:0] order_tracker;
+  wire                                order_join;
+  wire [               TRACKER_W-1:0] order_predecessor;
+
+  // DECISION
+  wire                                dec_valid;
+  wire [               TRACKER_W-1:0] dec_tracker;
+  wire                                dec_kind;
+  wire                                dec_replay;
+  wire                                dec_rerun;
+  wire [                   HOSTS-1:0] dec_snoop_targets;
+  wire                                dec_fill;
+  wire                                dec_read_data;
+  wire [           `DMSC_STATE_W-1:0] dec_grant;
+  wire                                dec_rsp_valid;
+  wire [         `DMSC_RSPO_OP_W-1:0] dec_rsp_op;
+  wire                                dec_rsp_after;
+  wire                                dec_write_data;
+  wire                                dec_write_feed;
+  wire                                dec_write_merge;
+  wire                                dec_ack;
+  wire                                dec_record_valid;
+  wire [                  DWAY_W-1:0] dec_record_way;
+  wire                                dec_pending_valid;
+  wire [                  CWAY_W-1:0] dec_pending_way;
+  wire                                evict_alloc_valid;
+  wire [               TRACKER_W-1:0] evict_alloc_index;
+  wire [                    LA_W-1:0] evict_alloc_la;
+  wire [                   HOSTS-1:0] evict_alloc_targets;
+  wire [          EVICT_TRACKERS-1:0] evict_free;
+
+  // RESOURCES
+  wire                                victim_available;
+  wire                                victim_reserve;
+  wire [             BWQ_COUNT_W-1:0] bwq_free;
+
+  // SNOOP JOBS AND MISSES
+  wire                                job_valid;
+  wire [               TRACKER_W-1:0] job_tracker;
+  wire                                job_op;
+  wire [                    LA_W-1:0] job_la;
+  wire [                   HOSTS-1:0] job_targets;
+  wire                                miss_valid;
+  wire [               TRACKER_W-1:0] miss_tracker;
+  wire [                    LA_W-1:0] miss_la;
+
+  // DATA ARRAY
+  wire                                cmd_valid;
+  wire                                cmd_write;
+  wire [                  CSET_W-1:0] cmd_set;
+  wire [                  CWAY_W-1:0] cmd_way;
+  wire [               TRACKER_W-1:0] cmd_tag;
+  wire                                rd_valid;
+  // The pipeline carries its own context to P6, so the pass-through tag is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               TRACKER_W-1:0] rd_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                  LINE_W-1:0] rd_data;
+  wire [                   WORDS-1:0] rd_poison;
+  wire [                   WORDS-1:0] rd_single;
+  wire [                   WORDS-1:0] rd_double;
+  wire [                         7:0] rd_syndrome;
+
+  // P6 AND LINE BUFFER
+  wire                                p5_read;
+  wire [               TRACKER_W-1:0] p5_index;
+  wire [                  LINE_W-1:0] lb_data;
+  wire [                  MASK_W-1:0] lb_mask;
+  wire [                   WORDS-1:0] lb_poison;
+  wire                                p6_done_valid;
+  wire [               TRACKER_W-1:0] p6_done_tracker;
+  wire                                p6_data_valid;
+  wire                                p6_bypass;
+  wire [                  LINE_W-1:0] p6_data;
+  wire [                   WORDS-1:0] p6_poison;
+  wire                                victim_valid;
+  wire [                    LA_W-1:0] victim_la;
+  wire [                  LINE_W-1:0] victim_data;
+  wire [                  MASK_W-1:0] victim_strb;
+  wire [                   WORDS-1:0] victim_poison;
+  wire                                p6_bwq_valid;
+  wire [                  CSET_W-1:0] p6_bwq_set;
+  wire [                  CWAY_W-1:0] p6_bwq_way;
+  wire [               TRACKER_W-1:0] p6_bwq_tag;
+  wire [                  LINE_W-1:0] p6_bwq_data;
+  wire [                   WORDS-1:0] p6_bwq_poison;
+
+  // BEATS, FILLS AND FEEDS
+  wire                                beat_head_valid;
+  wire [         `DMSC_HOST_ID_W-1:0] beat_head_host;
+  wire [      `DMSC_TRACKER_ID_W-1:0] beat_head_tracker;
+  wire                                beat_head_beat;
+  wire                                beat_head_kind;
+  wire                                beat_head_ok;
+  wire                                beat_taken;
+  wire                                beat_dropped;
+  wire                                fill_valid;
+  wire                                fill_ready;
+  wire [               TRACKER_W-1:0] fill_tracker;
+  wire [                  LINE_W-1:0] fill_data;
+  wire [                   WORDS-1:0] fill_poison;
+  wire                                fill_taken;
+  wire [               TRACKER_W-1:0] fill_index;
+  wire                                fill_to_cache;
+  wire                                feed_pushed;
+  wire [               TRACKER_W-1:0] feed_pushed_index;
+  wire                                feed_request;
+  wire [               TRACKER_W-1:0] feed_index;
+  wire                                send_request;
+  wire [               TRACKER_W-1:0] send_index;
+  wire                                send_grant;
+  wire                                bwq_valid;
+  wire                                bwq_ready;
+  wire [                  CSET_W-1:0] bwq_set;
+  wire [                  CWAY_W-1:0] bwq_way;
+  wire [               TRACKER_W-1:0] bwq_tag;
+  wire [                  LINE_W-1:0] bwq_data;
+  wire [                   WORDS-1:0] bwq_poison;
+  wire                                bwq_done_valid;
+  wire [               TRACKER_W-1:0] bwq_done_tag;
+  wire [                         3:0] update_free;
+
+  // SEND STATE
+  wire [                TRACKERS-1:0] send_data_ready;
+  wire [                TRACKERS-1:0] send_rsp_ready;
+  wire [                TRACKERS-1:0] feed_ready;
+  wire                                data_sent;
+  wire [               TRACKER_W-1:0] data_sent_index;
+  wire                                rsp_sent;
+  wire [               TRACKER_W-1:0] rsp_sent_index;
+  wire                                data_delivered;
+  wire [               TRACKER_W-1:0] data_delivered_index;
+  wire                                rsp_delivered;
+  wire [               TRACKER_W-1:0] rsp_delivered_index;
+  wire                                bypass_sent;
+  wire [         TRACKERS*HOST_W-1:0] tracker_host;
+  wire [    TRACKERS*`DMSC_RID_W-1:0] tracker_rid;
+  wire [  TRACKERS*`DMSC_STATE_W-1:0] tracker_grant;
+  wire [TRACKERS*`DMSC_RSPO_OP_W-1:0] tracker_rsp_op;
+  wire [                TRACKERS-1:0] tracker_locked;
+  wire [                TRACKERS-1:0] tracker_fill_cache;
+  wire [         TRACKERS*CWAY_W-1:0] tracker_way;
+  wire [         TRACKERS*CSET_W-1:0] tracker_set;
+
+  // ERRORS
+  wire                                pipe_error_valid;
+  wire [                         3:0] pipe_error_type;
+  wire [                        41:0] pipe_error_la;
+  wire [                         7:0] pipe_error_syndrome;
+  wire [                        15:0] pipe_error_set;
+  wire [                         3:0] pipe_error_way;
+  wire                                protocol_error;
+  wire [                    LA_W-1:0] protocol_error_la;
+  wire                                memory_error_read;
+  wire                                memory_error_write;
+  wire [                    LA_W-1:0] memory_error_la;
+
+  // TRACKER
+  dmsc_tracker #(
+      .HOSTS         (HOSTS),
+      .CACHE_WAYS    (CACHE_WAYS),
+      .CACHE_SETS    (CACHE_SETS),
+      .DIR_WAYS      (DIR_WAYS),
+      .DIR_SETS      (DIR_SETS),
+      .TRACKERS      (TRACKERS),
+      .EVICT_TRACKERS(EVICT_TRACKERS),
+      .MAINT_TRACKERS(MAINT_TRACKERS)
+  ) u_tracker (
+      .clk                 (clk),
+      .rst                 (rst),
+      .init_done           (init_done),
+      .s_req_valid         (s_req_valid),
+      .s_req_ready         (s_req_ready),
+      .s_req_host          (s_req_host),
+      .s_req_op            (s_req_op),
+      .s_req_rid           (s_req_rid),
+      .s_req_la            (s_req_la),
+      .s_ack_valid         (s_ack_valid),
+      .s_ack_host          (s_ack_host),
+      .s_ack_tracker       (s_ack_tracker),
+      .s_snprsp_valid      (s_snprsp_valid),
+      .s_snprsp_host       (s_snprsp_host),
+      .s_snprsp_tracker    (s_snprsp_tracker),
+      .s_snprsp_shared     (s_snprsp_shared),
+      .s_snprsp_data       (s_snprsp_data),
+      .s_snprsp_removed    (s_snprsp_removed),
+      .beat_head_valid     (beat_head_valid),
+      .beat_head_host      (beat_head_host),
+      .beat_head_tracker   (beat_head_tracker),
+      .beat_head_beat      (beat_head_beat),
+      .beat_head_kind      (beat_head_kind),
+      .beat_head_ok        (beat_head_ok),
+      .beat_taken          (beat_taken),
+      .beat_dropped        (beat_dropped),
+      .fill_taken          (fill_taken),
+      .fill_index          (fill_index),
+      .fill_to_cache       (fill_to_cache),
+      .feed_pushed         (feed_pushed),
+      .feed_pushed_index   (feed_pushed_index),
+      .update_pushed       (p6_bwq_valid),
+      .update_pushed_index (p6_bwq_tag),
+      .bank_done           (bwq_done_valid),
+      .bank_done_index     (bwq_done_tag),
+      .m_new_valid         (new_valid),
+      .m_new_ready         (new_ready),
+      .m_new_tracker       (new_tracker),
+      .m_new_op            (new_op),
+      .m_new_host          (new_host),
+      .m_new_la            (new_la),
+      .m_cont_valid        (cont_valid),
+      .m_cont_ready        (cont_ready),
+      .m_cont_tracker      (cont_tracker),
+      .m_cont_kind         (cont_kind),
+      .m_cont_op           (cont_op),
+      .m_cont_evict        (cont_evict),
+      .m_cont_host         (cont_host),
+      .m_cont_la           (cont_la),
+      .m_cont_record_valid (cont_record_valid),
+      .m_cont_record_way   (cont_record_way),
+      .m_cont_merge        (cont_merge),
+      .p1_valid            (p1_valid),
+      .p1_la               (p1_la),
+      .p2_chain_hit        (p2_chain_hit),
+      .p2_chain_index      (p2_chain_index),
+      .p2_cache_pending    (p2_cache_pending),
+      .p2_dir_recorded     (p2_dir_recorded),
+      .order_valid         (order_valid),
+      .order_tracker       (order_tracker),
+      .order_join          (order_join),
+      .order_predecessor   (order_predecessor),
+      .dec_valid           (dec_valid),
+      .dec_tracker         (dec_tracker),
+      .dec_kind            (dec_kind),
+      .dec_replay          (dec_replay),
+      .dec_rerun           (dec_rerun),
+      .dec_snoop_targets   (dec_snoop_targets),
+      .dec_fill            (dec_fill),
+      .dec_read_data       (dec_read_data),
+      .dec_grant           (dec_grant),
+      .dec_rsp_valid       (dec_rsp_valid),
+      .dec_rsp_op          (dec_rsp_op),
+      .dec_rsp_after       (dec_rsp_after),
+      .dec_write_data      (dec_write_data),
+      .dec_write_feed      (dec_write_feed),
+      .dec_write_merge     (dec_write_merge),
+      .dec_ack             (dec_ack),
+      .dec_record_valid    (dec_record_valid),
+      .dec_record_way      (dec_record_way),
+      .dec_pending_valid   (dec_pending_valid),
+      .dec_pending_way     (dec_pending_way),
+      .evict_alloc_valid   (evict_alloc_valid),
+      .evict_alloc_index   (evict_alloc_index),
+      .evict_alloc_la      (evict_alloc_la),
+      .evict_alloc_targets (evict_alloc_targets),
+      .evict_free          (evict_free),
+      .p6_done_valid       (p6_done_valid),
+      .p6_done_tracker     (p6_done_tracker),
+      .p6_data_valid       (p6_data_valid),
+      .bypass_sent         (bypass_sent),
+      .send_data_ready     (send_data_ready),
+      .send_rsp_ready      (send_rsp_ready),
+      .feed_ready          (feed_ready),
+      .data_sent           (data_sent),
+      .data_sent_index     (data_sent_index),
+      .data_delivered      (data_delivered),
+      .data_delivered_index(data_delivered_index),
+      .rsp_sent            (rsp_sent),
+      .rsp_sent_index      (rsp_sent_index),
+      .rsp_delivered       (rsp_delivered),
+      .rsp_delivered_index (rsp_delivered_index),
+      .tracker_host        (tracker_host),
+      .tracker_rid         (tracker_rid),
+      .tracker_grant       (tracker_grant),
+      .tracker_rsp_op      (tracker_rsp_op),
+      .tracker_locked      (tracker_locked),
+      .tracker_fill_cache  (tracker_fill_cache),
+      .tracker_way         (tracker_way),
+      .tracker_set         (tracker_set),
+      .protocol_error      (protocol_error),
+      .protocol_error_la   (protocol_error_la)
+  );
+
+  // TAG PIPELINE
+  dmsc_tag_pipe #(
+      .HOSTS         (HOSTS),
+      .POINTERS      (POINTERS),
+      .CACHE_WAYS    (CACHE_WAYS),
+      .CACHE_SETS    (CACHE_SETS),
+      .DIR_WAYS      (DIR_WAYS),
+      .DIR_SETS      (DIR_SETS),
+      .TRACKERS      (TRACKERS),
+      .EVICT_TRACKERS(EVICT_TRACKERS),
+      .MAINT_TRACKERS(MAINT_TRACKERS),
+      .TAG_BANKS     (TAG_BANKS),
+      .VICTIM_LINES  (VICTIM_LINES),
+      .BWQ_SLOTS     (UPDATE_SLOTS)
+  ) u_tag_pipe (
+      .clk                  (clk),
+      .rst                  (rst),
+      .host_enable          (host_enable),
+      .init_done            (init_done),
+      .s_cont_valid         (cont_valid),
+      .s_cont_ready         (cont_ready),
+      .s_cont_tracker       (cont_tracker),
+      .s_cont_kind          (cont_kind),
+      .s_cont_op            (cont_op),
+      .s_cont_evict         (cont_evict),
+      .s_cont_host          (cont_host),
+      .s_cont_la            (cont_la),
+      .s_cont_record_valid  (cont_record_valid),
+      .s_cont_record_way    (cont_record_way),
+      .s_cont_merge         (cont_merge),
+      .s_maint_valid        (1'b0),
+      .s_maint_ready        (maint_ready),
+      .s_maint_tracker      ({TRACKER_W{1'b0}}),
+      .s_maint_op           ({OP_W{1'b0}}),
+      .s_maint_la           ({LA_W{1'b0}}),
+      .s_new_valid          (new_valid),
+      .s_new_ready          (new_ready),
+      .s_new_tracker        (new_tracker),
+      .s_new_op             (new_op),
+      .s_new_host           (new_host),
+      .s_new_la             (new_la),
+      .victim_available     (victim_available),
+      .victim_reserve       (victim_reserve),
+      .evict_free           (evict_free),
+      .bwq_free             (bwq_free),
+      .p1_valid             (p1_valid),
+      .p1_la                (p1_la),
+      .p2_chain_hit         (p2_chain_hit),
+      .p2_chain_index       (p2_chain_index),
+      .p2_cache_pending     (p2_cache_pending),
+      .p2_dir_recorded      (p2_dir_recorded),
+      .order_valid          (order_valid),
+      .order_tracker        (order_tracker),
+      .order_join           (order_join),
+      .order_predecessor    (order_predecessor),
+      .dec_valid            (dec_valid),
+      .dec_tracker          (dec_tracker),
+      .dec_kind             (dec_kind),
+      .dec_replay           (dec_replay),
+      .dec_rerun            (dec_rerun),
+      .dec_snoop_targets    (dec_snoop_targets),
+      .dec_fill             (dec_fill),
+      .dec_read_data        (dec_read_data),
+      .dec_grant            (dec_grant),
+      .dec_rsp_valid        (dec_rsp_valid),
+      .dec_rsp_op           (dec_rsp_op),
+      .dec_rsp_after        (dec_rsp_after),
+      .dec_write_data       (dec_write_data),
+      .dec_write_feed       (dec_write_feed),
+      .dec_write_merge      (dec_write_merge),
+      .dec_ack              (dec_ack),
+      .dec_record_valid     (dec_record_valid),
+      .dec_record_way       (dec_record_way),
+      .dec_pending_valid    (dec_pending_valid),
+      .dec_pending_way      (dec_pending_way),
+      .evict_alloc_valid    (evict_alloc_valid),
+      .evict_alloc_index    (evict_alloc_index),
+      .evict_alloc_la       (evict_alloc_la),
+      .evict_alloc_targets  (evict_alloc_targets),
+      .m_job_valid          (job_valid),
+      .m_job_tracker        (job_tracker),
+      .m_job_op             (job_op),
+      .m_job_la             (job_la),
+      .m_job_targets        (job_targets),
+      .m_miss_valid         (miss_valid),
+      .m_miss_tracker       (miss_tracker),
+      .m_miss_la            (miss_la),
+      .m_cmd_valid          (cmd_valid),
+      .m_cmd_write          (cmd_write),
+      .m_cmd_set            (cmd_set),
+      .m_cmd_way            (cmd_way),
+      .m_cmd_tag            (cmd_tag),
+      .s_rd_valid           (rd_valid),
+      .s_rd_data            (rd_data),
+      .s_rd_poison          (rd_poison),
+      .s_rd_single          (rd_single),
+      .s_rd_double          (rd_double),
+      .s_rd_syndrome        (rd_syndrome),
+      .lb_read_valid        (p5_read),
+      .lb_read_index        (p5_index),
+      .lb_read_data         (lb_data),
+      .lb_read_mask         (lb_mask),
+      .lb_read_poison       (lb_poison),
+      .p6_done_valid        (p6_done_valid),
+      .p6_done_tracker      (p6_done_tracker),
+      .p6_data_valid        (p6_data_valid),
+      .p6_bypass            (p6_bypass),
+      .p6_data              (p6_data),
+      .p6_poison            (p6_poison),
+      .m_victim_valid       (victim_valid),
+      .m_victim_la          (victim_la),
+      .m_victim_data        (victim_data),
+      .m_victim_strb        (victim_strb),
+      .m_victim_poison      (victim_poison),
+      .m_bwq_valid          (p6_bwq_valid),
+      .m_bwq_set            (p6_bwq_set),
+      .m_bwq_way            (p6_bwq_way),
+      .m_bwq_tag            (p6_bwq_tag),
+      .m_bwq_data           (p6_bwq_data),
+      .m_bwq_poison         (p6_bwq_poison),
+      .event_hit            (event_hit),
+      .event_miss           (event_miss),
+      .event_broadcast      (event_broadcast),
+      .event_back_invalidate(event_back_invalidate),
+      .event_evict          (event_evict),
+      .error_valid          (pipe_error_valid),
+      .error_type           (pipe_error_type),
+      .error_la             (pipe_error_la),
+      .error_syndrome       (pipe_error_syndrome),
+      .error_set            (pipe_error_set),
+      .error_way            (pipe_error_way)
+  );
+
+  assign bwq_free = update_free;
+
+  // LINE BUFFER
+  dmsc_line_buffer #(
+      .TRACKERS  (TRACKERS),
+      .CACHE_WAYS(CACHE_WAYS),
+      .CACHE_SETS(CACHE_SETS)
+  ) u_line_buffer (
+      .clk               (clk),
+      .rst               (rst),
+      .p6_write          (p6_data_valid & ~tracker_locked[p6_done_tracker]),
+      .p6_index          (p6_done_tracker),
+      .p6_data           (p6_data),
+      .p6_poison         (p6_poison),
+      .s_dat_valid       (s_dat_valid),
+      .s_dat_ready       (s_dat_ready),
+      .s_dat_host        (s_dat_host),
+      .s_dat_tracker     (s_dat_tracker),
+      .s_dat_beat        (s_dat_beat),
+      .s_dat_kind        (s_dat_kind),
+      .s_dat_poison      (s_dat_poison),
+      .s_dat_mask        (s_dat_mask),
+      .s_dat_data        (s_dat_data),
+      .beat_head_valid   (beat_head_valid),
+      .beat_head_host    (beat_head_host),
+      .beat_head_tracker (beat_head_tracker),
+      .beat_head_beat    (beat_head_beat),
+      .beat_head_kind    (beat_head_kind),
+      .beat_head_ok      (beat_head_ok),
+      .beat_taken        (beat_taken),
+      .beat_dropped      (beat_dropped),
+      .s_fill_valid      (fill_valid),
+      .s_fill_ready      (fill_ready),
+      .s_fill_tracker    (fill_tracker),
+      .s_fill_data       (fill_data),
+      .s_fill_poison     (fill_poison),
+      .fill_taken        (fill_taken),
+      .fill_index        (fill_index),
+      .fill_to_cache     (fill_to_cache),
+      .tracker_locked    (tracker_locked),
+      .tracker_fill_cache(tracker_fill_cache),
+      .tracker_way       (tracker_way),
+      .tracker_set       (tracker_set),
+      .p5_read           (p5_read),
+      .p5_index          (p5_index),
+      .feed_request      (feed_request),
+      .feed_index        (feed_index),
+      .send_request      (send_request),
+      .send_index        (send_index),
+      .send_grant        (send_grant),
+      .read_data         (lb_data),
+      .read_mask         (lb_mask),
+      .read_poison       (lb_poison),
+      .p6_bwq_valid      (p6_bwq_valid),
+      .p6_bwq_set        (p6_bwq_set),
+      .p6_bwq_way        (p6_bwq_way),
+      .p6_bwq_tag        (p6_bwq_tag),
+      .p6_bwq_data       (p6_bwq_data),
+      .p6_bwq_poison     (p6_bwq_poison),
+      .update_free       (update_free),
+      .feed_pushed       (feed_pushed),
+      .feed_pushed_index (feed_pushed_index),
+      .m_bwq_valid       (bwq_valid),
+      .m_bwq_ready       (bwq_ready),
+      .m_bwq_set         (bwq_set),
+      .m_bwq_way         (bwq_way),
+      .m_bwq_tag         (bwq_tag),
+      .m_bwq_data        (bwq_data),
+      .m_bwq_poison      (bwq_poison)
+  );
+
+  // WRITEBACK FEEDER
+  // WriteBack lines go from the line buffer to their pending way, lowest tracker first.
+  wire feed_found;
+
+  dmsc_priority_encode #(
+      .N(TRACKERS)
+  ) u_feed_encode (
+      .request(feed_ready & ~({{(TRACKERS - 1) {1'b0}}, feed_pushed} << feed_pushed_index)),
+      .index  (feed_index),
+      .found  (feed_found)
+  );
+
+  assign feed_request = feed_found;
+
+  // SEND SCHEDULER
+  dmsc_send #(
+      .HOSTS   (HOSTS),
+      .TRACKERS(TRACKERS)
+  ) u_send (
+      .clk                 (clk),
+      .rst                 (rst),
+      .send_data_ready     (send_data_ready),
+      .send_rsp_ready      (send_rsp_ready),
+      .tracker_host        (tracker_host),
+      .tracker_rid         (tracker_rid),
+      .tracker_grant       (tracker_grant),
+      .tracker_rsp_op      (tracker_rsp_op),
+      .data_sent           (data_sent),
+      .data_sent_index     (data_sent_index),
+      .data_delivered      (data_delivered),
+      .data_delivered_index(data_delivered_index),
+      .rsp_sent            (rsp_sent),
+      .rsp_sent_index      (rsp_sent_index),
+      .rsp_delivered       (rsp_delivered),
+      .rsp_delivered_index (rsp_delivered_index),
+      .lb_request          (send_request),
+      .lb_index            (send_index),
+      .lb_grant            (send_grant),
+      .lb_data             (lb_data),
+      .lb_poison           (lb_poison),
+      .p6_valid            (p6_data_valid),
+      .p6_bypass_ok        (p6_bypass),
+      .p6_tracker          (p6_done_tracker),
+      .p6_data             (p6_data),
+      .p6_poison           (p6_poison),
+      .bypass_sent         (bypass_sent),
+      .m_dat_valid         (m_dat_valid),
+      .m_dat_ready         (m_dat_ready),
+      .m_dat_host          (m_dat_host),
+      .m_dat_rid           (m_dat_rid),
+      .m_dat_tracker       (m_dat_tracker),
+      .m_dat_state         (m_dat_state),
+      .m_dat_poison        (m_dat_poison),
+      .m_dat_data          (m_dat_data),
+      .m_rsp_valid         (m_rsp_valid),
+      .m_rsp_ready         (m_rsp_ready),
+      .m_rsp_host          (m_rsp_host),
+      .m_rsp_op            (m_rsp_op),
+      .m_rsp_rid           (m_rsp_rid),
+      .m_rsp_tracker       (m_rsp_tracker),
+      .event_poison_read   (event_poison_read)
+  );
+
+  // DATA ARRAY
+  dmsc_data_array #(
+      .CACHE_WAYS(CACHE_WAYS),
+      .CACHE_SETS(CACHE_SETS),
+      .DATA_BANKS(DATA_BANKS),
+      .TAG_W     (TRACKER_W)
+  ) u_data_array (
+      .clk             (clk),
+      .rst             (rst),
+      .s_cmd_valid     (cmd_valid),
+      .s_cmd_write     (cmd_write),
+      .s_cmd_set       (cmd_set),
+      .s_cmd_way       (cmd_way),
+      .s_cmd_tag       (cmd_tag),
+      .s_cmd_data      ({LINE_W{1'b0}}),
+      .s_cmd_poison    ({WORDS{1'b0}}),
+      .m_rd_valid      (rd_valid),
+      .m_rd_tag        (rd_tag),
+      .m_rd_data       (rd_data),
+      .m_rd_poison     (rd_poison),
+      .m_rd_single     (rd_single),
+      .m_rd_double     (rd_double),
+      .m_rd_syndrome   (rd_syndrome),
+      .s_bwq_valid     (bwq_valid),
+      .s_bwq_ready     (bwq_ready),
+      .s_bwq_set       (bwq_set),
+      .s_bwq_way       (bwq_way),
+      .s_bwq_tag       (bwq_tag),
+      .s_bwq_data      (bwq_data),
+      .s_bwq_poison    (bwq_poison),
+      .m_bwq_done_valid(bwq_done_valid),
+      .m_bwq_done_tag  (bwq_done_tag)
+  );
+
+  // SNOOP ENGINE
+  wire [HOST_W:0] snoop_sent_count;
+
+  dmsc_snoop_engine #(
+      .HOSTS   (HOSTS),
+      .TRACKERS(TRACKERS)
+  ) u_snoop_engine (
+      .clk             (clk),
+      .rst             (rst),
+      .s_job_valid     (job_valid),
+      .s_job_tracker   (job_tracker),
+      .s_job_op        (job_op),
+      .s_job_la        (job_la),
+      .s_job_targets   (job_targets),
+      .m_snp_valid     (m_snp_valid),
+      .m_snp_ready     (m_snp_ready),
+      .m_snp_op        (m_snp_op),
+      .m_snp_tracker   (m_snp_tracker),
+      .m_snp_la        (m_snp_la),
+      .event_snoop_sent(snoop_sent_count)
+  );
+
+  // The event is a pulse, so a cycle that sends several snoops counts once.
+  assign event_snoop = (snoop_sent_count != {(HOST_W + 1) {1'b0}});
+
+  // MEMORY REQUESTS
+  dmsc_mem_req #(
+      .TRACKERS    (TRACKERS),
+      .VICTIM_LINES(VICTIM_LINES),
+      .WRITE_TABLE (WRITE_TABLE),
+      .FAILED_TABLE(FAILED_TABLE)
+  ) u_mem_req (
+      .clk             (clk),
+      .rst             (rst),
+      .s_miss_valid    (miss_valid),
+      .s_miss_tracker  (miss_tracker),
+      .s_miss_la       (miss_la),
+      .victim_available(victim_available),
+      .victim_reserve  (victim_reserve),
+      .s_victim_valid  (victim_valid),
+      .s_victim_la     (victim_la),
+      .s_victim_data   (victim_data),
+      .s_victim_strb   (victim_strb),
+      .s_victim_poison (victim_poison),
+      .m_fill_valid    (fill_valid),
+      .m_fill_ready    (fill_ready),
+      .m_fill_tracker  (fill_tracker),
+      .m_fill_data     (fill_data),
+      .m_fill_poison   (fill_poison),
+      .m_mrd_valid     (m_mrd_valid),
+      .m_mrd_ready     (m_mrd_ready),
+      .m_mrd_la        (m_mrd_la),
+      .m_mrd_tag       (m_mrd_tag),
+      .s_mrd_valid     (s_mrd_valid),
+      .s_mrd_ready     (s_mrd_ready),
+      .s_mrd_tag       (s_mrd_tag),
+      .s_mrd_data      (s_mrd_data),
+      .s_mrd_poison    (s_mrd_poison),
+      .s_mrd_error     (s_mrd_error),
+      .m_mwr_valid     (m_mwr_valid),
+      .m_mwr_ready     (m_mwr_ready),
+      .m_mwr_la        (m_mwr_la),
+      .m_mwr_tag       (m_mwr_tag),
+      .m_mwr_data      (m_mwr_data),
+      .m_mwr_strb      (m_mwr_strb),
+      .m_mwr_poison    (m_mwr_poison),
+      .s_mwr_valid     (s_mwr_valid),
+      .s_mwr_tag       (s_mwr_tag),
+      .s_mwr_error     (s_mwr_error),
+      .release_all     (1'b0),
+      .error_read      (memory_error_read),
+      .error_write     (memory_error_write),
+      .error_la        (memory_error_la)
+  );
+
+  // ERROR REPORT
+  // One report per cycle: memory errors first, then pipeline errors, then protocol errors.
+  wire memory_error = memory_error_read | memory_error_write;
+
+  assign error_valid = memory_error | pipe_error_valid | protocol_error;
+  assign error_type = memory_error ? (memory_error_read ? ERROR_MEMORY_READ : ERROR_MEMORY_WRITE) :
+      pipe_error_valid ? pipe_error_type : ERROR_PROTOCOL;
+  assign error_la = memory_error ? memory_error_la : pipe_error_valid ? pipe_error_la :
+      protocol_error_la;
+  assign error_syndrome = (pipe_error_valid & ~memory_error) ? pipe_error_syndrome : 8'd0;
+  assign error_set = (pipe_error_valid & ~memory_error) ? pipe_error_set : 16'd0;
+  assign error_way = (pipe_error_valid & ~memory_error) ? pipe_error_way : 4'd0;
+
+endmodule

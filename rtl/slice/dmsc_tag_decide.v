@@ -1,0 +1,509 @@
+// Coherence decision of one pass at P3: lookup, directory update, victims, snoop plan and ECC replay.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+module dmsc_tag_decide #(
+    parameter HOSTS = `DMSC_CFG_HOSTS,
+    parameter POINTERS = `DMSC_CFG_POINTERS,
+    parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS = `DMSC_CFG_DIR_SETS,
+    parameter POINTER_W = (POINTERS >= HOSTS) ? HOSTS : POINTERS * (((HOSTS > 1) ? $clog2(
+        HOSTS
+    ) : 1) + 1)
+) (
+    // OPERATION
+    input                                         kind,
+    input [                   `DMSC_REQ_OP_W-1:0] op,
+    input                                         evict,
+    input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] host,
+    input [                       `DMSC_LA_W-1:0] la,
+    input                                         op_record_valid,
+    input [                 $clog2(DIR_WAYS)-1:0] op_record_way,
+    input                                         merge,
+    input [                            HOSTS-1:0] host_enable,
+    input [                 $clog2(DIR_WAYS)-1:0] rotate,
+
+    // CACHE SET FROM P2
+    input [                                CACHE_WAYS-1:0] cache_match,
+    input [                                CACHE_WAYS-1:0] cache_valid,
+    input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state,
+    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag,
+    input [                                CACHE_WAYS-1:0] cache_single,
+    input [                                CACHE_WAYS-1:0] cache_tag_double,
+    input [                                CACHE_WAYS-1:0] cache_state_double,
+    input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state_corrected,
+    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag_corrected,
+    input [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] rrpv,
+    input [                                CACHE_WAYS-1:0] cache_pending,
+
+    // DIRECTORY SET FROM P2
+    input [                              DIR_WAYS-1:0] dir_match,
+    input [            DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state,
+    input [                    DIR_WAYS*POINTER_W-1:0] dir_pointers,
+    input [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag,
+    input [                              DIR_WAYS-1:0] dir_single,
+    input [                              DIR_WAYS-1:0] dir_tag_double,
+    input [                              DIR_WAYS-1:0] dir_state_double,
+    input [            DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state_corrected,
+    input [                    DIR_WAYS*POINTER_W-1:0] dir_pointers_corrected,
+    input [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag_corrected,
+    input [                              DIR_WAYS-1:0] dir_recorded,
+
+    // TRACKER DECISION
+    output reg                          replay,
+    output reg                          rerun,
+    output reg [             HOSTS-1:0] targets,
+    output reg                          snoop_data,
+    output                              broadcast,
+    output reg                          fill,
+    output reg                          read_data,
+    output reg [     `DMSC_STATE_W-1:0] grant,
+    output reg                          rsp_valid,
+    output reg [   `DMSC_RSPO_OP_W-1:0] rsp_op,
+    output reg                          rsp_after,
+    output reg                          write_data,
+    output reg                          write_feed,
+    output reg                          write_merge,
+    output reg                          ack,
+    output reg                          record_valid,
+    output reg [  $clog2(DIR_WAYS)-1:0] record_way,
+    output reg                          pending_valid,
+    output reg [$clog2(CACHE_WAYS)-1:0] pending_way,
+
+    // DIRECTORY EVICTION
+    output reg                  evict_alloc,
+    output     [`DMSC_LA_W-1:0] evict_la,
+    output     [     HOSTS-1:0] evict_targets,
+    output                      evict_broadcast,
+
+    // ROWS TO WRITE AT P4
+    output reg                                                  cache_write,
+    output reg [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state_row,
+    output reg [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag_row,
+    output reg [                                CACHE_WAYS-1:0] cache_keep,
+    output reg [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] rrpv_row,
+    output reg                                                  dir_row_write,
+    output reg [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state_row,
+    output reg [                        DIR_WAYS*POINTER_W-1:0] dir_pointers_row,
+    output reg [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag_row,
+    output reg [                                  DIR_WAYS-1:0] dir_keep,
+
+    // DATA ACCESS AND P6 CONTEXT
+    output reg                          cmd_valid,
+    output reg [$clog2(CACHE_WAYS)-1:0] cmd_way,
+    output reg                          ctx_read,
+    output reg                          ctx_victim,
+    output reg [        `DMSC_LA_W-1:0] ctx_victim_la,
+    output reg                          ctx_update,
+    output reg                          ctx_around,
+    output reg                          ctx_dirty,
+    output reg                          bypass_ok,
+    output reg                          uses_victim,
+
+    // EVENTS AND ERRORS
+    output reg       hit_event,
+    output reg       miss_event,
+    output reg       evict_event,
+    output reg [3:0] ecc_type,
+    output reg [3:0] ecc_way
+);
+
+  localparam CSET_W = $clog2(CACHE_SETS);
+  localparam DSET_W = $clog2(DIR_SETS);
+  localparam CWAY_W = $clog2(CACHE_WAYS);
+  localparam DWAY_W = $clog2(DIR_WAYS);
+  localparam CTAG_W = `DMSC_LA_W - CSET_W;
+  localparam DTAG_W = `DMSC_LA_W - DSET_W;
+  localparam LA_W = `DMSC_LA_W;
+  localparam LSTATE_W = `DMSC_LINE_STATE_W;
+  localparam DSTATE_W = `DMSC_DIR_STATE_W;
+  localparam RRPV_W = `DMSC_RRPV_W;
+  localparam KIND_FIRST = 1'b0;
+
+  // Error log types
+  localparam [3:0] ERROR_TAG_CORRECTED = 4'd1;
+  localparam [3:0] ERROR_DIR_CORRECTED = 4'd2;
+  localparam [3:0] ERROR_TAG_FATAL = 4'd4;
+  localparam [3:0] ERROR_STATE = 4'd5;
+
+  // The log field is zero-extended, and a way always fits it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [3:0] log_way;
+    input [CWAY_W-1:0] way_index;
+    reg [CWAY_W+3:0] wide;
+    begin
+      wide      = {4'd0, way_index};
+      log_way = wide[3:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [CSET_W-1:0] cache_set = la[CSET_W-1:0];
+  wire [DSET_W-1:0] dir_set = la[DSET_W-1:0];
+  wire first_pass = (kind == KIND_FIRST);
+
+  // ECC
+  // Any correctable error, a dropped address tag or a tag state error replays the pass after
+  // the corrected set is written. A directory state error is handled by the directory.
+  wire [CACHE_WAYS-1:0] cache_state_bad = cache_state_double & ~cache_tag_double;
+  wire [CACHE_WAYS-1:0] cache_fix = (cache_single & ~cache_tag_double & ~cache_state_double);
+  wire [DIR_WAYS-1:0] dir_fix = dir_single & ~dir_tag_double & ~dir_state_double;
+  wire [CWAY_W-1:0] bad_state_way;
+  wire bad_state_found;
+
+  dmsc_priority_encode #(
+      .N(CACHE_WAYS)
+  ) u_bad_state_encode (
+      .request(cache_state_bad),
+      .index  (bad_state_way),
+      .found  (bad_state_found)
+  );
+
+  wire ecc_cache = (|cache_fix) | (|cache_tag_double) | bad_state_found;
+  wire ecc_dir = first_pass & ((|dir_fix) | (|dir_tag_double));
+  wire ecc_replay = ecc_cache | ecc_dir;
+
+  // P3 CACHE LOOKUP
+  wire [CWAY_W-1:0] hit_way;
+  wire hit_found;
+
+  dmsc_priority_encode #(
+      .N(CACHE_WAYS)
+  ) u_hit_encode (
+      .request(cache_match),
+      .index  (hit_way),
+      .found  (hit_found)
+  );
+
+  wire [LSTATE_W-1:0] hit_state = cache_state[hit_way*LSTATE_W+:LSTATE_W];
+  wire hit_dirty = (hit_state == `DMSC_LINE_DIRTY);
+
+  wire victim_found;
+  wire [CWAY_W-1:0] victim_way;
+  wire victim_line_valid;
+  wire [CACHE_WAYS*RRPV_W-1:0] rrpv_next;
+  reg allocate;
+
+  dmsc_tag_victim #(
+      .CACHE_WAYS(CACHE_WAYS)
+  ) u_victim (
+      .way_valid   (cache_valid),
+      .way_pending (cache_pending),
+      .rrpv        (rrpv),
+      .hit         (hit_found),
+      .hit_way     (hit_way),
+      .allocate    (allocate),
+      .victim_found(victim_found),
+      .victim_way  (victim_way),
+      .victim_valid(victim_line_valid),
+      .rrpv_next   (rrpv_next)
+  );
+
+  wire victim_dirty = victim_line_valid &
+      (cache_state[victim_way*LSTATE_W+:LSTATE_W] == `DMSC_LINE_DIRTY);
+  wire [CTAG_W-1:0] victim_tag = cache_tag[victim_way*CTAG_W+:CTAG_W];
+
+  // P3 DIRECTORY
+  wire dir_write;
+  wire [DWAY_W-1:0] dir_write_way;
+  wire [DSTATE_W-1:0] dir_write_state;
+  wire [POINTER_W-1:0] dir_write_pointers;
+  wire dir_record_valid;
+  wire [DWAY_W-1:0] dir_record_way;
+  wire dir_no_way;
+  wire dir_requester_owner;
+  wire dir_state_error;
+  wire [HOSTS-1:0] dir_targets;
+  wire dir_snoop_data;
+  wire dir_broadcast;
+  wire dir_evict_valid;
+  wire [DWAY_W-1:0] dir_evict_way;
+  wire [HOSTS-1:0] dir_evict_targets;
+  wire dir_evict_broadcast;
+
+  dmsc_directory #(
+      .HOSTS   (HOSTS),
+      .POINTERS(POINTERS),
+      .DIR_WAYS(DIR_WAYS)
+  ) u_directory (
+      .op_first       (first_pass),
+      .op_code        (op),
+      .op_evict       (evict),
+      .op_host        (host),
+      .host_enable    (host_enable),
+      .op_record_valid(op_record_valid),
+      .op_record_way  (op_record_way),
+      .way_match      (dir_match),
+      .way_state      (dir_state),
+      .way_pointers   (dir_pointers),
+      .way_state_error(dir_state_double),
+      .way_recorded   (dir_recorded),
+      .rotate         (rotate),
+      .write          (dir_write),
+      .write_way      (dir_write_way),
+      .write_state    (dir_write_state),
+      .write_pointers (dir_write_pointers),
+      .record_valid   (dir_record_valid),
+      .record_way     (dir_record_way),
+      .no_way         (dir_no_way),
+      .requester_owner(dir_requester_owner),
+      .state_error    (dir_state_error),
+      .snoop_targets  (dir_targets),
+      .snoop_data     (dir_snoop_data),
+      .snoop_broadcast(dir_broadcast),
+      .evict_valid    (dir_evict_valid),
+      .evict_way      (dir_evict_way),
+      .evict_targets  (dir_evict_targets),
+      .evict_broadcast(dir_evict_broadcast)
+  );
+
+
+  // P3 DECISION
+  wire op_read_shared = (op == `DMSC_REQ_READ_SHARED);
+  wire op_read_own = (op == `DMSC_REQ_READ_OWN);
+  wire op_read_once = (op == `DMSC_REQ_READ_ONCE);
+  wire op_write_no_snoop = (op == `DMSC_REQ_WRITE_NO_SNOOP);
+  wire op_write_back = (op == `DMSC_REQ_WRITE_BACK);
+  wire op_clean_evict = (op == `DMSC_REQ_CLEAN_EVICT);
+  wire op_read = op_read_shared | op_read_own | op_read_once;
+
+  integer way;
+
+  always @* begin
+    replay           = 1'b0;
+    rerun            = 1'b0;
+    targets          = {HOSTS{1'b0}};
+    snoop_data       = 1'b0;
+    fill             = 1'b0;
+    read_data        = 1'b0;
+    grant            = `DMSC_GRANT_I;
+    rsp_valid        = 1'b0;
+    rsp_op           = `DMSC_RSPO_COMP;
+    rsp_after        = 1'b0;
+    write_data       = 1'b0;
+    write_feed       = 1'b0;
+    write_merge      = 1'b0;
+    ack              = 1'b0;
+    record_valid     = op_record_valid;
+    record_way       = op_record_way;
+    pending_valid    = 1'b0;
+    pending_way      = hit_way;
+    evict_alloc      = 1'b0;
+    allocate         = 1'b0;
+    cache_write      = 1'b0;
+    cache_keep       = {CACHE_WAYS{1'b0}};
+    cache_state_row  = cache_state;
+    cache_tag_row    = cache_tag;
+    rrpv_row         = rrpv;
+    dir_row_write    = 1'b0;
+    dir_keep         = dir_state_double;
+    dir_state_row    = dir_state;
+    dir_pointers_row = dir_pointers;
+    dir_tag_row      = dir_tag;
+    cmd_valid        = 1'b0;
+    cmd_way          = hit_way;
+    ctx_read         = 1'b0;
+    ctx_victim       = 1'b0;
+    ctx_victim_la    = {victim_tag, cache_set};
+    ctx_update       = 1'b0;
+    ctx_around       = 1'b0;
+    ctx_dirty        = hit_dirty;
+    bypass_ok        = 1'b0;
+    uses_victim      = 1'b0;
+    hit_event        = 1'b0;
+    miss_event       = 1'b0;
+    evict_event      = 1'b0;
+    ecc_type         = 4'd0;
+    ecc_way          = 4'd0;
+
+    if (ecc_replay) begin
+      // CORRECT AND REPLAY
+      replay = 1'b1;
+      cache_write = ecc_cache;
+      dir_row_write = ecc_dir;
+      for (way = 0; way < CACHE_WAYS; way = way + 1) begin
+        if (cache_tag_double[way]) begin
+          cache_state_row[way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
+          cache_tag_row[way*CTAG_W+:CTAG_W] = {CTAG_W{1'b0}};
+        end else if (cache_state_bad[way]) begin
+          cache_keep[way] = ~(bad_state_way == way[CWAY_W-1:0]);
+          cache_state_row[way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
+        end else begin
+          cache_state_row[way*LSTATE_W+:LSTATE_W] = cache_state_corrected[way*LSTATE_W+:LSTATE_W];
+          cache_tag_row[way*CTAG_W+:CTAG_W] = cache_tag_corrected[way*CTAG_W+:CTAG_W];
+        end
+      end
+      for (way = 0; way < DIR_WAYS; way = way + 1) begin
+        if (dir_tag_double[way]) begin
+          dir_keep[way] = 1'b0;
+          dir_state_row[way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
+          dir_pointers_row[way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
+          dir_tag_row[way*DTAG_W+:DTAG_W] = {DTAG_W{1'b0}};
+        end else if (!dir_state_double[way]) begin
+          dir_state_row[way*DSTATE_W+:DSTATE_W] = dir_state_corrected[way*DSTATE_W+:DSTATE_W];
+          dir_pointers_row[way*POINTER_W+:POINTER_W] =
+              dir_pointers_corrected[way*POINTER_W+:POINTER_W];
+          dir_tag_row[way*DTAG_W+:DTAG_W] = dir_tag_corrected[way*DTAG_W+:DTAG_W];
+        end
+      end
+      // A tag whose state is unknown is written back as if dirty, then dropped.
+      if (bad_state_found) begin
+        cmd_valid     = 1'b1;
+        cmd_way       = bad_state_way;
+        ctx_victim    = 1'b1;
+        ctx_victim_la = {cache_tag[bad_state_way*CTAG_W+:CTAG_W], cache_set};
+        uses_victim   = 1'b1;
+      end
+      ecc_type = (|cache_tag_double) | (ecc_dir & (|dir_tag_double)) ?
+          ERROR_TAG_FATAL : bad_state_found ? ERROR_STATE : (|cache_fix) ? ERROR_TAG_CORRECTED :
+          ERROR_DIR_CORRECTED;
+      ecc_way = log_way(bad_state_way);
+    end else if (first_pass && !evict && dir_state_error) begin
+      // DIRECTORY STATE LOST
+      // Every enabled host is invalidated, the entry goes to I, and the request runs again.
+      rerun         = 1'b1;
+      targets       = dir_targets;
+      dir_row_write = dir_write;
+      record_valid  = dir_record_valid;
+      record_way    = dir_record_way;
+      ecc_type      = ERROR_STATE;
+    end else if (first_pass && !evict && dir_no_way) begin
+      // Every directory way is held by an active chain. The pass is repeated until one frees.
+      replay = 1'b1;
+    end else if (first_pass && !evict) begin
+      // FIRST PASS
+      targets       = dir_targets;
+      snoop_data    = dir_snoop_data;
+      dir_row_write = dir_write;
+      record_valid  = dir_record_valid;
+      record_way    = dir_record_way;
+      evict_alloc   = dir_evict_valid;
+
+      if (op_read) begin
+        read_data = 1'b1;
+        ack = op_read_shared | op_read_own;
+        grant = op_read_own ? `DMSC_GRANT_UC : op_read_shared ? `DMSC_GRANT_SC : `DMSC_GRANT_I;
+        if (hit_found) begin
+          hit_event = 1'b1;
+          cmd_valid = 1'b1;
+          ctx_read = 1'b1;
+          bypass_ok = (dir_targets == {HOSTS{1'b0}});
+          cache_write = 1'b1;
+        end else begin
+          miss_event = 1'b1;
+          fill = 1'b1;
+          if (victim_found) begin
+            allocate = 1'b1;
+            cache_write = 1'b1;
+            pending_valid = 1'b1;
+            pending_way = victim_way;
+            cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
+            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = la[LA_W-1:CSET_W];
+            evict_event = victim_line_valid;
+            if (victim_dirty) begin
+              cmd_valid   = 1'b1;
+              cmd_way     = victim_way;
+              ctx_victim  = 1'b1;
+              uses_victim = 1'b1;
+            end
+          end
+        end
+      end else if (op_write_back) begin
+        if (dir_requester_owner) begin
+          rsp_valid  = 1'b1;
+          rsp_op     = `DMSC_RSPO_WRITE_GRANT;
+          write_data = 1'b1;
+          if (hit_found) begin
+            write_feed = 1'b1;
+            pending_valid = 1'b1;
+            pending_way = hit_way;
+            cache_write = 1'b1;
+            cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
+          end else if (victim_found) begin
+            write_feed = 1'b1;
+            allocate = 1'b1;
+            cache_write = 1'b1;
+            pending_valid = 1'b1;
+            pending_way = victim_way;
+            cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
+            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = la[LA_W-1:CSET_W];
+            evict_event = victim_line_valid;
+            if (victim_dirty) begin
+              cmd_valid   = 1'b1;
+              cmd_way     = victim_way;
+              ctx_victim  = 1'b1;
+              uses_victim = 1'b1;
+            end
+          end
+        end else begin
+          rsp_valid = 1'b1;
+          rsp_op    = `DMSC_RSPO_WB_CANCEL;
+        end
+      end else if (op_write_no_snoop) begin
+        rsp_valid   = 1'b1;
+        rsp_op      = `DMSC_RSPO_WRITE_GRANT;
+        rsp_after   = 1'b1;
+        write_data  = 1'b1;
+        write_merge = 1'b1;
+      end else if (op_clean_evict) begin
+        rsp_valid = 1'b1;
+        rsp_op    = `DMSC_RSPO_COMP;
+      end else begin
+        rsp_valid = 1'b1;
+        rsp_op    = `DMSC_RSPO_ERROR;
+      end
+
+    end else if (!first_pass) begin
+      // UPDATE PASS
+      // Dirty snoop data or a whole WriteBack line goes into the cache. Merged writes that
+      // miss go around the cache to memory.
+      if (hit_found) begin
+        cmd_valid = 1'b1;
+        ctx_update = 1'b1;
+        pending_valid = 1'b1;
+        pending_way = hit_way;
+        cache_write = 1'b1;
+        cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
+      end else if (merge) begin
+        ctx_around  = 1'b1;
+        uses_victim = 1'b1;
+      end else if (victim_found) begin
+        allocate = 1'b1;
+        cache_write = 1'b1;
+        pending_valid = 1'b1;
+        pending_way = victim_way;
+        cmd_valid = 1'b1;
+        cmd_way = victim_way;
+        ctx_update = 1'b1;
+        cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
+        cache_tag_row[victim_way*CTAG_W+:CTAG_W] = la[LA_W-1:CSET_W];
+        evict_event = victim_line_valid;
+        if (victim_dirty) begin
+          ctx_victim  = 1'b1;
+          uses_victim = 1'b1;
+        end
+      end else begin
+        replay = 1'b1;
+      end
+    end
+
+    if (!ecc_replay && cache_write) begin
+      rrpv_row = rrpv_next;
+    end
+
+    // The directory entry of a first pass, also after a lost state.
+    if (!ecc_replay && dir_row_write) begin
+      dir_keep[dir_write_way] = 1'b0;
+      dir_state_row[dir_write_way*DSTATE_W+:DSTATE_W] = dir_write_state;
+      dir_pointers_row[dir_write_way*POINTER_W+:POINTER_W] = dir_write_pointers;
+      dir_tag_row[dir_write_way*DTAG_W+:DTAG_W] = la[LA_W-1:DSET_W];
+    end
+  end
+
+  assign broadcast = dir_broadcast & ~replay;
+  assign evict_la = {dir_tag[dir_evict_way*DTAG_W+:DTAG_W], dir_set};
+  assign evict_targets = dir_evict_targets;
+  assign evict_broadcast = dir_evict_broadcast;
+
+endmodule

@@ -1,0 +1,509 @@
+// Transaction trackers of one slice: allocation, address chains, pass sources and message checks.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+module dmsc_tracker #(
+    parameter HOSTS          = `DMSC_CFG_HOSTS,
+    parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
+    parameter TRACKERS       = `DMSC_CFG_TRACKERS,
+    parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
+    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS
+) (
+    input clk,
+    input rst,
+    input init_done,
+
+    // REQUESTS FROM THE ROUTER
+    input                        s_req_valid,
+    output                       s_req_ready,
+    // Host IDs above the host count never reach a slice, so the upper bits are unused.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [`DMSC_HOST_ID_W-1:0] s_req_host,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [ `DMSC_REQ_OP_W-1:0] s_req_op,
+    input  [    `DMSC_RID_W-1:0] s_req_rid,
+    input  [     `DMSC_LA_W-1:0] s_req_la,
+
+    // COMPACK AND SNOOP RESPONSES
+    input                          s_ack_valid,
+    input [   `DMSC_HOST_ID_W-1:0] s_ack_host,
+    input [`DMSC_TRACKER_ID_W-1:0] s_ack_tracker,
+    input                          s_snprsp_valid,
+    input [   `DMSC_HOST_ID_W-1:0] s_snprsp_host,
+    input [`DMSC_TRACKER_ID_W-1:0] s_snprsp_tracker,
+    // The directory keeps a snooped owner as a pointer whatever it answers, so the final
+    // state is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input                          s_snprsp_shared,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input                          s_snprsp_data,
+    input                          s_snprsp_removed,
+
+    // HOST DATA BEAT CHECK
+    input                           beat_head_valid,
+    input  [   `DMSC_HOST_ID_W-1:0] beat_head_host,
+    input  [`DMSC_TRACKER_ID_W-1:0] beat_head_tracker,
+    input                           beat_head_beat,
+    input                           beat_head_kind,
+    output                          beat_head_ok,
+    input                           beat_taken,
+    input                           beat_dropped,
+
+    // FILLS, FEEDS AND BANK WRITES
+    input                        fill_taken,
+    input [$clog2(TRACKERS)-1:0] fill_index,
+    input                        fill_to_cache,
+    input                        feed_pushed,
+    input [$clog2(TRACKERS)-1:0] feed_pushed_index,
+    input                        update_pushed,
+    input [$clog2(TRACKERS)-1:0] update_pushed_index,
+    input                        bank_done,
+    input [$clog2(TRACKERS)-1:0] bank_done_index,
+
+    // NEW REQUEST SOURCE
+    output                                         m_new_valid,
+    input                                          m_new_ready,
+    output [                 $clog2(TRACKERS)-1:0] m_new_tracker,
+    output [                   `DMSC_REQ_OP_W-1:0] m_new_op,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] m_new_host,
+    output [                       `DMSC_LA_W-1:0] m_new_la,
+
+    // CONTINUATION SOURCE
+    output                                         m_cont_valid,
+    input                                          m_cont_ready,
+    output [                 $clog2(TRACKERS)-1:0] m_cont_tracker,
+    output                                         m_cont_kind,
+    output [                   `DMSC_REQ_OP_W-1:0] m_cont_op,
+    output                                         m_cont_evict,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] m_cont_host,
+    output [                       `DMSC_LA_W-1:0] m_cont_la,
+    output                                         m_cont_record_valid,
+    output [                 $clog2(DIR_WAYS)-1:0] m_cont_record_way,
+    output                                         m_cont_merge,
+
+    // ADDRESS COMPARE, P1 TO P2
+    input                         p1_valid,
+    input  [      `DMSC_LA_W-1:0] p1_la,
+    output                        p2_chain_hit,
+    output [$clog2(TRACKERS)-1:0] p2_chain_index,
+    output [      CACHE_WAYS-1:0] p2_cache_pending,
+    output [        DIR_WAYS-1:0] p2_dir_recorded,
+
+    // ORDERING AT P2
+    input                        order_valid,
+    input [$clog2(TRACKERS)-1:0] order_tracker,
+    input                        order_join,
+    input [$clog2(TRACKERS)-1:0] order_predecessor,
+
+    // DECISION AT P4
+    input                           dec_valid,
+    input  [  $clog2(TRACKERS)-1:0] dec_tracker,
+    input                           dec_kind,
+    input                           dec_replay,
+    input                           dec_rerun,
+    input  [             HOSTS-1:0] dec_snoop_targets,
+    input                           dec_fill,
+    input                           dec_read_data,
+    input  [     `DMSC_STATE_W-1:0] dec_grant,
+    input                           dec_rsp_valid,
+    input  [   `DMSC_RSPO_OP_W-1:0] dec_rsp_op,
+    input                           dec_rsp_after,
+    input                           dec_write_data,
+    input                           dec_write_feed,
+    input                           dec_write_merge,
+    input                           dec_ack,
+    input                           dec_record_valid,
+    input  [  $clog2(DIR_WAYS)-1:0] dec_record_way,
+    input                           dec_pending_valid,
+    input  [$clog2(CACHE_WAYS)-1:0] dec_pending_way,
+    input                           evict_alloc_valid,
+    input  [  $clog2(TRACKERS)-1:0] evict_alloc_index,
+    input  [        `DMSC_LA_W-1:0] evict_alloc_la,
+    input  [             HOSTS-1:0] evict_alloc_targets,
+    output [    EVICT_TRACKERS-1:0] evict_free,
+
+    // P6
+    input                        p6_done_valid,
+    input [$clog2(TRACKERS)-1:0] p6_done_tracker,
+    input                        p6_data_valid,
+    input                        bypass_sent,
+
+    // SEND SCHEDULER
+    output [                                  TRACKERS-1:0] send_data_ready,
+    output [                                  TRACKERS-1:0] send_rsp_ready,
+    output [                                  TRACKERS-1:0] feed_ready,
+    input                                                   data_sent,
+    input  [                          $clog2(TRACKERS)-1:0] data_sent_index,
+    input                                                   data_delivered,
+    input  [                          $clog2(TRACKERS)-1:0] data_delivered_index,
+    input                                                   rsp_sent,
+    input  [                          $clog2(TRACKERS)-1:0] rsp_sent_index,
+    input                                                   rsp_delivered,
+    input  [                          $clog2(TRACKERS)-1:0] rsp_delivered_index,
+    output [TRACKERS*((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] tracker_host,
+    output [                      TRACKERS*`DMSC_RID_W-1:0] tracker_rid,
+    output [                    TRACKERS*`DMSC_STATE_W-1:0] tracker_grant,
+    output [                  TRACKERS*`DMSC_RSPO_OP_W-1:0] tracker_rsp_op,
+
+    // LINE BUFFER STATE
+    output [                   TRACKERS-1:0] tracker_locked,
+    output [                   TRACKERS-1:0] tracker_fill_cache,
+    output [TRACKERS*$clog2(CACHE_WAYS)-1:0] tracker_way,
+    output [TRACKERS*$clog2(CACHE_SETS)-1:0] tracker_set,
+
+    // ERRORS
+    output                  protocol_error,
+    output [`DMSC_LA_W-1:0] protocol_error_la
+);
+
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
+  localparam REQUEST_W = (REQUEST_POOL > 1) ? $clog2(REQUEST_POOL) : 1;
+  localparam CSET_W = $clog2(CACHE_SETS);
+  localparam DSET_W = $clog2(DIR_SETS);
+  localparam CWAY_W = $clog2(CACHE_WAYS);
+  localparam DWAY_W = $clog2(DIR_WAYS);
+  localparam LA_W = `DMSC_LA_W;
+  localparam OP_W = `DMSC_REQ_OP_W;
+  localparam [`DMSC_TRACKER_ID_W:0] TRACKER_COUNT = TRACKERS;
+  localparam [`DMSC_HOST_ID_W:0] HOST_COUNT = HOSTS;
+  localparam KIND_FIRST = 1'b0;
+  localparam KIND_UPDATE = 1'b1;
+
+  // ENTRY STATE
+  // Maintenance entries and the state below are read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] is_new;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] fresh;
+  wire [TRACKERS-1:0] chained;
+  wire [TRACKERS-1:0] tail;
+  wire [TRACKERS-1:0] complete;
+  wire [TRACKERS-1:0] ready_first;
+  wire [TRACKERS-1:0] ready_update;
+  wire [TRACKERS-1:0] merge;
+  wire [TRACKERS-1:0] record_valid;
+  wire [TRACKERS-1:0] pending_valid;
+  wire [TRACKERS-1:0] expect_snoop_data;
+  wire [TRACKERS-1:0] expect_write;
+  wire [TRACKERS-1:0] expect_ack;
+  // Read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] in_pipe;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] waiting;
+  wire [TRACKERS*TRACKER_W-1:0] prev_index;
+  wire [TRACKERS*OP_W-1:0] op;
+  wire [TRACKERS*HOST_W-1:0] host;
+  wire [TRACKERS*HOST_W-1:0] data_host;
+  wire [TRACKERS*LA_W-1:0] la;
+  wire [TRACKERS*DWAY_W-1:0] record_way;
+  wire [TRACKERS*CWAY_W-1:0] pending_way;
+  wire [TRACKERS*HOSTS-1:0] targets;
+
+  // REQUEST ALLOCATION
+  wire [REQUEST_W-1:0] free_index;
+  wire free_found;
+  wire new_fifo_ready;
+
+  dmsc_priority_encode #(
+      .N(REQUEST_POOL)
+  ) u_free_encode (
+      .request(~valid[REQUEST_POOL-1:0]),
+      .index  (free_index),
+      .found  (free_found)
+  );
+
+  assign s_req_ready = init_done & free_found & new_fifo_ready;
+  wire request_accept = s_req_valid & s_req_ready;
+  wire [TRACKER_W-1:0] request_index = {{(TRACKER_W - REQUEST_W) {1'b0}}, free_index};
+
+  // NEW REQUEST ORDER
+  // New requests enter the pipeline in acceptance order, so two requests of one host to one
+  // line keep the order the host sent them in.
+  // The queue holds one slot per request tracker, so its level is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(REQUEST_POOL+1)-1:0] new_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRACKER_W-1:0] new_head;
+
+  dmsc_fifo #(
+      .WIDTH(TRACKER_W),
+      .DEPTH(REQUEST_POOL)
+  ) u_new_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(request_accept),
+      .s_ready(new_fifo_ready),
+      .s_data (request_index),
+      .m_valid(m_new_valid),
+      .m_ready(m_new_ready),
+      .m_data (new_head),
+      .level  (new_level)
+  );
+
+  assign m_new_tracker = new_head;
+  assign m_new_op      = op[new_head*OP_W+:OP_W];
+  assign m_new_host    = host[new_head*HOST_W+:HOST_W];
+  assign m_new_la      = la[new_head*LA_W+:LA_W];
+
+  // CONTINUATION SELECT
+  // The arbiter's pick is registered and offered to P0 in the next cycle, which keeps the
+  // arbiter off the issue path. A pick that P0 does not take goes back into the pool.
+  reg cand_valid_reg;
+  reg [TRACKER_W-1:0] cand_reg;
+  wire [TRACKERS-1:0] cont_request = ready_first | ready_update;
+  wire [ TRACKERS-1:0] cand_onehot = cand_valid_reg ? ({{(TRACKERS - 1) {1'b0}}, 1'b1} << cand_reg) :
+      {TRACKERS{1'b0}};
+  // The arbiter index is used, not its one-hot grant.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRACKERS-1:0] cont_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRACKER_W-1:0] cont_grant_index;
+  wire cont_grant_valid;
+
+  dmsc_rr_arbiter #(
+      .N(TRACKERS)
+  ) u_cont_arbiter (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (cont_request & ~cand_onehot),
+      .advance    (1'b1),
+      .grant      (cont_grant),
+      .grant_index(cont_grant_index),
+      .grant_valid(cont_grant_valid)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cand_valid_reg <= 1'b0;
+    end else begin
+      cand_valid_reg <= cont_grant_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cont_grant_valid) cand_reg <= cont_grant_index;
+  end
+
+  wire cand_update = ready_update[cand_reg];
+
+  assign m_cont_valid        = cand_valid_reg & cont_request[cand_reg];
+  assign m_cont_tracker      = cand_reg;
+  assign m_cont_kind         = cand_update ? KIND_UPDATE : KIND_FIRST;
+  assign m_cont_op           = op[cand_reg*OP_W+:OP_W];
+  assign m_cont_evict        = (cand_reg >= REQUEST_POOL[TRACKER_W-1:0]);
+  assign m_cont_host         = host[cand_reg*HOST_W+:HOST_W];
+  assign m_cont_la           = la[cand_reg*LA_W+:LA_W];
+  assign m_cont_record_valid = record_valid[cand_reg];
+  assign m_cont_record_way   = record_way[cand_reg*DWAY_W+:DWAY_W];
+  assign m_cont_merge        = merge[cand_reg];
+
+  // ADDRESS COMPARE
+  // Equality is registered at P1 and qualified with the current chain and record state at
+  // P2. Entries allocated between the two halves are masked, since their old address was
+  // compared.
+  reg [TRACKERS-1:0] line_equal_reg;
+  reg [TRACKERS-1:0] cache_set_equal_reg;
+  reg [TRACKERS-1:0] dir_set_equal_reg;
+  integer entry;
+
+  always @(posedge clk) begin
+    if (p1_valid) begin
+      for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+        line_equal_reg[entry] <= (la[entry*LA_W+:LA_W] == p1_la);
+        cache_set_equal_reg[entry] <= (la[entry*LA_W+:CSET_W] == p1_la[CSET_W-1:0]);
+        dir_set_equal_reg[entry] <= (la[entry*LA_W+:DSET_W] == p1_la[DSET_W-1:0]);
+      end
+    end
+  end
+
+  wire [  TRACKERS-1:0] chain_match = line_equal_reg & chained & tail & ~fresh;
+  wire [  TRACKERS-1:0] pending_match = cache_set_equal_reg & pending_valid & ~fresh;
+  wire [  TRACKERS-1:0] record_match = dir_set_equal_reg & record_valid & ~fresh;
+  reg  [CACHE_WAYS-1:0] pending_mask;
+  reg  [  DIR_WAYS-1:0] record_mask;
+  reg  [ TRACKER_W-1:0] chain_index;
+
+  always @* begin
+    pending_mask = {CACHE_WAYS{1'b0}};
+    record_mask  = {DIR_WAYS{1'b0}};
+    chain_index  = {TRACKER_W{1'b0}};
+    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+      if (pending_match[entry]) begin
+        pending_mask = pending_mask |
+            ({{(CACHE_WAYS - 1) {1'b0}}, 1'b1} << pending_way[entry*CWAY_W+:CWAY_W]);
+      end
+      if (record_match[entry]) begin
+        record_mask = record_mask |
+            ({{(DIR_WAYS - 1) {1'b0}}, 1'b1} << record_way[entry*DWAY_W+:DWAY_W]);
+      end
+      if (chain_match[entry]) chain_index = chain_index | entry[TRACKER_W-1:0];
+    end
+  end
+
+  assign p2_chain_hit     = |chain_match;
+  assign p2_chain_index   = chain_index;
+  assign p2_cache_pending = pending_mask;
+  assign p2_dir_recorded  = record_mask;
+
+  // MESSAGE CHECKS
+  // A message for a tracker that does not expect it from that host is dropped and reported.
+  wire ack_index_ok = ({1'b0, s_ack_tracker} < TRACKER_COUNT);
+  wire [TRACKER_W-1:0] ack_index = s_ack_tracker[TRACKER_W-1:0];
+  wire ack_ok = ack_index_ok & expect_ack[ack_index] &
+      (host[ack_index*HOST_W+:HOST_W] == s_ack_host[HOST_W-1:0]) &
+      ({1'b0, s_ack_host} < HOST_COUNT);
+
+  wire snoop_index_ok = ({1'b0, s_snprsp_tracker} < TRACKER_COUNT);
+  wire [TRACKER_W-1:0] snoop_index = s_snprsp_tracker[TRACKER_W-1:0];
+  wire [HOSTS-1:0] snoop_targets = targets[snoop_index*HOSTS+:HOSTS];
+  wire snoop_ok = snoop_index_ok & ({1'b0, s_snprsp_host} < HOST_COUNT) &
+      snoop_targets[s_snprsp_host[HOST_W-1:0]] & ~(s_snprsp_data & expect_snoop_data[snoop_index]);
+  // A fenced port's answer carries no data and is taken as I.
+  wire snoop_data_follows = s_snprsp_data & ~s_snprsp_removed;
+
+  wire beat_index_ok = ({1'b0, beat_head_tracker} < TRACKER_COUNT);
+  wire [TRACKER_W-1:0] beat_index = beat_head_tracker[TRACKER_W-1:0];
+  wire beat_host_ok = ({1'b0, beat_head_host} < HOST_COUNT);
+  wire [HOSTS-1:0] beat_targets = targets[beat_index*HOSTS+:HOSTS];
+  assign beat_head_ok = beat_head_valid & beat_index_ok & beat_host_ok &
+      ((beat_head_kind == `DMSC_DATI_KIND_SNOOP) ?
+       ((expect_snoop_data[beat_index] &
+         (data_host[beat_index*HOST_W+:HOST_W] == beat_head_host[HOST_W-1:0])) |
+        beat_targets[beat_head_host[HOST_W-1:0]]) :
+       (expect_write[beat_index] & (host[beat_index*HOST_W+:HOST_W] == beat_head_host[HOST_W-1:0])));
+
+  wire ack_error = s_ack_valid & ~ack_ok;
+  wire snoop_error = s_snprsp_valid & ~snoop_ok;
+
+  assign protocol_error = ack_error | snoop_error | beat_dropped;
+  assign protocol_error_la = ack_error ? la[ack_index*LA_W+:LA_W] :
+      snoop_error ? la[snoop_index*LA_W+:LA_W] : la[beat_index*LA_W+:LA_W];
+
+  // ENTRIES
+  genvar index;
+  generate
+    for (index = 0; index < TRACKERS; index = index + 1) begin : g_entry
+      localparam [TRACKER_W-1:0] ID = index;
+      localparam IS_EVICT = (index >= REQUEST_POOL) && (index < REQUEST_POOL + EVICT_TRACKERS);
+      wire [TRACKER_W-1:0] prev = prev_index[index*TRACKER_W+:TRACKER_W];
+      wire order_here = order_valid & (order_tracker == ID);
+      wire handoff_here = complete[order_predecessor];
+      wire alloc_here = IS_EVICT ? (evict_alloc_valid & (evict_alloc_index == ID)) :
+          (request_accept & (request_index == ID) & (index < REQUEST_POOL));
+      wire wake_here = waiting[index] & complete[prev];
+      wire [TRACKER_W-1:0] record_source = wake_here ? prev : order_predecessor;
+
+      dmsc_tracker_entry #(
+          .HOSTS     (HOSTS),
+          .TRACKERS  (TRACKERS),
+          .CACHE_WAYS(CACHE_WAYS),
+          .DIR_WAYS  (DIR_WAYS),
+          .EVICT     (IS_EVICT ? 1 : 0)
+      ) u_entry (
+          .clk(clk),
+          .rst(rst),
+          .alloc(alloc_here),
+          .alloc_op(IS_EVICT ? `DMSC_REQ_READ_OWN : s_req_op),
+          .alloc_host(s_req_host[HOST_W-1:0]),
+          .alloc_rid(s_req_rid),
+          .alloc_la(IS_EVICT ? evict_alloc_la : s_req_la),
+          .alloc_targets(evict_alloc_targets),
+          .issue((m_new_ready & (new_head == ID)) | (m_cont_ready & (cand_reg == ID))),
+          .order(order_here),
+          .order_join(order_join),
+          .handoff(handoff_here),
+          .predecessor(order_predecessor),
+          .joined_behind(order_valid & order_join & (order_predecessor == ID)),
+          .dec(dec_valid & (dec_tracker == ID)),
+          .dec_kind(dec_kind),
+          .dec_replay(dec_replay),
+          .dec_rerun(dec_rerun),
+          .dec_snoop_targets(dec_snoop_targets),
+          .dec_fill(dec_fill),
+          .dec_read_data(dec_read_data),
+          .dec_grant(dec_grant),
+          .dec_rsp_valid(dec_rsp_valid),
+          .dec_rsp_op(dec_rsp_op),
+          .dec_rsp_after(dec_rsp_after),
+          .dec_write_data(dec_write_data),
+          .dec_write_feed(dec_write_feed),
+          .dec_write_merge(dec_write_merge),
+          .dec_ack(dec_ack),
+          .dec_record_valid(dec_record_valid),
+          .dec_record_way(dec_record_way),
+          .dec_pending_valid(dec_pending_valid),
+          .dec_pending_way(dec_pending_way),
+          .p6_done(p6_done_valid & (p6_done_tracker == ID)),
+          .p6_data(p6_data_valid & (p6_done_tracker == ID)),
+          .bypass_sent(bypass_sent & (p6_done_tracker == ID)),
+          .wake(wake_here),
+          .wake_record_valid(record_valid[record_source]),
+          .wake_record_way(record_way[record_source*DWAY_W+:DWAY_W]),
+          .snoop_response(s_snprsp_valid & snoop_ok & (snoop_index == ID)),
+          .snoop_host(s_snprsp_host[HOST_W-1:0]),
+          .snoop_data_follows(snoop_data_follows),
+          .beat(beat_taken & (beat_index == ID)),
+          .beat_kind(beat_head_kind),
+          .beat_index(beat_head_beat),
+          .ack(s_ack_valid & ack_ok & (ack_index == ID)),
+          .fill_done(fill_taken & (fill_index == ID)),
+          .bank_push         ((fill_taken & fill_to_cache & (fill_index == ID)) |
+                              (update_pushed & (update_pushed_index == ID))),
+          .bank_done(bank_done & (bank_done_index == ID)),
+          .feed_done(feed_pushed & (feed_pushed_index == ID)),
+          .data_sent(data_sent & (data_sent_index == ID)),
+          .data_delivered(data_delivered & (data_delivered_index == ID)),
+          .rsp_sent(rsp_sent & (rsp_sent_index == ID)),
+          .rsp_delivered(rsp_delivered & (rsp_delivered_index == ID)),
+          .valid(valid[index]),
+          .is_new(is_new[index]),
+          .fresh(fresh[index]),
+          .chained(chained[index]),
+          .tail(tail[index]),
+          .prev_index(prev_index[index*TRACKER_W+:TRACKER_W]),
+          .complete(complete[index]),
+          .ready_first(ready_first[index]),
+          .ready_update(ready_update[index]),
+          .merge(merge[index]),
+          .send_data_ready(send_data_ready[index]),
+          .send_rsp_ready(send_rsp_ready[index]),
+          .feed_ready(feed_ready[index]),
+          .locked(tracker_locked[index]),
+          .fill_cache(tracker_fill_cache[index]),
+          .op(op[index*OP_W+:OP_W]),
+          .host(host[index*HOST_W+:HOST_W]),
+          .rid(tracker_rid[index*`DMSC_RID_W+:`DMSC_RID_W]),
+          .la(la[index*LA_W+:LA_W]),
+          .grant(tracker_grant[index*`DMSC_STATE_W+:`DMSC_STATE_W]),
+          .rsp_op(tracker_rsp_op[index*`DMSC_RSPO_OP_W+:`DMSC_RSPO_OP_W]),
+          .record_valid(record_valid[index]),
+          .record_way(record_way[index*DWAY_W+:DWAY_W]),
+          .pending_valid(pending_valid[index]),
+          .pending_way(pending_way[index*CWAY_W+:CWAY_W]),
+          .expect_snoop_data(expect_snoop_data[index]),
+          .data_host(data_host[index*HOST_W+:HOST_W]),
+          .expect_write(expect_write[index]),
+          .expect_ack(expect_ack[index]),
+          .in_pipe(in_pipe[index]),
+          .targets(targets[index*HOSTS+:HOSTS]),
+          .waiting(waiting[index])
+      );
+
+      assign tracker_set[index*CSET_W+:CSET_W] = la[index*LA_W+:CSET_W];
+    end
+  endgenerate
+
+  assign evict_free   = ~valid[REQUEST_POOL+:EVICT_TRACKERS];
+  assign tracker_host = host;
+  assign tracker_way  = pending_way;
+
+endmodule

@@ -1,0 +1,438 @@
+// One transaction tracker entry: request, chain links, snoop and data waits, and completion.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+module dmsc_tracker_entry #(
+    parameter HOSTS      = `DMSC_CFG_HOSTS,
+    parameter TRACKERS   = `DMSC_CFG_TRACKERS,
+    parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
+    parameter DIR_WAYS   = `DMSC_CFG_DIR_WAYS,
+    parameter EVICT      = 0
+) (
+    input clk,
+    input rst,
+
+    // ALLOCATION
+    input                                         alloc,
+    input [                   `DMSC_REQ_OP_W-1:0] alloc_op,
+    input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] alloc_host,
+    input [                      `DMSC_RID_W-1:0] alloc_rid,
+    input [                       `DMSC_LA_W-1:0] alloc_la,
+    input [                            HOSTS-1:0] alloc_targets,
+
+    // PIPELINE
+    input                          issue,
+    input                          order,
+    input                          order_join,
+    input                          handoff,
+    input [  $clog2(TRACKERS)-1:0] predecessor,
+    input                          joined_behind,
+    input                          dec,
+    input                          dec_kind,
+    input                          dec_replay,
+    input                          dec_rerun,
+    input [             HOSTS-1:0] dec_snoop_targets,
+    input                          dec_fill,
+    input                          dec_read_data,
+    input [     `DMSC_STATE_W-1:0] dec_grant,
+    input                          dec_rsp_valid,
+    input [   `DMSC_RSPO_OP_W-1:0] dec_rsp_op,
+    input                          dec_rsp_after,
+    input                          dec_write_data,
+    input                          dec_write_feed,
+    input                          dec_write_merge,
+    input                          dec_ack,
+    input                          dec_record_valid,
+    input [  $clog2(DIR_WAYS)-1:0] dec_record_way,
+    input                          dec_pending_valid,
+    input [$clog2(CACHE_WAYS)-1:0] dec_pending_way,
+    input                          p6_done,
+    input                          p6_data,
+    input                          bypass_sent,
+
+    // WAKE
+    input                        wake,
+    input                        wake_record_valid,
+    input [$clog2(DIR_WAYS)-1:0] wake_record_way,
+
+    // HOST MESSAGES
+    input                                         snoop_response,
+    input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] snoop_host,
+    input                                         snoop_data_follows,
+    input                                         beat,
+    input                                         beat_kind,
+    input                                         beat_index,
+    input                                         ack,
+
+    // MEMORY AND CACHE WRITES
+    input fill_done,
+    input bank_push,
+    input bank_done,
+    input feed_done,
+
+    // SENDS
+    input data_sent,
+    input data_delivered,
+    input rsp_sent,
+    input rsp_delivered,
+
+    // STATE
+    output                                         valid,
+    output                                         is_new,
+    output                                         fresh,
+    output                                         chained,
+    output                                         tail,
+    output [                 $clog2(TRACKERS)-1:0] prev_index,
+    output                                         complete,
+    output                                         ready_first,
+    output                                         ready_update,
+    output                                         merge,
+    output                                         send_data_ready,
+    output                                         send_rsp_ready,
+    output                                         feed_ready,
+    output                                         locked,
+    output                                         fill_cache,
+    output [                   `DMSC_REQ_OP_W-1:0] op,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] host,
+    output [                      `DMSC_RID_W-1:0] rid,
+    output [                       `DMSC_LA_W-1:0] la,
+    output [                    `DMSC_STATE_W-1:0] grant,
+    output [                  `DMSC_RSPO_OP_W-1:0] rsp_op,
+    output                                         record_valid,
+    output [                 $clog2(DIR_WAYS)-1:0] record_way,
+    output                                         pending_valid,
+    output [               $clog2(CACHE_WAYS)-1:0] pending_way,
+    output                                         expect_snoop_data,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] data_host,
+    output                                         expect_write,
+    output                                         expect_ack,
+    output                                         in_pipe,
+    output [                            HOSTS-1:0] targets,
+    output                                         waiting
+);
+
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam DWAY_W = $clog2(DIR_WAYS);
+  localparam CWAY_W = $clog2(CACHE_WAYS);
+  localparam KIND_UPDATE = 1'b1;
+
+  // REQUEST
+  reg valid_reg;
+  reg [`DMSC_REQ_OP_W-1:0] op_reg;
+  reg [HOST_W-1:0] host_reg;
+  reg [`DMSC_RID_W-1:0] rid_reg;
+  reg [`DMSC_LA_W-1:0] la_reg;
+  reg new_reg;  // not yet ordered at P2
+  reg fresh_reg;  // allocated in the previous cycle
+
+  // CHAIN
+  reg chained_reg;
+  reg tail_reg;
+  reg waiting_reg;
+  reg [TRACKER_W-1:0] prev_reg;
+  reg record_valid_reg;
+  reg [DWAY_W-1:0] record_way_reg;
+
+  // PASSES
+  reg in_pipe_reg;
+  reg first_reg;
+  reg update_reg;
+  reg merge_reg;
+
+  // SNOOPS
+  reg [HOSTS-1:0] targets_reg;
+  reg snoop_data_reg;
+  reg [HOST_W-1:0] data_host_reg;
+  reg [1:0] snoop_beats_reg;
+  reg dirty_reg;  // the line buffer holds dirty snoop data
+
+  // DATA AND RESPONSES
+  reg fill_reg;
+  reg fill_cache_reg;
+  reg [1:0] bank_reg;
+  reg write_reg;
+  reg [1:0] write_beats_reg;
+  reg write_feed_reg;
+  reg write_merge_reg;
+  reg feed_reg;
+  reg read_reg;
+  reg [`DMSC_STATE_W-1:0] grant_reg;
+  reg line_ready_reg;
+  reg data_leaving_reg;  // sent, not yet taken at the slice output
+  reg rsp_reg;
+  reg rsp_leaving_reg;
+  reg [`DMSC_RSPO_OP_W-1:0] rsp_op_reg;
+  reg rsp_after_reg;
+  reg ack_reg;
+  reg pending_valid_reg;
+  reg [CWAY_W-1:0] pending_way_reg;
+
+  // STATUS
+  wire snoop_done = (targets_reg == {HOSTS{1'b0}}) & ~snoop_data_reg;
+  wire quiet = valid_reg & ~new_reg & ~in_pipe_reg & ~waiting_reg;
+  wire settled = snoop_done & ~fill_reg & (bank_reg == 2'd0);
+  wire snoop_bit = targets_reg[snoop_host];
+  wire snoop_beat = beat & (beat_kind == `DMSC_DATI_KIND_SNOOP);
+  wire write_beat = beat & (beat_kind == `DMSC_DATI_KIND_WRITE);
+  // Snoop data may arrive before the response that announces it, since the two travel on
+  // different channels. Beats are counted from the start, and the response completes them.
+  wire [1:0] snoop_beats_next = snoop_beats_reg | (snoop_beat ? (beat_index ? 2'b10 : 2'b01) : 2'b00);
+  wire snoop_data_announced = snoop_response & snoop_bit & snoop_data_follows;
+  wire snoop_beats_done = (snoop_data_reg | snoop_data_announced) & (snoop_beats_next == 2'b11);
+  wire write_beats_done = write_beat & write_reg &
+      ((write_beats_reg | (beat_index ? 2'b10 : 2'b01)) == 2'b11);
+  wire bank_up = bank_push | feed_done;
+
+  // A tracker completes only once its first response has left the slice, so the next request
+  // to the line cannot overtake it on another output.
+  assign complete = quiet & ~first_reg & ~update_reg & settled & ~write_reg & ~feed_reg &
+      ~read_reg & ~rsp_reg & ~ack_reg & ~data_leaving_reg & ~rsp_leaving_reg;
+  assign ready_first = quiet & first_reg & settled;
+  assign ready_update = quiet & update_reg & settled;
+  assign send_data_ready = valid_reg & read_reg & line_ready_reg & snoop_done & ~first_reg;
+  assign send_rsp_ready = valid_reg & rsp_reg &
+      (~rsp_after_reg | (settled & ~update_reg & ~in_pipe_reg));
+  assign feed_ready = valid_reg & feed_reg & ~in_pipe_reg;
+
+  // CONTROL STATE
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg         <= 1'b0;
+      new_reg           <= 1'b0;
+      fresh_reg         <= 1'b0;
+      chained_reg       <= 1'b0;
+      tail_reg          <= 1'b0;
+      waiting_reg       <= 1'b0;
+      record_valid_reg  <= 1'b0;
+      in_pipe_reg       <= 1'b0;
+      first_reg         <= 1'b0;
+      update_reg        <= 1'b0;
+      merge_reg         <= 1'b0;
+      targets_reg       <= {HOSTS{1'b0}};
+      snoop_data_reg    <= 1'b0;
+      snoop_beats_reg   <= 2'b00;
+      dirty_reg         <= 1'b0;
+      fill_reg          <= 1'b0;
+      fill_cache_reg    <= 1'b0;
+      bank_reg          <= 2'd0;
+      write_reg         <= 1'b0;
+      write_beats_reg   <= 2'b00;
+      write_feed_reg    <= 1'b0;
+      write_merge_reg   <= 1'b0;
+      feed_reg          <= 1'b0;
+      read_reg          <= 1'b0;
+      line_ready_reg    <= 1'b0;
+      rsp_reg           <= 1'b0;
+      rsp_after_reg     <= 1'b0;
+      ack_reg           <= 1'b0;
+      pending_valid_reg <= 1'b0;
+      data_leaving_reg  <= 1'b0;
+      rsp_leaving_reg   <= 1'b0;
+    end else begin
+      fresh_reg <= alloc;
+
+      if (alloc) begin
+        // ALLOCATE
+        valid_reg         <= 1'b1;
+        new_reg           <= (EVICT == 0);
+        chained_reg       <= (EVICT != 0);
+        tail_reg          <= (EVICT != 0);
+        waiting_reg       <= 1'b0;
+        record_valid_reg  <= 1'b0;
+        in_pipe_reg       <= 1'b0;
+        first_reg         <= (EVICT == 0);
+        update_reg        <= 1'b0;
+        merge_reg         <= 1'b0;
+        targets_reg       <= (EVICT != 0) ? alloc_targets : {HOSTS{1'b0}};
+        snoop_data_reg    <= 1'b0;
+        snoop_beats_reg   <= 2'b00;
+        dirty_reg         <= 1'b0;
+        fill_reg          <= 1'b0;
+        fill_cache_reg    <= 1'b0;
+        bank_reg          <= 2'd0;
+        write_reg         <= 1'b0;
+        write_beats_reg   <= 2'b00;
+        write_feed_reg    <= 1'b0;
+        write_merge_reg   <= 1'b0;
+        feed_reg          <= 1'b0;
+        read_reg          <= 1'b0;
+        line_ready_reg    <= 1'b0;
+        rsp_reg           <= 1'b0;
+        rsp_after_reg     <= 1'b0;
+        ack_reg           <= 1'b0;
+        pending_valid_reg <= 1'b0;
+        data_leaving_reg  <= 1'b0;
+        rsp_leaving_reg   <= 1'b0;
+      end else if (complete) begin
+        // COMPLETE
+        valid_reg         <= 1'b0;
+        chained_reg       <= 1'b0;
+        tail_reg          <= 1'b0;
+        record_valid_reg  <= 1'b0;
+        pending_valid_reg <= 1'b0;
+        dirty_reg         <= 1'b0;
+      end else begin
+        // ORDERING
+        if (issue) in_pipe_reg <= 1'b1;
+        if (order) begin
+          new_reg     <= 1'b0;
+          chained_reg <= 1'b1;
+          tail_reg    <= 1'b1;
+          if (order_join) begin
+            in_pipe_reg <= 1'b0;
+            waiting_reg <= ~handoff;
+          end
+        end
+        if (joined_behind) tail_reg <= 1'b0;
+        if (wake) begin
+          waiting_reg <= 1'b0;
+        end
+        if ((wake || (order && order_join && handoff)) && wake_record_valid) begin
+          record_valid_reg <= 1'b1;
+        end
+
+        // DECISION AT P4
+        if (dec) begin
+          if (dec_kind == KIND_UPDATE) begin
+            update_reg <= dec_replay;
+          end else begin
+            first_reg <= dec_replay | dec_rerun;
+          end
+          if (!dec_replay) begin
+            if (dec_snoop_targets != {HOSTS{1'b0}}) targets_reg <= dec_snoop_targets;
+            if (dec_fill) begin
+              fill_reg       <= 1'b1;
+              fill_cache_reg <= dec_pending_valid;
+            end
+            if (dec_read_data) begin
+              read_reg  <= 1'b1;
+              grant_reg <= dec_grant;
+            end
+            if (dec_rsp_valid) begin
+              rsp_reg       <= 1'b1;
+              rsp_op_reg    <= dec_rsp_op;
+              rsp_after_reg <= dec_rsp_after;
+            end
+            if (dec_write_data) begin
+              write_reg       <= 1'b1;
+              write_beats_reg <= 2'b00;
+              write_feed_reg  <= dec_write_feed;
+              write_merge_reg <= dec_write_merge;
+            end
+            if (dec_ack) ack_reg <= 1'b1;
+            record_valid_reg <= dec_record_valid;
+            if (dec_pending_valid) pending_valid_reg <= 1'b1;
+          end
+        end
+        if (p6_done) in_pipe_reg <= 1'b0;
+        if (p6_data && !dirty_reg) line_ready_reg <= 1'b1;
+        if (bypass_sent) begin
+          read_reg         <= 1'b0;
+          data_leaving_reg <= 1'b1;
+        end
+
+        // SNOOP RESPONSES AND DATA
+        if (snoop_response && snoop_bit) begin
+          targets_reg[snoop_host] <= 1'b0;
+        end
+        if (snoop_data_announced) begin
+          snoop_data_reg <= 1'b1;
+          data_host_reg  <= snoop_host;
+        end
+        if (snoop_beat) begin
+          snoop_beats_reg <= snoop_beats_next;
+        end
+        if (snoop_beats_done) begin
+          snoop_data_reg  <= 1'b0;
+          snoop_beats_reg <= 2'b00;
+          dirty_reg       <= 1'b1;
+          line_ready_reg  <= 1'b1;
+          update_reg      <= 1'b1;
+          merge_reg       <= 1'b0;
+        end
+
+        // WRITE DATA
+        if (write_beat && write_reg) begin
+          write_beats_reg <= write_beats_reg | (beat_index ? 2'b10 : 2'b01);
+        end
+        if (write_beats_done) begin
+          write_reg <= 1'b0;
+          if (write_feed_reg) begin
+            feed_reg <= 1'b1;
+          end else begin
+            update_reg <= 1'b1;
+            merge_reg  <= write_merge_reg;
+          end
+        end
+        if (feed_done) feed_reg <= 1'b0;
+
+        // MEMORY AND BANK WRITES
+        if (fill_done) begin
+          fill_reg <= 1'b0;
+          if (!dirty_reg) line_ready_reg <= 1'b1;
+        end
+        if (bank_up && !bank_done) bank_reg <= bank_reg + 2'd1;
+        if (bank_done && !bank_up) bank_reg <= bank_reg - 2'd1;
+
+        // SENDS AND ACKNOWLEDGE
+        if (data_sent) begin
+          read_reg         <= 1'b0;
+          data_leaving_reg <= 1'b1;
+        end
+        if (data_delivered) data_leaving_reg <= 1'b0;
+        if (rsp_sent) begin
+          rsp_reg         <= 1'b0;
+          rsp_leaving_reg <= 1'b1;
+        end
+        if (rsp_delivered) rsp_leaving_reg <= 1'b0;
+        if (ack) ack_reg <= 1'b0;
+      end
+    end
+  end
+
+  // REQUEST, RECORD AND WAY FIELDS
+  always @(posedge clk) begin
+    if (alloc) begin
+      op_reg   <= alloc_op;
+      host_reg <= alloc_host;
+      rid_reg  <= alloc_rid;
+      la_reg   <= alloc_la;
+    end
+    if (order && order_join) prev_reg <= predecessor;
+    if (!complete && (wake || (order && order_join && handoff)) && wake_record_valid) begin
+      record_way_reg <= wake_record_way;
+    end else if (dec && !dec_replay && dec_record_valid) begin
+      record_way_reg <= dec_record_way;
+    end
+    if (dec && !dec_replay && dec_pending_valid) pending_way_reg <= dec_pending_way;
+  end
+
+  // OUTPUTS
+  assign valid             = valid_reg;
+  assign is_new            = new_reg;
+  assign fresh             = fresh_reg;
+  assign chained           = chained_reg;
+  assign tail              = tail_reg;
+  assign prev_index        = prev_reg;
+  assign merge             = merge_reg;
+  assign locked            = dirty_reg | (snoop_beats_reg != 2'b00);
+  assign fill_cache        = fill_cache_reg;
+  assign op                = op_reg;
+  assign host              = host_reg;
+  assign rid               = rid_reg;
+  assign la                = la_reg;
+  assign grant             = grant_reg;
+  assign rsp_op            = rsp_op_reg;
+  assign record_valid      = record_valid_reg;
+  assign record_way        = record_way_reg;
+  assign pending_valid     = pending_valid_reg;
+  assign pending_way       = pending_way_reg;
+  assign expect_snoop_data = snoop_data_reg;
+  assign data_host         = data_host_reg;
+  assign expect_write      = write_reg;
+  assign expect_ack        = ack_reg;
+  assign in_pipe           = in_pipe_reg;
+  assign targets           = targets_reg;
+  assign waiting           = waiting_reg;
+
+endmodule
