@@ -451,6 +451,8 @@ Ordering and races
 
 The coherence order of a line is the order in which its slice orders the line's requests. Requests to one line from any hosts are ordered in the order the slice accepted them from the router, and each request completes before the next one to that line starts. At the ports, the coherence order of a line is the order of each request's first response: read data beat 0, WriteGrant, WbCancel or Comp. Every read returns the value of the last write before it in that order.
 
+A request ends in the slice when its last message to the host leaves the slice. For ReadShared and ReadOwn that is after CompAck, and for WriteNoSnoop and a granted WriteBack it is after the write data, so the next request to the line can only answer after the host has seen the first response. ReadOnce data, WbCancel and Comp carry no acknowledgement. The first response of the next request to the line, sent to another host, can therefore reach its port before them. Only ReadOnce carries data, so the testbench checks a ReadOnce against every write whose place in the coherence order lies between the acceptance of the ReadOnce and the arrival of its last data beat, and accepts the value of any one of them, or of the last write before that interval.
+
 The order between requests to one line from different hosts that reach the block in the same cycle, or whose ingress paths differ, is free. The testbench takes the order from the responses.
 
 Two requests from one host to one line are ordered as the host sent them, since the request channel keeps order and the router keeps each host's requests in order.
