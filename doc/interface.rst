@@ -62,7 +62,7 @@ While ``rst`` is high and during the RAM initialization that follows it, the blo
 * No credit pulse leaves on ``s_req_credit``, ``s_rsp_credit`` or ``s_dat_credit``. A host therefore has no credit and sends nothing. A message that arrives anyway is dropped.
 * Egress credit pulses on ``m_*_credit`` are ignored while ``rst`` is high. After reset the home holds zero egress credits.
 * ``s_apb_pready`` is low while ``rst`` is high. APB is served from the first cycle after reset, during RAM initialization too.
-* AXI outputs are idle. ``m_axi_bready`` and ``m_axi_rready`` are low, so a memory model must hold any response it still has until after reset. Responses to requests issued before the reset are not expected and are dropped by ID lookup.
+* AXI outputs are idle, with ``m_axi_bready`` and ``m_axi_rready`` low. The memory controllers share the block's reset, as AXI requires of both ends of a link, so no read data or write response for a request issued before the reset is returned after it. A write whose data was accepted before the reset may or may not have reached memory.
 
 After ``rst`` falls, every slice writes each tag and directory set invalid, one set per cycle. The ``STATUS`` register shows ``init done`` when every slice has finished. From the next cycle each host port returns its initial ingress credits, one pulse per cycle per channel (``REQ_CREDITS``, ``RSP_CREDITS`` and ``DAT_CREDITS``, 8 each). A request sent in the cycle after its first credit pulse is accepted normally.
 

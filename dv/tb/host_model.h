@@ -1,0 +1,201 @@
+#ifndef DMSC_TB_HOST_MODEL_H
+#define DMSC_TB_HOST_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <queue>
+#include <unordered_map>
+#include <vector>
+
+#include "common.h"
+#include "config.h"
+#include "messages.h"
+#include "scoreboard.h"
+
+namespace tb {
+
+enum class LineState : uint8_t { kI, kSC, kUC, kUD };
+const char* LineStateName(LineState state);
+
+enum Channel { kSnoopChannel = 0, kResponseChannel = 1, kDataChannel = 2 };
+
+struct HostSettings {
+  int snoop_delay_min = 0;
+  int snoop_delay_max = 0;
+  int ack_delay_min = 0;
+  int ack_delay_max = 0;
+  int credit_delay_min = 0;
+  int credit_delay_max = 0;
+  int egress_credits[3] = {8, 8, 8};
+  int snoop_data_delay_max = 0;
+  double send_stall = 0.0;
+  double snoop_data_keep = 0.7;
+  bool shuffle_beats = false;
+  uint64_t starve_bound = 4000;
+};
+
+// What a host puts on its ingress channels and credit wires in one cycle.
+struct HostDrive {
+  bool req_valid = false;
+  ReqMsg req;
+  bool rsp_valid = false;
+  RspInMsg rsp;
+  bool dat_valid = false;
+  DatInMsg dat;
+  bool credit[3] = {false, false, false};
+};
+
+struct HostStats {
+  uint64_t issued[8] = {};
+  uint64_t snoops = 0;
+  uint64_t snoop_data = 0;
+  uint64_t read_beats = 0;
+  uint64_t cancels = 0;
+  uint64_t stores = 0;
+  uint64_t silent_drops = 0;
+};
+
+class HostModel {
+ public:
+  HostModel(int index, const BuildConfig& config, Scoreboard& scoreboard, uint64_t seed);
+
+  // RESET
+  void Reset();
+  void Start(uint64_t cycle, uint64_t credit_delay = 0);
+
+  // STIMULUS
+  bool CanIssue(uint32_t op, uint64_t la) const;
+  int Issue(uint32_t op, uint64_t la);
+  int IssueWrite(uint64_t la, const uint8_t* bytes, uint64_t mask);
+  int IssueIllegal(uint32_t opcode, uint64_t la);
+  bool Store(uint64_t la, const uint8_t* bytes);
+  bool Drop(uint64_t la);
+  LineState State(uint64_t la) const;
+  bool Busy(uint64_t la) const { return blocking_.count(la) != 0; }
+  bool WritebackPending(uint64_t la) const { return buffers_.count(la) != 0; }
+  bool HasOutstandingRead(uint64_t la) const;
+  int Outstanding() const { return outstanding_; }
+  bool Idle() const;
+  bool Started() const { return started_; }
+  bool Active(int rid) const { return rid >= 0 && requests_[rid & 255].active; }
+  uint64_t SendCycle(int rid) const { return requests_[rid & 255].send_cycle; }
+  uint64_t ResponseCycle(int rid) const { return requests_[rid & 255].first_response_cycle; }
+  const LineValue* Copy(uint64_t la) const {
+    auto line = lines_.find(la);
+    return line == lines_.end() ? nullptr : &line->second.value;
+  }
+  bool CreditsFull() const {
+    return ingress_credits_[0] == config_.req_credits && ingress_credits_[1] == config_.rsp_credits &&
+           ingress_credits_[2] == config_.dat_credits;
+  }
+  void SetCycle(uint64_t cycle) { cycle_ = cycle; }
+  std::vector<uint64_t> HeldLines() const;
+  size_t HeldCount() const { return lines_.size(); }
+
+  // CYCLE
+  void Drive(uint64_t cycle, HostDrive* drive);
+  void ObserveCredits(bool request, bool response, bool data);
+  void ObserveSnoop(const SnpMsg& msg);
+  void ObserveResponse(const RspOutMsg& msg);
+  void ObserveData(const DatOutMsg& msg);
+  void CheckProgress(uint64_t bound);
+  std::string Describe() const;
+
+  HostSettings settings;
+  HostStats stats;
+  std::function<void(int host, uint32_t rid)> on_complete;
+  std::function<void(int host, const SnpMsg& msg)> on_snoop;
+
+ private:
+  struct Line {
+    LineState state = LineState::kI;
+    LineValue value;
+  };
+  struct Writeback {
+    LineValue value;
+    bool dirty = true;
+  };
+  struct Request {
+    bool active = false;
+    bool sent = false;
+    bool responded = false;
+    bool illegal = false;
+    bool watchdog_reported = false;
+    uint32_t op = 0;
+    uint32_t opcode = 0;
+    uint64_t la = 0;
+    uint64_t issue_cycle = 0;
+    uint64_t send_cycle = 0;
+    uint64_t first_response_cycle = 0;
+    uint32_t beats = 0;
+    uint32_t home = 0;
+    uint32_t grant = 0;
+    LineValue expected;
+    LineValue received;
+    uint8_t write_bytes[64];
+    uint64_t write_mask = 0;
+    int write_beats_left = 0;
+  };
+  struct PendingSnoop {
+    SnpMsg msg;
+    uint64_t due;
+  };
+  struct PendingResponse {
+    RspInMsg msg;
+    uint64_t ready;
+    bool snoop_data;
+    uint64_t la;
+    LineValue value;
+    int rid;
+  };
+  struct PendingData {
+    DatInMsg msg;
+    uint64_t ready;
+    int rid;
+  };
+
+  int AllocateRid();
+  void Retire(Request& request);
+  void AnswerSnoop(const SnpMsg& msg);
+  void SendSnoopData(uint32_t home, const LineValue& value);
+  void QueueBeats(uint32_t home, uint32_t kind, const LineValue& value, uint64_t mask, int rid);
+  void CompleteRead(Request& request);
+  void ConsumeEgress(Channel channel, const char* what);
+  int Delay(int low, int high) { return random_.Range(low, high); }
+
+  // Ownership bookkeeping around every change of what this host holds.
+  std::pair<bool, bool> Holding(uint64_t la) const;
+  void Reconcile(uint64_t la, std::pair<bool, bool> before);
+
+  int index_;
+  const BuildConfig& config_;
+  Scoreboard& scoreboard_;
+  Random random_;
+  uint64_t cycle_ = 0;
+  bool started_ = false;
+
+  std::unordered_map<uint64_t, Line> lines_;
+  std::unordered_map<uint64_t, Writeback> buffers_;
+  std::unordered_map<uint64_t, uint32_t> blocking_;
+  std::array<Request, 256> requests_;
+  int outstanding_ = 0;
+  uint32_t next_rid_ = 0;
+
+  std::deque<uint32_t> request_queue_;
+  std::deque<PendingSnoop> snoops_;
+  std::vector<std::pair<uint64_t, uint32_t>> acks_;
+  std::vector<PendingResponse> responses_;
+  std::vector<PendingData> data_;
+
+  int ingress_credits_[3] = {0, 0, 0};  // request, response, data
+  int home_credits_[3] = {0, 0, 0};     // snoop, response, data held by the home
+  using CreditQueue = std::priority_queue<uint64_t, std::vector<uint64_t>, std::greater<uint64_t>>;
+  CreditQueue credit_returns_[3];
+  int expect_beat1_rid_ = -1;
+};
+
+}  // namespace tb
+
+#endif

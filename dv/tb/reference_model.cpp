@@ -1,0 +1,133 @@
+#include "reference_model.h"
+
+#include <algorithm>
+#include <cinttypes>
+
+#include "messages.h"
+
+namespace tb {
+
+// REFERENCE MODEL
+ReferenceModel::Entry& ReferenceModel::Find(uint64_t line_address) {
+  auto found = lines_.find(line_address);
+  if (found != lines_.end()) return found->second;
+  Entry& entry = lines_[line_address];
+  entry.value = InitialLine(memory_seed_, line_address);
+  return entry;
+}
+
+const LineValue& ReferenceModel::Value(uint64_t line_address) { return Find(line_address).value; }
+
+void ReferenceModel::Order(uint64_t line_address, int host, uint32_t op, const char* event, uint64_t cycle) {
+  Entry& entry = Find(line_address);
+  if (entry.order.size() >= 64) entry.order.erase(entry.order.begin(), entry.order.begin() + 32);
+  entry.order.push_back({cycle, host, op, event});
+}
+
+void ReferenceModel::Store(uint64_t line_address, const LineValue& value) { Find(line_address).value = value; }
+
+void ReferenceModel::WriteMasked(uint64_t line_address, const uint8_t* bytes, uint64_t byte_mask,
+                                 uint8_t poison) {
+  LineValue& value = Find(line_address).value;
+  for (int i = 0; i < 64; ++i) {
+    if ((byte_mask >> i) & 1) value.bytes[i] = bytes[i];
+  }
+
+  // A word's poison changes only when all eight of its bytes are written.
+  for (int word = 0; word < 8; ++word) {
+    if (((byte_mask >> (8 * word)) & 0xff) == 0xff) {
+      value.poison = static_cast<uint8_t>((value.poison & ~(1u << word)) | (((poison >> word) & 1u) << word));
+    }
+  }
+}
+
+void ReferenceModel::PoisonAll(uint64_t line_address) { Find(line_address).value.poison = 0xff; }
+
+bool ReferenceModel::Compare(uint64_t line_address, const LineValue& expected, int beat, const uint8_t* data,
+                             uint32_t poison, std::string* difference) const {
+  const uint8_t* want = expected.bytes + 32 * beat;
+  uint32_t want_poison = (expected.poison >> (4 * beat)) & 0xf;
+  bool match = want_poison == poison;
+
+  // Poisoned words carry no defined data.
+  for (int word = 0; word < 4; ++word) {
+    if ((want_poison >> word) & 1) continue;
+    if (std::memcmp(want + 8 * word, data + 8 * word, 8) != 0) match = false;
+  }
+  if (!match && difference) {
+    char text[128];
+    std::snprintf(text, sizeof text, "line %" PRIx64 " beat %d: expected poison %x data ", line_address, beat,
+                  want_poison);
+    *difference = text + HexBytes(want, 32) + ", seen poison " + std::to_string(poison) + " data " +
+                  HexBytes(data, 32);
+  }
+  return match;
+}
+
+std::string ReferenceModel::History(uint64_t line_address, int depth) const {
+  auto found = lines_.find(line_address);
+  if (found == lines_.end()) return "no history";
+  const std::vector<OrderedRequest>& order = found->second.order;
+  std::string text;
+  size_t start = order.size() > static_cast<size_t>(depth) ? order.size() - depth : 0;
+  for (size_t i = start; i < order.size(); ++i) {
+    char item[96];
+    std::snprintf(item, sizeof item, "[%" PRIu64 " host %d %s %s] ", order[i].cycle, order[i].host,
+                  ReqOpName(order[i].op), order[i].event);
+    text += item;
+  }
+  return text;
+}
+
+void ReferenceModel::Resynchronize(const std::function<LineValue(uint64_t)>& memory_read) {
+  for (auto& line : lines_) {
+    line.second.value = memory_read(line.first);
+    line.second.order.clear();
+  }
+}
+
+// OWNERSHIP
+void OwnershipChecker::Update(uint64_t line_address, int host, bool held_before, bool writable_before,
+                              bool held_after, bool writable_after) {
+  if (held_before == held_after && writable_before == writable_after) return;
+  Holding& holding = lines_[line_address];
+  auto drop = [host](std::vector<int>& list) { list.erase(std::remove(list.begin(), list.end(), host), list.end()); };
+  if (held_before) drop(holding.holders);
+  if (writable_before) drop(holding.writers);
+  if (held_after) holding.holders.push_back(host);
+  if (writable_after) holding.writers.push_back(host);
+  touched_.push_back(line_address);
+}
+
+void OwnershipChecker::EndCycle() {
+  std::sort(touched_.begin(), touched_.end());
+  touched_.erase(std::unique(touched_.begin(), touched_.end()), touched_.end());
+  for (uint64_t line_address : touched_) {
+    auto found = lines_.find(line_address);
+    if (found == lines_.end()) continue;
+    const Holding& holding = found->second;
+    if (!holding.writers.empty() && holding.holders.size() > 1) {
+      TB_ERROR("single writer broken on line %" PRIx64 ": %s", line_address, Holders(line_address).c_str());
+    }
+    if (on_checked) on_checked(line_address, holding.holders);
+    if (holding.holders.empty() && holding.writers.empty()) lines_.erase(found);
+  }
+  touched_.clear();
+}
+
+void OwnershipChecker::Clear() {
+  lines_.clear();
+  touched_.clear();
+}
+
+std::string OwnershipChecker::Holders(uint64_t line_address) const {
+  auto found = lines_.find(line_address);
+  if (found == lines_.end()) return "none";
+  std::string text = "holders";
+  for (int host : found->second.holders) text += " " + std::to_string(host);
+  text += ", writable at";
+  for (int host : found->second.writers) text += " " + std::to_string(host);
+  return text;
+}
+
+}  // namespace tb

@@ -1,0 +1,78 @@
+#ifndef DMSC_TB_REFERENCE_MODEL_H
+#define DMSC_TB_REFERENCE_MODEL_H
+
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "common.h"
+
+namespace tb {
+
+// One request as seen at its first response.
+struct OrderedRequest {
+  uint64_t cycle;
+  int host;
+  uint32_t op;
+  const char* event;
+};
+
+// Value of every line in coherence order. Stores by a unique holder and merged writes
+// change the value; memory errors poison it; reads are predicted from it.
+class ReferenceModel {
+ public:
+  explicit ReferenceModel(uint64_t memory_seed) : memory_seed_(memory_seed) {}
+
+  const LineValue& Value(uint64_t line_address);
+  void Order(uint64_t line_address, int host, uint32_t op, const char* event, uint64_t cycle);
+  void Store(uint64_t line_address, const LineValue& value);
+  void WriteMasked(uint64_t line_address, const uint8_t* bytes, uint64_t byte_mask, uint8_t poison);
+  void PoisonAll(uint64_t line_address);
+  bool Compare(uint64_t line_address, const LineValue& expected, int beat, const uint8_t* data,
+               uint32_t poison, std::string* difference) const;
+  std::string History(uint64_t line_address, int depth) const;
+  size_t Lines() const { return lines_.size(); }
+
+  // After a reset the cache is empty and every line holds what memory holds.
+  void Resynchronize(const std::function<LineValue(uint64_t)>& memory_read);
+
+ private:
+  struct Entry {
+    LineValue value;
+    std::vector<OrderedRequest> order;
+  };
+  Entry& Find(uint64_t line_address);
+
+  uint64_t memory_seed_;
+  std::unordered_map<uint64_t, Entry> lines_;
+};
+
+// Who may hold each line, checked at the end of every cycle.
+class OwnershipChecker {
+ public:
+  std::function<void(uint64_t line_address, const std::vector<int>& holders)> on_checked;
+
+  void Update(uint64_t line_address, int host, bool held_before, bool writable_before, bool held_after,
+              bool writable_after);
+  void EndCycle();
+  void Clear();
+  std::string Holders(uint64_t line_address) const;
+  size_t HolderCount(uint64_t line_address) const {
+    auto found = lines_.find(line_address);
+    return found == lines_.end() ? 0 : found->second.holders.size();
+  }
+
+ private:
+  struct Holding {
+    std::vector<int> holders;
+    std::vector<int> writers;
+  };
+  std::unordered_map<uint64_t, Holding> lines_;
+  std::vector<uint64_t> touched_;
+};
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,151 @@
+# SETTINGS
+VERILATOR ?= verilator
+BUILD ?= build
+NPROC ?= $(shell nproc)
+TEST_SEED ?= 1
+TB_TIMEOUT ?= 400
+TB_BUILD_JOBS ?= $(NPROC)
+TB_COVERAGE ?=
+
+TB_DIR := dv/tb
+TB_OUT := $(BUILD)/tb
+TB_CASES := $(sort $(wildcard dv/tests/cases/*.case))
+TB_SOURCES := $(filter-out $(TB_DIR)/unit_test.cpp,$(wildcard $(TB_DIR)/*.cpp))
+TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/include/dmsc_defs.h
+TB_RTL_FILES := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f' 2> /dev/null)
+TB_CHECKER_LISTS := $(sort $(wildcard rtl/checkers/*_checkers.f))
+TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2> /dev/null)
+
+# BUILDS
+TB_BUILDS := small large wide fullmap oneslice manyslice
+TB_DEFINE_large :=
+TB_DEFINE_small := DMSC_BUILD_SMALL
+TB_DEFINE_wide := DMSC_BUILD_WIDE
+TB_DEFINE_fullmap := DMSC_BUILD_FULLMAP
+TB_DEFINE_oneslice := DMSC_BUILD_ONESLICE
+TB_DEFINE_manyslice := DMSC_BUILD_MANYSLICE
+
+# TESTS
+TB_DIRECTED := read_shared read_own read_once write_no_snoop write_back write_back_cancel \
+  clean_evict snoop_inv snoop_data comp_ack illegal_opcode read_error_poison registers reset_idle \
+  read_once_by_owner \
+  dr1_dirty_owner_drop dr2_sharer_write dr2_owner_write dr3_evict_then_write_around \
+  dr5_same_line_ack_sweep dr6_bresp_poison
+TB_RANDOM := random_mix random_hot random_reset
+TB_TARGETS := hit_latency ownership_contention
+TB_POINTER_LIMITED := zero_broadcast broadcast_counter
+
+TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)
+TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth
+TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_POINTER_LIMITED)
+TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)
+TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)
+TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_POINTER_LIMITED)
+
+# A case file names its build on a config line; any runs on the small and large builds.
+tb_case_config = $(or $(shell sed -n 's/^config[ \t]*\([a-z]*\).*/\1/p' $(1) | head -1),any)
+tb_case_builds = $(if $(filter any,$(1)),small large,$(1))
+$(foreach case,$(TB_CASES),$(foreach build,$(call tb_case_builds,$(call tb_case_config,$(case))), \
+  $(eval TB_CASE_RUNS_$(build) += $(basename $(notdir $(case))))))
+
+TB_ALL_RUNS := tb_unit $(foreach build,$(TB_BUILDS),$(addprefix $(build)/,$(TB_TESTS_$(build)) \
+  $(addprefix case_,$(TB_CASE_RUNS_$(build)))))
+TB_RUNS := $(if $(TOP_TESTS),$(filter $(TOP_TESTS),$(TB_ALL_RUNS)),$(TB_ALL_RUNS))
+TB_RESULTS := $(foreach run,$(TB_RUNS),$(if $(filter tb_unit,$(run)),$(TB_OUT)/unit/result, \
+  $(TB_OUT)/$(dir $(run))run/$(notdir $(run)).result))
+
+TB_VERILATOR_FLAGS := --cc --exe -Wall -Wno-fatal --assert --quiet --output-groups 0 \
+  --x-assign unique --x-initial unique --top-module dmsc_top --prefix Vdmsc_top \
+  $(TB_COVERAGE) $(wildcard rtl/lint_waivers.vlt)
+TB_CXX_FLAGS := -O2 -std=c++17 -I$(abspath dv/include) -I$(abspath $(TB_DIR))
+TB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED) +seed=$(TEST_SEED)
+
+.PHONY: test-top tb-results tb-list tb-force
+tb-force:
+
+test-top:
+	@mkdir -p $(TB_OUT)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) tb-results > $(TB_OUT)/make.log 2>&1 || true
+	@for result in $(TB_RESULTS); do \
+	  cat $$result 2> /dev/null || echo "FAIL $$result missing"; \
+	done | tee $(TB_OUT)/summary.txt
+	@! grep -q '^FAIL' $(TB_OUT)/summary.txt
+
+tb-results: $(TB_RESULTS)
+
+tb-list:
+	@for run in $(TB_ALL_RUNS); do echo $$run; done
+
+# HARNESS PER BUILD
+# The configuration header is translated from the shipped Verilog defines, so
+# the harness and the design read the same values.
+define tb_build_rules
+$(TB_OUT)/$(1)/dmsc_config_gen.h: rtl/dmsc_config.vh
+	@mkdir -p $$(@D)
+	@sed -e 's/^`ifndef/#ifndef/' -e 's/^`ifdef/#ifdef/' -e 's/^`elsif \(.*\)/#elif defined(\1)/' \
+	  -e 's/^`else/#else/' -e 's/^`endif/#endif/' -e 's/^`define/#define/' $$< > $$@
+
+TB_VERILATE_$(1) = $(VERILATOR) $(TB_VERILATOR_FLAGS) $(if $(TB_DEFINE_$(1)),+define+$(TB_DEFINE_$(1))) \
+  -CFLAGS "$(TB_CXX_FLAGS) -I$(abspath $(TB_OUT)/$(1)) $(if $(TB_DEFINE_$(1)),-D$(TB_DEFINE_$(1)))" \
+  -f rtl/dmsc.f $(addprefix -f ,$(TB_CHECKER_LISTS)) $(abspath $(TB_SOURCES)) --Mdir $(TB_OUT)/$(1)/obj -o dmsc_tb
+
+# The command is kept in a file that changes only when the command does.
+$(TB_OUT)/$(1)/verilate.cmd: tb-force
+	@mkdir -p $$(@D)
+	@echo '$$(TB_VERILATE_$(1))' > $$@.new
+	@if cmp -s $$@.new $$@; then rm $$@.new; else mv $$@.new $$@; fi
+
+$(TB_OUT)/$(1)/verilate.status: $(TB_RTL_FILES) $(TB_OUT)/$(1)/dmsc_config_gen.h $(TB_OUT)/$(1)/verilate.cmd
+	@rm -f $(TB_OUT)/$(1)/build.status
+	@if $$(TB_VERILATE_$(1)) > $(TB_OUT)/$(1)/verilate.log 2>&1; then echo ok > $$@; else echo error > $$@; fi
+
+# The harness alone recompiles when only the testbench changes.
+$(TB_OUT)/$(1)/build.status: $(TB_OUT)/$(1)/verilate.status $(TB_SOURCES) $(TB_HEADERS)
+	@if grep -qx ok $$< && $(MAKE) --no-print-directory -C $(TB_OUT)/$(1)/obj -f Vdmsc_top.mk \
+	    -j$(TB_BUILD_JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 dmsc_tb > $(TB_OUT)/$(1)/build.log 2>&1; \
+	then echo ok > $$@; else echo error > $$@; fi
+endef
+$(foreach build,$(TB_BUILDS),$(eval $(call tb_build_rules,$(build))))
+
+# RUNS
+# A run passes only when the harness exits 0 and prints its own pass line.
+define tb_run
+@mkdir -p $(TB_OUT)/$(1)/run; if ! grep -qx ok $(TB_OUT)/$(1)/build.status; then \
+  echo "FAIL $(1)/$(2) build error, see $(TB_OUT)/$(1)/verilate.log and build.log"; \
+else \
+  timeout $(TB_TIMEOUT) $(TB_OUT)/$(1)/obj/dmsc_tb $(3) $(TB_RUN_ARGS) > $(TB_OUT)/$(1)/run/$(2).log 2>&1; \
+  status=$$$$?; \
+  if [ $$$$status -eq 124 ]; then echo "FAIL $(1)/$(2) time-out, see $(TB_OUT)/$(1)/run/$(2).log"; \
+  elif [ $$$$status -ne 0 ] || ! grep -q '^RESULT PASS' $(TB_OUT)/$(1)/run/$(2).log; then echo "FAIL $(1)/$(2)"; \
+  else echo "PASS $(1)/$(2)"; fi; \
+fi > $(TB_OUT)/$(1)/run/$(2).result
+endef
+
+define tb_test_rule
+$(TB_OUT)/$(1)/run/$(2).result: $(TB_OUT)/$(1)/build.status tb-force
+	$(call tb_run,$(1),$(2),+test=$(2))
+endef
+
+define tb_case_rule
+$(TB_OUT)/$(1)/run/case_$(2).result: $(TB_OUT)/$(1)/build.status dv/tests/cases/$(2).case tb-force
+	$(call tb_run,$(1),case_$(2),+case=dv/tests/cases/$(2).case)
+endef
+
+$(foreach build,$(TB_BUILDS),$(foreach test,$(TB_TESTS_$(build)),$(eval $(call tb_test_rule,$(build),$(test)))))
+$(foreach build,$(TB_BUILDS),$(foreach case,$(TB_CASE_RUNS_$(build)),$(eval $(call tb_case_rule,$(build),$(case)))))
+
+# MODEL SELF-TEST
+# The reference, host and memory models are checked against scripted messages
+# without the design.
+$(TB_OUT)/unit/result: $(TB_SOURCES) $(TB_HEADERS) $(TB_DIR)/unit_test.cpp $(TB_OUT)/small/dmsc_config_gen.h tb-force
+	@mkdir -p $(@D)
+	@if ! $(CXX) $(TB_CXX_FLAGS) -Wall -isystem $(TB_VERILATOR_ROOT)/include -I$(TB_OUT)/small \
+	    -DDMSC_BUILD_SMALL $(addprefix $(TB_DIR)/,unit_test.cpp host_model.cpp reference_model.cpp \
+	    memory_model.cpp common.cpp messages.cpp) $(TB_VERILATOR_ROOT)/include/verilated.cpp \
+	    $(TB_VERILATOR_ROOT)/include/verilated_threads.cpp -o $(@D)/unit_test > $(@D)/build.log 2>&1; then \
+	  echo "FAIL tb_unit build error, see $(@D)/build.log"; \
+	elif timeout 60 $(@D)/unit_test > $(@D)/run.log 2>&1 && grep -q '^RESULT PASS' $(@D)/run.log; then \
+	  echo "PASS tb_unit"; \
+	else \
+	  echo "FAIL tb_unit"; \
+	fi > $@

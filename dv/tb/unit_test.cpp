@@ -1,0 +1,169 @@
+#include <cinttypes>
+#include <cstdio>
+
+#include "config.h"
+#include "host_model.h"
+#include "memory_model.h"
+#include "reference_model.h"
+#include "scoreboard.h"
+
+namespace {
+
+int failures = 0;
+
+void Check(bool condition, const char* what) {
+  if (condition) return;
+  ++failures;
+  std::printf("unit check failed: %s\n", what);
+}
+
+// An error the models must raise, counted against the report.
+bool Raises(const std::function<void()>& action) {
+  int before = tb::Report::Get().Errors();
+  action();
+  return tb::Report::Get().Errors() > before;
+}
+
+void TestSignals() {
+  VlWide<10> wide{};
+  tb::SetBits(wide, 30, 40, 0xabcdef1234ull);
+  Check(tb::GetBits(wide, 30, 40) == 0xabcdef1234ull, "wide field crossing words");
+  Check(tb::GetBits(wide, 0, 30) == 0, "bits below the field untouched");
+  uint64_t narrow = 0;
+  tb::SetBits(narrow, 60, 4, 0xf);
+  Check(narrow == 0xf000000000000000ull && tb::GetBits(narrow, 60, 4) == 0xf, "narrow field at the top");
+  uint8_t bytes[32];
+  for (int i = 0; i < 32; ++i) bytes[i] = static_cast<uint8_t>(i * 7);
+  tb::SetBytes(wide, 27, 32, bytes);
+  uint8_t back[32];
+  tb::GetBytes(wide, 27, 32, back);
+  Check(std::memcmp(bytes, back, 32) == 0, "byte run at an odd offset");
+}
+
+void TestReferenceModel() {
+  tb::ReferenceModel model(5);
+  tb::LineValue initial = model.Value(0x40);
+  Check(initial == tb::InitialLine(5, 0x40), "initial value matches memory");
+  uint8_t bytes[64];
+  for (int i = 0; i < 64; ++i) bytes[i] = static_cast<uint8_t>(0xa0 + i);
+  model.PoisonAll(0x40);
+  model.WriteMasked(0x40, bytes, 0x00000000000000ffull | 0x0000000000000f00ull, 0);
+  const tb::LineValue& value = model.Value(0x40);
+  Check(value.bytes[0] == 0xa0 && value.bytes[8] == 0xa8 && value.bytes[12] == initial.bytes[12], "masked merge");
+  Check(value.poison == 0xfe, "full word write clears poison, partial keeps it");
+  std::string difference;
+  uint8_t beat[32];
+  std::memcpy(beat, value.bytes, 32);
+  Check(model.Compare(0x40, value, 0, beat, value.poison & 0xf, &difference), "beat 0 compare");
+  beat[0] ^= 1;
+  Check(!model.Compare(0x40, value, 0, beat, value.poison & 0xf, &difference), "corrupted beat detected");
+  Check(!model.Compare(0x40, value, 0, value.bytes, 0, &difference), "missing poison detected");
+}
+
+void TestMemoryStore() {
+  tb::MemoryStore store(9);
+  uint8_t data[64];
+  std::memset(data, 0x55, 64);
+  store.Write(7, data, 0xffull << 8, 0x2);
+  tb::LineValue line = store.Read(7);
+  Check(line.bytes[8] == 0x55 && line.bytes[0] == tb::InitialLine(9, 7).bytes[0], "strobed write");
+  Check(line.poison == 0x2, "poison from wuser on a full word");
+  store.Write(7, data, 0x0full << 8, 0x0);
+  Check(store.Read(7).poison == 0x2, "partial word write keeps poison");
+}
+
+void TestOwnership() {
+  tb::OwnershipChecker checker;
+  checker.Update(1, 0, false, false, true, true);
+  checker.Update(1, 1, false, false, true, false);
+  Check(Raises([&]() { checker.EndCycle(); }), "writer with a second holder");
+  checker.Update(1, 1, true, false, false, false);
+  Check(!Raises([&]() { checker.EndCycle(); }), "single writer alone");
+}
+
+// One host driven by scripted home messages.
+void TestHost() {
+  tb::BuildConfig config;
+  tb::Scoreboard scoreboard(config, 3);
+  tb::HostModel host(0, config, scoreboard, 11);
+  host.Reset();
+  host.Start(0);
+  uint64_t cycle = 0;
+  tb::HostDrive drive;
+  auto step = [&]() { host.Drive(cycle++, &drive); };
+  for (int i = 0; i < 8; ++i) host.ObserveCredits(true, true, true);
+  Check(Raises([&]() { host.ObserveCredits(true, false, false); }), "ninth request credit");
+  for (int i = 0; i < 4; ++i) step();
+
+  // ReadOwn, correct data, CompAck
+  int rid = host.Issue(dmsc::kReadOwn, 0x100);
+  step();
+  Check(drive.req_valid && drive.req.op == dmsc::kReadOwn && drive.req.rid == static_cast<uint32_t>(rid), "request sent");
+  tb::LineValue value = scoreboard.model.Value(0x100);
+  for (uint32_t beat = 0; beat < 2; ++beat) {
+    tb::DatOutMsg data;
+    data.rid = static_cast<uint32_t>(rid);
+    data.home = 0x123;
+    data.beat = beat;
+    data.state = dmsc::kGrantUC;
+    std::memcpy(data.data, value.bytes + 32 * beat, 32);
+    Check(!Raises([&]() { host.ObserveData(data); }), "correct read data accepted");
+  }
+  Check(host.State(0x100) == tb::LineState::kUC, "ReadOwn grants UC");
+  bool acked = false;
+  for (int i = 0; i < 4 && !acked; ++i) {
+    step();
+    acked = drive.rsp_valid && drive.rsp.op == dmsc::kCompAck && drive.rsp.home == 0x123;
+  }
+  Check(acked, "CompAck with the home ID");
+
+  // Store, then a snoop takes the dirty data
+  uint8_t bytes[64];
+  std::memset(bytes, 0x77, 64);
+  Check(host.Store(0x100, bytes), "store into UC");
+  tb::SnpMsg snoop;
+  snoop.op = dmsc::kSnpInv;
+  snoop.home = 0x200;
+  snoop.la = 0x100;
+  host.ObserveSnoop(snoop);
+  bool response = false;
+  int beats = 0;
+  for (int i = 0; i < 8; ++i) {
+    step();
+    if (drive.rsp_valid && drive.rsp.op == dmsc::kSnpResp && drive.rsp.data && !drive.rsp.shared) response = true;
+    if (drive.dat_valid && drive.dat.kind == dmsc::kKindSnoop && drive.dat.mask == 0xffffffffu &&
+        drive.dat.data[0] == 0x77) {
+      ++beats;
+    }
+  }
+  Check(response && beats == 2 && host.State(0x100) == tb::LineState::kI, "dirty snoop answer with two beats");
+
+  // Stale data, wrong grant, missing credit and an unexpected response are caught
+  rid = host.Issue(dmsc::kReadShared, 0x100);
+  step();
+  tb::DatOutMsg stale;
+  stale.rid = static_cast<uint32_t>(rid);
+  stale.state = dmsc::kGrantSC;
+  std::memcpy(stale.data, value.bytes, 32);
+  Check(Raises([&]() { host.ObserveData(stale); }), "stale read data detected");
+  tb::RspOutMsg grant;
+  grant.op = dmsc::kWriteGrant;
+  grant.rid = static_cast<uint32_t>(rid);
+  Check(Raises([&]() { host.ObserveResponse(grant); }), "WriteGrant for a read detected");
+  tb::HostModel starved(1, config, scoreboard, 12);
+  starved.Reset();
+  Check(Raises([&]() { starved.ObserveSnoop(snoop); }), "snoop without credit detected");
+}
+
+}  // namespace
+
+int main() {
+  tb::Report::Get().SetErrorLimit(1000);
+  TestSignals();
+  TestReferenceModel();
+  TestMemoryStore();
+  TestOwnership();
+  TestHost();
+  std::printf("%s tb_unit\n", failures == 0 ? "RESULT PASS" : "RESULT FAIL");
+  return failures == 0 ? 0 : 1;
+}
