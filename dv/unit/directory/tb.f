@@ -1,0 +1,6 @@
++incdir+rtl
++incdir+dv/unit/common
+-f rtl/common/common.f
+-f rtl/checkers/common_checkers.f
+rtl/slice/dmsc_directory.v
+dv/unit/directory/tb_directory.sv
