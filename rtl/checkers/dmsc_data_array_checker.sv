@@ -24,12 +24,15 @@ module dmsc_data_array_checker #(
     input [                                            7:0] s_bwq_poison,
     input                                                   m_bwq_done_valid,
     input                                                   cmd_valid_reg,
+    input                                                   cmd_write_reg,
     input [((DATA_BANKS > 1) ? $clog2(DATA_BANKS) : 1)-1:0] cmd_bank,
     input                                                   queue_valid,
     input                                                   queue_write,
     input [((DATA_BANKS > 1) ? $clog2(DATA_BANKS) : 1)-1:0] queue_bank,
     input [                         $clog2(CACHE_SETS)-1:0] queue_set,
-    input [                         $clog2(CACHE_WAYS)-1:0] queue_way
+    input [                         $clog2(CACHE_WAYS)-1:0] queue_way,
+    input [                                 DATA_BANKS-1:0] bank_hit_reg,
+    input [                                 DATA_BANKS-1:0] bank_read_reg
 );
 
   localparam LINE_W = $clog2(CACHE_SETS) + $clog2(CACHE_WAYS);
@@ -45,6 +48,15 @@ module dmsc_data_array_checker #(
   a_bank_free :
   assert property (@(posedge clk) disable iff (rst) queue_write |-> !(cmd_valid_reg &&
       queue_bank == cmd_bank));
+
+  // BANK COMMAND COPIES
+  a_bank_hit_copy :
+  assert property (@(posedge clk) disable iff (rst) bank_hit_reg == (cmd_valid_reg ?
+      DATA_BANKS'(1) << cmd_bank : '0));
+
+  a_bank_read_copy :
+  assert property (@(posedge clk) disable iff (rst) bank_read_reg == (cmd_write_reg ? '0 :
+      bank_hit_reg));
 
   a_bank_idle_used :
   assert property (@(posedge clk) disable iff (rst) queue_valid && !cmd_valid_reg |-> queue_write);

@@ -8,6 +8,8 @@ module dmsc_mem_req_write_table_checker #(
     input                                                     free_entry_found,
     input                                                     issue_fire,
     input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] issue_index,
+    input                                                     pick_valid_reg,
+    input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] pick_index_reg,
     input                                                     free_valid,
     input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] free_index,
     input [                                  WRITE_TABLE-1:0] valid_reg,
@@ -54,6 +56,10 @@ module dmsc_mem_req_write_table_checker #(
   a_issue_once :
   assert property (@(posedge clk) disable iff (rst) issue_fire |-> valid_reg[issue_index] &&
       !issued_reg[issue_index] && !waiting_reg[issue_index]);
+
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (rst) pick_valid_reg |-> valid_reg[pick_index_reg] &&
+      !issued_reg[pick_index_reg] && !waiting_reg[pick_index_reg]);
 
   a_free_issued :
   assert property (@(posedge clk) disable iff (rst) free_valid |-> valid_reg[free_index] &&

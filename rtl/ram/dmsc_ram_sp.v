@@ -145,6 +145,9 @@ module dmsc_ram_sp #(
       genvar column;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         wire row_enable = enable & (row_address == row);
+        // The macros ignore we_in while ce_in is low, so the row gate changes nothing but
+        // keeps the write input off every macro pin.
+        wire row_write = write & row_enable;
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           localparam LOW = column * MACRO_WIDTH;
           localparam TILE = (row * COLUMNS + column) * MACRO_WIDTH;
@@ -152,7 +155,7 @@ module dmsc_ram_sp #(
             fakeram7_64x21 u_macro (
                 .clk    (clk),
                 .ce_in  (row_enable),
-                .we_in  (write),
+                .we_in  (row_write),
                 .addr_in(macro_address),
                 .wd_in  (padded_write_data[LOW+:MACRO_WIDTH]),
                 .rd_out (tile_read_data[TILE+:MACRO_WIDTH])
@@ -161,7 +164,7 @@ module dmsc_ram_sp #(
             fakeram7_64x25 u_macro (
                 .clk    (clk),
                 .ce_in  (row_enable),
-                .we_in  (write),
+                .we_in  (row_write),
                 .addr_in(macro_address),
                 .wd_in  (padded_write_data[LOW+:MACRO_WIDTH]),
                 .rd_out (tile_read_data[TILE+:MACRO_WIDTH])
@@ -170,7 +173,7 @@ module dmsc_ram_sp #(
             fakeram7_64x28 u_macro (
                 .clk    (clk),
                 .ce_in  (row_enable),
-                .we_in  (write),
+                .we_in  (row_write),
                 .addr_in(macro_address),
                 .wd_in  (padded_write_data[LOW+:MACRO_WIDTH]),
                 .rd_out (tile_read_data[TILE+:MACRO_WIDTH])
@@ -179,7 +182,7 @@ module dmsc_ram_sp #(
             fakeram7_64x256 u_macro (
                 .clk    (clk),
                 .ce_in  (row_enable),
-                .we_in  (write),
+                .we_in  (row_write),
                 .addr_in(macro_address),
                 .wd_in  (padded_write_data[LOW+:MACRO_WIDTH]),
                 .rd_out (tile_read_data[TILE+:MACRO_WIDTH])
@@ -188,7 +191,7 @@ module dmsc_ram_sp #(
             fakeram7_128x64 u_macro (
                 .clk    (clk),
                 .ce_in  (row_enable),
-                .we_in  (write),
+                .we_in  (row_write),
                 .addr_in(macro_address),
                 .wd_in  (padded_write_data[LOW+:MACRO_WIDTH]),
                 .rd_out (tile_read_data[TILE+:MACRO_WIDTH])
@@ -197,7 +200,7 @@ module dmsc_ram_sp #(
             fakeram7_256x32 u_macro (
                 .clk    (clk),
                 .ce_in  (row_enable),
-                .we_in  (write),
+                .we_in  (row_write),
                 .addr_in(macro_address),
                 .wd_in  (padded_write_data[LOW+:MACRO_WIDTH]),
                 .rd_out (tile_read_data[TILE+:MACRO_WIDTH])
@@ -206,7 +209,7 @@ module dmsc_ram_sp #(
             fakeram7_256x34 u_macro (
                 .clk    (clk),
                 .ce_in  (row_enable),
-                .we_in  (write),
+                .we_in  (row_write),
                 .addr_in(macro_address),
                 .wd_in  (padded_write_data[LOW+:MACRO_WIDTH]),
                 .rd_out (tile_read_data[TILE+:MACRO_WIDTH])
@@ -215,7 +218,7 @@ module dmsc_ram_sp #(
             fakeram7_256x256 u_macro (
                 .clk    (clk),
                 .ce_in  (row_enable),
-                .we_in  (write),
+                .we_in  (row_write),
                 .addr_in(macro_address),
                 .wd_in  (padded_write_data[LOW+:MACRO_WIDTH]),
                 .rd_out (tile_read_data[TILE+:MACRO_WIDTH])
@@ -224,7 +227,7 @@ module dmsc_ram_sp #(
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
                 .ce_in  (row_enable),
-                .we_in  (write),
+                .we_in  (row_write),
                 .addr_in(macro_address),
                 .wd_in  (padded_write_data[LOW+:MACRO_WIDTH]),
                 .rd_out (tile_read_data[TILE+:MACRO_WIDTH])

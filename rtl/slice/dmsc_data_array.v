@@ -62,14 +62,17 @@ module dmsc_data_array #(
   localparam QUEUE_W = TAG_W + SET_W + WAY_W + WORDS + LINE_W;
   localparam QUEUE_LEVEL_W = $clog2(WRITE_QUEUE_DEPTH + 1);
 
+  // P4 BANK AND LINE
+  wire [  BANK_INDEX_W-1:0] cmd_bank_next;
+  wire [BANK_ADDRESS_W-1:0] cmd_address_next;
+
   // P5 COMMAND
-  reg              cmd_valid_reg;
-  reg              cmd_write_reg;
-  reg [ SET_W-1:0] cmd_set_reg;
-  reg [ WAY_W-1:0] cmd_way_reg;
-  reg [ TAG_W-1:0] cmd_tag_reg;
-  reg [LINE_W-1:0] cmd_data_reg;
-  reg [ WORDS-1:0] cmd_poison_reg;
+  reg                       cmd_valid_reg;
+  reg                       cmd_write_reg;
+  reg  [  BANK_INDEX_W-1:0] cmd_bank_reg;
+  reg  [         TAG_W-1:0] cmd_tag_reg;
+  reg  [        LINE_W-1:0] cmd_data_reg;
+  reg  [         WORDS-1:0] cmd_poison_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -82,24 +85,22 @@ module dmsc_data_array #(
   always @(posedge clk) begin
     if (s_cmd_valid) begin
       cmd_write_reg  <= s_cmd_write;
-      cmd_set_reg    <= s_cmd_set;
-      cmd_way_reg    <= s_cmd_way;
+      cmd_bank_reg   <= cmd_bank_next;
       cmd_tag_reg    <= s_cmd_tag;
       cmd_data_reg   <= s_cmd_data;
       cmd_poison_reg <= s_cmd_poison;
     end
   end
 
-  wire [  BANK_INDEX_W-1:0] cmd_bank;
-  wire [BANK_ADDRESS_W-1:0] cmd_address;
+  wire [ BANK_INDEX_W-1:0] cmd_bank = cmd_bank_reg;
 
   // BANK WRITE QUEUE
-  wire                      queue_valid;
-  wire [       QUEUE_W-1:0] queue_data;
-  wire                      queue_write;
+  wire                     queue_valid;
+  wire [      QUEUE_W-1:0] queue_data;
+  wire                     queue_write;
   // The level is read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ QUEUE_LEVEL_W-1:0] queue_level;
+  wire [QUEUE_LEVEL_W-1:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dmsc_fifo #(
@@ -129,15 +130,15 @@ module dmsc_data_array #(
   // The low set bits pick the bank, and the rest of the set with the way address a line.
   generate
     if (DATA_BANKS > 1) begin : g_banked
-      assign cmd_bank      = cmd_set_reg[BANK_W-1:0];
-      assign cmd_address   = {cmd_set_reg[SET_W-1:BANK_W], cmd_way_reg};
-      assign queue_bank    = queue_set[BANK_W-1:0];
-      assign queue_address = {queue_set[SET_W-1:BANK_W], queue_way};
+      assign cmd_bank_next    = s_cmd_set[BANK_W-1:0];
+      assign cmd_address_next = {s_cmd_set[SET_W-1:BANK_W], s_cmd_way};
+      assign queue_bank       = queue_set[BANK_W-1:0];
+      assign queue_address    = {queue_set[SET_W-1:BANK_W], queue_way};
     end else begin : g_single
-      assign cmd_bank      = 1'b0;
-      assign cmd_address   = {cmd_set_reg, cmd_way_reg};
-      assign queue_bank    = 1'b0;
-      assign queue_address = {queue_set, queue_way};
+      assign cmd_bank_next    = 1'b0;
+      assign cmd_address_next = {s_cmd_set, s_cmd_way};
+      assign queue_bank       = 1'b0;
+      assign queue_address    = {queue_set, queue_way};
     end
   endgenerate
 
@@ -195,15 +196,50 @@ module dmsc_data_array #(
     end
   endgenerate
 
-  // BANKS
-  wire [STORE_LINE_W-1:0] bank_read_data[0:DATA_BANKS-1];
+  // BANK COMMANDS
+  // Each bank has its own copy of the P5 command, decoded at P4, since one shared
+  // register would drive the controls of every bank macro.
+  reg  [    DATA_BANKS-1:0] bank_hit_reg;
+  reg  [    DATA_BANKS-1:0] bank_read_reg;
+  reg  [BANK_ADDRESS_W-1:0] bank_address_reg[0:DATA_BANKS-1];
+  wire [    DATA_BANKS-1:0] bank_select;
 
   genvar bank;
   generate
+    for (bank = 0; bank < DATA_BANKS; bank = bank + 1) begin : g_select
+      localparam [BANK_INDEX_W-1:0] BANK_ID = bank;
+      assign bank_select[bank] = s_cmd_valid & (cmd_bank_next == BANK_ID);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bank_hit_reg  <= {DATA_BANKS{1'b0}};
+      bank_read_reg <= {DATA_BANKS{1'b0}};
+    end else begin
+      bank_hit_reg  <= bank_select;
+      bank_read_reg <= bank_select & {DATA_BANKS{~s_cmd_write}};
+    end
+  end
+
+  integer bank_index;
+
+  always @(posedge clk) begin
+    for (bank_index = 0; bank_index < DATA_BANKS; bank_index = bank_index + 1) begin
+      if (bank_select[bank_index]) begin
+        bank_address_reg[bank_index] <= cmd_address_next;
+      end
+    end
+  end
+
+  // BANKS
+  wire [STORE_LINE_W-1:0] bank_read_data[0:DATA_BANKS-1];
+
+  generate
     for (bank = 0; bank < DATA_BANKS; bank = bank + 1) begin : g_bank
       localparam [BANK_INDEX_W-1:0] BANK_ID = bank;
-      wire cmd_hit = cmd_valid_reg & (cmd_bank == BANK_ID);
-      wire queue_hit = queue_write & (queue_bank == BANK_ID);
+      wire cmd_hit = bank_hit_reg[bank];
+      wire queue_hit = queue_valid & (queue_bank == BANK_ID) & ~cmd_hit;
 
       dmsc_ram_sp #(
           .WIDTH(STORE_LINE_W),
@@ -211,8 +247,8 @@ module dmsc_data_array #(
       ) u_ram (
           .clk       (clk),
           .enable    (cmd_hit | queue_hit),
-          .write     (cmd_hit ? cmd_write_reg : 1'b1),
-          .address   (cmd_hit ? cmd_address : queue_address),
+          .write     (~bank_read_reg[bank]),
+          .address   (cmd_hit ? bank_address_reg[bank] : queue_address),
           .write_data(cmd_hit ? cmd_store : queue_store),
           .read_data (bank_read_data[bank])
       );

@@ -108,11 +108,20 @@ module dmsc_mem_req_write_table #(
   );
 
   // ISSUE SELECT
-  wire [ENTRIES-1:0] issue_request = valid_reg & ~issued_reg & ~waiting_reg;
+  // The pick is registered a cycle before its issue, so the round-robin search and the
+  // slot and address read fall in different cycles. A picked entry cannot change before
+  // it fires, since only issued entries are freed and only free entries are allocated.
+  reg                pick_valid_reg;
+  reg  [INDEX_W-1:0] pick_index_reg;
+  wire [ENTRIES-1:0] pick_select = {{(ENTRIES - 1) {1'b0}}, pick_valid_reg} << pick_index_reg;
+  wire [ENTRIES-1:0] issue_request = valid_reg & ~issued_reg & ~waiting_reg & ~pick_select;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ENTRIES-1:0] issue_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire               issue_fire = issue_valid & issue_enable;
+  wire [INDEX_W-1:0] grant_index;
+  wire               grant_valid;
+  wire               pick_load = ~pick_valid_reg | issue_enable;
+  wire               issue_fire = pick_valid_reg & issue_enable;
 
   dmsc_rr_arbiter #(
       .N(ENTRIES)
@@ -120,11 +129,28 @@ module dmsc_mem_req_write_table #(
       .clk        (clk),
       .rst        (rst),
       .request    (issue_request),
-      .advance    (issue_enable),
+      .advance    (pick_load),
       .grant      (issue_grant),
-      .grant_index(issue_index),
-      .grant_valid(issue_valid)
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
   );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pick_valid_reg <= 1'b0;
+    end else if (pick_load) begin
+      pick_valid_reg <= grant_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_load && grant_valid) begin
+      pick_index_reg <= grant_index;
+    end
+  end
+
+  assign issue_valid = pick_valid_reg;
+  assign issue_index = pick_index_reg;
 
   assign issue_slot = slot_reg[issue_index];
   assign issue_la   = la_reg[issue_index];
