@@ -25,6 +25,10 @@ Units
      - banked tag, RRPV and directory RAMs, the two SECDED codes per entry, the init walker
    * - ``dmsc_directory``
      - entry decode, pointer add and remove, next entry, snoop targets and directory victim choice
+   * - ``dmsc_directory_defer``
+     - victim choice among recorded ways and the holders of a held way, for deferred evictions
+   * - ``dmsc_directory_probe``
+     - overflow probe start and the entry written from its result
    * - ``dmsc_tag_victim``
      - cache victim choice and RRPV update for SRRIP with 2-bit RRPVs
    * - ``dmsc_line_buffer``
@@ -151,16 +155,23 @@ Directory
 
 An entry holds a state (I, shared, broadcast, exclusive) and a pointer field, with one SECDED code over the tag and one over state and pointers. The pointer field is ``POINTERS`` slots of a valid bit and a host, or a bit per host when ``POINTERS`` is at or above ``HOSTS``. An exclusive entry keeps its owner in slot 0.
 
-The entry is written in the first pass. A ReadShared that finds an exclusive owner sends SnpData and writes the owner and the requester as sharers at once, so the owner keeps a pointer even if it answers I. Adding a sharer to full pointers moves the entry to broadcast at once, since the overflow probe is not built yet.
+The entry is written in the first pass. A ReadShared that finds an exclusive owner sends SnpData and writes the owner and the requester as sharers at once, so the owner keeps a pointer even if it answers I. Adding a sharer to a shared entry whose pointers are all used starts an overflow probe. The first pass leaves the entry as it is, sends SnpData to the named hosts and answers the read at once, because the probe only decides how the entry records the sharers. The requester's tracker stays open and marks each probed host that answers shared. Its result pass, an update pass on its recorded way, writes the live named hosts back in their slots and the requester into the first free slot, or moves the entry to broadcast when every named host is still live. We find the start condition and the result in ``dmsc_directory_probe``, beside the directory, and the decision overrides the directory's next entry in both passes. A ReadShared that finds an exclusive owner and overflows the pointers still moves the entry to broadcast at once.
 
-Victim choice skips ways recorded by a tracker and takes invalid ways first, then shared, then exclusive, then broadcast or unreadable entries, with a rotating start. A victim that still names holders gets an eviction tracker, which is chained on the victim line in the same cycle, snoops the holders with SnpInv (every enabled host for broadcast or an unreadable entry) and writes any dirty data into the cache with an update pass. When every way is recorded, the request replays its first pass.
+Victim choice skips ways recorded by a tracker and takes invalid ways first, then shared, then exclusive, then broadcast or unreadable entries, with a rotating start. A victim that still names holders gets an eviction tracker, which is chained on the victim line in the same cycle, snoops the holders with SnpInv (every enabled host for broadcast or an unreadable entry) and writes any dirty data into the cache with an update pass. When every way is recorded, the pass chooses among the recorded ways that hold a live entry and that no deferred eviction holds yet, with the same preference. A recorded way in I is left out, because it may be reserved for a request of another line while it still carries the evicted line's tag. The eviction tracker is allocated with the way as its held way and joins the tail of the victim line's chain at P4, where the tracker compares the victim line with every tail. The request keeps its first pass and waits on the eviction tracker instead of a predecessor. While the way is held, the P2 masks show it as recorded to every line but the victim line, so only a request for the victim line may allocate it. When the eviction tracker reaches the head, it takes a first pass that evicts whatever entry the victim line holds in the held way, writes the way as I and snoops the holders with SnpInv. It keeps a record only when the victim line's entry is in another way, so the line's later requests never inherit the reserved way. The decision of that pass wakes the waiting request with the way as its record, and the request allocates it in its next first pass while the snoops are still out. When every recorded way is already held, the request replays its first pass.
 
 Errors
 ------
 
 A nonzero syndrome in any tag entry, or in a directory entry during a first pass, makes the pass write the corrected set and replay. A tag whose address code is uncorrectable is dropped and reported as fatal. A tag whose state code is uncorrectable is written back as dirty and dropped, one such way per pass. A directory entry whose state code is uncorrectable is handled by the request that hits it: every enabled host gets SnpInv, the entry is written as I, and the request runs its first pass again once the snoops are answered. A directory entry that no request hits keeps its stored bits and is treated as a broadcast entry when it is chosen as a victim.
 
-Data words with an uncorrectable error are returned and written with their poison bit set. The refetch of a clean line from memory is not built yet.
+Data words of a dirty line with an uncorrectable error are returned and written with their poison bit set. A read that finds an uncorrectable word in a clean line drops the data at P6 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory.
+
+The input ``release_failed`` clears the failed-write table and its overflow flag in one cycle. Until the maintenance engine exists, the top drives it from the start pulse of the release command and reports the command done in the next cycle, without a busy cycle.
+
+Events
+------
+
+The snoop engine counts the snoops it sends in each cycle, and each job carries two flags from P4 that say whether it is a broadcast and whether it is a back-invalidation by an eviction tracker. The slice reports the three counts, each ``HOST_W + 1`` bits wide and one cycle after the snoops, as the counters take them.
 
 Unit test
 ---------

@@ -14,7 +14,11 @@ module dmsc_snoop_engine_checker #(
     input [                          HOSTS-1:0] head_send,
     input                                       m_snp_op,
     input [                     `DMSC_LA_W-1:0] m_snp_la,
-    input [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_snoop_sent
+    input                                       head_broadcast_reg,
+    input                                       head_back_invalidate_reg,
+    input [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_snoop_sent,
+    input [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_broadcast_sent,
+    input [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_back_invalidate_sent
 );
 
   // QUEUE
@@ -52,6 +56,24 @@ module dmsc_snoop_engine_checker #(
   ) |-> int'(event_snoop_sent) == $countones(
       $past(head_send)
   ));
+
+  a_event_broadcast_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(event_broadcast_sent) == ($past(
+      head_broadcast_reg
+  ) ? $countones(
+      $past(head_send)
+  ) : 0));
+
+  a_event_back_invalidate_count :
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> int'(event_back_invalidate_sent) == ($past(
+      head_back_invalidate_reg
+  ) ? $countones(
+      $past(head_send)
+  ) : 0));
 
 endmodule
 

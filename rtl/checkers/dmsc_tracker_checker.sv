@@ -13,6 +13,8 @@ module dmsc_tracker_checker #(
     input [                 TRACKERS-1:0] chained,
     input [                 TRACKERS-1:0] tail,
     input [                 TRACKERS-1:0] waiting,
+    input [                 TRACKERS-1:0] wait_reserve,
+    input [                 TRACKERS-1:0] hold_valid,
     input [                 TRACKERS-1:0] in_pipe,
     input [TRACKERS*$clog2(TRACKERS)-1:0] prev_index,
     input [      TRACKERS*`DMSC_LA_W-1:0] la,
@@ -21,6 +23,8 @@ module dmsc_tracker_checker #(
     input [         $clog2(TRACKERS)-1:0] order_predecessor,
     input                                 dec_valid,
     input [         $clog2(TRACKERS)-1:0] dec_tracker,
+    input                                 dec_defer,
+    input                                 dec_reserve,
     input                                 data_sent,
     input [         $clog2(TRACKERS)-1:0] data_sent_index,
     input                                 rsp_sent,
@@ -51,8 +55,15 @@ module dmsc_tracker_checker #(
     for (int first = 0; first < TRACKERS; first++) begin
       int prev;
       prev = int'(prev_index[first*TRACKER_W+:TRACKER_W]);
-      if (waiting[first] && (!valid[prev] || !chained[prev] || prev == first ||
-                             la[prev*LA_W+:LA_W] != la[first*LA_W+:LA_W])) begin
+      // A request waiting for a deferred eviction to reserve a way names that eviction
+      // tracker, which is ordered on another line and still holds the way.
+      if (waiting[first] && !wait_reserve[first] &&
+          (!valid[prev] || !chained[prev] || prev == first ||
+           la[prev*LA_W+:LA_W] != la[first*LA_W+:LA_W])) begin
+        orphan = 1'b1;
+      end
+      if (waiting[first] && wait_reserve[first] &&
+          (!valid[prev] || !hold_valid[prev] || prev < REQUEST_POOL)) begin
         orphan = 1'b1;
       end
       for (int second = first + 1; second < TRACKERS; second++) begin
@@ -62,7 +73,7 @@ module dmsc_tracker_checker #(
             two_heads = 1'b1;
           if (valid[first] && valid[second] && tail[first] && tail[second]) two_tails = 1'b1;
         end
-        if (waiting[first] && waiting[second] &&
+        if (waiting[first] && waiting[second] && (wait_reserve[first] == wait_reserve[second]) &&
             prev_index[first*TRACKER_W+:TRACKER_W] == prev_index[second*TRACKER_W+:TRACKER_W])
           shared_predecessor = 1'b1;
       end
@@ -81,6 +92,17 @@ module dmsc_tracker_checker #(
   // A predecessor wakes exactly one successor, so no tracker is woken twice.
   a_single_successor :
   assert property (@(posedge clk) disable iff (rst) !shared_predecessor);
+
+  // DEFERRED EVICTION
+  a_defer_allocates :
+  assert property (@(posedge clk) disable iff (rst) dec_valid && dec_defer |-> evict_alloc_valid);
+
+  a_reserve_by_holder :
+  assert property (@(posedge clk) disable iff (rst) dec_valid && dec_reserve |->
+      hold_valid[dec_tracker] && int'(dec_tracker) >= REQUEST_POOL);
+
+  c_reserve :
+  cover property (@(posedge clk) disable iff (rst) dec_valid && dec_reserve);
 
   a_join_at_tail :
   assert property (@(posedge clk) disable iff (rst) order_valid && order_join |->

@@ -21,7 +21,15 @@ module dmsc_tracker_entry_checker #(
     input             bank_up,
     input             bank_done,
     input             snoop_data_reg,
-    input             snoop_data_announced
+    input             snoop_data_announced,
+    input             refetch_reg,
+    input             update_reg,
+    input             read_reg,
+    input             line_ready_reg,
+    input             p6_refetch,
+    input             p6_data,
+    input             probe_reg,
+    input             dirty_reg
 );
 
   // PASSES
@@ -34,6 +42,21 @@ module dmsc_tracker_entry_checker #(
 
   a_complete_out_of_pipe :
   assert property (@(posedge clk) disable iff (rst) complete |-> !in_pipe_reg && !waiting_reg);
+
+  // REFETCH
+  // A refetch belongs to a read whose line is not yet in the buffer, and it keeps the update
+  // pass that carries it requested.
+  a_refetch_read :
+  assert property (@(posedge clk) disable iff (rst) refetch_reg |->
+      valid_reg && read_reg && update_reg && !line_ready_reg);
+
+  a_refetch_drops_data :
+  assert property (@(posedge clk) disable iff (rst) p6_refetch |-> !p6_data);
+
+  // OVERFLOW PROBE
+  // Only sharers are probed, so no data comes back, and the result pass stays requested.
+  a_probe_result_pending :
+  assert property (@(posedge clk) disable iff (rst) probe_reg |-> update_reg && !dirty_reg);
 
   // SNOOP COUNT
   // A new snoop phase starts only when the last one has ended, and a response is taken only

@@ -1,4 +1,6 @@
 rtl/slice/dmsc_directory.v
+rtl/slice/dmsc_directory_defer.v
+rtl/slice/dmsc_directory_probe.v
 rtl/slice/dmsc_tag_victim.v
 rtl/slice/dmsc_tag_decide.v
 rtl/slice/dmsc_tag_arrays.v

@@ -108,15 +108,17 @@ module dmsc_slice #(
     // CONFIGURATION AND STATUS
     input  [HOSTS-1:0] host_enable,
     output             init_done,
+    input              release_failed,
 
     // EVENTS
-    output event_hit,
-    output event_miss,
-    output event_snoop,
-    output event_broadcast,
-    output event_back_invalidate,
-    output event_evict,
-    output event_poison_read,
+    // Counts of snoops sent in the cycle, HOST_W + 1 bits each.
+    output                                       event_hit,
+    output                                       event_miss,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_snoop,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_broadcast,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_back_invalidate,
+    output                                       event_evict,
+    output                                       event_poison_read,
 
     // ERRORS
     output        error_valid,
@@ -162,6 +164,9 @@ module dmsc_slice #(
   wire                                cont_record_valid;
   wire [                  DWAY_W-1:0] cont_record_way;
   wire                                cont_merge;
+  wire                                cont_refetch;
+  wire                                cont_probe;
+  wire [                   HOSTS-1:0] cont_live;
   // The maintenance walker is not built yet, so its share of the pipeline stays idle.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                                maint_ready;
@@ -174,6 +179,7 @@ module dmsc_slice #(
   wire [               TRACKER_W-1:0] p2_chain_index;
   wire [              CACHE_WAYS-1:0] p2_cache_pending;
   wire [                DIR_WAYS-1:0] p2_dir_recorded;
+  wire [                DIR_WAYS-1:0] p2_dir_held;
   wire                                order_valid;
   wire [               TRACKER_W-1:0] order_tracker;
   wire                                order_join;
@@ -200,10 +206,16 @@ module dmsc_slice #(
   wire [                  DWAY_W-1:0] dec_record_way;
   wire                                dec_pending_valid;
   wire [                  CWAY_W-1:0] dec_pending_way;
+  wire                                dec_defer;
+  wire                                dec_probe;
+  wire                                dec_reserve;
+  wire [                  DWAY_W-1:0] dec_reserve_way;
   wire                                evict_alloc_valid;
   wire [               TRACKER_W-1:0] evict_alloc_index;
   wire [                    LA_W-1:0] evict_alloc_la;
   wire [                   HOSTS-1:0] evict_alloc_targets;
+  wire                                evict_alloc_defer;
+  wire [                  DWAY_W-1:0] evict_alloc_way;
   wire [          EVICT_TRACKERS-1:0] evict_free;
 
   // RESOURCES
@@ -217,6 +229,8 @@ module dmsc_slice #(
   wire                                job_op;
   wire [                    LA_W-1:0] job_la;
   wire [                   HOSTS-1:0] job_targets;
+  wire                                job_broadcast;
+  wire                                job_back_invalidate;
   wire                                miss_valid;
   wire [               TRACKER_W-1:0] miss_tracker;
   wire [                    LA_W-1:0] miss_la;
@@ -247,6 +261,7 @@ module dmsc_slice #(
   wire                                p6_done_valid;
   wire [               TRACKER_W-1:0] p6_done_tracker;
   wire                                p6_data_valid;
+  wire                                p6_refetch;
   wire                                p6_bypass;
   wire [                  LINE_W-1:0] p6_data;
   wire [                   WORDS-1:0] p6_poison;
@@ -395,12 +410,16 @@ module dmsc_slice #(
       .m_cont_record_valid (cont_record_valid),
       .m_cont_record_way   (cont_record_way),
       .m_cont_merge        (cont_merge),
+      .m_cont_refetch      (cont_refetch),
+      .m_cont_probe        (cont_probe),
+      .m_cont_live         (cont_live),
       .p1_valid            (p1_valid),
       .p1_la               (p1_la),
       .p2_chain_hit        (p2_chain_hit),
       .p2_chain_index      (p2_chain_index),
       .p2_cache_pending    (p2_cache_pending),
       .p2_dir_recorded     (p2_dir_recorded),
+      .p2_dir_held         (p2_dir_held),
       .order_valid         (order_valid),
       .order_tracker       (order_tracker),
       .order_join          (order_join),
@@ -425,14 +444,21 @@ module dmsc_slice #(
       .dec_record_way      (dec_record_way),
       .dec_pending_valid   (dec_pending_valid),
       .dec_pending_way     (dec_pending_way),
+      .dec_defer           (dec_defer),
+      .dec_probe           (dec_probe),
+      .dec_reserve         (dec_reserve),
+      .dec_reserve_way     (dec_reserve_way),
       .evict_alloc_valid   (evict_alloc_valid),
       .evict_alloc_index   (evict_alloc_index),
       .evict_alloc_la      (evict_alloc_la),
       .evict_alloc_targets (evict_alloc_targets),
+      .evict_alloc_defer   (evict_alloc_defer),
+      .evict_alloc_way     (evict_alloc_way),
       .evict_free          (evict_free),
       .p6_done_valid       (p6_done_valid),
       .p6_done_tracker     (p6_done_tracker),
       .p6_data_valid       (p6_data_valid),
+      .p6_refetch          (p6_refetch),
       .bypass_sent         (bypass_sent),
       .send_data_ready     (send_data_ready),
       .send_rsp_ready      (send_rsp_ready),
@@ -487,6 +513,9 @@ module dmsc_slice #(
       .s_cont_record_valid  (cont_record_valid),
       .s_cont_record_way    (cont_record_way),
       .s_cont_merge         (cont_merge),
+      .s_cont_refetch       (cont_refetch),
+      .s_cont_probe         (cont_probe),
+      .s_cont_live          (cont_live),
       .s_maint_valid        (1'b0),
       .s_maint_ready        (maint_ready),
       .s_maint_tracker      ({TRACKER_W{1'b0}}),
@@ -508,6 +537,7 @@ module dmsc_slice #(
       .p2_chain_index       (p2_chain_index),
       .p2_cache_pending     (p2_cache_pending),
       .p2_dir_recorded      (p2_dir_recorded),
+      .p2_dir_held          (p2_dir_held),
       .order_valid          (order_valid),
       .order_tracker        (order_tracker),
       .order_join           (order_join),
@@ -532,15 +562,23 @@ module dmsc_slice #(
       .dec_record_way       (dec_record_way),
       .dec_pending_valid    (dec_pending_valid),
       .dec_pending_way      (dec_pending_way),
+      .dec_defer            (dec_defer),
+      .dec_probe            (dec_probe),
+      .dec_reserve          (dec_reserve),
+      .dec_reserve_way      (dec_reserve_way),
       .evict_alloc_valid    (evict_alloc_valid),
       .evict_alloc_index    (evict_alloc_index),
       .evict_alloc_la       (evict_alloc_la),
       .evict_alloc_targets  (evict_alloc_targets),
+      .evict_alloc_defer    (evict_alloc_defer),
+      .evict_alloc_way      (evict_alloc_way),
       .m_job_valid          (job_valid),
       .m_job_tracker        (job_tracker),
       .m_job_op             (job_op),
       .m_job_la             (job_la),
       .m_job_targets        (job_targets),
+      .m_job_broadcast      (job_broadcast),
+      .m_job_back_invalidate(job_back_invalidate),
       .m_miss_valid         (miss_valid),
       .m_miss_tracker       (miss_tracker),
       .m_miss_la            (miss_la),
@@ -563,6 +601,7 @@ module dmsc_slice #(
       .p6_done_valid        (p6_done_valid),
       .p6_done_tracker      (p6_done_tracker),
       .p6_data_valid        (p6_data_valid),
+      .p6_refetch           (p6_refetch),
       .p6_bypass            (p6_bypass),
       .p6_data              (p6_data),
       .p6_poison            (p6_poison),
@@ -579,8 +618,6 @@ module dmsc_slice #(
       .m_bwq_poison         (p6_bwq_poison),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
-      .event_broadcast      (event_broadcast),
-      .event_back_invalidate(event_back_invalidate),
       .event_evict          (event_evict),
       .error_valid          (pipe_error_valid),
       .error_type           (pipe_error_type),
@@ -759,29 +796,28 @@ module dmsc_slice #(
   );
 
   // SNOOP ENGINE
-  wire [HOST_W:0] snoop_sent_count;
-
   dmsc_snoop_engine #(
       .HOSTS   (HOSTS),
       .TRACKERS(TRACKERS)
   ) u_snoop_engine (
-      .clk             (clk),
-      .rst             (rst),
-      .s_job_valid     (job_valid),
-      .s_job_tracker   (job_tracker),
-      .s_job_op        (job_op),
-      .s_job_la        (job_la),
-      .s_job_targets   (job_targets),
-      .m_snp_valid     (m_snp_valid),
-      .m_snp_ready     (m_snp_ready),
-      .m_snp_op        (m_snp_op),
-      .m_snp_tracker   (m_snp_tracker),
-      .m_snp_la        (m_snp_la),
-      .event_snoop_sent(snoop_sent_count)
+      .clk                       (clk),
+      .rst                       (rst),
+      .s_job_valid               (job_valid),
+      .s_job_tracker             (job_tracker),
+      .s_job_op                  (job_op),
+      .s_job_la                  (job_la),
+      .s_job_targets             (job_targets),
+      .s_job_broadcast           (job_broadcast),
+      .s_job_back_invalidate     (job_back_invalidate),
+      .m_snp_valid               (m_snp_valid),
+      .m_snp_ready               (m_snp_ready),
+      .m_snp_op                  (m_snp_op),
+      .m_snp_tracker             (m_snp_tracker),
+      .m_snp_la                  (m_snp_la),
+      .event_snoop_sent          (event_snoop),
+      .event_broadcast_sent      (event_broadcast),
+      .event_back_invalidate_sent(event_back_invalidate)
   );
-
-  // The event is a pulse, so a cycle that sends several snoops counts once.
-  assign event_snoop = (snoop_sent_count != {(HOST_W + 1) {1'b0}});
 
   // MEMORY REQUESTS
   dmsc_mem_req #(
@@ -827,7 +863,7 @@ module dmsc_slice #(
       .s_mwr_valid     (s_mwr_valid),
       .s_mwr_tag       (s_mwr_tag),
       .s_mwr_error     (s_mwr_error),
-      .release_all     (1'b0),
+      .release_all     (release_failed),
       .error_read      (memory_error_read),
       .error_write     (memory_error_write),
       .error_la        (memory_error_la)

@@ -15,6 +15,8 @@ module dmsc_snoop_engine #(
     input                        s_job_op,
     input [      `DMSC_LA_W-1:0] s_job_la,
     input [           HOSTS-1:0] s_job_targets,
+    input                        s_job_broadcast,
+    input                        s_job_back_invalidate,
 
     // SNOOPS
     output [             HOSTS-1:0] m_snp_valid,
@@ -24,14 +26,16 @@ module dmsc_snoop_engine #(
     output [        `DMSC_LA_W-1:0] m_snp_la,
 
     // EVENTS
-    output [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_snoop_sent
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_snoop_sent,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_broadcast_sent,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1):0] event_back_invalidate_sent
 );
 
   localparam TRACKER_W = $clog2(TRACKERS);
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam COUNT_W = HOST_W + 1;
   localparam LA_W = `DMSC_LA_W;
-  localparam JOB_W = HOSTS + LA_W + 1 + TRACKER_W;
+  localparam JOB_W = 2 + HOSTS + LA_W + 1 + TRACKER_W;
   localparam LEVEL_W = $clog2(TRACKERS + 1);
 
   // JOB QUEUE
@@ -51,18 +55,22 @@ module dmsc_snoop_engine #(
       .WIDTH(JOB_W),
       .DEPTH(TRACKERS)
   ) u_queue (
-      .clk    (clk),
-      .rst    (rst),
+      .clk(clk),
+      .rst(rst),
       .s_valid(job_push),
       .s_ready(queue_ready),
-      .s_data ({s_job_targets, s_job_la, s_job_op, s_job_tracker}),
+      .s_data({
+        s_job_broadcast, s_job_back_invalidate, s_job_targets, s_job_la, s_job_op, s_job_tracker
+      }),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
-      .m_data (queue_data),
-      .level  (queue_level)
+      .m_data(queue_data),
+      .level(queue_level)
   );
 
-  wire [HOSTS-1:0] queue_targets = queue_data[JOB_W-1-:HOSTS];
+  wire queue_broadcast = queue_data[JOB_W-1];
+  wire queue_back_invalidate = queue_data[JOB_W-2];
+  wire [HOSTS-1:0] queue_targets = queue_data[JOB_W-3-:HOSTS];
   wire [LA_W-1:0] queue_la = queue_data[TRACKER_W+1+:LA_W];
   wire queue_op = queue_data[TRACKER_W];
   wire [TRACKER_W-1:0] queue_tracker = queue_data[TRACKER_W-1:0];
@@ -71,6 +79,8 @@ module dmsc_snoop_engine #(
   // The target mask is zero in an empty slot, so the mask alone says who still needs a snoop.
   reg head_valid_reg;
   reg head_op_reg;
+  reg head_broadcast_reg;
+  reg head_back_invalidate_reg;
   reg [TRACKER_W-1:0] head_tracker_reg;
   reg [LA_W-1:0] head_la_reg;
   reg [HOSTS-1:0] head_targets_reg;
@@ -110,16 +120,21 @@ module dmsc_snoop_engine #(
 
   always @(posedge clk) begin
     if (!head_live && queue_valid) begin
-      head_op_reg      <= queue_op;
-      head_tracker_reg <= queue_tracker;
-      head_la_reg      <= queue_la;
+      head_op_reg              <= queue_op;
+      head_broadcast_reg       <= queue_broadcast;
+      head_back_invalidate_reg <= queue_back_invalidate;
+      head_tracker_reg         <= queue_tracker;
+      head_la_reg              <= queue_la;
     end
   end
 
-  // SNOOP COUNT
-  // The count is registered, so the event trails the snoops by one cycle.
+  // SNOOP COUNTS
+  // The counts are registered, so the events trail the snoops by one cycle. One job is sent
+  // at a time, so the broadcast and back-invalidation counts are the total or zero.
   reg [COUNT_W-1:0] sent_count;
   reg [COUNT_W-1:0] event_count_reg;
+  reg [COUNT_W-1:0] broadcast_count_reg;
+  reg [COUNT_W-1:0] back_invalidate_count_reg;
   integer host;
 
   always @* begin
@@ -131,12 +146,18 @@ module dmsc_snoop_engine #(
 
   always @(posedge clk) begin
     if (rst) begin
-      event_count_reg <= {COUNT_W{1'b0}};
+      event_count_reg           <= {COUNT_W{1'b0}};
+      broadcast_count_reg       <= {COUNT_W{1'b0}};
+      back_invalidate_count_reg <= {COUNT_W{1'b0}};
     end else begin
-      event_count_reg <= sent_count;
+      event_count_reg           <= sent_count;
+      broadcast_count_reg       <= head_broadcast_reg ? sent_count : {COUNT_W{1'b0}};
+      back_invalidate_count_reg <= head_back_invalidate_reg ? sent_count : {COUNT_W{1'b0}};
     end
   end
 
-  assign event_snoop_sent = event_count_reg;
+  assign event_snoop_sent           = event_count_reg;
+  assign event_broadcast_sent       = broadcast_count_reg;
+  assign event_back_invalidate_sent = back_invalidate_count_reg;
 
 endmodule

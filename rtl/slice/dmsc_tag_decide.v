@@ -21,6 +21,9 @@ module dmsc_tag_decide #(
     input                                         op_record_valid,
     input [                 $clog2(DIR_WAYS)-1:0] op_record_way,
     input                                         merge,
+    input                                         refetch,
+    input                                         probe,
+    input [                            HOSTS-1:0] live,
     input [                            HOSTS-1:0] host_enable,
     input [                 $clog2(DIR_WAYS)-1:0] rotate,
 
@@ -49,6 +52,7 @@ module dmsc_tag_decide #(
     input [                    DIR_WAYS*POINTER_W-1:0] dir_pointers_corrected,
     input [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag_corrected,
     input [                              DIR_WAYS-1:0] dir_recorded,
+    input [                              DIR_WAYS-1:0] dir_held,
 
     // TRACKER DECISION
     output reg                          replay,
@@ -68,14 +72,22 @@ module dmsc_tag_decide #(
     output reg                          ack,
     output reg                          record_valid,
     output reg [  $clog2(DIR_WAYS)-1:0] record_way,
+    output reg                          probe_start,
     output reg                          pending_valid,
     output reg [$clog2(CACHE_WAYS)-1:0] pending_way,
 
     // DIRECTORY EVICTION
-    output reg                  evict_alloc,
-    output     [`DMSC_LA_W-1:0] evict_la,
-    output     [     HOSTS-1:0] evict_targets,
-    output                      evict_broadcast,
+    output reg                        evict_alloc,
+    output reg                        evict_defer,
+    output     [      `DMSC_LA_W-1:0] evict_la,
+    output     [$clog2(DIR_WAYS)-1:0] evict_way,
+    output     [           HOSTS-1:0] evict_targets,
+    output                            evict_broadcast,
+
+    // DEFERRED EVICTION
+    output reg                        defer,
+    output reg                        reserve,
+    output     [$clog2(DIR_WAYS)-1:0] reserve_way,
 
     // ROWS TO WRITE AT P4
     output reg                                                  cache_write,
@@ -133,7 +145,7 @@ module dmsc_tag_decide #(
     input [CWAY_W-1:0] way_index;
     reg [CWAY_W+3:0] wide;
     begin
-      wide      = {4'd0, way_index};
+      wide    = {4'd0, way_index};
       log_way = wide[3:0];
     end
   endfunction
@@ -259,7 +271,61 @@ module dmsc_tag_decide #(
   );
 
 
+  // P3 DEFERRED EVICTION
+  wire              defer_found;
+  wire [DWAY_W-1:0] defer_way;
+  wire              held_live;
+  wire [ HOSTS-1:0] held_targets;
+  wire              held_broadcast;
+
+  dmsc_directory_defer #(
+      .HOSTS   (HOSTS),
+      .POINTERS(POINTERS),
+      .DIR_WAYS(DIR_WAYS)
+  ) u_defer (
+      .way_match      (dir_match),
+      .way_state      (dir_state),
+      .way_pointers   (dir_pointers),
+      .way_state_error(dir_state_double),
+      .way_recorded   (dir_recorded),
+      .way_held       (dir_held),
+      .rotate         (rotate),
+      .host_enable    (host_enable),
+      .defer_found    (defer_found),
+      .defer_way      (defer_way),
+      .held_way       (op_record_way),
+      .held_live      (held_live),
+      .held_targets   (held_targets),
+      .held_broadcast (held_broadcast)
+  );
+
+  // P3 OVERFLOW PROBE
+  // The probe reads corrected pointers, since a second pass takes no directory replay.
+  wire                 probe_found;
+  wire [    HOSTS-1:0] probe_named;
+  wire [ DSTATE_W-1:0] probe_state;
+  wire [POINTER_W-1:0] probe_pointers;
+
+  dmsc_directory_probe #(
+      .HOSTS   (HOSTS),
+      .POINTERS(POINTERS),
+      .DIR_WAYS(DIR_WAYS)
+  ) u_probe (
+      .op_host        (host),
+      .way_match      (dir_match),
+      .way_state      (dir_state),
+      .way_pointers   (dir_pointers_corrected),
+      .way_state_error(dir_state_double),
+      .start          (probe_found),
+      .named          (probe_named),
+      .record_way     (op_record_way),
+      .live           (live),
+      .next_state     (probe_state),
+      .next_pointers  (probe_pointers)
+  );
+
   // P3 DECISION
+  reg dir_direct;  // the row is written here, not from the directory's next entry
   wire op_read_shared = (op == `DMSC_REQ_READ_SHARED);
   wire op_read_own = (op == `DMSC_REQ_READ_OWN);
   wire op_read_once = (op == `DMSC_REQ_READ_ONCE);
@@ -290,6 +356,11 @@ module dmsc_tag_decide #(
     pending_valid    = 1'b0;
     pending_way      = hit_way;
     evict_alloc      = 1'b0;
+    evict_defer      = 1'b0;
+    probe_start      = 1'b0;
+    dir_direct       = 1'b0;
+    defer            = 1'b0;
+    reserve          = 1'b0;
     allocate         = 1'b0;
     cache_write      = 1'b0;
     cache_keep       = {CACHE_WAYS{1'b0}};
@@ -359,6 +430,23 @@ module dmsc_tag_decide #(
           ERROR_TAG_FATAL : bad_state_found ? ERROR_STATE : (|cache_fix) ? ERROR_TAG_CORRECTED :
           ERROR_DIR_CORRECTED;
       ecc_way = log_way(bad_state_way);
+    end else if (first_pass && evict) begin
+      // DEFERRED EVICTION
+      // The eviction tracker reached the head of the victim line's chain. It evicts the
+      // entry in its held way and reserves the way for the request that waits on it.
+      // The line's entry in another way stays recorded, so the way reserved here is never
+      // handed to the line's later requests.
+      targets       = held_live ? held_targets : {HOSTS{1'b0}};
+      dir_row_write = held_live;
+      record_valid  = dir_record_valid & (dir_record_way != op_record_way);
+      record_way    = dir_record_way;
+      reserve       = 1'b1;
+      dir_direct    = 1'b1;
+      if (held_live) begin
+        dir_keep[op_record_way] = 1'b0;
+        dir_state_row[op_record_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
+        dir_pointers_row[op_record_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
+      end
     end else if (first_pass && !evict && dir_state_error) begin
       // DIRECTORY STATE LOST
       // Every enabled host is invalidated, the entry goes to I, and the request runs again.
@@ -368,8 +456,15 @@ module dmsc_tag_decide #(
       record_valid  = dir_record_valid;
       record_way    = dir_record_way;
       ecc_type      = ERROR_STATE;
+    end else if (first_pass && !evict && dir_no_way && defer_found) begin
+      // Every directory way is recorded. An eviction tracker joins the chosen way's chain,
+      // and the request waits for it to reserve the way.
+      rerun       = 1'b1;
+      defer       = 1'b1;
+      evict_alloc = 1'b1;
+      evict_defer = 1'b1;
     end else if (first_pass && !evict && dir_no_way) begin
-      // Every directory way is held by an active chain. The pass is repeated until one frees.
+      // Every recorded way is already held by a deferred eviction. The pass is repeated.
       replay = 1'b1;
     end else if (first_pass && !evict) begin
       // FIRST PASS
@@ -380,6 +475,15 @@ module dmsc_tag_decide #(
       record_way    = dir_record_way;
       evict_alloc   = dir_evict_valid;
 
+      // An overflow probe keeps the full entry until its second pass, snoops the named
+      // hosts with SnpData and answers the read at once.
+      if (op_read_shared && probe_found) begin
+        targets       = probe_named;
+        snoop_data    = 1'b1;
+        dir_row_write = 1'b0;
+        probe_start   = 1'b1;
+      end
+
       if (op_read) begin
         read_data = 1'b1;
         ack = op_read_shared | op_read_own;
@@ -388,7 +492,7 @@ module dmsc_tag_decide #(
           hit_event = 1'b1;
           cmd_valid = 1'b1;
           ctx_read = 1'b1;
-          bypass_ok = (dir_targets == {HOSTS{1'b0}});
+          bypass_ok = (dir_targets == {HOSTS{1'b0}}) | probe_start;
           cache_write = 1'b1;
         end else begin
           miss_event = 1'b1;
@@ -454,6 +558,25 @@ module dmsc_tag_decide #(
         rsp_op    = `DMSC_RSPO_ERROR;
       end
 
+    end else if (!first_pass && (refetch || probe)) begin
+      // CLEAN LINE REFETCH
+      // The way is invalidated and the line is read from memory into the line buffer only.
+      if (refetch) begin
+        fill = 1'b1;
+        if (hit_found) begin
+          cache_write = 1'b1;
+          cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
+        end
+      end
+      // PROBE RESULT
+      // Live named hosts and the requester go back as pointers, or the entry goes to broadcast.
+      if (probe) begin
+        dir_row_write = 1'b1;
+        dir_direct = 1'b1;
+        dir_keep[op_record_way] = 1'b0;
+        dir_state_row[op_record_way*DSTATE_W+:DSTATE_W] = probe_state;
+        dir_pointers_row[op_record_way*POINTER_W+:POINTER_W] = probe_pointers;
+      end
     end else if (!first_pass) begin
       // UPDATE PASS
       // Dirty snoop data or a whole WriteBack line goes into the cache. Merged writes that
@@ -493,7 +616,7 @@ module dmsc_tag_decide #(
     end
 
     // The directory entry of a first pass, also after a lost state.
-    if (!ecc_replay && dir_row_write) begin
+    if (!ecc_replay && dir_row_write && !dir_direct) begin
       dir_keep[dir_write_way] = 1'b0;
       dir_state_row[dir_write_way*DSTATE_W+:DSTATE_W] = dir_write_state;
       dir_pointers_row[dir_write_way*POINTER_W+:POINTER_W] = dir_write_pointers;
@@ -501,9 +624,11 @@ module dmsc_tag_decide #(
     end
   end
 
-  assign broadcast = dir_broadcast & ~replay;
-  assign evict_la = {dir_tag[dir_evict_way*DTAG_W+:DTAG_W], dir_set};
-  assign evict_targets = dir_evict_targets;
-  assign evict_broadcast = dir_evict_broadcast;
+  assign broadcast = (reserve ? (held_live & held_broadcast) : dir_broadcast) & ~replay;
+  assign evict_way = evict_defer ? defer_way : dir_evict_way;
+  assign evict_la = {dir_tag[evict_way*DTAG_W+:DTAG_W], dir_set};
+  assign evict_targets = evict_defer ? {HOSTS{1'b0}} : dir_evict_targets;
+  assign evict_broadcast = dir_evict_broadcast & ~evict_defer;
+  assign reserve_way = op_record_way;
 
 endmodule

@@ -33,6 +33,9 @@ module dmsc_tag_pipe #(
     input                                          s_cont_record_valid,
     input  [                 $clog2(DIR_WAYS)-1:0] s_cont_record_way,
     input                                          s_cont_merge,
+    input                                          s_cont_refetch,
+    input                                          s_cont_probe,
+    input  [                            HOSTS-1:0] s_cont_live,
 
     // MAINTENANCE SHARE
     input                         s_maint_valid,
@@ -62,6 +65,7 @@ module dmsc_tag_pipe #(
     input  [$clog2(TRACKERS)-1:0] p2_chain_index,
     input  [      CACHE_WAYS-1:0] p2_cache_pending,
     input  [        DIR_WAYS-1:0] p2_dir_recorded,
+    input  [        DIR_WAYS-1:0] p2_dir_held,
 
     // ORDERING AT P2
     output                        order_valid,
@@ -90,12 +94,18 @@ module dmsc_tag_pipe #(
     output [  $clog2(DIR_WAYS)-1:0] dec_record_way,
     output                          dec_pending_valid,
     output [$clog2(CACHE_WAYS)-1:0] dec_pending_way,
+    output                          dec_defer,
+    output                          dec_probe,
+    output                          dec_reserve,
+    output [  $clog2(DIR_WAYS)-1:0] dec_reserve_way,
 
     // EVICTION TRACKER ALLOCATION AT P4
     output                        evict_alloc_valid,
     output [$clog2(TRACKERS)-1:0] evict_alloc_index,
     output [      `DMSC_LA_W-1:0] evict_alloc_la,
     output [           HOSTS-1:0] evict_alloc_targets,
+    output                        evict_alloc_defer,
+    output [$clog2(DIR_WAYS)-1:0] evict_alloc_way,
 
     // SNOOP JOB AT P4
     output                        m_job_valid,
@@ -103,6 +113,8 @@ module dmsc_tag_pipe #(
     output                        m_job_op,
     output [      `DMSC_LA_W-1:0] m_job_la,
     output [           HOSTS-1:0] m_job_targets,
+    output                        m_job_broadcast,
+    output                        m_job_back_invalidate,
 
     // MISS AT P4
     output                        m_miss_valid,
@@ -133,6 +145,7 @@ module dmsc_tag_pipe #(
     output                          p6_done_valid,
     output [  $clog2(TRACKERS)-1:0] p6_done_tracker,
     output                          p6_data_valid,
+    output                          p6_refetch,
     output                          p6_bypass,
     output [      `DMSC_LINE_W-1:0] p6_data,
     output [  `DMSC_LINE_WORDS-1:0] p6_poison,
@@ -151,8 +164,6 @@ module dmsc_tag_pipe #(
     // EVENTS AND ERRORS
     output        event_hit,
     output        event_miss,
-    output        event_broadcast,
-    output        event_back_invalidate,
     output        event_evict,
     output        error_valid,
     output [ 3:0] error_type,
@@ -240,6 +251,9 @@ module dmsc_tag_pipe #(
   reg                  p1_record_valid_reg;
   reg  [   DWAY_W-1:0] p1_record_way_reg;
   reg                  p1_merge_reg;
+  reg                  p1_refetch_reg;
+  reg                  p1_probe_reg;
+  reg  [    HOSTS-1:0] p1_live_reg;
   reg                  p1_evict_claim_reg;
 
   reg                  p2_valid_reg;
@@ -253,6 +267,9 @@ module dmsc_tag_pipe #(
   reg                  p2_record_valid_reg;
   reg  [   DWAY_W-1:0] p2_record_way_reg;
   reg                  p2_merge_reg;
+  reg                  p2_refetch_reg;
+  reg                  p2_probe_reg;
+  reg  [    HOSTS-1:0] p2_live_reg;
   reg                  p2_evict_claim_reg;
 
   reg                  p3_valid_reg;
@@ -266,6 +283,9 @@ module dmsc_tag_pipe #(
   reg                  p3_record_valid_reg;
   reg  [   DWAY_W-1:0] p3_record_way_reg;
   reg                  p3_merge_reg;
+  reg                  p3_refetch_reg;
+  reg                  p3_probe_reg;
+  reg  [    HOSTS-1:0] p3_live_reg;
   reg                  p3_evict_claim_reg;
 
   reg                  p4_valid_reg;
@@ -387,6 +407,9 @@ module dmsc_tag_pipe #(
         p1_record_valid_reg <= s_cont_record_valid;
         p1_record_way_reg   <= s_cont_record_way;
         p1_merge_reg        <= s_cont_merge;
+        p1_refetch_reg      <= s_cont_refetch;
+        p1_probe_reg        <= s_cont_probe;
+        p1_live_reg         <= s_cont_live;
         p1_evict_claim_reg  <= (s_cont_kind == KIND_FIRST) & ~s_cont_evict;
       end else if (pick_maint) begin
         p1_kind_reg         <= KIND_FIRST;
@@ -399,6 +422,9 @@ module dmsc_tag_pipe #(
         p1_record_valid_reg <= 1'b0;
         p1_record_way_reg   <= {DWAY_W{1'b0}};
         p1_merge_reg        <= 1'b0;
+        p1_refetch_reg      <= 1'b0;
+        p1_probe_reg        <= 1'b0;
+        p1_live_reg         <= {HOSTS{1'b0}};
         p1_evict_claim_reg  <= 1'b1;
       end else begin
         p1_kind_reg         <= KIND_FIRST;
@@ -411,6 +437,9 @@ module dmsc_tag_pipe #(
         p1_record_valid_reg <= 1'b0;
         p1_record_way_reg   <= {DWAY_W{1'b0}};
         p1_merge_reg        <= 1'b0;
+        p1_refetch_reg      <= 1'b0;
+        p1_probe_reg        <= 1'b0;
+        p1_live_reg         <= {HOSTS{1'b0}};
         p1_evict_claim_reg  <= 1'b1;
       end
     end
@@ -533,6 +562,9 @@ module dmsc_tag_pipe #(
       p2_record_valid_reg <= p1_record_valid_reg;
       p2_record_way_reg   <= p1_record_way_reg;
       p2_merge_reg        <= p1_merge_reg;
+      p2_refetch_reg      <= p1_refetch_reg;
+      p2_probe_reg        <= p1_probe_reg;
+      p2_live_reg         <= p1_live_reg;
       p2_evict_claim_reg  <= p1_evict_claim_reg;
     end
   end
@@ -570,6 +602,7 @@ module dmsc_tag_pipe #(
   reg [ DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_corrected_reg;
   reg [    DIR_WAYS*DTAG_W-1:0] p3_dir_tag_corrected_reg;
   reg [           DIR_WAYS-1:0] p3_dir_recorded_reg;
+  reg [           DIR_WAYS-1:0] p3_dir_held_reg;
   reg [                    7:0] p3_syndrome_reg;
 
   always @(posedge clk) begin
@@ -592,6 +625,9 @@ module dmsc_tag_pipe #(
       p3_record_valid_reg           <= p2_record_valid_reg;
       p3_record_way_reg             <= p2_record_way_reg;
       p3_merge_reg                  <= p2_merge_reg;
+      p3_refetch_reg                <= p2_refetch_reg;
+      p3_probe_reg                  <= p2_probe_reg;
+      p3_live_reg                   <= p2_live_reg;
       p3_evict_claim_reg            <= p2_evict_claim_reg;
       p3_cache_match_reg            <= arr_cache_match;
       p3_cache_valid_reg            <= arr_cache_valid;
@@ -615,6 +651,7 @@ module dmsc_tag_pipe #(
       p3_dir_pointers_corrected_reg <= arr_dir_pointers_corrected;
       p3_dir_tag_corrected_reg      <= arr_dir_tag_corrected;
       p3_dir_recorded_reg           <= p2_dir_recorded;
+      p3_dir_held_reg               <= p2_dir_held;
       p3_syndrome_reg               <= arr_syndrome;
     end
   end
@@ -642,6 +679,12 @@ module dmsc_tag_pipe #(
   wire                           pending_valid;
   wire [             CWAY_W-1:0] pending_way;
   wire                           evict_alloc;
+  wire                           evict_defer;
+  wire [             DWAY_W-1:0] evict_way;
+  wire                           defer;
+  wire                           probe_start;
+  wire                           way_reserve;
+  wire [             DWAY_W-1:0] reserve_way;
   wire [               LA_W-1:0] evict_la;
   wire [              HOSTS-1:0] evict_targets;
   wire                           evict_broadcast;
@@ -687,6 +730,9 @@ module dmsc_tag_pipe #(
       .op_record_valid       (p3_record_valid_reg),
       .op_record_way         (p3_record_way_reg),
       .merge                 (p3_merge_reg),
+      .refetch               (p3_refetch_reg),
+      .probe                 (p3_probe_reg),
+      .live                  (p3_live_reg),
       .host_enable           (host_enable),
       .rotate                (rotate_reg),
       .cache_match           (p3_cache_match_reg),
@@ -711,6 +757,7 @@ module dmsc_tag_pipe #(
       .dir_pointers_corrected(p3_dir_pointers_corrected_reg),
       .dir_tag_corrected     (p3_dir_tag_corrected_reg),
       .dir_recorded          (p3_dir_recorded_reg),
+      .dir_held              (p3_dir_held_reg),
       .replay                (replay),
       .rerun                 (rerun),
       .targets               (targets),
@@ -731,6 +778,12 @@ module dmsc_tag_pipe #(
       .pending_valid         (pending_valid),
       .pending_way           (pending_way),
       .evict_alloc           (evict_alloc),
+      .evict_defer           (evict_defer),
+      .evict_way             (evict_way),
+      .defer                 (defer),
+      .probe_start           (probe_start),
+      .reserve               (way_reserve),
+      .reserve_way           (reserve_way),
       .evict_la              (evict_la),
       .evict_targets         (evict_targets),
       .evict_broadcast       (evict_broadcast),
@@ -812,6 +865,13 @@ module dmsc_tag_pipe #(
   reg                       p4_pending_valid_reg;
   reg [         CWAY_W-1:0] p4_pending_way_reg;
   reg                       p4_evict_alloc_reg;
+  reg                       p4_evict_defer_reg;
+  reg [         DWAY_W-1:0] p4_evict_way_reg;
+  reg                       p4_defer_reg;
+  reg                       p4_probe_reg;
+  reg                       p4_reserve_reg;
+  reg [         DWAY_W-1:0] p4_reserve_way_reg;
+  reg                       p4_op_evict_reg;
   reg [           LA_W-1:0] p4_evict_la_reg;
   reg [          HOSTS-1:0] p4_evict_targets_reg;
   reg                       p4_evict_broadcast_reg;
@@ -865,6 +925,13 @@ module dmsc_tag_pipe #(
       p4_pending_valid_reg   <= pending_valid;
       p4_pending_way_reg     <= pending_way;
       p4_evict_alloc_reg     <= evict_alloc;
+      p4_evict_defer_reg     <= evict_defer;
+      p4_evict_way_reg       <= evict_way;
+      p4_defer_reg           <= defer;
+      p4_probe_reg           <= probe_start;
+      p4_reserve_reg         <= way_reserve;
+      p4_reserve_way_reg     <= reserve_way;
+      p4_op_evict_reg        <= p3_evict_reg;
       p4_evict_la_reg        <= evict_la;
       p4_evict_targets_reg   <= evict_targets;
       p4_evict_broadcast_reg <= evict_broadcast;
@@ -928,6 +995,10 @@ module dmsc_tag_pipe #(
   assign dec_kind = p4_kind_reg;
   assign dec_replay = p4_replay_reg;
   assign dec_rerun = p4_rerun_reg;
+  assign dec_defer = p4_defer_reg & ~p4_replay_reg;
+  assign dec_probe = p4_probe_reg & ~p4_replay_reg;
+  assign dec_reserve = p4_reserve_reg & ~p4_replay_reg;
+  assign dec_reserve_way = p4_reserve_way_reg;
   assign dec_snoop_targets = p4_targets_reg;
   assign dec_fill = p4_fill_reg;
   assign dec_read_data = p4_read_data_reg;
@@ -948,12 +1019,16 @@ module dmsc_tag_pipe #(
   assign evict_alloc_index = evict_index;
   assign evict_alloc_la = p4_evict_la_reg;
   assign evict_alloc_targets = p4_evict_targets_reg;
+  assign evict_alloc_defer = p4_evict_defer_reg;
+  assign evict_alloc_way = p4_evict_way_reg;
 
   assign m_job_valid = own_job | evict_job;
   assign m_job_tracker = own_job ? p4_tracker_reg : evict_index;
   assign m_job_op = own_job ? (p4_snoop_data_reg ? `DMSC_SNP_DATA : `DMSC_SNP_INV) : `DMSC_SNP_INV;
   assign m_job_la = own_job ? p4_la_reg : p4_evict_la_reg;
   assign m_job_targets = own_job ? p4_targets_reg : p4_evict_targets_reg;
+  assign m_job_broadcast = own_job ? p4_broadcast_reg : p4_evict_broadcast_reg;
+  assign m_job_back_invalidate = ~own_job | p4_op_evict_reg;
 
   assign m_miss_valid = p4_valid_reg & p4_fill_reg;
   assign m_miss_tracker = p4_tracker_reg;
@@ -1057,10 +1132,15 @@ module dmsc_tag_pipe #(
   end
 
   // P6 RESULTS
+  // A read that finds a double-bit error on a clean line drops the data, and its tracker
+  // takes a refetch pass that invalidates the way and reads the line from memory.
+  wire refetch_now = p6_valid_reg & p6_read_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
+
   assign p6_done_valid = p6_valid_reg;
   assign p6_done_tracker = p6_tracker_reg;
-  assign p6_data_valid = p6_valid_reg & p6_read_reg;
-  assign p6_bypass = p6_bypass_ok_reg;
+  assign p6_data_valid = p6_valid_reg & p6_read_reg & ~refetch_now;
+  assign p6_refetch = refetch_now;
+  assign p6_bypass = p6_bypass_ok_reg & ~refetch_now;
   assign p6_data = s_rd_data;
   assign p6_poison = array_poison;
 
@@ -1080,8 +1160,6 @@ module dmsc_tag_pipe #(
   // EVENTS
   assign event_hit = p4_valid_reg & p4_hit_event_reg;
   assign event_miss = p4_valid_reg & p4_miss_event_reg;
-  assign event_broadcast = (own_job & p4_broadcast_reg) | (evict_job & p4_evict_broadcast_reg);
-  assign event_back_invalidate = evict_job;
   assign event_evict = p4_valid_reg & p4_evict_event_reg;
 
   // ERRORS

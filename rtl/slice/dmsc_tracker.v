@@ -82,6 +82,9 @@ module dmsc_tracker #(
     output                                         m_cont_record_valid,
     output [                 $clog2(DIR_WAYS)-1:0] m_cont_record_way,
     output                                         m_cont_merge,
+    output                                         m_cont_refetch,
+    output                                         m_cont_probe,
+    output [                            HOSTS-1:0] m_cont_live,
 
     // ADDRESS COMPARE, P1 TO P2
     input                         p1_valid,
@@ -90,6 +93,7 @@ module dmsc_tracker #(
     output [$clog2(TRACKERS)-1:0] p2_chain_index,
     output [      CACHE_WAYS-1:0] p2_cache_pending,
     output [        DIR_WAYS-1:0] p2_dir_recorded,
+    output [        DIR_WAYS-1:0] p2_dir_held,
 
     // ORDERING AT P2
     input                        order_valid,
@@ -118,16 +122,23 @@ module dmsc_tracker #(
     input  [  $clog2(DIR_WAYS)-1:0] dec_record_way,
     input                           dec_pending_valid,
     input  [$clog2(CACHE_WAYS)-1:0] dec_pending_way,
+    input                           dec_defer,
+    input                           dec_probe,
+    input                           dec_reserve,
+    input  [  $clog2(DIR_WAYS)-1:0] dec_reserve_way,
     input                           evict_alloc_valid,
     input  [  $clog2(TRACKERS)-1:0] evict_alloc_index,
     input  [        `DMSC_LA_W-1:0] evict_alloc_la,
     input  [             HOSTS-1:0] evict_alloc_targets,
+    input                           evict_alloc_defer,
+    input  [  $clog2(DIR_WAYS)-1:0] evict_alloc_way,
     output [    EVICT_TRACKERS-1:0] evict_free,
 
     // P6
     input                        p6_done_valid,
     input [$clog2(TRACKERS)-1:0] p6_done_tracker,
     input                        p6_data_valid,
+    input                        p6_refetch,
     input                        bypass_sent,
 
     // SEND SCHEDULER
@@ -189,6 +200,12 @@ module dmsc_tracker #(
   wire [TRACKERS-1:0] ready_first;
   wire [TRACKERS-1:0] ready_update;
   wire [TRACKERS-1:0] merge;
+  wire [TRACKERS-1:0] refetch;
+  wire [TRACKERS-1:0] probe;
+  wire [TRACKERS*HOSTS-1:0] live;
+  wire [TRACKERS-1:0] hold_valid;
+  wire [TRACKERS-1:0] wait_reserve;
+  wire [TRACKERS*DWAY_W-1:0] hold_way;
   wire [TRACKERS-1:0] record_valid;
   wire [TRACKERS-1:0] pending_valid;
   wire [TRACKERS-1:0] expect_snoop_data;
@@ -295,16 +312,21 @@ module dmsc_tracker #(
 
   wire cand_update = ready_update[cand_reg];
 
-  assign m_cont_valid        = cand_valid_reg & cont_request[cand_reg];
-  assign m_cont_tracker      = cand_reg;
-  assign m_cont_kind         = cand_update ? KIND_UPDATE : KIND_FIRST;
-  assign m_cont_op           = op[cand_reg*OP_W+:OP_W];
-  assign m_cont_evict        = (cand_reg >= REQUEST_POOL[TRACKER_W-1:0]);
-  assign m_cont_host         = host[cand_reg*HOST_W+:HOST_W];
-  assign m_cont_la           = la[cand_reg*LA_W+:LA_W];
-  assign m_cont_record_valid = record_valid[cand_reg];
-  assign m_cont_record_way   = record_way[cand_reg*DWAY_W+:DWAY_W];
-  assign m_cont_merge        = merge[cand_reg];
+  assign m_cont_valid = cand_valid_reg & cont_request[cand_reg];
+  assign m_cont_tracker = cand_reg;
+  assign m_cont_kind = cand_update ? KIND_UPDATE : KIND_FIRST;
+  assign m_cont_op = op[cand_reg*OP_W+:OP_W];
+  assign m_cont_evict = (cand_reg >= REQUEST_POOL[TRACKER_W-1:0]);
+  assign m_cont_host = host[cand_reg*HOST_W+:HOST_W];
+  assign m_cont_la = la[cand_reg*LA_W+:LA_W];
+  // A deferred eviction passes its held way in place of a record.
+  assign m_cont_record_valid = record_valid[cand_reg] | hold_valid[cand_reg];
+  assign m_cont_record_way   = hold_valid[cand_reg] ? hold_way[cand_reg*DWAY_W+:DWAY_W] :
+      record_way[cand_reg*DWAY_W+:DWAY_W];
+  assign m_cont_merge = merge[cand_reg];
+  assign m_cont_refetch = refetch[cand_reg];
+  assign m_cont_probe = probe[cand_reg];
+  assign m_cont_live = live[cand_reg*HOSTS+:HOSTS];
 
   // ADDRESS COMPARE
   // Equality is registered at P1 and qualified with the current chain and record state at
@@ -328,13 +350,20 @@ module dmsc_tracker #(
   wire [  TRACKERS-1:0] chain_match = line_equal_reg & chained & tail & ~fresh;
   wire [  TRACKERS-1:0] pending_match = cache_set_equal_reg & pending_valid & ~fresh;
   wire [  TRACKERS-1:0] record_match = dir_set_equal_reg & record_valid & ~fresh;
+  // A held way stays open only to the victim line that the eviction tracker is ordered on.
+  wire [  TRACKERS-1:0] hold_match = dir_set_equal_reg & hold_valid & ~fresh;
+  wire [  TRACKERS-1:0] hold_other = hold_match & ~line_equal_reg;
   reg  [CACHE_WAYS-1:0] pending_mask;
   reg  [  DIR_WAYS-1:0] record_mask;
+  reg  [  DIR_WAYS-1:0] held_mask;
+  reg  [  DIR_WAYS-1:0] held_other_mask;
   reg  [ TRACKER_W-1:0] chain_index;
 
   always @* begin
     pending_mask = {CACHE_WAYS{1'b0}};
     record_mask  = {DIR_WAYS{1'b0}};
+    held_mask    = {DIR_WAYS{1'b0}};
+    held_other_mask = {DIR_WAYS{1'b0}};
     chain_index  = {TRACKER_W{1'b0}};
     for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
       if (pending_match[entry]) begin
@@ -345,14 +374,46 @@ module dmsc_tracker #(
         record_mask = record_mask |
             ({{(DIR_WAYS - 1) {1'b0}}, 1'b1} << record_way[entry*DWAY_W+:DWAY_W]);
       end
+      if (hold_match[entry]) begin
+        held_mask = held_mask | ({{(DIR_WAYS - 1) {1'b0}}, 1'b1} << hold_way[entry*DWAY_W+:DWAY_W]);
+      end
+      if (hold_other[entry]) begin
+        held_other_mask = held_other_mask |
+            ({{(DIR_WAYS - 1) {1'b0}}, 1'b1} << hold_way[entry*DWAY_W+:DWAY_W]);
+      end
       if (chain_match[entry]) chain_index = chain_index | entry[TRACKER_W-1:0];
     end
   end
 
+  // VICTIM LINE TAIL AT P4
+  // A deferred eviction tracker joins the tail of its victim line's chain. The set conflict
+  // check keeps P2 ordering on that directory set out of this cycle.
+  wire [ TRACKERS-1:0] victim_tail_match;
+  reg  [TRACKER_W-1:0] victim_tail_index;
+
+  genvar compared;
+  generate
+    for (compared = 0; compared < TRACKERS; compared = compared + 1) begin : g_victim_tail
+      assign victim_tail_match[compared] = chained[compared] & tail[compared] &
+          (la[compared*LA_W+:LA_W] == evict_alloc_la);
+    end
+  endgenerate
+
+  always @* begin
+    victim_tail_index = {TRACKER_W{1'b0}};
+    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+      if (victim_tail_match[entry]) victim_tail_index = victim_tail_index | entry[TRACKER_W-1:0];
+    end
+  end
+
+  wire evict_join = evict_alloc_valid & evict_alloc_defer & (|victim_tail_match);
+  wire evict_handoff = complete[victim_tail_index];
+
   assign p2_chain_hit     = |chain_match;
   assign p2_chain_index   = chain_index;
   assign p2_cache_pending = pending_mask;
-  assign p2_dir_recorded  = record_mask;
+  assign p2_dir_recorded  = record_mask | held_other_mask;
+  assign p2_dir_held      = held_mask;
 
   // MESSAGE CHECKS
   // A message for a tracker that does not expect it from that host is dropped and reported.
@@ -399,8 +460,11 @@ module dmsc_tracker #(
       wire handoff_here = complete[order_predecessor];
       wire alloc_here = IS_EVICT ? (evict_alloc_valid & (evict_alloc_index == ID)) :
           (request_accept & (request_index == ID) & (index < REQUEST_POOL));
-      wire wake_here = waiting[index] & complete[prev];
-      wire [TRACKER_W-1:0] record_source = wake_here ? prev : order_predecessor;
+      // A request that waits on a deferred eviction wakes when that tracker reserves the way.
+      wire reserve_here = dec_valid & dec_reserve & (dec_tracker == prev);
+      wire wake_here = waiting[index] & (wait_reserve[index] ? reserve_here : complete[prev]);
+      wire [TRACKER_W-1:0] record_source = wake_here ? prev :
+          (alloc_here ? victim_tail_index : order_predecessor);
 
       dmsc_tracker_entry #(
           .HOSTS     (HOSTS),
@@ -422,7 +486,8 @@ module dmsc_tracker #(
           .order_join(order_join),
           .handoff(handoff_here),
           .predecessor(order_predecessor),
-          .joined_behind(order_valid & order_join & (order_predecessor == ID)),
+          .joined_behind((order_valid & order_join & (order_predecessor == ID)) |
+                         (evict_join & (victim_tail_index == ID))),
           .dec(dec_valid & (dec_tracker == ID)),
           .dec_kind(dec_kind),
           .dec_replay(dec_replay),
@@ -444,10 +509,21 @@ module dmsc_tracker #(
           .dec_pending_way(dec_pending_way),
           .p6_done(p6_done_valid & (p6_done_tracker == ID)),
           .p6_data(p6_data_valid & (p6_done_tracker == ID)),
+          .p6_refetch(p6_refetch & (p6_done_tracker == ID)),
           .bypass_sent(bypass_sent & (p6_done_tracker == ID)),
           .wake(wake_here),
-          .wake_record_valid(record_valid[record_source]),
-          .wake_record_way(record_way[record_source*DWAY_W+:DWAY_W]),
+          .wake_record_valid(wait_reserve[index] ? reserve_here : record_valid[record_source]),
+          .wake_record_way(wait_reserve[index] ? dec_reserve_way :
+                           record_way[record_source*DWAY_W+:DWAY_W]),
+          .alloc_defer(evict_alloc_defer),
+          .alloc_wait(evict_join & ~evict_handoff),
+          .alloc_handoff(evict_join & evict_handoff),
+          .alloc_prev(victim_tail_index),
+          .alloc_way(evict_alloc_way),
+          .dec_defer(dec_defer),
+          .dec_probe(dec_probe),
+          .snoop_shared(s_snprsp_shared),
+          .defer_prev(evict_alloc_index),
           .snoop_response(s_snprsp_valid & snoop_ok & (snoop_index == ID)),
           .snoop_host(s_snprsp_host[HOST_W-1:0]),
           .snoop_data_follows(snoop_data_follows),
@@ -474,6 +550,12 @@ module dmsc_tracker #(
           .ready_first(ready_first[index]),
           .ready_update(ready_update[index]),
           .merge(merge[index]),
+          .refetch(refetch[index]),
+          .probe(probe[index]),
+          .live(live[index*HOSTS+:HOSTS]),
+          .hold_valid(hold_valid[index]),
+          .hold_way(hold_way[index*DWAY_W+:DWAY_W]),
+          .wait_reserve(wait_reserve[index]),
           .send_data_ready(send_data_ready[index]),
           .send_rsp_ready(send_rsp_ready[index]),
           .feed_ready(feed_ready[index]),

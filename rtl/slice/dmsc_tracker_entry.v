@@ -18,6 +18,11 @@ module dmsc_tracker_entry #(
     input [                      `DMSC_RID_W-1:0] alloc_rid,
     input [                       `DMSC_LA_W-1:0] alloc_la,
     input [                            HOSTS-1:0] alloc_targets,
+    input                                         alloc_defer,
+    input                                         alloc_wait,
+    input                                         alloc_handoff,
+    input [                 $clog2(TRACKERS)-1:0] alloc_prev,
+    input [                 $clog2(DIR_WAYS)-1:0] alloc_way,
 
     // PIPELINE
     input                          issue,
@@ -45,8 +50,12 @@ module dmsc_tracker_entry #(
     input [  $clog2(DIR_WAYS)-1:0] dec_record_way,
     input                          dec_pending_valid,
     input [$clog2(CACHE_WAYS)-1:0] dec_pending_way,
+    input                          dec_defer,
+    input                          dec_probe,
+    input [  $clog2(TRACKERS)-1:0] defer_prev,
     input                          p6_done,
     input                          p6_data,
+    input                          p6_refetch,
     input                          bypass_sent,
 
     // WAKE
@@ -58,6 +67,7 @@ module dmsc_tracker_entry #(
     input                                         snoop_response,
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] snoop_host,
     input                                         snoop_data_follows,
+    input                                         snoop_shared,
     input                                         beat,
     input                                         beat_kind,
     input                                         beat_index,
@@ -86,6 +96,12 @@ module dmsc_tracker_entry #(
     output                                         ready_first,
     output                                         ready_update,
     output                                         merge,
+    output                                         refetch,
+    output                                         probe,
+    output [                            HOSTS-1:0] live,
+    output                                         hold_valid,
+    output [                 $clog2(DIR_WAYS)-1:0] hold_way,
+    output                                         wait_reserve,
     output                                         send_data_ready,
     output                                         send_rsp_ready,
     output                                         feed_ready,
@@ -115,6 +131,12 @@ module dmsc_tracker_entry #(
   localparam DWAY_W = $clog2(DIR_WAYS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
   localparam KIND_UPDATE = 1'b1;
+  localparam DEFERRABLE = (EVICT != 0);
+
+  // Deferred eviction fields apply to eviction trackers only.
+  wire defer_alloc = DEFERRABLE & alloc_defer;
+  wire defer_wait = DEFERRABLE & alloc_wait;
+  wire defer_handoff = DEFERRABLE & alloc_handoff;
 
   // REQUEST
   reg valid_reg;
@@ -132,12 +154,18 @@ module dmsc_tracker_entry #(
   reg [TRACKER_W-1:0] prev_reg;
   reg record_valid_reg;
   reg [DWAY_W-1:0] record_way_reg;
+  reg hold_valid_reg;  // deferred eviction holding its way for the victim line
+  reg [DWAY_W-1:0] hold_way_reg;
+  reg wait_reserve_reg;  // waiting for a deferred eviction to reserve a way
 
   // PASSES
   reg in_pipe_reg;
   reg first_reg;
   reg update_reg;
   reg merge_reg;
+  reg refetch_reg;  // clean line with a data error, read again from memory
+  reg probe_reg;  // overflow probe out, its result pass still to come
+  reg [HOSTS-1:0] live_reg;  // probed hosts that answered shared
 
   // SNOOPS
   reg [HOSTS-1:0] targets_reg;
@@ -189,7 +217,9 @@ module dmsc_tracker_entry #(
       ~read_reg & ~rsp_reg & ~ack_reg & ~data_leaving_reg & ~rsp_leaving_reg;
   assign ready_first = quiet & first_reg & settled;
   assign ready_update = quiet & update_reg & settled;
-  assign send_data_ready = valid_reg & read_reg & line_ready_reg & snoop_done & ~first_reg;
+  // The read of an overflow probe leaves at once, since the probe only thins the pointers.
+  assign send_data_ready = valid_reg & read_reg & line_ready_reg & (snoop_done | probe_reg) &
+      ~first_reg;
   assign send_rsp_ready = valid_reg & rsp_reg &
       (~rsp_after_reg | (settled & ~update_reg & ~in_pipe_reg));
   assign feed_ready = valid_reg & feed_reg & ~in_pipe_reg;
@@ -204,10 +234,14 @@ module dmsc_tracker_entry #(
       tail_reg          <= 1'b0;
       waiting_reg       <= 1'b0;
       record_valid_reg  <= 1'b0;
+      hold_valid_reg    <= 1'b0;
+      wait_reserve_reg  <= 1'b0;
       in_pipe_reg       <= 1'b0;
       first_reg         <= 1'b0;
       update_reg        <= 1'b0;
       merge_reg         <= 1'b0;
+      refetch_reg       <= 1'b0;
+      probe_reg         <= 1'b0;
       targets_reg       <= {HOSTS{1'b0}};
       snoop_data_reg    <= 1'b0;
       snoop_beats_reg   <= 2'b00;
@@ -237,13 +271,17 @@ module dmsc_tracker_entry #(
         new_reg           <= (EVICT == 0);
         chained_reg       <= (EVICT != 0);
         tail_reg          <= (EVICT != 0);
-        waiting_reg       <= 1'b0;
-        record_valid_reg  <= 1'b0;
+        waiting_reg       <= defer_wait;
+        record_valid_reg  <= defer_handoff & wake_record_valid;
+        hold_valid_reg    <= defer_alloc;
+        wait_reserve_reg  <= 1'b0;
         in_pipe_reg       <= 1'b0;
-        first_reg         <= (EVICT == 0);
+        first_reg         <= (EVICT == 0) | defer_alloc;
         update_reg        <= 1'b0;
         merge_reg         <= 1'b0;
-        targets_reg       <= (EVICT != 0) ? alloc_targets : {HOSTS{1'b0}};
+        refetch_reg       <= 1'b0;
+        probe_reg         <= 1'b0;
+        targets_reg       <= ((EVICT != 0) && !defer_alloc) ? alloc_targets : {HOSTS{1'b0}};
         snoop_data_reg    <= 1'b0;
         snoop_beats_reg   <= 2'b00;
         dirty_reg         <= 1'b0;
@@ -269,6 +307,8 @@ module dmsc_tracker_entry #(
         chained_reg       <= 1'b0;
         tail_reg          <= 1'b0;
         record_valid_reg  <= 1'b0;
+        hold_valid_reg    <= 1'b0;
+        wait_reserve_reg  <= 1'b0;
         pending_valid_reg <= 1'b0;
         dirty_reg         <= 1'b0;
       end else begin
@@ -285,7 +325,8 @@ module dmsc_tracker_entry #(
         end
         if (joined_behind) tail_reg <= 1'b0;
         if (wake) begin
-          waiting_reg <= 1'b0;
+          waiting_reg      <= 1'b0;
+          wait_reserve_reg <= 1'b0;
         end
         if ((wake || (order && order_join && handoff)) && wake_record_valid) begin
           record_valid_reg <= 1'b1;
@@ -294,7 +335,9 @@ module dmsc_tracker_entry #(
         // DECISION AT P4
         if (dec) begin
           if (dec_kind == KIND_UPDATE) begin
-            update_reg <= dec_replay;
+            update_reg  <= dec_replay;
+            refetch_reg <= refetch_reg & dec_replay;
+            probe_reg   <= probe_reg & dec_replay;
           end else begin
             first_reg <= dec_replay | dec_rerun;
           end
@@ -322,10 +365,25 @@ module dmsc_tracker_entry #(
             if (dec_ack) ack_reg <= 1'b1;
             record_valid_reg <= dec_record_valid;
             if (dec_pending_valid) pending_valid_reg <= 1'b1;
+            if (dec_kind != KIND_UPDATE) hold_valid_reg <= 1'b0;
+            if (dec_probe) begin
+              probe_reg  <= 1'b1;
+              update_reg <= 1'b1;
+              live_reg   <= {HOSTS{1'b0}};
+            end
+            if (dec_defer) begin
+              waiting_reg      <= 1'b1;
+              wait_reserve_reg <= 1'b1;
+            end
           end
         end
         if (p6_done) in_pipe_reg <= 1'b0;
         if (p6_data && !dirty_reg) line_ready_reg <= 1'b1;
+        // Dirty snoop data, if any arrives, replaces the refetch as the line's source.
+        if (p6_refetch && !dirty_reg) begin
+          refetch_reg <= 1'b1;
+          update_reg  <= 1'b1;
+        end
         if (bypass_sent) begin
           read_reg         <= 1'b0;
           data_leaving_reg <= 1'b1;
@@ -334,6 +392,7 @@ module dmsc_tracker_entry #(
         // SNOOP RESPONSES AND DATA
         if (snoop_response && snoop_bit) begin
           targets_reg[snoop_host] <= 1'b0;
+          if (probe_reg && snoop_shared) live_reg[snoop_host] <= 1'b1;
         end
         if (snoop_data_announced) begin
           snoop_data_reg <= 1'b1;
@@ -349,6 +408,7 @@ module dmsc_tracker_entry #(
           line_ready_reg  <= 1'b1;
           update_reg      <= 1'b1;
           merge_reg       <= 1'b0;
+          refetch_reg     <= 1'b0;
         end
 
         // WRITE DATA
@@ -398,8 +458,19 @@ module dmsc_tracker_entry #(
       rid_reg  <= alloc_rid;
       la_reg   <= alloc_la;
     end
-    if (order && order_join) prev_reg <= predecessor;
-    if (!complete && (wake || (order && order_join && handoff)) && wake_record_valid) begin
+    if (order && order_join) begin
+      prev_reg <= predecessor;
+    end else if (alloc && defer_wait) begin
+      prev_reg <= alloc_prev;
+    end else if (dec && !dec_replay && dec_defer) begin
+      prev_reg <= defer_prev;
+    end
+    if (alloc) begin
+      hold_way_reg <= alloc_way;
+    end
+    if (alloc && defer_handoff && wake_record_valid) begin
+      record_way_reg <= wake_record_way;
+    end else if (!complete && (wake || (order && order_join && handoff)) && wake_record_valid) begin
       record_way_reg <= wake_record_way;
     end else if (dec && !dec_replay && dec_record_valid) begin
       record_way_reg <= dec_record_way;
@@ -415,6 +486,12 @@ module dmsc_tracker_entry #(
   assign tail              = tail_reg;
   assign prev_index        = prev_reg;
   assign merge             = merge_reg;
+  assign refetch           = refetch_reg;
+  assign probe             = probe_reg;
+  assign live              = live_reg;
+  assign hold_valid        = hold_valid_reg;
+  assign hold_way          = hold_way_reg;
+  assign wait_reserve      = wait_reserve_reg;
   assign locked            = dirty_reg | (snoop_beats_reg != 2'b00);
   assign fill_cache        = fill_cache_reg;
   assign op                = op_reg;

@@ -117,6 +117,9 @@ module dmsc_top #(
 
   // Host removal is not driven yet, so every port stays unfenced.
   localparam [HOSTS-1:0] FENCE = {HOSTS{1'b0}};
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam EVENT_COUNT_W = HOST_W + 1;
+  localparam [2:0] MAINT_RELEASE_FAILED = 3'd5;
 
   // SLICE STATUS AND CONFIGURATION
   wire [                     SLICES-1:0] slice_init_done;
@@ -237,12 +240,15 @@ module dmsc_top #(
   wire [  MEM_PORTS*`DMSC_MEM_TAG_W-1:0] port_resp_tag;
   wire [                  MEM_PORTS-1:0] port_resp_error;
 
+  // FAILED-WRITE RELEASE
+  wire                                   release_failed;
+
   // EVENTS AND ERRORS
   wire [                     SLICES-1:0] event_hit;
   wire [                     SLICES-1:0] event_miss;
-  wire [                     SLICES-1:0] event_snoop;
-  wire [                     SLICES-1:0] event_broadcast;
-  wire [                     SLICES-1:0] event_back_invalidate;
+  wire [       SLICES*EVENT_COUNT_W-1:0] event_snoop;
+  wire [       SLICES*EVENT_COUNT_W-1:0] event_broadcast;
+  wire [       SLICES*EVENT_COUNT_W-1:0] event_back_invalidate;
   wire [                     SLICES-1:0] event_evict;
   wire [                     SLICES-1:0] event_poison_read;
   wire [                     SLICES-1:0] slice_error_valid;
@@ -597,11 +603,12 @@ module dmsc_top #(
           .s_mwr_error          (mwr_resp_error[slice]),
           .host_enable          (host_enable),
           .init_done            (slice_init_done[slice]),
+          .release_failed       (release_failed),
           .event_hit            (event_hit[slice]),
           .event_miss           (event_miss[slice]),
-          .event_snoop          (event_snoop[slice]),
-          .event_broadcast      (event_broadcast[slice]),
-          .event_back_invalidate(event_back_invalidate[slice]),
+          .event_snoop          (event_snoop[slice*EVENT_COUNT_W+:EVENT_COUNT_W]),
+          .event_broadcast      (event_broadcast[slice*EVENT_COUNT_W+:EVENT_COUNT_W]),
+          .event_back_invalidate(event_back_invalidate[slice*EVENT_COUNT_W+:EVENT_COUNT_W]),
           .event_evict          (event_evict[slice]),
           .event_poison_read    (event_poison_read[slice]),
           .error_valid          (slice_error_valid[slice]),
@@ -762,40 +769,31 @@ module dmsc_top #(
   endgenerate
 
   // REGISTERS
-  // Slices report one snoop, broadcast or back-invalidation per pulse, and the counters take
-  // a count per slice, so each pulse is widened to a count of one.
-  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
-  localparam EVENT_COUNT_W = HOST_W + 1;
-
-  wire [SLICES*EVENT_COUNT_W-1:0] snoop_count;
-  wire [SLICES*EVENT_COUNT_W-1:0] broadcast_count;
-  wire [SLICES*EVENT_COUNT_W-1:0] back_invalidate_count;
-
-  genvar counted;
-  generate
-    for (counted = 0; counted < SLICES; counted = counted + 1) begin : g_event_count
-      assign snoop_count[counted*EVENT_COUNT_W+:EVENT_COUNT_W] = {
-        {HOST_W{1'b0}}, event_snoop[counted]
-      };
-      assign broadcast_count[counted*EVENT_COUNT_W+:EVENT_COUNT_W] = {
-        {HOST_W{1'b0}}, event_broadcast[counted]
-      };
-      assign back_invalidate_count[counted*EVENT_COUNT_W+:EVENT_COUNT_W] = {
-        {HOST_W{1'b0}}, event_back_invalidate[counted]
-      };
-    end
-  endgenerate
-
-  // The maintenance engine is not instantiated yet, so its commands go nowhere and it reports
-  // idle.
-  // verilator lint_off UNUSEDSIGNAL
-  wire [`DMSC_APB_DATA_W-1:0] scrub_interval;
+  // The maintenance engine is not instantiated yet, so only the release of failed writes is
+  // answered, and the other commands go nowhere.
   wire                        maint_start;
   wire [                 2:0] maint_op;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`DMSC_APB_DATA_W-1:0] scrub_interval;
   wire [ `DMSC_HOST_ID_W-1:0] maint_host;
   wire [      `DMSC_LA_W-1:0] maint_start_la;
   wire [      `DMSC_LA_W-1:0] maint_end_la;
   // verilator lint_on UNUSEDSIGNAL
+
+  // FAILED-WRITE RELEASE
+  // Every slice clears its failed-write table in the cycle of the start pulse, so the command
+  // is done in the next cycle without ever showing busy.
+  reg                         maint_done_reg;
+
+  assign release_failed = maint_start & (maint_op == MAINT_RELEASE_FAILED);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      maint_done_reg <= 1'b0;
+    end else begin
+      maint_done_reg <= release_failed;
+    end
+  end
 
   dmsc_regs #(
       .HOSTS         (HOSTS),
@@ -832,13 +830,13 @@ module dmsc_top #(
       .maint_start_la       (maint_start_la),
       .maint_end_la         (maint_end_la),
       .maint_busy           (1'b0),
-      .maint_done           (1'b0),
+      .maint_done           (maint_done_reg),
       .maint_error          (1'b0),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
-      .event_snoop          (snoop_count),
-      .event_broadcast      (broadcast_count),
-      .event_back_invalidate(back_invalidate_count),
+      .event_snoop          (event_snoop),
+      .event_broadcast      (event_broadcast),
+      .event_back_invalidate(event_back_invalidate),
       .event_evict          (event_evict),
       .event_poison_read    (event_poison_read),
       .error_valid          (slice_error_valid),

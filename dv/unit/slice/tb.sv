@@ -21,6 +21,7 @@ module tb;
   localparam EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS;
   localparam MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS;
   localparam TAG_BANKS = `DMSC_CFG_TAG_BANKS;
+  localparam EVENT_W = ((HOSTS > 1) ? $clog2(HOSTS) : 1) + 1;  // snoop counts per cycle
   localparam LINES = 96;
   localparam SET_GROUPS = 4;  // lines that share a cache set and a directory set
   localparam STRIDE = 4096;  // above every build's set count
@@ -138,12 +139,13 @@ module tb;
   logic [7:0] s_mwr_tag = 0;
   logic s_mwr_error = 0;
   logic [HOSTS-1:0] host_enable = {HOSTS{1'b1}};
+  logic release_failed = 0;
   wire init_done;
   wire event_hit;
   wire event_miss;
-  wire event_snoop;
-  wire event_broadcast;
-  wire event_back_invalidate;
+  wire [EVENT_W-1:0] event_snoop;
+  wire [EVENT_W-1:0] event_broadcast;
+  wire [EVENT_W-1:0] event_back_invalidate;
   wire event_evict;
   wire event_poison_read;
   wire error_valid;
@@ -222,6 +224,7 @@ module tb;
       .s_mwr_tag            (s_mwr_tag),
       .s_mwr_error          (s_mwr_error),
       .host_enable          (host_enable),
+      .release_failed       (release_failed),
       .init_done            (init_done),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
@@ -355,6 +358,7 @@ module tb;
   typedef struct {
     logic [7:0] tag;
     longint due;
+    bit error;
   } mem_write_t;
 
   req_msg_t req_queue[$];
@@ -466,10 +470,68 @@ module tb;
     return 0;
   endfunction
 
+  // Way that holds a line in the cache, or -1 when it is not cached.
+  function automatic int cache_way_of(int line);
+    logic [41:0] la;
+    int set;
+    int row;
+    int bank;
+    logic [CACHE_WAYS*CENTRY_W-1:0] entries;
+    la   = la_of(line);
+    set  = int'(la % CACHE_SETS);
+    row  = set >> BANK_W;
+    bank = set % TAG_BANKS;
+    case (bank)
+      0: entries = dut.u_tag_pipe.u_arrays.g_bank[0].u_tag_ram.g_flop.memory[row];
+      1: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>1?1 : 0].u_tag_ram.g_flop.memory[row];
+      2: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>2?2 : 0].u_tag_ram.g_flop.memory[row];
+      default:
+      entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_tag_ram.g_flop.memory[row];
+    endcase
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      logic [CENTRY_W-1:0] entry;
+      entry = entries[way*CENTRY_W+:CENTRY_W];
+      if (entry[CTAG_W-1:0] == la[41:CSET_W] && entry[CENTRY_W-5-:2] != 2'd0) return way;
+    end
+    return -1;
+  endfunction
+
+  // Flips two data bits of word 0 of a cached line; returns 0 when the line is not cached.
+  localparam DATA_BANKS = (CACHE_SETS >= 8) ? 8 : CACHE_SETS;
+  localparam DATA_BANK_W = $clog2(DATA_BANKS);
+  function automatic bit flip_data(int line);
+    logic [41:0] la;
+    int way;
+    int set;
+    int bank;
+    int address;
+    la  = la_of(line);
+    way = cache_way_of(line);
+    if (way < 0) return 0;
+    set = int'(la % CACHE_SETS);
+    bank = set % DATA_BANKS;
+    address = ((set >> DATA_BANK_W) * CACHE_WAYS) + way;
+    case (bank)
+      0: dut.u_data_array.g_bank[0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      1: dut.u_data_array.g_bank[DATA_BANKS>1?1 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      2: dut.u_data_array.g_bank[DATA_BANKS>2?2 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      3: dut.u_data_array.g_bank[DATA_BANKS>3?3 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      4: dut.u_data_array.g_bank[DATA_BANKS>4?4 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      5: dut.u_data_array.g_bank[DATA_BANKS>5?5 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      6: dut.u_data_array.g_bank[DATA_BANKS>6?6 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      default:
+      dut.u_data_array.g_bank[DATA_BANKS>7?7 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+    endcase
+    return 1;
+  endfunction
+
   // TEST KNOBS
+  int fail_write_line = -1;  // memory writes of this line answer with an error
   int issue_percent = 0;
   int snoop_delay = 4;
   int ack_delay = 4;
+  int ack_hold = 0;  // extra CompAck delay that keeps read trackers open
+  bit keep_on_snoop_data = 0;  // sharers always answer SnpData as still shared
   int ready_percent = 100;
   bit allow_silent_drop = 1;
   bit store_on_own = 0;
@@ -489,11 +551,22 @@ module tb;
   int count_hits = 0;
   int count_misses = 0;
   int count_back_invalidates = 0;
+  int count_snoops_sent = 0;
+  int count_evict_snoops_sent = 0;
+  int count_snoop_events = 0;
+  int count_broadcast_events = 0;
   int count_evicts = 0;
   int count_memory_writes = 0;
+  int count_memory_reads = 0;
+  int reads_before = 0;
   int count_joins = 0;
   int count_handoffs = 0;
   int count_replays = 0;
+  int count_defers = 0;
+  int count_reserves = 0;
+  int count_probes = 0;
+  int broadcasts_before = 0;
+  int probes_before = 0;
 
   // TRACE OF ONE LINE
   int trace_line = -1;
@@ -599,7 +672,7 @@ module tb;
       case (host_state[host][line])
         ST_I: ;
         ST_SC: begin
-          if (snoop.op == `DMSC_SNP_DATA && pick(2) == 0) shared = 1;
+          if (snoop.op == `DMSC_SNP_DATA && (keep_on_snoop_data || pick(2) == 0)) shared = 1;
           else host_state[host][line] = ST_I;
         end
         ST_UC: begin
@@ -695,7 +768,8 @@ module tb;
       busy[host][line] = 0;
       outstanding--;
     end else begin
-      ack_queue.push_back('{6'(host), tracker, line, cycle + 1 + longint'(pick(ack_delay + 1))});
+      ack_queue.push_back('{6'(host), tracker, line,
+                            cycle + 1 + longint'(ack_hold) + longint'(pick(ack_delay + 1))});
       requests[host][rid].valid = 0;
       outstanding--;
     end
@@ -799,6 +873,10 @@ module tb;
       // SNOOPS
       for (int host = 0; host < HOSTS; host++) begin
         if (m_snp_valid[host] && m_snp_ready[host]) begin
+          count_snoops_sent++;
+          if (int'(m_snp_tracker) >= TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS &&
+              int'(m_snp_tracker) < TRACKERS - MAINT_TRACKERS)
+            count_evict_snoops_sent++;
           snoop_inbox[host].push_back('{m_snp_op, m_snp_tracker, m_snp_la,
                                       cycle + 1 + longint'(pick(snoop_delay + 1))});
         end
@@ -818,6 +896,7 @@ module tb;
       // MEMORY
       if (m_mrd_valid && m_mrd_ready) begin
         mem_reads.push_back('{m_mrd_tag, m_mrd_la, cycle + 4 + longint'(pick(30))});
+        count_memory_reads++;
       end
       if (s_mrd_valid && s_mrd_ready) read_out_valid = 0;
       if (m_mwr_valid && m_mwr_ready) begin
@@ -831,20 +910,27 @@ module tb;
         memory_poison[line] = merged_poison;
         trace(line, $sformatf("memory write strobes %h data %h", m_mwr_strb, m_mwr_data[511:448]));
         count_memory_writes++;
-        mem_writes.push_back('{m_mwr_tag, cycle + 4 + longint'(pick(30))});
+        mem_writes.push_back('{m_mwr_tag, cycle + 4 + longint'(pick(30)), line == fail_write_line});
       end
       if (s_mwr_valid) write_out_valid = 0;
 
       // EVENTS
       if (event_hit) count_hits++;
       if (event_miss) count_misses++;
-      if (event_back_invalidate) count_back_invalidates++;
+      count_snoop_events += int'(event_snoop);
+      count_broadcast_events += int'(event_broadcast);
+      count_back_invalidates += int'(event_back_invalidate);
+      if (event_broadcast > event_snoop || event_back_invalidate > event_snoop)
+        fail("snoop class count above the snoop count");
       if (event_evict) count_evicts++;
       if (dut.u_tracker.order_valid && dut.u_tracker.order_join) begin
         count_joins++;
         if (dut.u_tracker.complete[dut.u_tracker.order_predecessor]) count_handoffs++;
       end
       if (dut.dec_valid && dut.dec_replay) count_replays++;
+      if (dut.dec_valid && dut.dec_defer) count_defers++;
+      if (dut.dec_valid && dut.dec_reserve) count_reserves++;
+      if (dut.dec_valid && dut.dec_probe) count_probes++;
       if (error_valid && expected_errors.size() > 0 && error_type == expected_errors[0]) begin
         $display("error report type %0d la %h set %0d way %0d, as expected", error_type, error_la,
                  error_set, error_way);
@@ -966,7 +1052,10 @@ module tb;
       s_mrd_poison <= memory_poison[line];
     end
     s_mwr_valid <= !rst && write_out_valid;
-    if (write_out_valid) s_mwr_tag <= write_out.tag;
+    if (write_out_valid) begin
+      s_mwr_tag   <= write_out.tag;
+      s_mwr_error <= write_out.error;
+    end
   endtask
 
   initial begin
@@ -1021,11 +1110,21 @@ module tb;
     repeat (count) @(posedge clk);
   endtask
 
+  function automatic int snoops_at_hosts();
+    int count;
+    count = 0;
+    for (int host = 0; host < HOSTS; host++) count += snoop_inbox[host].size();
+    return count;
+  endfunction
+
   task automatic drain(int limit);
     int waited;
     waited = 0;
+    // A read answered during an overflow probe leaves its tracker open until the probe ends,
+    // so the drain also waits for snoops still at the hosts and for every tracker.
     while ((outstanding > 0 || req_queue.size() > 0 || ack_queue.size() > 0 ||
-            dat_queue.size() > 0 || snprsp_queue.size() > 0) && waited < limit) begin
+            dat_queue.size() > 0 || snprsp_queue.size() > 0 || snoops_at_hosts() > 0 ||
+            dut.u_tracker.valid != '0) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -1145,9 +1244,73 @@ module tb;
         fail($sformatf("host %0d kept line 9 after a lost directory state", host));
       end
     end
+    // A double-bit data error on a clean line: the way is dropped and the read is served
+    // from memory without poison.
+    single(0, 11, OP_ONCE);
+    if (!flip_data(11)) fail("line 11 not cached for the clean data test");
+    expected_errors.push_back(4'd6);
+    reads_before = count_memory_reads;
+    single(1 % HOSTS, 11, OP_RS);
+    if (count_memory_reads != reads_before + 1)
+      fail("clean line with a data error was not read from memory");
+    if (cache_way_of(11) >= 0) fail("clean line with a data error is still cached");
+    single(2 % HOSTS, 11, OP_ONCE);
+    // A failed write around the cache, then a release of the failed writes: the next read
+    // of the line from memory has no poison beyond the write's own.
+    fail_write_line = 12;
+    expected_errors.push_back(4'd9);
+    single(0, 12, OP_WNS);
+    wait_cycles(100);
+    fail_write_line = -1;
+    release_failed <= 1'b1;
+    wait_cycles(1);
+    release_failed <= 1'b0;
+    single(1 % HOSTS, 12, OP_ONCE);
     if (expected_errors.size() != 0)
       fail($sformatf("%0d expected error reports missing", expected_errors.size()));
     if (errors == 0) $display("error injection done");
+
+    // FULL DIRECTORY SET
+    // Readers of DIR_WAYS lines in one directory set hold their CompAcks, so every way is
+    // recorded when one more line of the set is read. Its eviction tracker must join a
+    // chain and reserve the way for it.
+    ack_hold = 300;
+    for (int way = 0; way < DIR_WAYS; way++) issue(way % HOSTS, 15 + 4 * way, OP_RS);
+    while (outstanding > 0) wait_cycles(1);
+    issue(DIR_WAYS % HOSTS, 15 + 4 * DIR_WAYS, OP_RS);
+    ack_hold = 0;
+    drain(5000);
+    $display("full directory set: deferred evictions %0d, reserved ways %0d", count_defers,
+             count_reserves);
+    if (count_defers == 0 || count_reserves != count_defers)
+      fail("full directory set did not take a deferred eviction");
+
+    // OVERFLOW PROBE
+    // With fewer pointers than hosts, a reader beyond the pointers probes the named hosts.
+    // After a silent drop the entry stays in pointer mode, so the next invalidation is not
+    // a broadcast. With every named host live it goes to broadcast.
+    if (POINTERS < HOSTS) begin
+      keep_on_snoop_data = 1;
+      probes_before = count_probes;
+      for (int host = 0; host < POINTERS; host++) single(host, 49, OP_RS);
+      host_state[0][49] = ST_I;
+      broadcasts_before = count_broadcast_events;
+      single(POINTERS, 49, OP_RS);
+      single((POINTERS + 1) % HOSTS, 49, OP_RO);
+      wait_cycles(4);
+      if (count_broadcast_events != broadcasts_before)
+        fail("overflow probe after a silent drop went to broadcast");
+      for (int host = 0; host < POINTERS; host++) single(host, 53, OP_RS);
+      broadcasts_before = count_broadcast_events;
+      single(POINTERS, 53, OP_RS);
+      single((POINTERS + 1) % HOSTS, 53, OP_RO);
+      wait_cycles(4);
+      if (count_broadcast_events == broadcasts_before)
+        fail("overflow probe with every named host live did not go to broadcast");
+      keep_on_snoop_data = 0;
+      $display("overflow probe: %0d probes", count_probes - probes_before);
+      if (count_probes != probes_before + 2) fail("overflow probes not taken");
+    end
 
     // OWNERSHIP STORM
     // Every host asks for ownership of one line in the same cycle and writes it on arrival,
@@ -1198,8 +1361,14 @@ module tb;
     $display(
         "writebacks %0d, cancels %0d, back-invalidations %0d, evictions %0d, memory writes %0d",
         count_writebacks, count_cancels, count_back_invalidates, count_evicts, count_memory_writes);
-    $display("chain joins %0d, wake-up hand-offs %0d, replayed passes %0d", count_joins,
-             count_handoffs, count_replays);
+    $display("chain joins %0d, wake-up hand-offs %0d, replayed passes %0d, deferred evictions %0d",
+             count_joins, count_handoffs, count_replays, count_defers);
+    $display("snoops sent %0d, counted %0d, broadcast %0d, back-invalidation %0d of %0d",
+             count_snoops_sent, count_snoop_events, count_broadcast_events,
+             count_back_invalidates, count_evict_snoops_sent);
+    if (count_snoop_events != count_snoops_sent) fail("snoop event count differs from snoops sent");
+    if (count_back_invalidates != count_evict_snoops_sent)
+      fail("back-invalidation count differs from eviction snoops sent");
     if (count_reads_checked < 100) fail("too few reads checked");
     if (errors == 0 && s_req_ready) begin
       $display("PASS slice");
