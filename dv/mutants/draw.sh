@@ -2,13 +2,19 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-table=${1:-dv/mutants/mutants.tsv}
+table=dv/mutants/mutants.tsv
 seed=dv/mutants/seed
 per_kind=15
 work=build/mutants/draw
 
-if [[ -e $table ]]; then
-  echo "$table exists: its rows are drawn once, and later draws only add rows"
+# A row whose line is gone leaves the table, and --add draws replacements for the
+# missing rows of each kind on lines not yet in the table. Rows are never redrawn.
+add=0
+if [[ ${1:-} == --add ]]; then
+  add=1
+  [[ -e $table ]] || { echo "$table is missing"; exit 1; }
+elif [[ -e $table ]]; then
+  echo "$table exists: its rows are drawn once, and later draws only add rows (--add)"
   exit 1
 fi
 rm -rf "$work" && mkdir -p "$work"
@@ -112,29 +118,47 @@ PERL
 
 # DRAW
 # Each half takes one fault on each of fifteen lines, so a line is drawn once.
+need_control=$per_kind
+need_any=$per_kind
+: > "$work/existing.tsv"
+if (( add )); then
+  awk -F '\t' '$1 ~ /^m[0-9]+$/ { print "x\t" $2 "\t" $3 }' "$table" > "$work/existing.tsv"
+  # The kind column names the line, so at least half the rows must be control lines.
+  rows=$(wc -l < "$work/existing.tsv")
+  need_control=$((per_kind - $(awk -F '\t' '$4 == "control"' "$table" | wc -l)))
+  (( need_control > 0 )) || need_control=0
+  need_any=$((2 * per_kind - rows - need_control))
+fi
 pick() {
-  shuf --random-source="$seed" | awk -F '\t' -v count="$per_kind" 'n < count && !seen[$2 FS $3]++ { print; n++ }'
+  shuf --random-source="$seed" | awk -F '\t' -v count="$1" 'n < count && !seen[$2 FS $3]++ { print; n++ }'
 }
-grep -P '^control\t' "$work/candidates.tsv" | pick > "$work/control.tsv"
-awk -F '\t' 'NR == FNR { taken[$2 FS $3] = 1; next } !taken[$2 FS $3]' \
-  "$work/control.tsv" "$work/candidates.tsv" | pick > "$work/any.tsv"
+without() {
+  awk -F '\t' 'NR == FNR { taken[$2 FS $3] = 1; next } !taken[$2 FS $3]' "$@"
+}
+grep -P '^control\t' "$work/candidates.tsv" | without "$work/existing.tsv" - | pick "$need_control" > "$work/control.tsv"
+cat "$work/existing.tsv" "$work/control.tsv" | without - "$work/candidates.tsv" | pick "$need_any" > "$work/any.tsv"
 drawn=$(cat "$work/control.tsv" "$work/any.tsv" | wc -l)
-if (( drawn != 2 * per_kind )); then
+if (( drawn != need_control + need_any )); then
   echo "only $drawn faults found in $(wc -l < "$work/files.tsv") files"
   exit 1
 fi
 
 # TABLE
-{
-  echo "# Deliberate faults for measuring the testbench, each planted only in a copy of the tree under build/mutants and never in the product."
-  printf 'id\tfile\tline\tkind\toperator\told\tnew\tunit\ttest\tin_ci\n'
-  cat "$work/control.tsv" "$work/any.tsv" | awk -F '\t' '
-    FILENAME ~ /names/ { own[$1] = 1; next }
-    FILENAME ~ /tests/ { test[$1] = $2; next }
-    {
-      name = ($7 in own) ? $7 : ($2 in test) ? test[$2] : "-"
-      printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tno\n", ++id, $2, $3, $1, $4, $5, $6, $7, name
-    }
-  ' "$work/names.txt" "$work/tests.tsv" -
-} > "$table"
+last=0
+if (( add )); then
+  last=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ { id = substr($1, 2) + 0; if (id > last) last = id } END { print last + 0 }' "$table")
+else
+  {
+    echo "# Deliberate faults for measuring the testbench, each planted only in a copy of the tree under build/mutants and never in the product."
+    printf 'id\tfile\tline\tkind\toperator\told\tnew\tunit\ttest\tin_ci\n'
+  } > "$table"
+fi
+cat "$work/control.tsv" "$work/any.tsv" | awk -F '\t' -v id="$last" '
+  FILENAME ~ /names/ { own[$1] = 1; next }
+  FILENAME ~ /tests/ { test[$1] = $2; next }
+  {
+    name = ($7 in own) ? $7 : ($2 in test) ? test[$2] : "-"
+    printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tno\n", ++id, $2, $3, $1, $4, $5, $6, $7, name
+  }
+' "$work/names.txt" "$work/tests.tsv" - >> "$table"
 echo "drew $drawn faults into $table"
