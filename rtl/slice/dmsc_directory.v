@@ -328,7 +328,7 @@ HOSTS
         end
 
         `DMSC_REQ_READ_ONCE: begin
-          if (state_is_exclusive && !owner_is_requester) begin
+          if (state_is_exclusive) begin
             write_r      = 1'b1;
             state_r      = `DMSC_DIR_SHARED;
             targets_r    = hit_sharers;
