@@ -11,7 +11,7 @@ module dmsc_host_port #(
     parameter SNOOP_TABLE = `DMSC_CFG_SNOOP_TABLE,
     parameter SNOOP_QUEUE = 2,
     parameter RESPONSE_QUEUE = 2,
-    parameter LINE_QUEUE = 2
+    parameter LINE_QUEUE = 4
 ) (
     input clk,
     input rst,

@@ -70,7 +70,8 @@ module dmsc_send #(
   localparam HEADER_W = HOST_W + RID_W + TRACKER_W + STATE_W;
   localparam DATA_ENTRY_W = HEADER_W + WORDS + LINE_W;
   localparam RSP_ENTRY_W = HOST_W + RSP_OP_W + RID_W + TRACKER_W;
-  localparam OUT_DEPTH = 2;
+  localparam OUT_DEPTH = 4;
+  localparam LEVEL_W = $clog2(OUT_DEPTH + 1);
 
   function [HEADER_W-1:0] header_of;
     input [TRACKER_W-1:0] index;
@@ -86,7 +87,7 @@ module dmsc_send #(
 
   // DATA OUTPUT QUEUE
   // A slot is counted as taken from the cycle its line buffer read is issued.
-  wire [1:0] data_level;
+  wire [LEVEL_W-1:0] data_level;
   // Slots are counted before a push, so the ready is read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire data_queue_ready;
@@ -94,9 +95,9 @@ module dmsc_send #(
   wire [DATA_ENTRY_W-1:0] data_head;
   reg read_pending_reg;
   reg [HEADER_W-1:0] read_header_reg;
-  wire [2:0] data_used = {1'b0, data_level} + {2'b00, read_pending_reg};
+  wire [LEVEL_W:0] data_used = {1'b0, data_level} + {{LEVEL_W{1'b0}}, read_pending_reg};
   wire bypass_go = p6_valid & p6_bypass_ok & ~read_pending_reg & (data_used < OUT_DEPTH);
-  wire [2:0] data_after_bypass = data_used + {2'b00, bypass_go};
+  wire [LEVEL_W:0] data_after_bypass = data_used + {{LEVEL_W{1'b0}}, bypass_go};
 
   // SCHEDULE
   // The arbiter index is used, not its one-hot grant.
@@ -175,7 +176,7 @@ module dmsc_send #(
   // RESPONSES
   // Responses wait on the ready, not the level.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [            1:0] rsp_level;
+  wire [    LEVEL_W-1:0] rsp_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                   rsp_queue_ready;
   wire [RSP_ENTRY_W-1:0] rsp_head;
