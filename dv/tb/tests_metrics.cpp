@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cinttypes>
+#include <set>
 #include <unordered_set>
 
 #include "tests.h"
@@ -18,6 +19,7 @@ uint64_t Latency(Environment& env, int host, int rid) {
 struct Stream {
   std::vector<uint64_t> hot;
   uint64_t next_cold = 0;
+  uint64_t cold_span = 0;  // cold lines drawn uniformly from this many lines above next_cold
   double cold_share = 0.1;
   bool clean_evict = false;
   int outstanding = 24;
@@ -38,8 +40,10 @@ void StreamTick(Environment& env, Stream& stream, Random& random) {
       }
     }
     for (int tries = 0; tries < 2 && host.Outstanding() < stream.outstanding; ++tries) {
-      uint64_t la = random.Chance(stream.cold_share) || stream.hot.empty() ? stream.next_cold++
-                                                                           : stream.hot[random.Below(stream.hot.size())];
+      bool cold = random.Chance(stream.cold_share) || stream.hot.empty();
+      uint64_t la = !cold ? stream.hot[random.Below(stream.hot.size())]
+                    : stream.cold_span ? stream.next_cold + random.Below(stream.cold_span)
+                                       : stream.next_cold++;
       if (host.CanIssue(stream.op, la)) host.Issue(stream.op, la);
     }
   }
@@ -154,9 +158,12 @@ TB_TEST(bandwidth) {
   SetHighThroughput(env);
   Random random(env.options.seed + 17);
   Stream stream;
-  uint64_t base = 0x1000000;
-  for (int i = 0; i < 4096; ++i) stream.hot.push_back(base + static_cast<uint64_t>(i) * 3);
-  stream.next_cold = 0x8000000;
+  // Uniform random lines, so every slice and port sees its share
+  std::set<uint64_t> hot;
+  while (hot.size() < 4096) hot.insert(0x1000000 + random.Below(uint64_t{1} << 26));
+  stream.hot.assign(hot.begin(), hot.end());
+  stream.next_cold = 0x10000000;
+  stream.cold_span = uint64_t{1} << 26;
   bool ok = Warm(env, stream.hot);
   double silent = MeasureStream(env, stream, 1500, 4000);
   Report::Get().Metric("bandwidth_silent_drop", silent, "percent");
@@ -172,6 +179,7 @@ TB_TEST(dr13_miss_bandwidth) {
   Stream stream;
   stream.cold_share = 1.0;
   stream.next_cold = 0x2000000;
+  stream.cold_span = uint64_t{1} << 26;
   stream.op = dmsc::kReadOnce;
   uint64_t reads_before = 0;
   for (int port = 0; port < env.Ports(); ++port) reads_before += env.Port(port).stats.reads;
