@@ -20,30 +20,38 @@ module tb;
   logic                 s_job_op;
   logic [         41:0] s_job_la;
   logic [    HOSTS-1:0] s_job_targets;
+  logic                 s_job_broadcast;
+  logic                 s_job_back_invalidate;
   logic [    HOSTS-1:0] m_snp_valid;
   logic [    HOSTS-1:0] m_snp_ready;
   logic                 m_snp_op;
   logic [          7:0] m_snp_tracker;
   logic [         41:0] m_snp_la;
   logic [     HOST_W:0] event_snoop_sent;
+  logic [     HOST_W:0] event_broadcast_sent;
+  logic [     HOST_W:0] event_back_invalidate_sent;
 
   dmsc_snoop_engine #(
       .HOSTS   (HOSTS),
       .TRACKERS(TRACKERS)
   ) dut (
-      .clk             (clk),
-      .rst             (rst),
-      .s_job_valid     (s_job_valid),
-      .s_job_tracker   (s_job_tracker),
-      .s_job_op        (s_job_op),
-      .s_job_la        (s_job_la),
-      .s_job_targets   (s_job_targets),
-      .m_snp_valid     (m_snp_valid),
-      .m_snp_ready     (m_snp_ready),
-      .m_snp_op        (m_snp_op),
-      .m_snp_tracker   (m_snp_tracker),
-      .m_snp_la        (m_snp_la),
-      .event_snoop_sent(event_snoop_sent)
+      .clk                       (clk),
+      .rst                       (rst),
+      .s_job_valid               (s_job_valid),
+      .s_job_tracker             (s_job_tracker),
+      .s_job_op                  (s_job_op),
+      .s_job_la                  (s_job_la),
+      .s_job_targets             (s_job_targets),
+      .s_job_broadcast           (s_job_broadcast),
+      .s_job_back_invalidate     (s_job_back_invalidate),
+      .m_snp_valid               (m_snp_valid),
+      .m_snp_ready               (m_snp_ready),
+      .m_snp_op                  (m_snp_op),
+      .m_snp_tracker             (m_snp_tracker),
+      .m_snp_la                  (m_snp_la),
+      .event_snoop_sent          (event_snoop_sent),
+      .event_broadcast_sent      (event_broadcast_sent),
+      .event_back_invalidate_sent(event_back_invalidate_sent)
   );
 
   // MODEL
@@ -52,16 +60,20 @@ module tb;
     int        tracker;
     bit        op;
     bit [41:0] la;
+    bit        broadcast;
+    bit        back_invalidate;
   } snoop_t;
 
-  snoop_t             expected          [   HOSTS] [$];
-  int                 job_remaining     [int];
-  bit                 tracker_busy      [TRACKERS];
+  snoop_t             expected                   [   HOSTS] [$];
+  int                 job_remaining              [int];
+  bit                 tracker_busy               [TRACKERS];
   int                 next_job;
   int                 snoops_sent;
   int                 snoops_expected;
   int                 jobs_done;
   int                 sent_last_cycle;
+  int                 broadcast_last_cycle;
+  int                 back_invalidate_last_cycle;
   int                 job_percent;
   int                 ready_percent;
   logic   [HOSTS-1:0] held_offer;
@@ -102,9 +114,21 @@ module tb;
   // check sees the transfers of the coming rising edge.
   task automatic check_outputs();
     int sent;
+    int broadcast;
+    int back_invalidate;
     sent = 0;
+    broadcast = 0;
+    back_invalidate = 0;
     if (int'(event_snoop_sent) != sent_last_cycle) begin
       $fatal(1, "event_snoop_sent %0d, expected %0d", event_snoop_sent, sent_last_cycle);
+    end
+    if (int'(event_broadcast_sent) != broadcast_last_cycle) begin
+      $fatal(1, "event_broadcast_sent %0d, expected %0d", event_broadcast_sent,
+             broadcast_last_cycle);
+    end
+    if (int'(event_back_invalidate_sent) != back_invalidate_last_cycle) begin
+      $fatal(1, "event_back_invalidate_sent %0d, expected %0d", event_back_invalidate_sent,
+             back_invalidate_last_cycle);
     end
     for (int host = 0; host < HOSTS; host++) begin
       if (held_offer[host] && !m_snp_valid[host]) begin
@@ -126,9 +150,13 @@ module tb;
           jobs_done++;
         end
         sent++;
+        broadcast += head.broadcast;
+        back_invalidate += head.back_invalidate;
       end
     end
     held_offer = m_snp_valid & ~m_snp_ready;
+    broadcast_last_cycle = broadcast;
+    back_invalidate_last_cycle = back_invalidate;
     snoops_sent += sent;
     sent_last_cycle = sent;
   endtask
@@ -143,6 +171,8 @@ module tb;
     s_job_op              = random_word() % 2 == 1;
     s_job_la              = {random_word() [9:0], random_word()};
     s_job_targets         = targets;
+    s_job_broadcast       = random_word() % 4 == 0;
+    s_job_back_invalidate = random_word() % 4 == 0;
     tracker_busy[tracker] = 1'b1;
     if (targets == '0) begin
       // An empty job retires with no snoop, so its tracker is free again at once.
@@ -152,7 +182,8 @@ module tb;
     job_remaining[next_job] = $countones(targets);
     for (int host = 0; host < HOSTS; host++) begin
       if (targets[host]) begin
-        expected[host].push_back('{next_job, tracker, s_job_op, s_job_la});
+        expected[host].push_back('{next_job, tracker, s_job_op, s_job_la, s_job_broadcast,
+                                 s_job_back_invalidate});
         snoops_expected++;
       end
     end
@@ -171,12 +202,16 @@ module tb;
     s_job_op = 1'b0;
     s_job_la = '0;
     s_job_targets = '0;
+    s_job_broadcast = 1'b0;
+    s_job_back_invalidate = 1'b0;
     m_snp_ready = '0;
     next_job = 0;
     snoops_sent = 0;
     snoops_expected = 0;
     jobs_done = 0;
     sent_last_cycle = 0;
+    broadcast_last_cycle = 0;
+    back_invalidate_last_cycle = 0;
     job_percent = 50;
     ready_percent = 50;
     broadcast_percent = 10;
@@ -203,6 +238,10 @@ module tb;
         rst = 1'b0;
         clear_model();
         sent_last_cycle = 0;
+        broadcast_last_cycle = 0;
+        back_invalidate_last_cycle = 0;
+        broadcast_last_cycle = 0;
+        back_invalidate_last_cycle = 0;
         drive_job(random_targets());
         m_snp_ready = '1;
         #1;
