@@ -19,37 +19,37 @@ Findings
      - Host A holds X dirty. B's ReadOwn takes A's data by SnpInv and forwards it, leaving the cache copy stale. B drops X silently as clean unique, and C's ReadShared reads the stale copy.
      - high
      - Dirty snoop data is always written into the cache as dirty before the tracker completes, ReadOwn included.
-     - top-level directed test ``dr1_dirty_owner_drop``
+     - top-level test ``dr1_dirty_owner_drop``, and the case ``dirty_owner_silent_drop``
    * - DR-2
      - A and B share X. A's WriteNoSnoop snoops only B, so A keeps a stale copy, or as dirty owner loses its stores to a later WbCancel.
      - high
      - WriteNoSnoop snoops every holder, the requester included. Only ReadOwn leaves out its requester.
-     - top-level directed tests ``dr2_wns_from_sharer`` and ``dr2_wns_from_owner``
+     - top-level tests ``dr2_sharer_write`` and ``dr2_owner_write``
    * - DR-3
      - A dirty eviction of X and a later write-around of X are both outstanding on AXI, which does not order them, so memory can keep the older data.
      - high
      - At most one write per line is outstanding. Its address stays in the pending-write table until the write response, and any read or write of that line waits.
-     - top-level directed test ``dr3_evict_then_write_around`` with a reordering memory model, and the random suites with reordering on
+     - top-level test ``dr3_evict_then_write_around`` with a reordering memory model, the random suites with reordering on, and the memory request unit test
    * - DR-4
      - A directory set holds one hot exclusive line and seven broadcast entries. A new ReadShared picks the hot line as victim, finds it active, retries and picks it again forever.
      - medium
      - Chain heads record their directory way and victim choice skips recorded ways. If every way is recorded, the eviction tracker joins the chosen way's chain.
-     - pipeline model, and a directed test of a full directory set (not yet written)
+     - ``make model`` run ``pipeline_one_way``, and the full directory set case of the slice unit test
    * - DR-5
      - A new request for X chains behind tracker T in the cycle T's CompAck frees it, so the request is never woken, or is woken by T's next, unrelated use.
      - medium
      - A tracker that completes in the cycle an operation chains behind it hands its wake-up to that operation.
-     - pipeline model, and the random same-line suite ``dr5_same_line_ack_sweep`` with CompAck timing swept
+     - ``make model`` run ``pipeline``, the top-level test ``dr5_same_line_ack_sweep`` with CompAck timing swept, and the slice unit test's chain assertions
    * - DR-6
      - A dirty victim's write gets an error response and its entry is freed, so a later read returns old memory data with no poison and a flush reports success.
      - high
      - A failed address is kept in a failed-write table, later reads return poison until a full write succeeds or software releases it, and flush status reports the error.
-     - top-level directed test ``dr6_bresp_error_poison``
+     - top-level test ``dr6_bresp_poison`` and the memory request unit test. Flush status is not covered, because the maintenance engine is not built
    * - DR-7
      - A double-bit error hits X's exclusive directory entry. The entry is dropped, B's ReadOwn sends no snoop, and A and B both hold X writable.
      - high
      - Tag and directory entries carry one SECDED code over the address and one over state and pointers. A state error assumes the worst, and an address error is fatal and uncontained.
-     - directed tests with error injection into the tag and directory RAMs (not yet written)
+     - error injection cases of the slice unit test (tag state, tag address and directory state double-bit errors)
    * - DR-8
      - An invalidate range holds every maintenance tracker, each chained behind a ReadShared that needs an eviction tracker, and the slice hangs.
      - high
@@ -64,37 +64,37 @@ Findings
      - The bandwidth budget left out directory churn, and the pipeline load with a CleanEvict for every drop exceeds one pass per cycle.
      - high
      - Snoop completions without dirty data and fills take no extra pass, the eviction pool holds 16 trackers, and the budget counts eviction snoops. The target is measured with silent drops and reported with CleanEvict on every drop.
-     - bandwidth measurement on the large build in the test target
+     - top-level test ``bandwidth`` on the large build
    * - DR-11
      - Hosts 1 to 4 share X, host 1 drops it silently, and host 5's read sends the entry to broadcast although only four hosts hold X.
      - high
      - The overflow probe removes hosts that answer I and goes to broadcast only if every pointer is live.
-     - directed probe test and the zero-broadcast measurement with silent drops on
+     - overflow probe cases of the slice unit test on the wide and sixteen-slice builds, and the top-level tests ``zero_broadcast`` and ``broadcast_counter``
    * - DR-12
      - The line buffer maps to a one-port RAM but takes up to five accesses a cycle, and a 256-bit beat cannot be written without a write mask.
      - high
      - Each buffer is two 256-bit halves of one-read one-write RAM, with fixed slots for the pipeline and skid FIFOs for memory and host data.
-     - synthesis of the large build with macro mapping, and the line buffer unit test
+     - ``make synth`` on the large build with the macros mapped. The line buffer has no unit test of its own and is covered by the slice unit test
    * - DR-13
      - Two passes per miss and a victim buffer held until the write response cap each slice far below the memory ports' capacity.
      - medium
      - One pass per miss, fill data through a bank write queue, and victim data freed when the write data is accepted.
-     - miss bandwidth measurement with every port loaded
+     - top-level test ``dr13_miss_bandwidth``
    * - DR-14
      - Victim choice, a 128-entry address compare and the retry decision chained in P3 take about 31 logic levels.
      - medium
      - Recorded-way and pending-way masks are computed in P2, tags are compared raw with an ECC replay, and the tracker compare spans P1 and P2.
-     - synthesis timing of the large build
+     - ``make synth``, which still misses by 199 ps on other paths (listed as a known issue)
    * - R2-1
      - A double-bit error in an owned entry's state turns it into a broadcast entry. A ReadShared then snoops nobody and returns old data, and the owner's WriteBack is cancelled, losing the only current copy.
      - high
      - A directory entry whose state is lost sends SnpInv to every enabled host, writes any dirty data into the cache, and continues in I.
-     - directed error injection test (not yet written)
+     - directory state error case of the slice unit test
    * - R2-2
      - A WriteBack hits way 2 and is granted, but only misses marked their way pending. Another miss takes way 2 before the data arrives, and the granted write is lost.
      - high
      - Every operation that will write the data array later without a new lookup marks its way pending, hits included, until the array write is done.
-     - directed test of a full set with a WriteBack in flight (not yet written)
+     - not yet covered by a directed test. The random set-packed traffic of the slice unit test exercises it without a check aimed at it
    * - R2-3
      - Host A receives its read data and dies before CompAck, or promises snoop data and dies. Software removes A, the tracker never completes, and the removal waits forever.
      - high
@@ -104,7 +104,7 @@ Findings
      - CompAck and SnpResp share one response path into each slice. At the bandwidth target they need 1.2 messages per cycle into an output that takes one.
      - medium
      - CompAck and SnpResp travel on separate crossbars and each slice takes one of each per cycle.
-     - bandwidth measurement on the large build
+     - top-level test ``bandwidth`` on the large build
    * - R2-5
      - A directory eviction's SnpInv is answered late with dirty data. A flush that starts meanwhile finds neither the entry nor the line, completes, and the data is written into the cache after it.
      - high
@@ -114,7 +114,7 @@ Findings
      - A memory port keeps failing writes. The failed addresses fill the pending-write table, the victim buffer fills behind it, and P0 stops every pass in the slice.
      - high
      - Failed addresses go to a separate table and the pending-write entry is freed on every write response. A full failed table sets a sticky flag that poisons every later read from memory.
-     - memory request unit test with write errors on every write
+     - the memory request unit test, whose error phases fail half of all writes and fill the failed-write table
    * - M-1
      - Found by the pipeline model. A read of Y records the only free directory way and a WriteBack of Y chains behind it. A read of X finds every way recorded, so its eviction tracker joins Y's chain. The WriteBack frees Y's entry, a read of Z takes the way, and the eviction tracker then overwrites Z's entry, so Z's sharers are no longer named.
      - high
