@@ -114,7 +114,7 @@ Findings
      - A memory port keeps failing writes. The failed addresses fill the pending-write table, the victim buffer fills behind it, and P0 stops every pass in the slice.
      - high
      - Failed addresses go to a separate table and the pending-write entry is freed on every write response. A full failed table sets a sticky flag that poisons every later read from memory.
-     - the memory request unit test, whose error phases fail half of all writes and fill the failed-write table
+     - the memory request unit test, which injects write errors until the failed-write table overflows and checks the poison that follows
    * - M-1
      - Found by the pipeline model. A read of Y records the only free directory way and a WriteBack of Y chains behind it. A read of X finds every way recorded, so its eviction tracker joins Y's chain. The WriteBack frees Y's entry, a read of Z takes the way, and the eviction tracker then overwrites Z's entry, so Z's sharers are no longer named.
      - high
