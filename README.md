@@ -20,10 +20,13 @@ Duitama-MSC is a memory-side cache and coherent home agent for a pooled-memory a
 
 - 2 to 64 hosts, 1 to 16 slices and 1 to 16 memory ports, set by one configuration include.
 - Four independently credited channels per host port (request, snoop, response and 256-bit data), with a snoop queue that never waits behind requests.
-- Directory entries of 1 to 8 pointers with broadcast overflow, or a full bit vector where the pointers cover every host.
-- Set-associative tags with RRIP replacement, SECDED on tags and on every 64-bit data word, and poison for uncorrectable dirty data.
-- 512-bit AXI4 memory ports with out-of-order returns, and SLVERR turned into poison.
-- Range flush and invalidate, directory scrub and host removal.
+- Per-line ordering in the slice trackers, with same-line chains, an ownership handoff by snoop, and dirty snoop data always written back into the cache.
+- Directory entries of 1 to 8 pointers with an overflow probe and broadcast mode, or a full bit vector where the pointers cover every host. Directory evictions back-invalidate their hosts.
+- Set-associative tags with SRRIP replacement, SECDED on tag and directory entries and on every 64-bit data word, and poison for uncorrectable dirty data.
+- 512-bit AXI4 memory ports with out-of-order returns, one write per line outstanding, and SLVERR, DECERR and write errors turned into poison.
+- APB registers with the parameters, host enable, error log, 48-bit counters and interrupts.
+
+The maintenance engine (range flush and invalidate, directory scrub, host removal) is specified but not built yet.
 
 The large build has 16 hosts, 8 slices of 4 MiB and 8 memory ports. The small build has 4 hosts, 2 slices of 1 MiB and 2 memory ports.
 
@@ -41,12 +44,12 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Read hit latency, unloaded, first data beat | 16 cycles or fewer | | `make test` |
-| Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | | `make test` |
-| Broadcast snoops with no line shared past the pointer count | 0 | | `make test` |
-| All hosts request ownership of one line | each done within hosts x 40 cycles | | `make test` |
-| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | | `make synth` |
-| Routed small build, DRC, setup and hold at both corners | clean | | `make pnr` |
+| Read hit latency, unloaded, first data beat | 16 cycles or fewer | 12 cycles on every build | `make test` |
+| Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 68.6% with silent drops (missed), 39.5% with a CleanEvict on every drop | `make test` |
+| Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds | `make test` |
+| All hosts request ownership of one line | each done within hosts x 40 cycles | met with all hosts on every build (worst 455 of 640 cycles on the large build, 1899 of 2560 with 64 hosts). Missed with two hosts when the first request misses: 90 of 80 cycles | `make test` |
+| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -199 ps before buffering repair (missed), 3.2 million cells | `make synth` |
+| Routed small build, DRC, setup and hold at both corners | clean | not run | `make pnr` |
 | Planted faults killed | 30, at most 2 waived | | `make mutants` |
 
 ## Known issues
