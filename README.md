@@ -50,7 +50,7 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met with all hosts on every build (worst 455 of 640 cycles on the large build, 1899 of 2560 with 64 hosts). Missed with two hosts when the first request misses: 90 of 80 cycles | `make test` |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -199 ps before buffering repair (missed), 3.2 million cells | `make synth` |
 | Routed small build, DRC, setup and hold at both corners | clean | not run | `make pnr` |
-| Planted faults killed | 30, at most 2 waived | | `make mutants` |
+| Planted faults killed | 30, at most 2 waived | 26 killed, 2 waived, 2 surviving (listed) | `make mutants` |
 
 ## Known issues
 
