@@ -66,27 +66,8 @@ module dmsc_ram_sp #(
     end
   endfunction
 
-  function integer macro_choice;
-    input integer width;
-    input integer depth;
-    integer macro;
-    integer tiles;
-    integer cost;
-    integer best_cost;
-    begin
-      macro_choice = 0;
-      best_cost = 0;
-      for (macro = 0; macro < MACROS; macro = macro + 1) begin
-        tiles = ((width + macro_width(macro) - 1) / macro_width(macro)) *
-            ((depth + macro_depth(macro) - 1) / macro_depth(macro));
-        cost = tiles * macro_footprint(macro);
-        if (macro == 0 || cost < best_cost) begin
-          macro_choice = macro;
-          best_cost = cost;
-        end
-      end
-    end
-  endfunction
+  // Macro with the smallest footprint for the array, from the tables above
+  `include "dmsc_macro_choice.vh"
 `else
   localparam USE_MACROS = 0;
 `endif
