@@ -562,7 +562,7 @@ Each memory port is an AXI4 master with 8-bit IDs. Every transfer is one 512-bit
 Maintenance
 -----------
 
-Software starts a maintenance command by writing ``MAINT_CMD`` after setting the range registers. One command runs at a time, and ``MAINT_STATUS`` shows busy until it ends. Range commands walk sets, not addresses, so their time depends on the cache and directory size and not on the range.
+Software starts a maintenance command by writing ``MAINT_CMD`` after setting the range registers. One command runs at a time, and ``MAINT_STATUS`` shows busy from the write that starts it until it ends. The end of every command sets the maintenance done interrupt. Range commands walk sets, not addresses, so their time depends on the cache and directory size and not on the range. The range is the line addresses from ``MAINT_START`` to ``MAINT_END``, both included. When the start is above the end the range is empty, and the command walks and ends without changing anything.
 
 Flush range
   Every exclusive owner of a line in the range is downgraded with SnpData, and its dirty data is written into the cache. Every dirty cache line in the range is then written to memory and kept clean.
@@ -574,26 +574,95 @@ Directory scrub
   Every directory entry is read, and an entry with a corrected error is written back. A scrub also runs every ``SCRUB_INTERVAL`` x 1024 cycles when the interval is not zero.
 
 Release failed writes
-  The failed-write tables and their overflow flags are cleared, so later reads of those lines return memory data again.
+  The failed-write tables and their overflow flags are cleared, so later reads of those lines return memory data again. The command ends in the cycle after it starts.
 
-When a range command ends, memory holds every write whose WriteGrant, or whose snoop data, reached the block before the command was written. To keep that promise the engine finishes its directory walk first, then waits until every tracker that was busy at that point has completed, and only then walks the cache. ``MAINT_STATUS`` reports a memory write error met during the command.
+When a range command ends, memory holds every write whose WriteGrant, or whose snoop data, reached the block before the command was written. This covers a WriteNoSnoop written around the cache as well as dirty lines in the cache. To keep that promise the engine finishes its directory walk first, then waits until every tracker that was busy at that point has completed, and only then walks the cache. ``MAINT_STATUS`` reports a memory write error met during the command: the bit is set by any memory write error (log type 9) reported between the write that starts the command and its end, whatever line it hit.
 
-Requests keep flowing during a command. A maintenance operation takes its place in a line's order like a request, so a request to a line in the range is served either before the operation or after it.
+Requests keep flowing during a command. A maintenance operation takes its place in a line's order like a request, so a request to a line in the range is served either before the operation or after it. A line that a request brings back into a host or the cache during the command may still be there when the command ends.
+
+With no request to the range during the command, the outcome is exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - hosts afterwards
+     - cache afterwards
+     - memory afterwards
+   * - flush range
+     - no host holds a line of the range in UC or UD. A former owner that answered S holds it in SC and stays named in the entry, one that answered I is removed
+     - every line of the range that was cached is still cached and clean
+     - the last write of every line of the range, with its poison bits
+   * - invalidate range
+     - no host holds a line of the range, and every entry of the range is I
+     - no line of the range is cached
+     - the last write of every line of the range, with its poison bits
+
+A maintenance snoop counts in ``SNOOPS``, and in ``BROADCAST_SNOOPS`` when its entry is in broadcast mode. It is not a back-invalidation. A cache line dropped by invalidate range counts in ``EVICTIONS``. Maintenance operations are not counted as hits or misses.
+
+Directory scrub
+---------------
+
+A scrub reads every directory entry of every slice. It treats the errors it finds as a request that hits the entry would.
+
+.. list-table::
+   :header-rows: 1
+
+   * - error found
+     - outcome
+     - log type
+   * - single-bit error in the tag or in the state and pointers
+     - the corrected entry is written back and counted
+     - 2
+   * - double-bit error in the state or pointers
+     - SnpInv to every enabled host, any dirty data written into the cache, then the entry is I. The record carries the line address and the syndrome of the state code
+     - 5
+   * - double-bit error in the tag
+     - the entry is dropped, fatal interrupt, logged with slice, set and way
+     - 4
+
+The background scrub is started by a counter of cycles. The counter restarts when ``SCRUB_INTERVAL`` is written and when a scrub ends, and a scrub starts when it reaches ``SCRUB_INTERVAL`` x 1024. A background scrub does not show in ``MAINT_STATUS`` and does not set the done interrupt, and the errors it finds are logged as above. A command written while a background scrub runs is accepted at once and shows busy, and it starts when the background scrub has ended. A background scrub that falls due while a command is busy waits for it to end.
 
 Host removal
 ------------
 
-Software removes a host with the remove host command. The block fences the host's port at once.
+Software removes a host with the remove host command. The block fences the host's port at once, and the host's ``HOST_ENABLE`` bit is cleared in the same cycle.
 
-* The port accepts nothing more from the host and returns no credits. It drops the requests in its ingress queue.
+* The port accepts nothing more from the host and returns no credits. It drops the requests in its ingress queue, and drops without logging every message that the host sends after the fence.
 * The port answers every snoop it holds, owes, or later receives for the host with a SnpResp that the slice treats as removed.
-* The port drops egress to the host. For dropped read data it acts as the CompAck, and for a WriteGrant it acts as a cancel.
+* The port drops egress to the host and sends nothing to it. For dropped read data it acts as the CompAck, and for a WriteGrant it acts as a cancel. Its egress credits are set to zero.
 * Once the messages already accepted from the host have drained, each slice closes every wait on the host: a CompAck, write data or snoop data that has not arrived. A line whose dirty data is missing this way is poisoned.
 * Requests from the host that were already past the port complete without changing the directory.
 
-The engine then waits until the router holds no request from the host and every tracker busy at fence time has completed. It walks the directory, removes the host from every entry, and poisons every line the host held as exclusive owner, because the home cannot tell a clean unique line from a dirty one. A removed answer from an owner also poisons the line.
+The engine then waits until the router holds no request from the host and every tracker busy at fence time has completed. It walks the directory, removes the host from every entry, and poisons every line the host held as exclusive owner, because the home cannot tell a clean unique line from a dirty one. A removed answer from an owner also poisons the line. The command ends when the walk has ended.
 
-The host's ``HOST_ENABLE`` bit is cleared at the fence. Setting it again is refused until the walk has ended. After it is set, the port returns its initial credits as it does after reset.
+A poisoned line has every word poisoned in the cache, and the line is dirty, so memory receives the poison when the line is written back. A read of it returns every word poisoned until a full write. Poisoning by removal is not logged as an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - what the host left behind
+     - outcome
+   * - exclusive ownership named in a directory entry
+     - the line is poisoned and the entry goes to I
+   * - a shared pointer or sharer bit
+     - removed. An entry left with no holder goes to I
+   * - a broadcast entry
+     - unchanged. The host is no longer enabled, so it gets no broadcast snoops
+   * - a snoop owed as exclusive owner
+     - answered removed, the line is poisoned
+   * - a snoop owed as sharer
+     - answered removed and taken as I
+   * - snoop data promised by a SnpResp that has not arrived
+     - the line is poisoned
+   * - a WriteBack or WriteNoSnoop granted, or due to be granted, whose data has not all arrived
+     - the line is poisoned
+   * - a ReadShared or ReadOwn waiting for its CompAck
+     - completes as if acknowledged. The directory is not changed for the host
+   * - a request in the port's ingress queue or at the router
+     - dropped, or completed without directory change if it already left the router
+
+A removed host's ``HOST_ENABLE`` bit cannot be set until the command has ended, and a write that tries leaves it clear. After the bit is set, the port returns its initial ingress credits one pulse per cycle as it does after reset. The host returns its initial egress credits as after reset, and the home may send from the cycle after the first pulse. A remove host command for a host that is already disabled is accepted and runs the same steps.
 
 Registers
 ---------

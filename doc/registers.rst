@@ -214,6 +214,8 @@ Configuration
 
 ``HOST_ENABLE_LO`` and ``HOST_ENABLE_HI`` hold one enable bit per host, host ``h`` at bit ``h`` of the 64-bit pair. Bits of hosts that the build does not have read as zero and ignore writes. Every existing host is enabled after reset.
 
+A bit is cleared only by the remove host command, and writing zero to it changes nothing. Writing one sets it again once the host's removal has ended. A write of one while the removal is still running leaves the bit clear. A broadcast snoop goes only to enabled hosts.
+
 ``SCRUB_INTERVAL`` sets the period of the background directory scrub in units of 1,024 cycles. Zero turns the background scrub off. A scrub can still be started by command.
 
 Maintenance
@@ -243,10 +245,15 @@ A write to ``MAINT_CMD`` starts a command on the line address range set in ``MAI
    * -
      - 2
      - a write error was met by the last command
+   * -
+     - 31:3
+     - zero
 
-A command is refused while a command is busy, and so is an unknown opcode or the removal of a host that the build does not have. A refused command changes nothing and is logged as a host protocol error from the register interface (see below). An accepted command clears the done and write error bits. The unit is busy from the edge that accepts the command until the maintenance engine reports it finished.
+A command is refused while a command is busy, and so is an opcode of 0, 6 or 7 or the removal of a host that the build does not have. A refused command changes nothing and is logged as a host protocol error from the register interface (see below). An accepted command clears the done and write error bits. The unit is busy from the edge that accepts the command until the maintenance engine reports it finished, and done and write error are set in the cycle it ends. Bits of ``MAINT_CMD`` outside the opcode and host fields are ignored. The host field is ignored by every command but remove host.
 
-The register block passes an accepted command to the maintenance engine as a one-cycle ``maint_start`` pulse in the cycle after the access phase, with ``maint_op``, ``maint_host``, ``maint_start_la`` and ``maint_end_la``. The engine samples them with the pulse. The engine returns ``maint_busy`` while it works and a one-cycle ``maint_done`` at the end, with ``maint_error`` high in that cycle if a write failed.
+The background directory scrub is not a command. It never shows as busy, never refuses a command and never sets done or the done interrupt.
+
+The register block passes an accepted command to the maintenance engine as a one-cycle ``maint_start`` pulse in the cycle after the access phase, with ``maint_op``, ``maint_host``, ``maint_start_la`` and ``maint_end_la``. The engine samples them with the pulse. The engine returns ``maint_busy`` while it works and a one-cycle ``maint_done`` at the end, with ``maint_error`` high in that cycle if a write failed. It also returns ``maint_fence``, one bit per host, which clears the host's enable bit and holds it clear while it is high.
 
 Interrupts
 ~~~~~~~~~~
@@ -277,7 +284,7 @@ Interrupts
      - a host port protocol error, a refused maintenance command, or a slice error of type 10
    * - 5
      - maintenance done
-     - the end of a maintenance command
+     - the end of an accepted maintenance command, not of a background scrub
    * - 6
      - log overflow
      - an error that sets the log overflow condition
@@ -374,6 +381,8 @@ Each record holds an info word, a line address and a syndrome. What the fields h
      - 0xFFFF
      - 0
      - 0, 0
+
+Errors that a directory scrub finds are reported by the slice like errors found by a request, with the set and way of the entry. A type 5 record from a scrub carries the entry's line address and the syndrome of its state code, and a type 2 record the syndrome of the code that was corrected. A memory write error during a flush or invalidate is logged as type 9 like any other. Poisoning a line for a removed host is not logged.
 
 Bits 15:12 of the info word read as zero. The line address is split over ``ADDR_LO`` (bits 31 to 0) and ``ADDR_HI`` (bits 41 to 32 in bits 9:0). The syndrome is in bits 7:0.
 

@@ -1,6 +1,8 @@
 #ifndef DMSC_REGS_H
 #define DMSC_REGS_H
 
+#include <stdint.h>
+
 /* Register offsets in bytes from the APB base */
 #define DMSC_ID                     0x000u
 #define DMSC_VERSION                0x004u
@@ -83,11 +85,17 @@
 #define DMSC_STATUS_INIT_DONE            0x00000001u
 #define DMSC_STATUS_MAINT_BUSY           0x00000002u
 
+/* SCRUB_INTERVAL counts in units of this many cycles, zero turns the background scrub off */
+#define DMSC_SCRUB_INTERVAL_UNIT         1024u
+
 /* MAINT_CMD */
 #define DMSC_MAINT_CMD_OP_SHIFT          0u
 #define DMSC_MAINT_CMD_OP_MASK           0x00000007u
 #define DMSC_MAINT_CMD_HOST_SHIFT        8u
 #define DMSC_MAINT_CMD_HOST_MASK         0x00003F00u
+#define DMSC_MAINT_CMD_WORD(op, host) \
+    ((((uint32_t)(op) << DMSC_MAINT_CMD_OP_SHIFT) & DMSC_MAINT_CMD_OP_MASK) | \
+     (((uint32_t)(host) << DMSC_MAINT_CMD_HOST_SHIFT) & DMSC_MAINT_CMD_HOST_MASK))
 
 /* Maintenance opcodes */
 #define DMSC_MAINT_OP_FLUSH_RANGE        1u
