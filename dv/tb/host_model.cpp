@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <set>
 
 namespace tb {
 
@@ -51,6 +52,8 @@ void HostModel::Reset() {
 
 void HostModel::Start(uint64_t cycle, uint64_t credit_delay) {
   started_ = true;
+  departed_ = false;
+  fence_cycle_ = ~uint64_t{0};
   for (int channel = 0; channel < 3; ++channel) {
     for (int i = 0; i < settings.egress_credits[channel]; ++i) credit_returns_[channel].push(cycle + credit_delay);
   }
@@ -316,6 +319,7 @@ void HostModel::Drive(uint64_t cycle, HostDrive* drive) {
         Retire(requests_[response.rid]);
       } else if (response.snoop_data) {
         QueueBeats(response.msg.home, dmsc::kKindSnoop, response.value, ~uint64_t{0}, -1);
+        data_[data_.size() - 1].la = data_[data_.size() - 2].la = response.la;
       }
       break;
     }
@@ -352,6 +356,10 @@ void HostModel::ObserveCredits(bool request, bool response, bool data) {
   static const char* const kNames[] = {"request", "response", "data"};
   for (int channel = 0; channel < 3; ++channel) {
     if (!pulses[channel]) continue;
+    if (departed_) {
+      ObserveDeparted(3 + channel, kNames[channel]);
+      continue;
+    }
     if (!started_) {
       TB_ERROR("host %d: %s credit pulse before the host port left reset", index_, kNames[channel]);
       continue;
@@ -374,6 +382,7 @@ void HostModel::ConsumeEgress(Channel channel, const char* what) {
 
 // SNOOPS
 void HostModel::ObserveSnoop(const SnpMsg& msg) {
+  if (departed_) return ObserveDeparted(kSnoopChannel, SnpOpName(msg.op));
   ConsumeEgress(kSnoopChannel, SnpOpName(msg.op));
   ++stats.snoops;
   if (on_snoop) on_snoop(index_, msg);
@@ -394,6 +403,7 @@ void HostModel::AnswerSnoop(const SnpMsg& msg) {
 
   auto buffer = buffers_.find(msg.la);
   auto line = lines_.find(msg.la);
+  response.owner = before.second;
   if (buffer != buffers_.end() && buffer->second.dirty) {
     response.msg.data = true;
     response.snoop_data = true;
@@ -418,7 +428,7 @@ void HostModel::AnswerSnoop(const SnpMsg& msg) {
 }
 
 void HostModel::QueueBeats(uint32_t home, uint32_t kind, const LineValue& value, uint64_t mask, int rid) {
-  uint64_t ready = cycle_ + static_cast<uint64_t>(Delay(0, settings.snoop_data_delay_max));
+  uint64_t ready = cycle_ + static_cast<uint64_t>(Delay(settings.snoop_data_delay_min, settings.snoop_data_delay_max));
   PendingData beats[2];
   for (int beat = 0; beat < 2; ++beat) {
     beats[beat].msg.home = home;
@@ -437,6 +447,7 @@ void HostModel::QueueBeats(uint32_t home, uint32_t kind, const LineValue& value,
 
 // RESPONSES
 void HostModel::ObserveResponse(const RspOutMsg& msg) {
+  if (departed_) return ObserveDeparted(kResponseChannel, RspOutOpName(msg.op));
   ConsumeEgress(kResponseChannel, RspOutOpName(msg.op));
   Request& request = requests_[msg.rid & 255];
   if (!request.active || !request.sent || request.responded) {
@@ -513,6 +524,7 @@ void HostModel::ObserveResponse(const RspOutMsg& msg) {
 
 // READ DATA
 void HostModel::ObserveData(const DatOutMsg& msg) {
+  if (departed_) return ObserveDeparted(kDataChannel, "read data");
   ConsumeEgress(kDataChannel, "read data");
   ++stats.read_beats;
   ++scoreboard_.read_beats;
@@ -625,6 +637,88 @@ std::string HostModel::Describe() const {
                 ingress_credits_[0], ingress_credits_[1], ingress_credits_[2], home_credits_[0], home_credits_[1],
                 home_credits_[2]);
   return text;
+}
+
+// HOST REMOVAL
+Departure HostModel::Depart() {
+  Departure departure;
+  departure.cycle = cycle_;
+  std::set<uint64_t> owned;
+  std::set<uint64_t> unsettled;
+
+  // Unique lines, except those whose ReadOwn still owes its CompAck, which the home
+  // completes without naming this host, so the line keeps the value the host was sent.
+  for (const auto& line : lines_) {
+    if (line.second.state != LineState::kUC && line.second.state != LineState::kUD) continue;
+    auto blocking = blocking_.find(line.first);
+    if (blocking != blocking_.end() && requests_[blocking->second].op == dmsc::kReadOwn) {
+      departure.restored.push_back({line.first, requests_[blocking->second].expected});
+    } else {
+      owned.insert(line.first);
+    }
+  }
+
+  // Dirty data the home will never receive
+  for (const auto& buffer : buffers_) {
+    if (buffer.second.dirty) owned.insert(buffer.first);
+  }
+  for (const PendingResponse& response : responses_) {
+    if (response.msg.op == dmsc::kSnpResp && response.owner) owned.insert(response.la);
+  }
+  for (const PendingData& beat : data_) {
+    owned.insert(beat.rid >= 0 ? requests_[beat.rid].la : beat.la);
+  }
+
+  // Requests whose effect depends on how far they got
+  for (const Request& request : requests_) {
+    if (!request.active || request.illegal) continue;
+    if (request.op == dmsc::kWriteNoSnoop && request.sent && !request.responded) {
+      departure.pending_writes.push_back(request.la);
+    } else if (request.op == dmsc::kCleanEvict) {
+      unsettled.insert(request.la);
+    }
+  }
+  departure.owned.assign(owned.begin(), owned.end());
+  departure.unsettled.assign(unsettled.begin(), unsettled.end());
+
+  // The host is gone: it keeps nothing and answers nothing from here on.
+  int ingress[3];
+  for (int channel = 0; channel < 3; ++channel) {
+    ingress[channel] = ingress_credits_[channel];
+    departed_home_[channel] = home_credits_[channel];
+  }
+  Reset();
+  for (int channel = 0; channel < 3; ++channel) departed_ingress_[channel] = ingress[channel];
+  departed_ = true;
+  fence_cycle_ = ~uint64_t{0};
+  return departure;
+}
+
+void HostModel::Rejoin(uint64_t cycle) {
+  Reset();
+  Start(cycle);
+}
+
+// Until the fence the home may still spend the credits the host left it and return
+// ingress credits. After it the port sends nothing to the host.
+void HostModel::ObserveDeparted(int channel, const char* what) {
+  static const char* const kNames[] = {"snoop", "response", "data", "request credit", "response credit",
+                                       "data credit"};
+  if (cycle_ >= fence_cycle_) {
+    TB_ERROR("host %d: %s (%s channel) sent to the host %" PRIu64 " cycles after its fence", index_, what,
+             kNames[channel], cycle_ - fence_cycle_);
+    return;
+  }
+  if (channel < 3) {
+    if (--departed_home_[channel] < 0) {
+      TB_ERROR("host %d: %s sent to the departed host without a credit", index_, what);
+    }
+    return;
+  }
+  const int limits[3] = {config_.req_credits, config_.rsp_credits, config_.dat_credits};
+  if (++departed_ingress_[channel - 3] > limits[channel - 3]) {
+    TB_ERROR("host %d: more %s pulses than the host's buffers after it departed", index_, kNames[channel]);
+  }
 }
 
 }  // namespace tb

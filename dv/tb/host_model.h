@@ -29,6 +29,7 @@ struct HostSettings {
   int credit_delay_min = 0;
   int credit_delay_max = 0;
   int egress_credits[3] = {8, 8, 8};
+  int snoop_data_delay_min = 0;
   int snoop_data_delay_max = 0;
   double send_stall = 0.0;
   double snoop_data_keep = 0.7;
@@ -45,6 +46,15 @@ struct HostDrive {
   bool dat_valid = false;
   DatInMsg dat;
   bool credit[3] = {false, false, false};
+};
+
+// What a host left behind when it stopped, as the home will find it at the fence.
+struct Departure {
+  std::vector<uint64_t> owned;                               // lines the removal poisons
+  std::vector<std::pair<uint64_t, LineValue>> restored;      // ReadOwn granted, CompAck never sent
+  std::vector<uint64_t> pending_writes;                      // WriteNoSnoop sent and not yet granted
+  std::vector<uint64_t> unsettled;                           // outcome depends on where the request was
+  uint64_t cycle = 0;
 };
 
 struct HostStats {
@@ -103,6 +113,12 @@ class HostModel {
   void CheckProgress(uint64_t bound);
   std::string Describe() const;
 
+  // HOST REMOVAL
+  Departure Depart();
+  void Fence(uint64_t cycle) { fence_cycle_ = cycle; }
+  void Rejoin(uint64_t cycle);
+  bool Departed() const { return departed_; }
+
   HostSettings settings;
   HostStats stats;
   std::function<void(int host, uint32_t rid)> on_complete;
@@ -149,11 +165,13 @@ class HostModel {
     uint64_t la;
     LineValue value;
     int rid;
+    bool owner = false;
   };
   struct PendingData {
     DatInMsg msg;
     uint64_t ready;
     int rid;
+    uint64_t la = 0;
   };
 
   int AllocateRid();
@@ -164,6 +182,7 @@ class HostModel {
   void CompleteRead(Request& request);
   void ConsumeEgress(Channel channel, const char* what);
   int Delay(int low, int high) { return random_.Range(low, high); }
+  void ObserveDeparted(int channel, const char* what);
 
   // Ownership bookkeeping around every change of what this host holds.
   std::pair<bool, bool> Holding(uint64_t la) const;
@@ -194,6 +213,12 @@ class HostModel {
   using CreditQueue = std::priority_queue<uint64_t, std::vector<uint64_t>, std::greater<uint64_t>>;
   CreditQueue credit_returns_[3];
   int expect_beat1_rid_ = -1;
+
+  // Removal
+  bool departed_ = false;
+  uint64_t fence_cycle_ = ~uint64_t{0};
+  int departed_ingress_[3] = {0, 0, 0};
+  int departed_home_[3] = {0, 0, 0};
 };
 
 }  // namespace tb

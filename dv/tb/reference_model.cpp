@@ -24,7 +24,10 @@ void ReferenceModel::Order(uint64_t line_address, int host, uint32_t op, const c
   entry.order.push_back({cycle, host, op, event});
 }
 
-void ReferenceModel::Store(uint64_t line_address, const LineValue& value) { Find(line_address).value = value; }
+void ReferenceModel::Store(uint64_t line_address, const LineValue& value) {
+  Find(line_address).value = value;
+  Changed(line_address);
+}
 
 void ReferenceModel::WriteMasked(uint64_t line_address, const uint8_t* bytes, uint64_t byte_mask,
                                  uint8_t poison) {
@@ -39,9 +42,13 @@ void ReferenceModel::WriteMasked(uint64_t line_address, const uint8_t* bytes, ui
       value.poison = static_cast<uint8_t>((value.poison & ~(1u << word)) | (((poison >> word) & 1u) << word));
     }
   }
+  Changed(line_address);
 }
 
-void ReferenceModel::PoisonAll(uint64_t line_address) { Find(line_address).value.poison = 0xff; }
+void ReferenceModel::PoisonAll(uint64_t line_address) {
+  Find(line_address).value.poison = 0xff;
+  Changed(line_address);
+}
 
 bool ReferenceModel::Compare(uint64_t line_address, const LineValue& expected, int beat, const uint8_t* data,
                              uint32_t poison, std::string* difference) const {
@@ -83,6 +90,7 @@ void ReferenceModel::Resynchronize(const std::function<LineValue(uint64_t)>& mem
   for (auto& line : lines_) {
     line.second.value = memory_read(line.first);
     line.second.order.clear();
+    Changed(line.first);
   }
 }
 

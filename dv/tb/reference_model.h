@@ -38,12 +38,18 @@ class ReferenceModel {
   // After a reset the cache is empty and every line holds what memory holds.
   void Resynchronize(const std::function<LineValue(uint64_t)>& memory_read);
 
+  // Called after every change of a line's value, for checks that need its history.
+  std::function<void(uint64_t line_address, const LineValue& value)> on_change;
+
  private:
   struct Entry {
     LineValue value;
     std::vector<OrderedRequest> order;
   };
   Entry& Find(uint64_t line_address);
+  void Changed(uint64_t line_address) {
+    if (on_change) on_change(line_address, Find(line_address).value);
+  }
 
   uint64_t memory_seed_;
   std::unordered_map<uint64_t, Entry> lines_;
