@@ -1,0 +1,230 @@
+#include <algorithm>
+#include <cinttypes>
+#include <set>
+
+#include "maintenance.h"
+#include "tests.h"
+#include "traffic.h"
+
+namespace tb {
+namespace {
+
+constexpr int kForever = 1000000000;
+
+// Hosts other than the removed one, in index order.
+std::vector<int> Others(const Environment& env, int removed) {
+  std::vector<int> others;
+  for (int host = 0; host < env.Hosts(); ++host) {
+    if (host != removed) others.push_back(host);
+  }
+  return others;
+}
+
+bool HostEnabled(Environment& env, int host, bool* enabled) {
+  uint32_t value = 0;
+  bool ok = env.ApbRead(host < 32 ? DMSC_HOST_ENABLE_LO : DMSC_HOST_ENABLE_HI, &value);
+  *enabled = (value >> (host % 32)) & 1;
+  return ok;
+}
+
+bool WaitResponse(Environment& env, int host, int rid, const char* what) {
+  if (rid < 0) return false;
+  HostModel& model = env.Host(host);
+  return env.RunUntil([&model, rid]() { return model.ResponseCycle(rid) != 0 || !model.Active(rid); }, 5000, what);
+}
+
+bool Contains(const std::vector<uint64_t>& lines, uint64_t la) {
+  return std::find(lines.begin(), lines.end(), la) != lines.end();
+}
+
+}  // namespace
+
+// HOST REMOVAL
+// The removed host leaves behind every kind of state the home has to close, while the
+// other hosts keep requests waiting on its lines and send more across the fence.
+TB_TEST(host_removal) {
+  env.watchdog_bound = 30000;
+  if (!BringUp(env)) return false;
+  Random chooser(env.options.seed * 3 + 11);
+  MaintenanceDriver maint(env);
+  int removed = 1;
+  std::vector<int> others = Others(env, removed);
+  int a = others[0];
+  int b = others[others.size() > 1 ? 1 : 0];
+  HostModel& gone = env.Host(removed);
+  uint64_t base = 0x20000000ull + ((env.random.Next() & 0xfffff) << 8);
+  const uint64_t dirty = base + 1;
+  const uint64_t clean_unique = base + 2;
+  const uint64_t shared = base + 3;
+  const uint64_t owed_owner = base + 4;
+  const uint64_t owed_sharer = base + 5;
+  const uint64_t owed_ack = base + 6;
+  const uint64_t owed_snoop_data = base + 7;
+  const uint64_t owed_write_back = base + 8;
+  const uint64_t owed_write = base + 9;
+  const uint64_t queued_write = base + 10;
+  const uint64_t dropped_unique = base + 12;
+  const uint64_t last_write_back = base + 13;
+  const uint64_t late_read = base + 14;
+  const uint64_t late_own = base + 15;
+
+  // Holdings of the host to be removed
+  bool ok = Do(env, removed, dmsc::kReadOwn, dirty) && StoreRandom(env, removed, dirty);
+  ok = ok && Do(env, removed, dmsc::kReadOwn, clean_unique);
+  ok = ok && Do(env, a, dmsc::kReadShared, shared) && Do(env, removed, dmsc::kReadShared, shared);
+  ok = ok && Do(env, removed, dmsc::kReadOwn, owed_owner) && StoreRandom(env, removed, owed_owner);
+  ok = ok && Do(env, removed, dmsc::kReadShared, owed_sharer);
+  ok = ok && Do(env, a, dmsc::kReadOwn, owed_ack) && StoreRandom(env, a, owed_ack);
+  ok = ok && Do(env, removed, dmsc::kReadOwn, owed_snoop_data) && StoreRandom(env, removed, owed_snoop_data);
+  ok = ok && Do(env, removed, dmsc::kReadOwn, owed_write_back) && StoreRandom(env, removed, owed_write_back);
+  ok = ok && Do(env, a, dmsc::kReadOwn, queued_write) && StoreRandom(env, a, queued_write);
+  ok = ok && Do(env, removed, dmsc::kReadOwn, dropped_unique) && Expect(gone.Drop(dropped_unique), "could not drop");
+  ok = ok && Do(env, removed, dmsc::kReadOwn, last_write_back) && StoreRandom(env, removed, last_write_back);
+  ok = ok && env.Quiesce(5000);
+
+  // Snoop data promised and never sent: the SnpResp goes out, its beats do not
+  gone.settings.snoop_data_delay_min = gone.settings.snoop_data_delay_max = kForever;
+  std::vector<std::pair<int, int>> waiting;  // host, rid of every other host's request
+  waiting.push_back({b, Request(env, b, dmsc::kReadOwn, owed_snoop_data)});
+  env.Run(200);
+
+  // From here on the host answers nothing, sends no data and owes its CompAcks.
+  gone.settings.snoop_delay_min = gone.settings.snoop_delay_max = kForever;
+  gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
+  int write_back = Request(env, removed, dmsc::kWriteBack, owed_write_back);
+  ok = ok && WaitResponse(env, removed, write_back, "WriteGrant of the WriteBack");
+  uint8_t bytes[64];
+  env.random.Fill(bytes, 64);
+  int write = gone.IssueWrite(owed_write, bytes, ~uint64_t{0});
+  ok = ok && WaitResponse(env, removed, write, "WriteGrant of the WriteNoSnoop");
+  int own = Request(env, removed, dmsc::kReadOwn, owed_ack);
+  ok = ok && env.RunUntil([&]() { return gone.State(owed_ack) == LineState::kUC; }, 5000, "ReadOwn data");
+  ok = ok && StoreRandom(env, removed, owed_ack);
+  waiting.push_back({b, Request(env, b, dmsc::kReadShared, owed_ack)});
+
+  // A WriteNoSnoop of the host chained in the slice behind another owner's slow snoop
+  bool snooped = false;
+  env.Host(a).settings.snoop_delay_min = env.Host(a).settings.snoop_delay_max = 300;
+  env.Host(a).on_snoop = [&](int, const SnpMsg& msg) { snooped = snooped || msg.la == queued_write; };
+  env.random.Fill(bytes, 64);
+  int chained_write = gone.IssueWrite(queued_write, bytes, 0x00000000ffffffffull);
+  ok = ok && env.RunUntil([&]() { return snooped; }, 5000, "snoop for the removed host's WriteNoSnoop");
+  env.Host(a).on_snoop = nullptr;
+  env.Host(a).settings.snoop_delay_min = env.Host(a).settings.snoop_delay_max = 0;
+  if (b != a) waiting.push_back({b, Request(env, b, dmsc::kReadOnce, queued_write)});
+
+  // Snoops owed as owner and as sharer, with requests of other hosts chained behind them
+  waiting.push_back({a, Request(env, a, dmsc::kReadOwn, owed_sharer)});
+  waiting.push_back({a, Request(env, a, dmsc::kReadShared, owed_owner)});
+  waiting.push_back({b, Request(env, b, dmsc::kReadOnce, owed_owner)});
+  env.Run(100);
+
+  // The last requests leave the host as it stops
+  int last = Request(env, removed, dmsc::kWriteBack, last_write_back);
+  Request(env, removed, dmsc::kReadShared, late_read);
+  Request(env, removed, dmsc::kReadOwn, late_own);
+  env.Run(static_cast<uint64_t>(chooser.Range(0, 3)));
+  Departure departure = gone.Depart();
+  (void)write_back;
+  (void)write;
+  (void)own;
+  (void)chained_write;
+  (void)last;
+
+  // What the home will find, as the specification's removal table gives it
+  std::vector<uint64_t> poisoned = {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write,
+                                    queued_write, dropped_unique, last_write_back};
+  for (uint64_t la : {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write, last_write_back}) {
+    ok = ok && Expect(Contains(departure.owned, la), "host model does not count line %" PRIx64 " as owned", la);
+  }
+  ok = ok && Expect(departure.restored.size() == 1 && departure.restored[0].first == owed_ack,
+                    "host model does not count the ReadOwn waiting for its CompAck");
+  ok = ok && Expect(departure.pending_writes.size() == 1 && departure.pending_writes[0] == queued_write,
+                    "host model does not count the WriteNoSnoop waiting in the slice");
+  ok = ok && Expect(departure.unsettled.empty(), "host left %zu lines whose outcome is open", departure.unsettled.size());
+  ApplyDeparture(env, removed, departure);
+  env.scoreboard.model.PoisonAll(queued_write);
+  env.scoreboard.model.PoisonAll(dropped_unique);
+
+  // Requests of the other hosts on the same lines across the fence, one cycle apart
+  std::vector<uint64_t> targets = {dirty, clean_unique, shared, dropped_unique, late_read};
+  int delay = chooser.Range(0, 6);
+  uint64_t death = env.Cycle();
+  size_t next_target = 0;
+  env.before_cycle = [&]() {
+    if (env.Cycle() > death + static_cast<uint64_t>(delay) + 6) return;
+    for (int host : others) {
+      uint64_t la = targets[next_target++ % targets.size()];
+      uint32_t op = env.Host(host).CanIssue(dmsc::kReadShared, la) && chooser.Chance(0.3) ? dmsc::kReadShared
+                                                                                          : dmsc::kReadOnce;
+      if (env.Host(host).CanIssue(op, la)) waiting.push_back({host, env.Host(host).Issue(op, la)});
+    }
+  };
+  env.Run(static_cast<uint64_t>(delay));
+  ok = ok && maint.Start(DMSC_MAINT_OP_REMOVE_HOST, removed);
+  gone.Fence(maint.start_cycle + 2);
+
+  // Enable is clear from the fence and cannot be set while the removal runs
+  bool enabled = true;
+  uint32_t before = 0;
+  uint32_t after = 0;
+  ok = ok && HostEnabled(env, removed, &enabled) && Expect(!enabled, "HOST_ENABLE still set after the remove command");
+  ok = ok && env.ApbRead(DMSC_MAINT_STATUS, &before) && env.ApbWrite(DMSC_HOST_ENABLE_LO, 0xffffffffu);
+  ok = ok && env.ApbRead(DMSC_MAINT_STATUS, &after) && HostEnabled(env, removed, &enabled);
+  ok = ok && Expect((after & DMSC_MAINT_STATUS_BUSY) != 0, "removal ended before re-enable could be tried (0x%x)", after);
+  ok = ok && Expect(!enabled, "HOST_ENABLE set again while the removal was busy");
+  env.before_cycle = nullptr;
+  ok = ok && maint.WaitDone(8 * static_cast<uint64_t>(env.config.dir_sets) + 40000, "host removal");
+  ok = ok && Expect(!(maint.last_status & DMSC_MAINT_STATUS_WRITE_ERROR), "removal reported a write error");
+
+  // Every other host's request completes, and removal logs nothing
+  for (const auto& request : waiting) ok = ok && WaitDone(env, request.first, request.second, 30000);
+  ok = ok && env.Quiesce(30000);
+  uint32_t corrected = 0;
+  uint32_t uncorrected = 0;
+  uint32_t other = 0;
+  ok = ok && ReadErrorCounts(env, &corrected, &uncorrected, &other);
+  ok = ok && Expect(corrected + uncorrected + other == 0, "removal logged errors: %u %u %u", corrected, uncorrected, other);
+  ok = ok && HostEnabled(env, removed, &enabled) && Expect(!enabled, "HOST_ENABLE set again without a write");
+
+  // Owned lines read poisoned, the rest their last write
+  std::vector<uint64_t> all = poisoned;
+  for (uint64_t la : {shared, owed_sharer, owed_ack, late_read, late_own}) all.push_back(la);
+  for (size_t i = 0; i < all.size() && ok; ++i) {
+    ok = ReadOnceBy(env, others, i, all[i]);
+    if (Contains(poisoned, all[i])) {
+      ok = ok && Expect(env.scoreboard.model.Value(all[i]).poison == 0xff, "line %" PRIx64 " not poisoned in the model",
+                        all[i]);
+    }
+  }
+
+  // Back in service: initial credits, then traffic through the host
+  ok = ok && env.ApbWrite(DMSC_HOST_ENABLE_LO, 0xffffffffu);
+  gone.Rejoin(env.Cycle());
+  gone.settings = HostSettings();
+  ok = ok && HostEnabled(env, removed, &enabled) && Expect(enabled, "HOST_ENABLE could not be set after the removal");
+  ok = ok && env.RunUntil([&]() { return gone.CreditsFull(); }, 200, "initial credits of the re-enabled host");
+  ok = ok && Do(env, removed, dmsc::kReadOwn, dirty) && StoreRandom(env, removed, dirty);
+  ok = ok && Do(env, removed, dmsc::kWriteBack, dirty);
+  env.random.Fill(bytes, 64);
+  ok = ok && WaitDone(env, removed, gone.IssueWrite(clean_unique, bytes, ~uint64_t{0}));
+  ok = ok && ReadOnceBy(env, others, 0, clean_unique) && Do(env, removed, dmsc::kReadShared, owed_owner);
+
+  env.SetBackpressure(chooser);
+  TrafficSettings settings;
+  settings.pool = all;
+  settings.issue_rate = 0.2;
+  RandomTraffic traffic(env, settings, env.options.seed + 23);
+  traffic.Install();
+  env.Run(3000);
+  env.before_cycle = nullptr;
+  ok = ok && env.Quiesce(60000);
+  std::vector<int> everyone = others;
+  everyone.push_back(removed);
+  for (size_t i = 0; i < all.size() && ok; ++i) ok = ReadOnceBy(env, everyone, i, all[i]);
+  TB_INFO("reads checked %" PRIu64 ", requests completed %" PRIu64, env.scoreboard.reads_checked,
+          env.scoreboard.completed);
+  return ok && env.Quiesce(20000);
+}
+
+}  // namespace tb
