@@ -42,6 +42,10 @@ TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)
 TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)
 TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_POINTER_LIMITED)
 
+# Maintenance tests run on every build.
+TB_MAINTENANCE := flush_range invalidate_range host_removal scrub random_maint maint_reset
+$(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += $(TB_MAINTENANCE)))
+
 # A case file names its build on a config line; any runs on the small and large builds.
 tb_case_config = $(or $(shell sed -n 's/^config[ \t]*\([a-z]*\).*/\1/p' $(1) | head -1),any)
 tb_case_builds = $(if $(filter any,$(1)),small large,$(1))
