@@ -44,7 +44,7 @@ Findings
      - A dirty victim's write gets an error response and its entry is freed, so a later read returns old memory data with no poison and a flush reports success.
      - high
      - A failed address is kept in a failed-write table, later reads return poison until a full write succeeds or software releases it, and flush status reports the error.
-     - top-level test ``dr6_bresp_poison`` and the memory request unit test. Flush status is not covered, because the maintenance engine is not built
+     - top-level tests ``dr6_bresp_poison`` and ``flush_range`` (write error during a flush), and the memory request unit test
    * - DR-7
      - A double-bit error hits X's exclusive directory entry. The entry is dropped, B's ReadOwn sends no snoop, and A and B both hold X writable.
      - high
@@ -54,12 +54,12 @@ Findings
      - An invalidate range holds every maintenance tracker, each chained behind a ReadShared that needs an eviction tracker, and the slice hangs.
      - high
      - Evictions and maintenance use separate tracker pools, and maintenance never holds an eviction tracker.
-     - directed test of invalidate range under traffic into full directory sets (not yet written, the maintenance engine is not built)
+     - top-level test ``invalidate_range``, second part, with a bound on its run time
    * - DR-9
      - A ReadOwn from host A, queued at the router when A is removed, makes A owner after the removal walk has passed.
      - high
      - At the fence the port drops its queued requests, requests past it complete without directory change, the engine waits for the router to drain, and re-enable waits for the walk.
-     - directed test of removal with requests queued at every point (not yet written, the maintenance engine is not built)
+     - top-level test ``host_removal``, with requests of every host sent in each cycle around the fence
    * - DR-10
      - The bandwidth budget left out directory churn, and the pipeline load with a CleanEvict for every drop exceeds one pass per cycle.
      - high
@@ -99,7 +99,7 @@ Findings
      - Host A receives its read data and dies before CompAck, or promises snoop data and dies. Software removes A, the tracker never completes, and the removal waits forever.
      - high
      - At the fence, once accepted messages have drained, each slice closes every CompAck, write data and snoop data wait on that host, and poisons the line where dirty data is missing.
-     - removal test (not yet written, the maintenance engine is not built)
+     - top-level test ``host_removal`` (CompAck owed, snoop data promised, WriteBack and WriteNoSnoop data owed)
    * - R2-4
      - CompAck and SnpResp share one response path into each slice. At the bandwidth target they need 1.2 messages per cycle into an output that takes one.
      - medium
@@ -109,7 +109,7 @@ Findings
      - A directory eviction's SnpInv is answered late with dirty data. A flush that starts meanwhile finds neither the entry nor the line, completes, and the data is written into the cache after it.
      - high
      - The flush finishes its directory walk, waits for every tracker busy at that point to complete, and only then walks the cache.
-     - flush test (not yet written, the maintenance engine is not built)
+     - top-level test ``flush_range``, which starts the flush when the eviction's SnpInv has reached a slow owner
    * - R2-6
      - A memory port keeps failing writes. The failed addresses fill the pending-write table, the victim buffer fills behind it, and P0 stops every pass in the slice.
      - high
@@ -120,3 +120,23 @@ Findings
      - high
      - A way chosen for an eviction that joins a chain is held for the victim line until the eviction tracker reaches the head.
      - ``make model`` run ``pipeline_one_way``, and the case ``dir_evict_held_way``
+   * - V-1
+     - Host A receives a ReadOwn's data and stores into the line, then stops before its CompAck. The removal completes the ReadOwn as acknowledged without naming A, so the line keeps the value A was sent and A's stores are lost without poison, unlike a dirty line that A had acknowledged.
+     - medium
+     - None yet. The specification's removal table gives this outcome, and ``host_removal`` checks it as written. Poisoning the line would match the treatment of every other line that A could have written.
+     - top-level test ``host_removal`` (the line owing a CompAck)
+   * - V-2
+     - A directory entry's error is found only by a request that hits it, so a cold entry with a single bit error can collect a second one.
+     - medium
+     - Specified: the directory scrub, on command and by the interval, corrects and writes back every entry it reads.
+     - top-level test ``scrub``, which cannot inject errors until the RAM models take bit flips
+   * - V-3
+     - A reset arrives part way through a maintenance walk, and the engine or the registers keep state from the old command.
+     - medium
+     - Specified: the engine's control state is reset with the block, and ``MAINT_STATUS`` reads zero after reset.
+     - top-level test ``maint_reset``
+   * - V-4
+     - A range command meets requests to its lines and lets a copy older than the command survive, or leaves memory behind a write ordered before the command.
+     - high
+     - Each maintenance operation takes its place in the line's order like a request, and the cache walk waits for the trackers busy at the end of the directory walk.
+     - top-level test ``random_maint`` on every build
