@@ -705,8 +705,8 @@ void HostModel::ObserveDeparted(int channel, const char* what) {
   static const char* const kNames[] = {"snoop", "response", "data", "request credit", "response credit",
                                        "data credit"};
   if (cycle_ >= fence_cycle_) {
-    TB_ERROR("host %d: %s (%s channel) sent to the host %" PRIu64 " cycles after its fence", index_, what,
-             kNames[channel], cycle_ - fence_cycle_);
+    TB_ERROR("host %d: %s on the %s wire %" PRIu64 " cycles after the host was fenced", index_, what, kNames[channel],
+             cycle_ - fence_cycle_);
     return;
   }
   if (channel < 3) {

@@ -136,7 +136,8 @@ TB_TEST(flush_range) {
   // A directory eviction's dirty data still on its way when the flush starts
   int owner = HostAt(env, 0);
   int reader = HostAt(env, 1);
-  uint64_t anchor = base + 0x10;
+  // Offset 26 shares a directory set with no line above, even with 32 sets
+  uint64_t anchor = base + 26;
   std::vector<uint64_t> set_lines = {anchor};
   for (uint64_t la : SameDirectorySet(env, anchor, env.config.dir_ways)) set_lines.push_back(la);
   LineRange set_range{anchor, set_lines.back()};

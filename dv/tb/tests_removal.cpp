@@ -162,9 +162,11 @@ TB_TEST(host_removal) {
   };
   env.Run(static_cast<uint64_t>(delay));
   ok = ok && maint.Start(DMSC_MAINT_OP_REMOVE_HOST, removed);
-  gone.Fence(maint.start_cycle + 2);
 
-  // Enable is clear from the fence and cannot be set while the removal runs
+  // The command reaches the engine with maint_start, and its fence the port in the next
+  // cycle. From then on nothing goes to the host and HOST_ENABLE reads clear.
+  gone.Fence(maint.start_cycle + 2);
+  env.Run(2);
   bool enabled = true;
   uint32_t before = 0;
   uint32_t after = 0;

@@ -155,6 +155,83 @@ void TestHost() {
   Check(Raises([&]() { starved.ObserveSnoop(snoop); }), "snoop without credit detected");
 }
 
+
+// A host that stops with lines, a CompAck, snoop data and write data still owed.
+void TestDeparture() {
+  tb::BuildConfig config;
+  tb::Scoreboard scoreboard(config, 4);
+  tb::HostModel host(0, config, scoreboard, 13);
+  host.Reset();
+  host.Start(0);
+  uint64_t cycle = 0;
+  tb::HostDrive drive;
+  auto step = [&]() { host.Drive(cycle++, &drive); };
+  for (int i = 0; i < 8; ++i) host.ObserveCredits(true, true, true);
+  for (int i = 0; i < 10; ++i) step();
+  auto own = [&](uint64_t la) {
+    int rid = host.Issue(dmsc::kReadOwn, la);
+    step();
+    tb::LineValue value = scoreboard.model.Value(la);
+    for (uint32_t beat = 0; beat < 2; ++beat) {
+      tb::DatOutMsg data;
+      data.rid = static_cast<uint32_t>(rid);
+      data.home = 0x120;
+      data.beat = beat;
+      data.state = dmsc::kGrantUC;
+      std::memcpy(data.data, value.bytes + 32 * beat, 32);
+      host.ObserveData(data);
+    }
+    for (int i = 0; i < 4; ++i) step();
+  };
+  uint8_t bytes[64];
+  std::memset(bytes, 0x5a, 64);
+  own(0x10);
+  own(0x20);
+  host.Store(0x20, bytes);
+  own(0x50);
+  host.settings.ack_delay_min = host.settings.ack_delay_max = 1000;
+  own(0x30);
+  host.Store(0x30, bytes);
+
+  // Snoop answered with data follows, beats held back
+  host.settings.snoop_data_delay_min = host.settings.snoop_data_delay_max = 1000;
+  tb::SnpMsg snoop;
+  snoop.op = dmsc::kSnpInv;
+  snoop.home = 0x201;
+  snoop.la = 0x20;
+  host.ObserveSnoop(snoop);
+  for (int i = 0; i < 4; ++i) step();
+
+  // WriteNoSnoop granted with its data held back, and a snoop owed as owner
+  int write = host.IssueWrite(0x40, bytes, ~uint64_t{0});
+  step();
+  tb::RspOutMsg grant;
+  grant.op = dmsc::kWriteGrant;
+  grant.rid = static_cast<uint32_t>(write);
+  grant.home = 0x301;
+  host.ObserveResponse(grant);
+  host.settings.snoop_delay_min = host.settings.snoop_delay_max = 1000;
+  snoop.la = 0x50;
+  host.ObserveSnoop(snoop);
+
+  tb::Departure departure = host.Depart();
+  Check(departure.owned == std::vector<uint64_t>({0x10, 0x20, 0x40, 0x50}), "owned lines of a departed host");
+  Check(departure.restored.size() == 1 && departure.restored[0].first == 0x30 &&
+            departure.restored[0].second == tb::InitialLine(4, 0x30),
+        "ReadOwn owing its CompAck restored to the value sent");
+  Check(host.Idle() && host.HeldCount() == 0, "departed host keeps nothing");
+
+  // The home may spend the credits it still holds until the fence, and nothing after it
+  snoop.la = 0x60;
+  Check(!Raises([&]() { host.ObserveSnoop(snoop); }), "snoop before the fence");
+  host.Fence(cycle);
+  step();
+  Check(Raises([&]() { host.ObserveSnoop(snoop); }), "snoop after the fence detected");
+  Check(Raises([&]() { host.ObserveCredits(true, false, false); }), "credit after the fence detected");
+  host.Rejoin(cycle);
+  Check(!Raises([&]() { host.ObserveCredits(true, false, false); }), "credit after re-enable");
+}
+
 }  // namespace
 
 int main() {
@@ -164,6 +241,7 @@ int main() {
   TestMemoryStore();
   TestOwnership();
   TestHost();
+  TestDeparture();
   std::printf("%s tb_unit\n", failures == 0 ? "RESULT PASS" : "RESULT FAIL");
   return failures == 0 ? 0 : 1;
 }
