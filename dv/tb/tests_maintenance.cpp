@@ -225,7 +225,7 @@ TB_TEST(invalidate_range) {
          Expect(axi.Reads(la) == 1, "read of line %" PRIx64 " after invalidate made %d memory reads", la, axi.Reads(la));
   }
   axi.Detach(env);
-  ok = ok && env.Quiesce(5000);
+  if (!(ok && env.Quiesce(5000))) return false;
 
   // Heavy traffic into full directory sets. Every slice walks its DIR_SETS directory sets
   // and then its CACHE_SETS cache sets in parallel with the others, one scan pass per set.

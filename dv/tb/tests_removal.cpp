@@ -80,7 +80,7 @@ TB_TEST(host_removal) {
   ok = ok && Do(env, a, dmsc::kReadOwn, queued_write) && StoreRandom(env, a, queued_write);
   ok = ok && Do(env, removed, dmsc::kReadOwn, dropped_unique) && Expect(gone.Drop(dropped_unique), "could not drop");
   ok = ok && Do(env, removed, dmsc::kReadOwn, last_write_back) && StoreRandom(env, removed, last_write_back);
-  ok = ok && env.Quiesce(5000);
+  if (!(ok && env.Quiesce(5000))) return false;
 
   // Snoop data promised and never sent: the SnpResp goes out, its beats do not
   gone.settings.snoop_data_delay_min = gone.settings.snoop_data_delay_max = kForever;
@@ -188,6 +188,7 @@ TB_TEST(host_removal) {
   ok = ok && ReadErrorCounts(env, &corrected, &uncorrected, &other);
   ok = ok && Expect(corrected + uncorrected + other == 0, "removal logged errors: %u %u %u", corrected, uncorrected, other);
   ok = ok && HostEnabled(env, removed, &enabled) && Expect(!enabled, "HOST_ENABLE set again without a write");
+  if (!ok) return false;
 
   // Owned lines read poisoned, the rest their last write
   std::vector<uint64_t> all = poisoned;
@@ -201,7 +202,8 @@ TB_TEST(host_removal) {
   }
 
   // Back in service: initial credits, then traffic through the host
-  ok = ok && env.ApbWrite(DMSC_HOST_ENABLE_LO, 0xffffffffu);
+  if (!ok) return false;
+  ok = env.ApbWrite(DMSC_HOST_ENABLE_LO, 0xffffffffu);
   gone.Rejoin(env.Cycle());
   gone.settings = HostSettings();
   ok = ok && HostEnabled(env, removed, &enabled) && Expect(enabled, "HOST_ENABLE could not be set after the removal");
