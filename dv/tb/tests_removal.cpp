@@ -190,9 +190,19 @@ TB_TEST(host_removal) {
   ok = ok && HostEnabled(env, removed, &enabled) && Expect(!enabled, "HOST_ENABLE set again without a write");
   if (!ok) return false;
 
-  // Owned lines read poisoned, the rest their last write
+  // Owned lines read poisoned, the rest their last write. Copies the other hosts took
+  // are given back first, so that one of them may read each line once.
   std::vector<uint64_t> all = poisoned;
   for (uint64_t la : {shared, owed_sharer, owed_ack, late_read, late_own}) all.push_back(la);
+  for (int host : others) {
+    for (uint64_t la : all) {
+      if (env.Host(host).State(la) == LineState::kUD) {
+        ok = ok && Do(env, host, dmsc::kWriteBack, la);
+      } else {
+        env.Host(host).Drop(la);
+      }
+    }
+  }
   for (size_t i = 0; i < all.size() && ok; ++i) {
     ok = ReadOnceBy(env, others, i, all[i]);
     if (Contains(poisoned, all[i])) {
