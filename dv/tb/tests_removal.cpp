@@ -97,7 +97,7 @@ TB_TEST(host_removal) {
   env.random.Fill(bytes, 64);
   int write = gone.IssueWrite(owed_write, bytes, ~uint64_t{0});
   ok = ok && WaitResponse(env, removed, write, "WriteGrant of the WriteNoSnoop");
-  int own = Request(env, removed, dmsc::kReadOwn, owed_ack);
+  Request(env, removed, dmsc::kReadOwn, owed_ack);
   ok = ok && env.RunUntil([&]() { return gone.State(owed_ack) == LineState::kUC; }, 5000, "ReadOwn data");
   ok = ok && StoreRandom(env, removed, owed_ack);
   waiting.push_back({b, Request(env, b, dmsc::kReadShared, owed_ack)});
@@ -107,7 +107,7 @@ TB_TEST(host_removal) {
   env.Host(a).settings.snoop_delay_min = env.Host(a).settings.snoop_delay_max = 300;
   env.Host(a).on_snoop = [&](int, const SnpMsg& msg) { snooped = snooped || msg.la == queued_write; };
   env.random.Fill(bytes, 64);
-  int chained_write = gone.IssueWrite(queued_write, bytes, 0x00000000ffffffffull);
+  ok = ok && gone.IssueWrite(queued_write, bytes, 0x00000000ffffffffull) >= 0;
   ok = ok && env.RunUntil([&]() { return snooped; }, 5000, "snoop for the removed host's WriteNoSnoop");
   env.Host(a).on_snoop = nullptr;
   env.Host(a).settings.snoop_delay_min = env.Host(a).settings.snoop_delay_max = 0;
@@ -120,16 +120,11 @@ TB_TEST(host_removal) {
   env.Run(100);
 
   // The last requests leave the host as it stops
-  int last = Request(env, removed, dmsc::kWriteBack, last_write_back);
+  Request(env, removed, dmsc::kWriteBack, last_write_back);
   Request(env, removed, dmsc::kReadShared, late_read);
   Request(env, removed, dmsc::kReadOwn, late_own);
   env.Run(static_cast<uint64_t>(chooser.Range(0, 3)));
   Departure departure = gone.Depart();
-  (void)write_back;
-  (void)write;
-  (void)own;
-  (void)chained_write;
-  (void)last;
 
   // What the home will find, as the specification's removal table gives it
   std::vector<uint64_t> poisoned = {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write,
