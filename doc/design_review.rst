@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models are listed with them.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M) and from directed tests (T) are listed with them.
 
 Findings
 --------
@@ -120,3 +120,8 @@ Findings
      - high
      - A way chosen for an eviction that joins a chain is held for the victim line until the eviction tracker reaches the head.
      - ``make model`` run ``pipeline_one_way``, and the case ``dir_evict_held_way``
+   * - T-1
+     - With one pointer per entry, host A owns X and host B reads it. The owner and the reader do not both fit, so the entry goes to broadcast, and every owner-to-reader handoff costs a broadcast invalidation later.
+     - medium
+     - The owner is snooped with SnpInv instead of SnpData, its dirty data is written into the cache before the tracker completes, and the reader becomes the only sharer.
+     - the case ``owner_to_reader`` of the directed slice test on the one-pointer build, the directory unit test, and ``make model`` run ``protocol_one_pointer``

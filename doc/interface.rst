@@ -488,6 +488,8 @@ A directory entry is I, shared (up to ``POINTERS`` host pointers, or a sharer bi
 
 Adding a sharer to an entry whose pointers are all used starts an overflow probe. The read is answered at once. SnpData goes to the named hosts. Hosts that answer I are removed, and the entry goes to broadcast mode only if every named host still holds the line. In broadcast mode ReadShared and CleanEvict do not change the entry, and every invalidation snoops every enabled host. An entry leaves broadcast mode only when an invalidation empties the line (ReadOwn, WriteNoSnoop, eviction or maintenance).
 
+A ReadShared that finds another host as exclusive owner sends it SnpData and names both hosts. When the two do not fit in the pointers (one pointer per entry), the owner gets SnpInv instead, any dirty data it returns is written into the cache and forwarded to the reader, and the reader becomes the only sharer. This handoff never moves the entry to broadcast.
+
 A stale pointer (a host that dropped a line silently) costs one snoop answered with I.
 
 Invariants

@@ -10,7 +10,7 @@ Message model
 -------------
 
 ``protocol.m`` holds three hosts, one home with two pointers per directory
-entry, and two line addresses. The directory has a single way for the two
+entry (one in the run ``protocol_one_pointer``), and two line addresses. The directory has a single way for the two
 addresses, so a read of one line evicts the other line's entry whenever that
 entry exists. Data takes two values, and a ghost value per line follows the
 last write in coherence order.
@@ -84,7 +84,7 @@ to free (``liveness``).
 Runs
 ----
 
-``make model`` runs four configurations. The second and fourth change
+``make model`` runs five configurations. The second, third and fifth change
 constants of the same files.
 
 .. list-table::
@@ -103,6 +103,11 @@ constants of the same files.
      - three hosts, one line, three requests in flight, every request type
      - 33,749
      - 3 s
+   * - protocol_one_pointer
+     - as protocol, with one pointer per entry, so an owner and a reader
+       never both fit
+     - 142,281
+     - 86 s
    * - pipeline
      - two ways, three addresses, two request trackers, requests that read
        and requests that free the entry
@@ -116,7 +121,9 @@ constants of the same files.
 
 The times are wall clock from one ``make model`` on a shared eight-core
 machine with other jobs running. The whole target took about two minutes
-there, compilation included.
+there, compilation included. The time of ``protocol_one_pointer`` is from a
+later ``make model`` held to two cores of a busier machine, where
+``protocol`` did not finish within its five minutes.
 
 Rules for the design
 --------------------
@@ -133,7 +140,9 @@ that the specification leaves open.
 #. A ReadShared that finds another host as exclusive owner sends it SnpData,
    and the first pass writes the entry as shared by the owner and the
    requester. An owner that answers I stays as a stale pointer. The grant is
-   SC and leaves after the snoop phase.
+   SC and leaves after the snoop phase. With one pointer the owner and the
+   requester do not both fit, so the owner gets SnpInv and the entry names
+   the requester alone.
 #. ReadOwn grants UC after every other named holder has answered. A ReadOnce
    that finds an exclusive owner turns the entry into shared with the owner.
 #. WriteNoSnoop sends SnpInv to every holder, the requester included, and
@@ -208,7 +217,9 @@ The message model:
   most three requests into one chain;
 * merges the home cache and memory into one value per line, with no memory
   ports, no poison and no errors;
-* leaves out host removal, maintenance, and pointer counts other than two.
+* leaves out host removal, maintenance, and pointer counts other than one
+  and two, so the owner-to-reader handoff is checked with SnpInv at one
+  pointer and with SnpData at two, never with three or more pointers.
 
 The pipeline model:
 

@@ -155,7 +155,7 @@ Directory
 
 An entry holds a state (I, shared, broadcast, exclusive) and a pointer field, with one SECDED code over the tag and one over state and pointers. The pointer field is ``POINTERS`` slots of a valid bit and a host, or a bit per host when ``POINTERS`` is at or above ``HOSTS``. An exclusive entry keeps its owner in slot 0.
 
-The entry is written in the first pass. A ReadShared that finds an exclusive owner sends SnpData and writes the owner and the requester as sharers at once, so the owner keeps a pointer even if it answers I. Adding a sharer to a shared entry whose pointers are all used starts an overflow probe. The first pass leaves the entry as it is, sends SnpData to the named hosts and answers the read at once, because the probe only decides how the entry records the sharers. The requester's tracker stays open and marks each probed host that answers shared. Its result pass, an update pass on its recorded way, writes the live named hosts back in their slots and the requester into the first free slot, or moves the entry to broadcast when every named host is still live. We find the start condition and the result in ``dmsc_directory_probe``, beside the directory, and the decision overrides the directory's next entry in both passes. A ReadShared that finds an exclusive owner and overflows the pointers still moves the entry to broadcast at once.
+The entry is written in the first pass. A ReadShared that finds an exclusive owner sends SnpData and writes the owner and the requester as sharers at once, so the owner keeps a pointer even if it answers I. Adding a sharer to a shared entry whose pointers are all used starts an overflow probe. The first pass leaves the entry as it is, sends SnpData to the named hosts and answers the read at once, because the probe only decides how the entry records the sharers. The requester's tracker stays open and marks each probed host that answers shared. Its result pass, an update pass on its recorded way, writes the live named hosts back in their slots and the requester into the first free slot, or moves the entry to broadcast when every named host is still live. We find the start condition and the result in ``dmsc_directory_probe``, beside the directory, and the decision overrides the directory's next entry in both passes. When the owner and the requester do not both fit in the pointers, as with one pointer per entry, the owner gets SnpInv instead and the entry names the requester alone. The owner's dirty data is written into the cache as dirty before the tracker completes, like any dirty snoop data, and the read is answered with it.
 
 Victim choice skips ways recorded by a tracker and takes invalid ways first, then shared, then exclusive, then broadcast or unreadable entries, with a rotating start. A victim that still names holders gets an eviction tracker, which is chained on the victim line in the same cycle, snoops the holders with SnpInv (every enabled host for broadcast or an unreadable entry) and writes any dirty data into the cache with an update pass. When every way is recorded, the pass chooses among the recorded ways that hold a live entry and that no deferred eviction holds yet, with the same preference. A recorded way in I is left out, because it may be reserved for a request of another line while it still carries the evicted line's tag. The eviction tracker is allocated with the way as its held way and joins the tail of the victim line's chain at P4, where the tracker compares the victim line with every tail. The request keeps its first pass and waits on the eviction tracker instead of a predecessor. While the way is held, the P2 masks show it as recorded to every line but the victim line, so only a request for the victim line may allocate it. When the eviction tracker reaches the head, it takes a first pass that evicts whatever entry the victim line holds in the held way, writes the way as I and snoops the holders with SnpInv. It keeps a record only when the victim line's entry is in another way, so the line's later requests never inherit the reserved way. The decision of that pass wakes the waiting request with the way as its record, and the request allocates it in its next first pass while the snoops are still out. When every recorded way is already held, the request replays its first pass.
 

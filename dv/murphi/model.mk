@@ -9,6 +9,7 @@ MURPHI_TIMEOUT := 300
 MURPHI_RUNS := \
   protocol:protocol: \
   protocol_one_line:protocol:ADDR_COUNT=1,TOTAL_REQUESTS=3,READ_ONCE=true,WRITE_NO_SNOOP=true \
+  protocol_one_pointer:protocol:POINTER_COUNT=1 \
   pipeline:pipeline: \
   pipeline_one_way:pipeline:WAY_COUNT=1,MAINTENANCE=true
 

@@ -525,6 +525,12 @@ begin
       tracker[a].grant := GrantSC;
     elsif owner = r then
       tracker[a].grant := GrantUC;
+    elsif op = ReadShared & POINTER_COUNT = 1 then
+      -- owner and reader do not both fit, so the owner is invalidated
+      SendSnoop(owner, a, SnpInv);
+      tracker[a].invalidate := true;
+      SetShared(a, r);
+      tracker[a].grant := GrantSC;
     elsif op = ReadShared then
       SendSnoop(owner, a, SnpData);
       directory.state := DirShared;

@@ -298,12 +298,16 @@ HOSTS
             state_r = `DMSC_DIR_SHARED;
             if (owner_is_requester) begin
               pointers_r = requester_only;
+            end else if (added[POINTER_W]) begin
+              // Owner and reader do not both fit. The owner is invalidated with SnpInv, so
+              // the reader is the only sharer and the entry stays out of broadcast.
+              targets_r  = hit_sharers;
+              pointers_r = requester_only;
             end else begin
               targets_r    = hit_sharers;
               snoop_data_r = 1'b1;
               // The old owner keeps its pointer, since it may answer S.
               pointers_r   = added[POINTER_W-1:0];
-              overflow_r   = added[POINTER_W];
             end
           end else begin
             write_r = 1'b0;

@@ -1,0 +1,1362 @@
+// Directed slice cases: directory policy.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+
+module tb;
+
+  `include "dmsc_secded.vh"
+
+  // The testbench keeps every build parameter and port in view but reads only some of them.
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off UNUSEDSIGNAL
+
+  // CONFIGURATION
+  localparam HOSTS = `DMSC_CFG_HOSTS;
+  localparam POINTERS = `DMSC_CFG_POINTERS;
+  localparam CACHE_WAYS = `DMSC_CFG_CACHE_WAYS;
+  localparam CACHE_SETS = `DMSC_CFG_CACHE_SETS;
+  localparam DIR_WAYS = `DMSC_CFG_DIR_WAYS;
+  localparam DIR_SETS = `DMSC_CFG_DIR_SETS;
+  localparam TRACKERS = `DMSC_CFG_TRACKERS;
+  localparam EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS;
+  localparam MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS;
+  localparam TAG_BANKS = `DMSC_CFG_TAG_BANKS;
+  localparam EVENT_W = ((HOSTS > 1) ? $clog2(HOSTS) : 1) + 1;  // snoop counts per cycle
+  localparam LINES = 96;
+  localparam SET_GROUPS = 4;  // lines that share a cache set and a directory set
+  localparam STRIDE = 4096;  // above every build's set count
+  localparam HIT_BUDGET = 8;  // slice acceptance to m_dat_valid
+  localparam WATCHDOG = 20000;
+
+  localparam [2:0] OP_RS = `DMSC_REQ_READ_SHARED;
+  localparam [2:0] OP_RO = `DMSC_REQ_READ_OWN;
+  localparam [2:0] OP_ONCE = `DMSC_REQ_READ_ONCE;
+  localparam [2:0] OP_WNS = `DMSC_REQ_WRITE_NO_SNOOP;
+  localparam [2:0] OP_WB = `DMSC_REQ_WRITE_BACK;
+  localparam [2:0] OP_CE = `DMSC_REQ_CLEAN_EVICT;
+
+  typedef enum logic [1:0] {
+    ST_I,
+    ST_SC,
+    ST_UC,
+    ST_UD
+  } line_state_t;
+
+  // RANDOM
+  int unsigned random_state = 32'h1234_5678;
+  function automatic int unsigned rnd();
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
+    return random_state;
+  endfunction
+  function automatic int unsigned pick(int unsigned count);
+    return rnd() % count;
+  endfunction
+  function automatic logic [511:0] random_line();
+    logic [511:0] value;
+    for (int word = 0; word < 16; word++) value[word*32+:32] = rnd();
+    return value;
+  endfunction
+
+  // CLOCK AND RESET
+  logic   clk;
+  logic   rst;
+  longint cycle;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle <= cycle + 1;
+    end
+  end
+
+  // DUT PORTS
+  logic s_req_valid = 0;
+  wire s_req_ready;
+  logic [5:0] s_req_host = 0;
+  logic [2:0] s_req_op = 0;
+  logic [7:0] s_req_rid = 0;
+  logic [41:0] s_req_la = 0;
+  logic s_ack_valid = 0;
+  logic [5:0] s_ack_host = 0;
+  logic [7:0] s_ack_tracker = 0;
+  logic s_snprsp_valid = 0;
+  logic [5:0] s_snprsp_host = 0;
+  logic [7:0] s_snprsp_tracker = 0;
+  logic s_snprsp_shared = 0;
+  logic s_snprsp_data = 0;
+  logic s_dat_valid = 0;
+  wire s_dat_ready;
+  logic [5:0] s_dat_host = 0;
+  logic [7:0] s_dat_tracker = 0;
+  logic s_dat_beat = 0;
+  logic s_dat_kind = 0;
+  logic [3:0] s_dat_poison = 0;
+  logic [31:0] s_dat_mask = 0;
+  logic [255:0] s_dat_data = 0;
+  wire [HOSTS-1:0] m_snp_valid;
+  logic [HOSTS-1:0] m_snp_ready = 0;
+  wire m_snp_op;
+  wire [7:0] m_snp_tracker;
+  wire [41:0] m_snp_la;
+  wire m_rsp_valid;
+  logic m_rsp_ready = 0;
+  wire [5:0] m_rsp_host;
+  wire [1:0] m_rsp_op;
+  wire [7:0] m_rsp_rid;
+  wire [7:0] m_rsp_tracker;
+  wire m_dat_valid;
+  logic m_dat_ready = 0;
+  wire [5:0] m_dat_host;
+  wire [7:0] m_dat_rid;
+  wire [7:0] m_dat_tracker;
+  wire [1:0] m_dat_state;
+  wire [7:0] m_dat_poison;
+  wire [511:0] m_dat_data;
+  wire m_mrd_valid;
+  logic m_mrd_ready = 0;
+  wire [41:0] m_mrd_la;
+  wire [7:0] m_mrd_tag;
+  logic s_mrd_valid = 0;
+  wire s_mrd_ready;
+  logic [7:0] s_mrd_tag = 0;
+  logic [511:0] s_mrd_data = 0;
+  logic [7:0] s_mrd_poison = 0;
+  logic s_mrd_error = 0;
+  wire m_mwr_valid;
+  logic m_mwr_ready = 0;
+  wire [41:0] m_mwr_la;
+  wire [7:0] m_mwr_tag;
+  wire [511:0] m_mwr_data;
+  wire [63:0] m_mwr_strb;
+  wire [7:0] m_mwr_poison;
+  logic s_mwr_valid = 0;
+  logic [7:0] s_mwr_tag = 0;
+  logic s_mwr_error = 0;
+  logic [HOSTS-1:0] host_enable = {HOSTS{1'b1}};
+  logic release_failed = 0;
+  wire init_done;
+  wire event_hit;
+  wire event_miss;
+  wire [EVENT_W-1:0] event_snoop;
+  wire [EVENT_W-1:0] event_broadcast;
+  wire [EVENT_W-1:0] event_back_invalidate;
+  wire event_evict;
+  wire event_poison_read;
+  wire error_valid;
+  wire [3:0] error_type;
+  wire [41:0] error_la;
+  wire [7:0] error_syndrome;
+  wire [15:0] error_set;
+  wire [3:0] error_way;
+
+  dmsc_slice #(
+      .SLICE_INDEX(0)
+  ) dut (
+      .clk                  (clk),
+      .rst                  (rst),
+      .s_req_valid          (s_req_valid),
+      .s_req_ready          (s_req_ready),
+      .s_req_host           (s_req_host),
+      .s_req_op             (s_req_op),
+      .s_req_rid            (s_req_rid),
+      .s_req_la             (s_req_la),
+      .s_ack_valid          (s_ack_valid),
+      .s_ack_host           (s_ack_host),
+      .s_ack_tracker        (s_ack_tracker),
+      .s_snprsp_valid       (s_snprsp_valid),
+      .s_snprsp_host        (s_snprsp_host),
+      .s_snprsp_tracker     (s_snprsp_tracker),
+      .s_snprsp_shared      (s_snprsp_shared),
+      .s_snprsp_data        (s_snprsp_data),
+      .s_snprsp_removed     (1'b0),
+      .s_dat_valid          (s_dat_valid),
+      .s_dat_ready          (s_dat_ready),
+      .s_dat_host           (s_dat_host),
+      .s_dat_tracker        (s_dat_tracker),
+      .s_dat_beat           (s_dat_beat),
+      .s_dat_kind           (s_dat_kind),
+      .s_dat_poison         (s_dat_poison),
+      .s_dat_mask           (s_dat_mask),
+      .s_dat_data           (s_dat_data),
+      .m_snp_valid          (m_snp_valid),
+      .m_snp_ready          (m_snp_ready),
+      .m_snp_op             (m_snp_op),
+      .m_snp_tracker        (m_snp_tracker),
+      .m_snp_la             (m_snp_la),
+      .m_rsp_valid          (m_rsp_valid),
+      .m_rsp_ready          (m_rsp_ready),
+      .m_rsp_host           (m_rsp_host),
+      .m_rsp_op             (m_rsp_op),
+      .m_rsp_rid            (m_rsp_rid),
+      .m_rsp_tracker        (m_rsp_tracker),
+      .m_dat_valid          (m_dat_valid),
+      .m_dat_ready          (m_dat_ready),
+      .m_dat_host           (m_dat_host),
+      .m_dat_rid            (m_dat_rid),
+      .m_dat_tracker        (m_dat_tracker),
+      .m_dat_state          (m_dat_state),
+      .m_dat_poison         (m_dat_poison),
+      .m_dat_data           (m_dat_data),
+      .m_mrd_valid          (m_mrd_valid),
+      .m_mrd_ready          (m_mrd_ready),
+      .m_mrd_la             (m_mrd_la),
+      .m_mrd_tag            (m_mrd_tag),
+      .s_mrd_valid          (s_mrd_valid),
+      .s_mrd_ready          (s_mrd_ready),
+      .s_mrd_tag            (s_mrd_tag),
+      .s_mrd_data           (s_mrd_data),
+      .s_mrd_poison         (s_mrd_poison),
+      .s_mrd_error          (s_mrd_error),
+      .m_mwr_valid          (m_mwr_valid),
+      .m_mwr_ready          (m_mwr_ready),
+      .m_mwr_la             (m_mwr_la),
+      .m_mwr_tag            (m_mwr_tag),
+      .m_mwr_data           (m_mwr_data),
+      .m_mwr_strb           (m_mwr_strb),
+      .m_mwr_poison         (m_mwr_poison),
+      .s_mwr_valid          (s_mwr_valid),
+      .s_mwr_tag            (s_mwr_tag),
+      .s_mwr_error          (s_mwr_error),
+      .host_enable          (host_enable),
+      .release_failed       (release_failed),
+      .init_done            (init_done),
+      .event_hit            (event_hit),
+      .event_miss           (event_miss),
+      .event_snoop          (event_snoop),
+      .event_broadcast      (event_broadcast),
+      .event_back_invalidate(event_back_invalidate),
+      .event_evict          (event_evict),
+      .event_poison_read    (event_poison_read),
+      .error_valid          (error_valid),
+      .error_type           (error_type),
+      .error_la             (error_la),
+      .error_syndrome       (error_syndrome),
+      .error_set            (error_set),
+      .error_way            (error_way)
+  );
+
+  // ERRORS
+  int errors = 0;
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $display("FAIL slice: too many errors");
+      $fatal(1);
+    end
+  endfunction
+
+  // ADDRESSES
+  function automatic logic [41:0] la_of(int line);
+    int group;
+    int offset;
+    group  = line / SET_GROUPS;
+    offset = line % SET_GROUPS;
+    return 42'(offset) + 42'(group) * 42'(STRIDE);
+  endfunction
+  function automatic int line_of(logic [41:0] la);
+    int line;
+    line = int'(la % STRIDE) + int'(la / STRIDE) * SET_GROUPS;
+    if (line >= LINES || la_of(line) != la) begin
+      fail($sformatf("address %h is not a test line", la));
+      return 0;
+    end
+    return line;
+  endfunction
+
+  // MEMORY AND COHERENCE MODEL
+  // The model holds the last write of each line in coherence order. A host's dirty data
+  // enters it when the host sends that data, which is the moment the write is ordered.
+  logic [511:0] memory_data[LINES];
+  logic [7:0] memory_poison[LINES];
+  logic [511:0] model_data[LINES];
+  logic [7:0] model_poison[LINES];
+
+  function automatic void merge(input logic [511:0] old_data, input logic [7:0] old_poison,
+                                input logic [511:0] new_data, input logic [63:0] mask,
+                                input logic [7:0] new_poison, output logic [511:0] data,
+                                output logic [7:0] poison);
+    for (int byte_index = 0; byte_index < 64; byte_index++) begin
+      data[byte_index*8+:8] = mask[byte_index] ? new_data[byte_index*8+:8] :
+          old_data[byte_index*8+:8];
+    end
+    for (int word = 0; word < 8; word++) begin
+      if (&mask[word*8+:8]) poison[word] = new_poison[word];
+      else poison[word] = old_poison[word] | ((|mask[word*8+:8]) & new_poison[word]);
+    end
+  endfunction
+
+  // HOSTS
+  line_state_t host_state[HOSTS][LINES];
+  logic [511:0] host_data[HOSTS][LINES];
+  logic [7:0] host_poison[HOSTS][LINES];
+  bit busy[HOSTS][LINES];
+  bit writeback_held[HOSTS][LINES];  // line in the writeback buffer, still answering snoops
+  logic [511:0] writeback_data[HOSTS][LINES];
+  logic [7:0] writeback_poison[HOSTS][LINES];
+
+  typedef struct {
+    bit valid;
+    int line;
+    logic [2:0] op;
+    logic [511:0] data;
+    logic [63:0] mask;
+    logic [7:0] poison;
+    longint issued;
+  } request_t;
+  request_t requests[HOSTS][256];
+  int next_rid[HOSTS];
+  int outstanding = 0;
+
+  // INGRESS QUEUES
+  typedef struct {
+    logic [5:0]  host;
+    logic [2:0]  op;
+    logic [7:0]  rid;
+    logic [41:0] la;
+  } req_msg_t;
+  typedef struct {
+    logic [5:0] host;
+    logic [7:0] tracker;
+    int line;
+    longint due;
+  } ack_msg_t;
+  typedef struct {
+    logic [5:0] host;
+    logic [7:0] tracker;
+    bit shared;
+    bit data;
+    longint due;
+  } snprsp_msg_t;
+  typedef struct {
+    logic [5:0] host;
+    logic [7:0] tracker;
+    bit beat;
+    bit kind;
+    logic [3:0] poison;
+    logic [31:0] mask;
+    logic [255:0] data;
+    longint due;
+  } dat_msg_t;
+  typedef struct {
+    bit op;
+    logic [7:0] tracker;
+    logic [41:0] la;
+    longint due;
+  } snoop_msg_t;
+  typedef struct {
+    logic [7:0] tag;
+    logic [41:0] la;
+    longint due;
+  } mem_read_t;
+  typedef struct {
+    logic [7:0] tag;
+    longint due;
+    bit error;
+  } mem_write_t;
+
+  typedef struct {
+    int host;
+    bit op;
+    int line;
+  } snoop_record_t;
+  snoop_record_t snoop_log[$];  // every snoop sent, cleared by each case
+
+  req_msg_t req_queue[$];
+  ack_msg_t ack_queue[$];
+  snprsp_msg_t snprsp_queue[$];
+  dat_msg_t dat_queue[$];
+  snoop_msg_t snoop_inbox[HOSTS][$];
+  mem_read_t mem_reads[$];
+  mem_write_t mem_writes[$];
+
+  // ERROR INJECTION
+  // Entry layouts follow the arrays: {state check, state, tag check, tag} for a cache way and
+  // {payload check, pointers and state, tag check, tag} for a directory way.
+  localparam CSET_W = $clog2(CACHE_SETS);
+  localparam DSET_W = $clog2(DIR_SETS);
+  localparam CTAG_W = 42 - CSET_W;
+  localparam DTAG_W = 42 - DSET_W;
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam POINTER_W = (POINTERS >= HOSTS) ? HOSTS : POINTERS * (HOST_W + 1);
+  localparam CENTRY_W = CTAG_W + dmsc_secded_check_width(CTAG_W) + 2 + dmsc_secded_check_width(2);
+  localparam DPAYLOAD_W = POINTER_W + 2;
+  localparam DENTRY_W = DTAG_W + dmsc_secded_check_width(
+      DTAG_W
+  ) + DPAYLOAD_W + dmsc_secded_check_width(
+      DPAYLOAD_W
+  );
+  localparam BANK_W = $clog2(TAG_BANKS);
+  logic [3:0] expected_errors[$];
+
+  // Flips bits of the cache way that holds a line; returns 0 when the line is not cached.
+  function automatic bit flip_cache(int line, int first_bit, int second_bit);
+    logic [41:0] la;
+    int set;
+    int row;
+    int bank;
+    logic [CACHE_WAYS*CENTRY_W-1:0] entries;
+    la   = la_of(line);
+    set  = int'(la % CACHE_SETS);
+    row  = set >> BANK_W;
+    bank = set % TAG_BANKS;
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      logic [CENTRY_W-1:0] entry;
+      case (bank)
+        0: entries = dut.u_tag_pipe.u_arrays.g_bank[0].u_tag_ram.g_flop.memory[row];
+        1: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>1?1 : 0].u_tag_ram.g_flop.memory[row];
+        2: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>2?2 : 0].u_tag_ram.g_flop.memory[row];
+        default:
+        entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_tag_ram.g_flop.memory[row];
+      endcase
+      entry = entries[way*CENTRY_W+:CENTRY_W];
+      if (entry[CTAG_W-1:0] == la[41:CSET_W] && entry[CENTRY_W-5-:2] != 2'd0) begin
+        entry[first_bit] = ~entry[first_bit];
+        if (second_bit >= 0) entry[second_bit] = ~entry[second_bit];
+        entries[way*CENTRY_W+:CENTRY_W] = entry;
+        case (bank)
+          0: dut.u_tag_pipe.u_arrays.g_bank[0].u_tag_ram.g_flop.memory[row] = entries;
+          1:
+          dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>1?1 : 0].u_tag_ram.g_flop.memory[row] = entries;
+          2:
+          dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>2?2 : 0].u_tag_ram.g_flop.memory[row] = entries;
+          default:
+          dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_tag_ram.g_flop.memory[row] = entries;
+        endcase
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Flips bits of the directory way that holds a line; returns 0 when it has no entry.
+  function automatic bit flip_dir(int line, int first_bit, int second_bit);
+    logic [41:0] la;
+    int set;
+    int row;
+    int bank;
+    logic [DIR_WAYS*DENTRY_W-1:0] entries;
+    la   = la_of(line);
+    set  = int'(la % DIR_SETS);
+    row  = set >> BANK_W;
+    bank = set % TAG_BANKS;
+    for (int way = 0; way < DIR_WAYS; way++) begin
+      logic [DENTRY_W-1:0] entry;
+      case (bank)
+        0: entries = dut.u_tag_pipe.u_arrays.g_bank[0].u_dir_ram.g_flop.memory[row];
+        1: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>1?1 : 0].u_dir_ram.g_flop.memory[row];
+        2: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>2?2 : 0].u_dir_ram.g_flop.memory[row];
+        default:
+        entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_dir_ram.g_flop.memory[row];
+      endcase
+      entry = entries[way*DENTRY_W+:DENTRY_W];
+      if (entry[DTAG_W-1:0] == la[41:DSET_W] && entry[DTAG_W+dmsc_secded_check_width(
+              DTAG_W
+          )+:2] != 2'd0) begin
+        entry[first_bit] = ~entry[first_bit];
+        if (second_bit >= 0) entry[second_bit] = ~entry[second_bit];
+        entries[way*DENTRY_W+:DENTRY_W] = entry;
+        case (bank)
+          0: dut.u_tag_pipe.u_arrays.g_bank[0].u_dir_ram.g_flop.memory[row] = entries;
+          1:
+          dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>1?1 : 0].u_dir_ram.g_flop.memory[row] = entries;
+          2:
+          dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>2?2 : 0].u_dir_ram.g_flop.memory[row] = entries;
+          default:
+          dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_dir_ram.g_flop.memory[row] = entries;
+        endcase
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Way that holds a line in the cache, or -1 when it is not cached.
+  function automatic int cache_way_of(int line);
+    logic [41:0] la;
+    int set;
+    int row;
+    int bank;
+    logic [CACHE_WAYS*CENTRY_W-1:0] entries;
+    la   = la_of(line);
+    set  = int'(la % CACHE_SETS);
+    row  = set >> BANK_W;
+    bank = set % TAG_BANKS;
+    case (bank)
+      0: entries = dut.u_tag_pipe.u_arrays.g_bank[0].u_tag_ram.g_flop.memory[row];
+      1: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>1?1 : 0].u_tag_ram.g_flop.memory[row];
+      2: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>2?2 : 0].u_tag_ram.g_flop.memory[row];
+      default:
+      entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_tag_ram.g_flop.memory[row];
+    endcase
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      logic [CENTRY_W-1:0] entry;
+      entry = entries[way*CENTRY_W+:CENTRY_W];
+      if (entry[CTAG_W-1:0] == la[41:CSET_W] && entry[CENTRY_W-5-:2] != 2'd0) return way;
+    end
+    return -1;
+  endfunction
+
+  // Flips two data bits of word 0 of a cached line; returns 0 when the line is not cached.
+  localparam DATA_BANKS = (CACHE_SETS >= 8) ? 8 : CACHE_SETS;
+  localparam DATA_BANK_W = $clog2(DATA_BANKS);
+  function automatic bit flip_data(int line);
+    logic [41:0] la;
+    int way;
+    int set;
+    int bank;
+    int address;
+    la  = la_of(line);
+    way = cache_way_of(line);
+    if (way < 0) return 0;
+    set = int'(la % CACHE_SETS);
+    bank = set % DATA_BANKS;
+    address = ((set >> DATA_BANK_W) * CACHE_WAYS) + way;
+    case (bank)
+      0: dut.u_data_array.g_bank[0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      1: dut.u_data_array.g_bank[DATA_BANKS>1?1 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      2: dut.u_data_array.g_bank[DATA_BANKS>2?2 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      3: dut.u_data_array.g_bank[DATA_BANKS>3?3 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      4: dut.u_data_array.g_bank[DATA_BANKS>4?4 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      5: dut.u_data_array.g_bank[DATA_BANKS>5?5 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      6: dut.u_data_array.g_bank[DATA_BANKS>6?6 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      default:
+      dut.u_data_array.g_bank[DATA_BANKS>7?7 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+    endcase
+    return 1;
+  endfunction
+
+  // TEST KNOBS
+  int fail_write_line = -1;  // memory writes of this line answer with an error
+  int issue_percent = 0;
+  int snoop_delay = 4;
+  int ack_delay = 4;
+  int ack_hold = 0;  // extra CompAck delay that keeps read trackers open
+  bit keep_on_snoop_data = 0;  // sharers always answer SnpData as still shared
+  int ready_percent = 100;
+  bit allow_silent_drop = 1;
+  bit store_on_own = 0;
+  int write_delay = 0;  // extra delay of granted write data
+  int write_data_host = -1;  // write data from this host sets write_data_seen
+  bit write_data_seen = 0;
+  longint worst_own_latency = 0;
+  longint hit_accept_cycle = -1;
+  int hit_latency = -1;
+  int hit_host = -1;
+  int hit_rid = -1;
+
+  // STATISTICS
+  int count_requests = 0;
+  int count_reads_checked = 0;
+  int count_snoops = 0;
+  int count_dirty_snoops = 0;
+  int count_writebacks = 0;
+  int count_cancels = 0;
+  int count_hits = 0;
+  int count_misses = 0;
+  int count_back_invalidates = 0;
+  int count_snoops_sent = 0;
+  int count_evict_snoops_sent = 0;
+  int count_snoop_events = 0;
+  int count_broadcast_events = 0;
+  int count_evicts = 0;
+  int count_memory_writes = 0;
+  int count_memory_reads = 0;
+  int reads_before = 0;
+  int count_joins = 0;
+  int count_handoffs = 0;
+  int count_replays = 0;
+  int count_defers = 0;
+  int count_reserves = 0;
+  int count_probes = 0;
+  int broadcasts_before = 0;
+  int probes_before = 0;
+
+  // TRACE OF ONE LINE
+  int trace_line = -1;
+  function automatic void trace(int line, string message);
+    if (line == trace_line) $display("trace %0d line %0d: %s", cycle, line, message);
+  endfunction
+
+  // REQUEST ISSUE
+  function automatic void issue(int host, int line, logic [2:0] op);
+    int rid;
+    rid = next_rid[host];
+    for (int tries = 0; tries < 256 && requests[host][rid].valid; tries++) rid = (rid + 1) % 256;
+    if (requests[host][rid].valid) return;
+    next_rid[host] = (rid + 1) % 256;
+    requests[host][rid] = '{1'b1, line, op, random_line(), {rnd(), rnd()}, 8'd0, cycle};
+    if (op == OP_WNS) begin
+      if (pick(4) == 0) requests[host][rid].mask = {64{1'b1}};
+      if (pick(8) == 0) requests[host][rid].poison = 8'(1 << pick(8));
+    end
+    busy[host][line] = 1;
+    trace(line, $sformatf(
+          "host %0d issues op %0d rid %0d mask %h", host, op, rid, requests[host][rid].mask));
+    outstanding++;
+    count_requests++;
+    req_queue.push_back('{6'(host), op, 8'(rid), la_of(line)});
+  endfunction
+
+  function automatic void host_step(int host);
+    int line;
+    int choice;
+    line = pick(LINES);
+    if (busy[host][line] || writeback_held[host][line]) return;
+    choice = pick(100);
+    case (host_state[host][line])
+      ST_I: begin
+        if (choice < 35) issue(host, line, OP_RS);
+        else if (choice < 65) issue(host, line, OP_RO);
+        else if (choice < 85) issue(host, line, OP_ONCE);
+        else issue(host, line, OP_WNS);
+      end
+      ST_SC: begin
+        if (choice < 30) issue(host, line, OP_RO);
+        else if (choice < 45) issue(host, line, OP_WNS);
+        else if (choice < 75) begin
+          host_state[host][line] = ST_I;
+          issue(host, line, OP_CE);
+        end else if (allow_silent_drop) host_state[host][line] = ST_I;
+      end
+      ST_UC: begin
+        if (choice < 40) begin
+          host_state[host][line] = ST_UD;
+          host_data[host][line]  = random_line();
+        end else if (choice < 60) begin
+          host_state[host][line] = ST_I;
+          issue(host, line, OP_CE);
+        end else if (choice < 70 && allow_silent_drop) host_state[host][line] = ST_I;
+        else if (choice < 80) issue(host, line, OP_WNS);
+      end
+      ST_UD: begin
+        if (choice < 50) begin
+          writeback_held[host][line] = 1;
+          writeback_data[host][line] = host_data[host][line];
+          writeback_poison[host][line] = host_poison[host][line];
+          host_state[host][line] = ST_I;
+          issue(host, line, OP_WB);
+        end else if (choice < 70) begin
+          host_data[host][line][pick(16)*32+:32] = rnd();
+        end else if (choice < 80) issue(host, line, OP_WNS);
+      end
+    endcase
+  endfunction
+
+  // SNOOP ANSWERS
+  function automatic void send_line(int host, logic [7:0] tracker, bit kind, logic [511:0] data,
+                                    logic [63:0] mask, logic [7:0] poison, int delay);
+    bit first;
+    first = pick(2) == 0;
+    for (int index = 0; index < 2; index++) begin
+      bit beat;
+      beat = (index == 0) ? first : ~first;
+      dat_queue.push_back('{6'(host), tracker, beat, kind, poison[beat*4+:4], mask[beat*32+:32],
+                          data[beat*256+:256],
+                          cycle + longint'(delay) + longint'(index * int'(pick(3)))});
+    end
+  endfunction
+
+  function automatic void answer_snoop(int host, snoop_msg_t snoop);
+    int line;
+    bit shared;
+    bit data;
+    line   = line_of(snoop.la);
+    shared = 0;
+    data   = 0;
+    count_snoops++;
+    if (writeback_held[host][line]) begin
+      data = 1;
+      writeback_held[host][line] = 0;
+      model_data[line] = writeback_data[host][line];
+      model_poison[line] = writeback_poison[host][line];
+      send_line(host, snoop.tracker, `DMSC_DATI_KIND_SNOOP, writeback_data[host][line], {64{1'b1}},
+                writeback_poison[host][line], 1 + pick(4));
+    end else begin
+      case (host_state[host][line])
+        ST_I: ;
+        ST_SC: begin
+          if (snoop.op == `DMSC_SNP_DATA && (keep_on_snoop_data || pick(2) == 0)) shared = 1;
+          else host_state[host][line] = ST_I;
+        end
+        ST_UC: begin
+          if (snoop.op == `DMSC_SNP_DATA) begin
+            shared = 1;
+            host_state[host][line] = ST_SC;
+          end else host_state[host][line] = ST_I;
+        end
+        ST_UD: begin
+          data = 1;
+          model_data[line] = host_data[host][line];
+          model_poison[line] = host_poison[host][line];
+          if (snoop.op == `DMSC_SNP_DATA && pick(2) == 0) begin
+            shared = 1;
+            host_state[host][line] = ST_SC;
+          end else host_state[host][line] = ST_I;
+          send_line(host, snoop.tracker, `DMSC_DATI_KIND_SNOOP, host_data[host][line], {64{1'b1}},
+                    host_poison[host][line], 1 + pick(4));
+        end
+      endcase
+    end
+    trace(line, $sformatf(
+          "host %0d answers snoop %0d tracker %0d shared %0d data %0d model %h",
+          host,
+          snoop.op,
+          snoop.tracker,
+          shared,
+          data,
+          model_data[line][511:448]
+          ));
+    if (data) count_dirty_snoops++;
+    snprsp_queue.push_back('{6'(host), snoop.tracker, shared, data, cycle + longint'(pick(3))});
+  endfunction
+
+  // RESPONSES FROM THE SLICE
+  function automatic void take_data(int host, int rid, logic [7:0] tracker, logic [1:0] state,
+                                    logic [7:0] poison, logic [511:0] data);
+    int line;
+    request_t request;
+    request = requests[host][rid];
+    if (!request.valid) begin
+      fail($sformatf("read data for host %0d rid %0d with no request", host, rid));
+      return;
+    end
+    line = request.line;
+    if (request.op != OP_RS && request.op != OP_RO && request.op != OP_ONCE) begin
+      fail($sformatf("read data for host %0d rid %0d op %0d", host, rid, request.op));
+      return;
+    end
+    count_reads_checked++;
+    trace(line, $sformatf("host %0d gets data op %0d %h", host, request.op, data[511:448]));
+    if (data !== model_data[line] || poison !== model_poison[line]) begin
+      logic [7:0] wrong;
+      for (int word = 0; word < 8; word++)
+      wrong[word] = data[word*64+:64] !== model_data[line][word*64+:64];
+      fail($sformatf(
+           "host %0d line %0d op %0d read %h/%h expected %h/%h, words wrong %b",
+           host,
+           line,
+           request.op,
+           data[63:0],
+           poison,
+           model_data[line][63:0],
+           model_poison[line],
+           wrong
+           ));
+    end
+    case (request.op)
+      OP_RS: begin
+        if (state != `DMSC_GRANT_SC) fail($sformatf("ReadShared granted %0d", state));
+        host_state[host][line] = ST_SC;
+      end
+      OP_RO: begin
+        if (state != `DMSC_GRANT_UC) fail($sformatf("ReadOwn granted %0d", state));
+        host_state[host][line] = ST_UC;
+        if (cycle - request.issued > worst_own_latency) worst_own_latency = cycle - request.issued;
+      end
+      default: begin
+        if (state != `DMSC_GRANT_I) fail($sformatf("ReadOnce granted %0d", state));
+      end
+    endcase
+    host_data[host][line]   = data;
+    host_poison[host][line] = poison;
+    if (store_on_own && request.op == OP_RO) begin
+      host_state[host][line] = ST_UD;
+      host_data[host][line][pick(16)*32+:32] = rnd();
+    end
+    if (host == hit_host && rid == hit_rid && hit_latency < 0) begin
+      hit_latency = int'(cycle - hit_accept_cycle);
+    end
+    if (request.op == OP_ONCE) begin
+      requests[host][rid].valid = 0;
+      busy[host][line] = 0;
+      outstanding--;
+    end else begin
+      ack_queue.push_back('{6'(host), tracker, line,
+                          cycle + 1 + longint'(ack_hold) + longint'(pick(ack_delay + 1))});
+      requests[host][rid].valid = 0;
+      outstanding--;
+    end
+  endfunction
+
+  function automatic void take_response(int host, int rid, logic [7:0] tracker, logic [1:0] op);
+    int line;
+    request_t request;
+    logic [511:0] merged_data;
+    logic [7:0] merged_poison;
+    request = requests[host][rid];
+    if (!request.valid) begin
+      fail($sformatf("response %0d for host %0d rid %0d with no request", op, host, rid));
+      return;
+    end
+    line = request.line;
+    trace(line, $sformatf("host %0d gets response %0d op %0d", host, op, request.op));
+    case (op)
+      `DMSC_RSPO_WRITE_GRANT: begin
+        if (request.op == OP_WB) begin
+          if (!writeback_held[host][line])
+            fail($sformatf(
+                 "WriteGrant for host %0d line %0d after its data went to a snoop", host, line));
+          model_data[line]   = writeback_data[host][line];
+          model_poison[line] = writeback_poison[host][line];
+          send_line(host, tracker, `DMSC_DATI_KIND_WRITE, writeback_data[host][line], {64{1'b1}},
+                    writeback_poison[host][line], write_delay + int'(pick(4)));
+          writeback_held[host][line] = 0;
+          count_writebacks++;
+        end else if (request.op == OP_WNS) begin
+          merge(model_data[line], model_poison[line], request.data, request.mask, request.poison,
+                merged_data, merged_poison);
+          model_data[line]   = merged_data;
+          model_poison[line] = merged_poison;
+          send_line(host, tracker, `DMSC_DATI_KIND_WRITE, request.data, request.mask,
+                    request.poison, pick(4));
+          if (host_state[host][line] != ST_I)
+            fail($sformatf("WriteNoSnoop by host %0d line %0d left it cached", host, line));
+        end else fail($sformatf("WriteGrant for op %0d", request.op));
+      end
+      `DMSC_RSPO_WB_CANCEL: begin
+        if (request.op != OP_WB) fail($sformatf("WbCancel for op %0d", request.op));
+        if (writeback_held[host][line])
+          fail($sformatf("WbCancel for host %0d line %0d that still holds its data", host, line));
+        count_cancels++;
+      end
+      `DMSC_RSPO_COMP: begin
+        if (request.op != OP_CE) fail($sformatf("Comp for op %0d", request.op));
+      end
+      default: fail($sformatf("response op %0d", op));
+    endcase
+    requests[host][rid].valid = 0;
+    busy[host][line] = 0;
+    outstanding--;
+  endfunction
+
+  // INVARIANTS
+  function automatic void check_invariants();
+    for (int line = 0; line < LINES; line++) begin
+      int writers;
+      int holders;
+      writers = 0;
+      holders = 0;
+      for (int host = 0; host < HOSTS; host++) begin
+        if (host_state[host][line] == ST_UC || host_state[host][line] == ST_UD ||
+            writeback_held[host][line])
+          writers++;
+        if (host_state[host][line] != ST_I || writeback_held[host][line]) holders++;
+      end
+      if (writers > 1 || (writers == 1 && holders > 1)) begin
+        fail($sformatf("line %0d has %0d writers and %0d holders", line, writers, holders));
+      end
+    end
+  endfunction
+
+  // CYCLE PROCESS
+  // Handshakes are taken from the values seen before the edge, and every input the slice
+  // sees is driven with a nonblocking assignment.
+  mem_read_t read_out;
+  mem_write_t write_out;
+  bit read_out_valid = 0;
+  bit write_out_valid = 0;
+
+  task automatic cycle_step();
+    if (!rst) begin
+      // REQUEST ACCEPTED
+      if (s_req_valid && s_req_ready) begin
+        if (hit_host >= 0 && int'(s_req_host) == hit_host && int'(s_req_rid) == hit_rid) begin
+          hit_accept_cycle = cycle;
+        end
+        void'(req_queue.pop_front());
+      end
+      // A host may start its next request to a line once its CompAck has left.
+      if (s_ack_valid) begin
+        busy[int'(ack_queue[0].host)][ack_queue[0].line] = 0;
+        void'(ack_queue.pop_front());
+      end
+      if (s_snprsp_valid) void'(snprsp_queue.pop_front());
+      if (s_dat_valid && s_dat_ready) begin
+        if (s_dat_kind == `DMSC_DATI_KIND_WRITE && int'(s_dat_host) == write_data_host)
+          write_data_seen = 1;
+        void'(dat_queue.pop_front());
+      end
+
+      // SNOOPS
+      for (int host = 0; host < HOSTS; host++) begin
+        if (m_snp_valid[host] && m_snp_ready[host]) begin
+          count_snoops_sent++;
+          if (int'(m_snp_tracker) >= TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS &&
+              int'(m_snp_tracker) < TRACKERS - MAINT_TRACKERS)
+            count_evict_snoops_sent++;
+          snoop_inbox[host].push_back('{m_snp_op, m_snp_tracker, m_snp_la,
+                                      cycle + 1 + longint'(pick(snoop_delay + 1))});
+          snoop_log.push_back('{host, m_snp_op, line_of(m_snp_la)});
+        end
+      end
+
+      // RESPONSES AND DATA
+      if (m_rsp_valid && m_rsp_ready)
+        take_response(int'(m_rsp_host), int'(m_rsp_rid), m_rsp_tracker, m_rsp_op);
+      if (m_dat_valid && m_dat_ready) begin
+        if (hit_host >= 0 && int'(m_dat_host) == hit_host && int'(m_dat_rid) == hit_rid) begin
+          hit_latency = int'(cycle - hit_accept_cycle);
+        end
+        take_data(int'(m_dat_host), int'(m_dat_rid), m_dat_tracker, m_dat_state, m_dat_poison,
+                  m_dat_data);
+      end
+
+      // MEMORY
+      if (m_mrd_valid && m_mrd_ready) begin
+        mem_reads.push_back('{m_mrd_tag, m_mrd_la, cycle + 4 + longint'(pick(30))});
+        count_memory_reads++;
+      end
+      if (s_mrd_valid && s_mrd_ready) read_out_valid = 0;
+      if (m_mwr_valid && m_mwr_ready) begin
+        int line;
+        logic [511:0] merged_data;
+        logic [7:0] merged_poison;
+        line = line_of(m_mwr_la);
+        merge(memory_data[line], memory_poison[line], m_mwr_data, m_mwr_strb, m_mwr_poison,
+              merged_data, merged_poison);
+        memory_data[line]   = merged_data;
+        memory_poison[line] = merged_poison;
+        trace(line, $sformatf("memory write strobes %h data %h", m_mwr_strb, m_mwr_data[511:448]));
+        count_memory_writes++;
+        mem_writes.push_back('{m_mwr_tag, cycle + 4 + longint'(pick(30)), line == fail_write_line});
+      end
+      if (s_mwr_valid) write_out_valid = 0;
+
+      // EVENTS
+      if (event_hit) count_hits++;
+      if (event_miss) count_misses++;
+      count_snoop_events += int'(event_snoop);
+      count_broadcast_events += int'(event_broadcast);
+      count_back_invalidates += int'(event_back_invalidate);
+      if (event_broadcast > event_snoop || event_back_invalidate > event_snoop)
+        fail("snoop class count above the snoop count");
+      if (event_evict) count_evicts++;
+      if (dut.u_tracker.order_valid && dut.u_tracker.order_join) begin
+        count_joins++;
+        if (dut.u_tracker.complete[dut.u_tracker.order_predecessor]) count_handoffs++;
+      end
+      if (dut.dec_valid && dut.dec_replay) count_replays++;
+      if (dut.dec_valid && dut.dec_defer) count_defers++;
+      if (dut.dec_valid && dut.dec_reserve) count_reserves++;
+      if (dut.dec_valid && dut.dec_probe) count_probes++;
+      if (error_valid && expected_errors.size() > 0 && error_type == expected_errors[0]) begin
+        $display("error report type %0d la %h set %0d way %0d, as expected", error_type, error_la,
+                 error_set, error_way);
+        void'(expected_errors.pop_front());
+      end else if (error_valid) begin
+        fail($sformatf(
+             "error report type %0d la %h (ack %0d h%0d t%0d, snprsp %0d h%0d t%0d d%0d, beat head %0d ok %0d h%0d t%0d kind %0d)",
+             error_type,
+             error_la,
+             s_ack_valid,
+             s_ack_host,
+             s_ack_tracker,
+             s_snprsp_valid,
+             s_snprsp_host,
+             s_snprsp_tracker,
+             s_snprsp_data,
+             dut.u_line_buffer.beat_head_valid,
+             dut.beat_head_ok,
+             dut.u_line_buffer.beat_head_host,
+             dut.u_line_buffer.beat_head_tracker,
+             dut.u_line_buffer.beat_head_kind
+             ));
+      end
+
+      // HOST ACTIVITY
+      for (int host = 0; host < HOSTS; host++) begin
+        if (snoop_inbox[host].size() > 0 && snoop_inbox[host][0].due <= cycle) begin
+          answer_snoop(host, snoop_inbox[host].pop_front());
+        end
+        if (int'(pick(100)) < issue_percent && req_queue.size() < 8) host_step(host);
+      end
+      check_invariants();
+
+      // WATCHDOG
+      for (int host = 0; host < HOSTS; host++) begin
+        for (int rid = 0; rid < 256; rid++) begin
+          if (requests[host][rid].valid && cycle - requests[host][rid].issued > WATCHDOG) begin
+            fail($sformatf(
+                 "host %0d rid %0d op %0d line %0d outstanding since cycle %0d",
+                 host,
+                 rid,
+                 requests[host][rid].op,
+                 requests[host][rid].line,
+                 requests[host][rid].issued
+                 ));
+            requests[host][rid].issued = cycle;
+            if (!dumped) begin
+              dumped = 1;
+              dump_now <= 1;
+            end else dump_now <= 0;
+          end
+        end
+      end
+
+      // MEMORY RETURNS
+      if (!read_out_valid && mem_reads.size() > 0) begin
+        for (int index = 0; index < mem_reads.size(); index++) begin
+          if (mem_reads[index].due <= cycle) begin
+            read_out = mem_reads[index];
+            mem_reads.delete(index);
+            read_out_valid = 1;
+            break;
+          end
+        end
+      end
+      if (!write_out_valid && mem_writes.size() > 0) begin
+        for (int index = 0; index < mem_writes.size(); index++) begin
+          if (mem_writes[index].due <= cycle) begin
+            write_out = mem_writes[index];
+            mem_writes.delete(index);
+            write_out_valid = 1;
+            break;
+          end
+        end
+      end
+    end
+
+    // DRIVE INPUTS
+    s_req_valid <= !rst && init_done && req_queue.size() > 0;
+    if (req_queue.size() > 0) begin
+      s_req_host <= req_queue[0].host;
+      s_req_op   <= req_queue[0].op;
+      s_req_rid  <= req_queue[0].rid;
+      s_req_la   <= req_queue[0].la;
+    end
+    s_ack_valid <= !rst && ack_queue.size() > 0 && ack_queue[0].due <= cycle;
+    if (ack_queue.size() > 0) begin
+      s_ack_host    <= ack_queue[0].host;
+      s_ack_tracker <= ack_queue[0].tracker;
+    end
+    s_snprsp_valid <= !rst && snprsp_queue.size() > 0 && snprsp_queue[0].due <= cycle;
+    if (snprsp_queue.size() > 0) begin
+      s_snprsp_host    <= snprsp_queue[0].host;
+      s_snprsp_tracker <= snprsp_queue[0].tracker;
+      s_snprsp_shared  <= snprsp_queue[0].shared;
+      s_snprsp_data    <= snprsp_queue[0].data;
+    end
+    s_dat_valid <= !rst && dat_queue.size() > 0 && dat_queue[0].due <= cycle;
+    if (dat_queue.size() > 0) begin
+      s_dat_host    <= dat_queue[0].host;
+      s_dat_tracker <= dat_queue[0].tracker;
+      s_dat_beat    <= dat_queue[0].beat;
+      s_dat_kind    <= dat_queue[0].kind;
+      s_dat_poison  <= dat_queue[0].poison;
+      s_dat_mask    <= dat_queue[0].mask;
+      s_dat_data    <= dat_queue[0].data;
+    end
+    for (int host = 0; host < HOSTS; host++) m_snp_ready[host] <= (int'(pick(100)) < ready_percent);
+    m_rsp_ready <= (int'(pick(100)) < ready_percent);
+    m_dat_ready <= (int'(pick(100)) < ready_percent);
+    m_mrd_ready <= (int'(pick(100)) < ready_percent);
+    m_mwr_ready <= (int'(pick(100)) < ready_percent);
+    s_mrd_valid <= !rst && read_out_valid;
+    if (read_out_valid) begin
+      int line;
+      line = line_of(read_out.la);
+      s_mrd_tag    <= read_out.tag;
+      s_mrd_data   <= memory_data[line];
+      s_mrd_poison <= memory_poison[line];
+    end
+    s_mwr_valid <= !rst && write_out_valid;
+    if (write_out_valid) begin
+      s_mwr_tag   <= write_out.tag;
+      s_mwr_error <= write_out.error;
+    end
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycle_step();
+    end
+  end
+
+  // TRACKER DUMP ON THE FIRST HANG
+  bit dump_now = 0;
+  bit dumped = 0;
+  genvar dump_index;
+  generate
+    for (dump_index = 0; dump_index < TRACKERS; dump_index++) begin : g_dump
+      always @(posedge clk) begin
+        if (dump_now && dut.u_tracker.g_entry[dump_index].u_entry.valid_reg) begin
+          $display(
+              "  t%0d op %0d host %0d la %h new %0d pipe %0d wait %0d chain %0d tail %0d prev %0d first %0d upd %0d tgt %b sd %0d fill %0d bank %0d wr %0d feed %0d rd %0d lr %0d rsp %0d/%0d ack %0d dirty %0d rec %0d pend %0d",
+              dump_index, dut.u_tracker.g_entry[dump_index].u_entry.op_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.host_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.la_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.new_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.in_pipe_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.waiting_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.chained_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.tail_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.prev_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.first_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.update_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.targets_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.snoop_data_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.fill_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.bank_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.write_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.feed_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.read_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.line_ready_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.rsp_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.rsp_after_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.ack_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.dirty_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.record_valid_reg,
+              dut.u_tracker.g_entry[dump_index].u_entry.pending_valid_reg);
+        end
+      end
+    end
+  endgenerate
+
+  // PHASES
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic int snoops_at_hosts();
+    int count;
+    count = 0;
+    for (int host = 0; host < HOSTS; host++) count += snoop_inbox[host].size();
+    return count;
+  endfunction
+
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    // A read answered during an overflow probe leaves its tracker open until the probe ends,
+    // so the drain also waits for snoops still at the hosts and for every tracker.
+    while ((outstanding > 0 || req_queue.size() > 0 || ack_queue.size() > 0 ||
+            dat_queue.size() > 0 || snprsp_queue.size() > 0 || snoops_at_hosts() > 0 ||
+            dut.u_tracker.valid != '0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit)
+      fail($sformatf("drain did not finish, %0d requests outstanding", outstanding));
+  endtask
+
+  task automatic single(int host, int line, logic [2:0] op);
+    issue(host, line, op);
+    drain(2000);
+  endtask
+
+
+  // DIRECTORY AND CACHE VIEWS
+  localparam DTAG_CHECK_W = dmsc_secded_check_width(DTAG_W);
+
+  function automatic logic [DIR_WAYS*DENTRY_W-1:0] dir_row_of(int line);
+    logic [41:0] la;
+    int set;
+    int row;
+    la  = la_of(line);
+    set = int'(la % DIR_SETS);
+    row = set >> BANK_W;
+    case (set % TAG_BANKS)
+      0: return dut.u_tag_pipe.u_arrays.g_bank[0].u_dir_ram.g_flop.memory[row];
+      1: return dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>1?1 : 0].u_dir_ram.g_flop.memory[row];
+      2: return dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>2?2 : 0].u_dir_ram.g_flop.memory[row];
+      default:
+      return dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_dir_ram.g_flop.memory[row];
+    endcase
+  endfunction
+
+  // State and named hosts of a line's directory entry; returns 0 when it has no entry.
+  function automatic bit dir_entry_of(int line, output logic [1:0] state,
+                                      output logic [HOSTS-1:0] named);
+    logic [41:0] la;
+    logic [DIR_WAYS*DENTRY_W-1:0] entries;
+    la = la_of(line);
+    entries = dir_row_of(line);
+    state = `DMSC_DIR_I;
+    named = '0;
+    for (int way = 0; way < DIR_WAYS; way++) begin
+      logic [ DENTRY_W-1:0] entry;
+      logic [POINTER_W-1:0] pointers;
+      entry = entries[way*DENTRY_W+:DENTRY_W];
+      state = entry[DTAG_W+DTAG_CHECK_W+:2];
+      if (entry[DTAG_W-1:0] == la[41:DSET_W] && state != `DMSC_DIR_I) begin
+        pointers = entry[DTAG_W+DTAG_CHECK_W+2+:POINTER_W];
+        if (POINTERS >= HOSTS) begin
+          for (int host = 0; host < HOSTS; host++) named[host] = pointers[host];
+        end else begin
+          for (int slot = 0; slot < POINTERS; slot++) begin
+            if (pointers[slot*(HOST_W+1)+HOST_W]) named[pointers[slot*(HOST_W+1)+:HOST_W]] = 1'b1;
+          end
+        end
+        return 1;
+      end
+    end
+    state = `DMSC_DIR_I;
+    return 0;
+  endfunction
+
+  // Cache state of a line, invalid when it is not cached.
+  function automatic logic [1:0] cache_state_of(int line);
+    logic [41:0] la;
+    int set;
+    int row;
+    logic [CACHE_WAYS*CENTRY_W-1:0] entries;
+    la  = la_of(line);
+    set = int'(la % CACHE_SETS);
+    row = set >> BANK_W;
+    case (set % TAG_BANKS)
+      0: entries = dut.u_tag_pipe.u_arrays.g_bank[0].u_tag_ram.g_flop.memory[row];
+      1: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>1?1 : 0].u_tag_ram.g_flop.memory[row];
+      2: entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>2?2 : 0].u_tag_ram.g_flop.memory[row];
+      default:
+      entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_tag_ram.g_flop.memory[row];
+    endcase
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      logic [CENTRY_W-1:0] entry;
+      entry = entries[way*CENTRY_W+:CENTRY_W];
+      if (entry[CTAG_W-1:0] == la[41:CSET_W] && entry[CENTRY_W-5-:2] != 2'd0)
+        return entry[CENTRY_W-5-:2];
+    end
+    return `DMSC_LINE_INVALID;
+  endfunction
+
+  function automatic int holders_of(int line);
+    int count;
+    count = 0;
+    for (int host = 0; host < HOSTS; host++) if (host_state[host][line] != ST_I) count++;
+    return count;
+  endfunction
+
+  // CASE STEPS
+  task automatic own_dirty(int host, int line);
+    single(host, line, OP_RO);
+    host_state[host][line] = ST_UD;
+    host_data[host][line]  = random_line();
+  endtask
+
+  task automatic write_back(int host, int line);
+    writeback_held[host][line] = 1;
+    writeback_data[host][line] = host_data[host][line];
+    writeback_poison[host][line] = host_poison[host][line];
+    host_state[host][line] = ST_I;
+    issue(host, line, OP_WB);
+  endtask
+
+  // POINTERS + 1 readers that all keep the line send its entry to broadcast by the probe.
+  task automatic make_broadcast(int line, int first_host);
+    logic [1:0] state;
+    logic [HOSTS-1:0] named;
+    keep_on_snoop_data = 1;
+    for (int reader = 0; reader <= POINTERS; reader++)
+      single((first_host + reader) % HOSTS, line, OP_RS);
+    keep_on_snoop_data = 0;
+    if (!dir_entry_of(line, state, named) || state != `DMSC_DIR_BROADCAST)
+      fail($sformatf("line %0d did not reach broadcast (state %0d)", line, state));
+  endtask
+
+  // OWNER TO READER
+  // A dirty owner and a reader. With one pointer they do not both fit, so the owner gets
+  // SnpInv and the reader is the only sharer. With more pointers the owner gets SnpData and
+  // keeps its pointer. Either way nothing broadcasts and the dirty data stays in the cache.
+  task automatic owner_to_reader();
+    int line;
+    int owner;
+    int reader;
+    int third;
+    int reads_at_start;
+    int writes_at_start;
+    logic [1:0] state;
+    logic [HOSTS-1:0] named;
+    logic [HOSTS-1:0] expected_named;
+    line   = 0;
+    owner  = 0;
+    reader = 1;
+    third  = 2 % HOSTS;
+    own_dirty(owner, line);
+    snoop_log.delete();
+    broadcasts_before = count_broadcast_events;
+    writes_at_start   = count_memory_writes;
+    single(reader, line, OP_RS);
+
+    if (snoop_log.size() != 1 || snoop_log[0].host != owner || snoop_log[0].line != line) begin
+      fail($sformatf(
+           "owner to reader sent %0d snoops, expected one to host %0d", snoop_log.size(), owner));
+    end else if (snoop_log[0].op != ((POINTERS == 1) ? `DMSC_SNP_INV : `DMSC_SNP_DATA)) begin
+      fail($sformatf("owner to reader snooped the owner with op %0d", snoop_log[0].op));
+    end
+    if (count_broadcast_events != broadcasts_before) fail("owner to reader broadcast");
+    if (POINTERS == 1 && host_state[owner][line] != ST_I) fail("owner kept the line after SnpInv");
+    expected_named = '0;
+    expected_named[reader] = 1'b1;
+    if (POINTERS > 1) expected_named[owner] = 1'b1;
+    if (!dir_entry_of(line, state, named) || state != `DMSC_DIR_SHARED || named != expected_named)
+      fail($sformatf(
+           "owner to reader left entry state %0d naming %h, expected shared naming %h",
+           state,
+           named,
+           expected_named
+           ));
+    if (cache_state_of(line) != `DMSC_LINE_DIRTY)
+      fail("owner's dirty data is not dirty in the cache");
+    if (count_memory_writes != writes_at_start) fail("owner's dirty data went to memory");
+
+    // The third reader is served from the cache with the owner's data.
+    reads_at_start = count_memory_reads;
+    single(third, line, OP_RS);
+    if (count_memory_reads != reads_at_start) fail("third reader missed the cache");
+    if (host_state[third][line] != ST_SC) fail("third reader did not get the line");
+    $display("owner to reader: snoop op %0d, entry %h",
+             (POINTERS == 1) ? `DMSC_SNP_INV : `DMSC_SNP_DATA, expected_named);
+  endtask
+
+  // CASES
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) random_state = 32'(seed) ^ 32'h9e37_79b9;
+    void'($value$plusargs("trace_line=%d", trace_line));
+    for (int line = 0; line < LINES; line++) begin
+      for (int word = 0; word < 16; word++)
+      memory_data[line][word*32+:32] = 32'(line * 1000 + word);
+      memory_poison[line] = 8'd0;
+      model_data[line] = memory_data[line];
+      model_poison[line] = 8'd0;
+      for (int host = 0; host < HOSTS; host++) begin
+        host_state[host][line] = ST_I;
+        busy[host][line] = 0;
+        writeback_held[host][line] = 0;
+        host_poison[host][line] = 8'd0;
+      end
+    end
+    for (int host = 0; host < HOSTS; host++) next_rid[host] = 0;
+
+    rst = 1'b1;
+    wait_cycles(5);
+    rst <= 1'b0;
+    wait (init_done);
+    wait_cycles(2);
+
+    owner_to_reader();
+    wait_cycles(50);
+
+    $display("requests %0d, reads checked %0d, snoops answered %0d (dirty %0d), replays %0d",
+             count_requests, count_reads_checked, count_snoops, count_dirty_snoops, count_replays);
+    if (count_snoop_events != count_snoops_sent) fail("snoop event count differs from snoops sent");
+    if (count_back_invalidates != count_evict_snoops_sent)
+      fail("back-invalidation count differs from eviction snoops sent");
+    if (errors == 0 && s_req_ready) begin
+      $display("PASS slice directed");
+      $finish;
+    end else begin
+      $display("FAIL slice directed: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
