@@ -125,3 +125,8 @@ Findings
      - medium
      - The owner is snooped with SnpInv instead of SnpData, its dirty data is written into the cache before the tracker completes, and the reader becomes the only sharer.
      - the case ``owner_to_reader`` of the directed slice test on the one-pointer build, the directory unit test, and ``make model`` run ``protocol_one_pointer``
+   * - T-5
+     - The directory unit test expected a head to drop its record when its pass frees the entry, the directory to evict the held way in an eviction pass, and a ReadOnce from the named owner to go unsnooped. The design notes and the interface specification say otherwise.
+     - none (test fault)
+     - The test's model now follows the documented rules. The design was unchanged.
+     - the directory unit test in all five variants

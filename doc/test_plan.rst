@@ -28,7 +28,7 @@ Unit tests
      - read after write per line, one write per line, failed-write poison and overflow, release, out-of-order memory
    * - ``directory`` and variants
      - directory decision
-     - next entry, snoop targets and victim choice in every entry state against a model of the documented rules
+     - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
    * - ``slice``, ``slice/wide``, ``slice/manyslice``
      - whole slice
      - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs, the full directory set, the overflow probe.

@@ -264,11 +264,9 @@ module tb;
       way = int'(op_record_way);
     end else begin
       way = choose_victim(~way_recorded);
+      // Every way recorded: the deferral unit picks among the recorded ways.
       if (way < 0) begin
         expect_no_way = 1'b1;
-        expect_evict_valid = 1'b1;
-        expect_evict_way = choose_victim('1);
-        check_evict_targets = 1'b0;
         return;
       end
       if (victim_class(way) != 0) begin
@@ -287,7 +285,6 @@ module tb;
     logic [STATE_W-1:0] state;
     logic [HOSTS-1:0] holders;
     logic [HOSTS-1:0] requester;
-    logic [HOSTS-1:0] grown;
 
     for (int way = 0; way < DIR_WAYS; way++) begin
       next_state[way]   = set_state[way];
@@ -307,7 +304,7 @@ module tb;
     expect_evict_way = 0;
     expect_evict_targets = '0;
     expect_evict_broadcast = 1'b0;
-    check_record = op_first && !op_evict;
+    check_record = op_first;
     check_owner = op_first && !op_evict;
     check_evict_targets = 1'b1;
     check_state_error = op_first;
@@ -327,20 +324,26 @@ module tb;
       expect_targets = host_enable;
       expect_broadcast = 1'b1;
       place(hit_way, I, '0);
-      return;
-    end
-
-    // eviction pass
-    if (op_evict) begin
-      if (hit_way >= 0) begin
-        expect_targets = (state == BROADCAST) ? host_enable : holders;
-        expect_broadcast = state == BROADCAST;
-        place(hit_way, I, '0);
-      end
-      return;
     end
 
     // request
+    // In an eviction pass the deferral unit evicts the held way, and the directory only
+    // names the way that holds the victim line's entry.
+    if (!lost && !op_evict) request_pass(hit_way, state, holders, requester);
+
+    // record
+    // The pass records the way that holds its line's entry, or the way it allocates. A head
+    // keeps that record until it completes, also when its own pass frees the entry.
+    if (line_way >= 0) begin
+      expect_record_valid = 1'b1;
+      expect_record_way = line_way;
+    end
+  endfunction
+
+  function automatic void request_pass(int hit_way, logic [STATE_W-1:0] state,
+                                       logic [HOSTS-1:0] holders, logic [HOSTS-1:0] requester);
+    logic [HOSTS-1:0] grown;
+
     case (op_code)
       READ_SHARED: begin
         grown = holders | requester;
@@ -352,10 +355,14 @@ module tb;
         end else if (state == EXCLUSIVE && expect_owner) begin
           place(hit_way, SHARED, requester);
         end else if (state == EXCLUSIVE) begin
+          // Owner and requester that do not both fit: SnpInv, and the requester alone.
           expect_targets = holders;
-          expect_data = 1'b1;
-          if (!VECTOR && POINTERS < 2) place(hit_way, BROADCAST, '0);
-          else place(hit_way, SHARED, grown);
+          if (!VECTOR && POINTERS < 2) begin
+            place(hit_way, SHARED, requester);
+          end else begin
+            expect_data = 1'b1;
+            place(hit_way, SHARED, grown);
+          end
         end
       end
       READ_OWN: begin
@@ -367,8 +374,9 @@ module tb;
           place(hit_way, EXCLUSIVE, requester);
         end
       end
+      // The named owner is snooped even when it is the requester.
       READ_ONCE: begin
-        if (state == EXCLUSIVE && !expect_owner) begin
+        if (state == EXCLUSIVE) begin
           expect_targets = holders;
           expect_data = 1'b1;
           place(hit_way, SHARED, holders);
@@ -393,13 +401,6 @@ module tb;
       end
       default: ;
     endcase
-
-    // record
-    // A request records the way that holds its line's entry once the pass is done.
-    if (line_way >= 0 && next_state[line_way] != I) begin
-      expect_record_valid = 1'b1;
-      expect_record_way = line_way;
-    end
   endfunction
 
   // STIMULUS
@@ -793,7 +794,9 @@ module tb;
     way_match[2] = 1'b1;
     request(READ_SHARED, R);
     run();
-    require(expect_targets == host(A) && expect_data, "SnpData to the owner");
+    if (VECTOR || POINTERS >= 2) require(expect_targets == host(A) && expect_data, "SnpData to the owner");
+    else require(expect_targets == host(A) && !expect_data && next_holders[2] == host(R),
+                 "SnpInv to the owner and the requester alone");
   endtask
 
   task automatic clean_evicts();
@@ -905,7 +908,8 @@ module tb;
     op_record_valid = 1'b1;
     op_record_way = WAY_W'(2);
     run();
-    require(next_state[2] == I, "an evicted broadcast entry");
+    require(next_state[2] == BROADCAST && expect_targets == '0 && expect_record_valid,
+            "the entry left to the deferral unit");
   endtask
 
   task automatic full_sets();
@@ -920,7 +924,7 @@ module tb;
     way_recorded = '1;
     request(READ_OWN, R);
     run();
-    require(expect_no_way && expect_evict_valid, "no way with an eviction");
+    require(expect_no_way && !expect_evict_valid, "no way, with the eviction left to the deferral unit");
 
     start("full_set_all_recorded_rotated");
     fill_set();
@@ -1131,7 +1135,8 @@ module tb;
     op_record_valid = 1'b1;
     op_record_way = WAY_W'(3);
     run();
-    require(expect_targets == ~host(A), "enabled hosts only");
+    if (VECTOR) require(expect_targets == ~host(A), "enabled hosts only");
+    else require(expect_targets == '0, "no snoop from the directory");
   endtask
 
   task automatic eviction_passes();
