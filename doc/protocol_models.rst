@@ -123,7 +123,8 @@ The times are wall clock from one ``make model`` on a shared eight-core
 machine with other jobs running. The whole target took about two minutes
 there, compilation included. The time of ``protocol_one_pointer`` is from a
 later ``make model`` held to two cores of a busier machine, where
-``protocol`` did not finish within its five minutes.
+``protocol`` did not finish within its five minutes. Run alone there without
+that bound, ``protocol`` passed with the same 512,259 states in 465 s.
 
 Rules for the design
 --------------------
