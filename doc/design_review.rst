@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M) and from directed tests (T) are listed with them.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M) and from directed tests and surviving mutants (T) are listed with them.
 
 Findings
 --------
@@ -125,6 +125,16 @@ Findings
      - medium
      - The owner is snooped with SnpInv instead of SnpData, its dirty data is written into the cache before the tracker completes, and the reader becomes the only sharer.
      - the case ``owner_to_reader`` of the directed slice test on the one-pointer build, the directory unit test, and ``make model`` run ``protocol_one_pointer``
+   * - T-2
+     - A directory set holds only broadcast entries, one of them recorded by an open reader. A victim choice that takes a recorded broadcast way evicts the open reader's line, and one that skips every broadcast way replays forever. Mutant m30 (the first) survived the slice test.
+     - medium
+     - None needed, the design skips recorded ways in every class. The test was missing.
+     - the case ``broadcast_victims`` of the directed slice test, which kills m30
+   * - T-3
+     - Every way of a directory set is recorded, half by exclusive entries and half by broadcast ones. A deferred eviction that prefers the broadcast way snoops every host where one SnpInv would do. Mutant m37 survived the slice test.
+     - low
+     - None needed, the deferral unit prefers exclusive over broadcast. The test was missing.
+     - the case ``recorded_victims`` of the directed slice test, which kills m37
    * - T-5
      - The directory unit test expected a head to drop its record when its pass frees the entry, the directory to evict the held way in an eviction pass, and a ReadOnce from the named owner to go unsnooped. The design notes and the interface specification say otherwise.
      - none (test fault)

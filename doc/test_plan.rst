@@ -31,10 +31,10 @@ Unit tests
      - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
    * - ``slice``, ``slice/wide``, ``slice/manyslice``
      - whole slice
-     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs, the full directory set, the overflow probe.
+     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs, the full directory set, the overflow probe
    * - ``slice/directed``
      - whole slice
-     - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache
+     - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded
    * - ``host``
      - host port, router, crossbars
      - credits after initialization, egress credit spending, snoop path independence, hash, fairness, beat order

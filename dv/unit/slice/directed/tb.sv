@@ -1,4 +1,4 @@
-// Directed slice cases: directory policy.
+// Directed slice cases: directory policy and directory victims.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 
@@ -1316,6 +1316,113 @@ module tb;
              (POINTERS == 1) ? `DMSC_SNP_INV : `DMSC_SNP_DATA, expected_named);
   endtask
 
+  // BROADCAST VICTIMS
+  // Every way of a directory set holds a broadcast entry. A read of a new line must evict one
+  // of them with a broadcast back-invalidation. Then with one of the set's broadcast lines
+  // recorded by an open reader, the victim must be another way.
+  task automatic broadcast_victims();
+    int lines[DIR_WAYS+2];
+    int recorded;
+    int evicted;
+    int invalidates_before;
+    logic [1:0] state;
+    logic [HOSTS-1:0] named;
+    for (int index = 0; index < DIR_WAYS + 2; index++) lines[index] = 1 + SET_GROUPS * index;
+    for (int index = 0; index < DIR_WAYS; index++) make_broadcast(lines[index], index);
+
+    broadcasts_before  = count_broadcast_events;
+    invalidates_before = count_back_invalidates;
+    single(0, lines[DIR_WAYS], OP_RS);
+    if (count_back_invalidates - invalidates_before != HOSTS)
+      fail($sformatf(
+           "broadcast victim sent %0d back-invalidations, expected %0d",
+           count_back_invalidates - invalidates_before,
+           HOSTS
+           ));
+    evicted = -1;
+    for (int index = 0; index < DIR_WAYS; index++) begin
+      if (!dir_entry_of(lines[index], state, named)) begin
+        if (evicted >= 0) fail("broadcast victim took two entries");
+        evicted = index;
+        if (holders_of(lines[index]) != 0) fail("broadcast victim left a host holding its line");
+      end
+    end
+    if (evicted < 0) fail("no broadcast entry was evicted");
+    if (!dir_entry_of(lines[DIR_WAYS], state, named) || state != `DMSC_DIR_SHARED)
+      fail("new line has no shared entry after the broadcast victim");
+
+    // Fill the set with broadcast entries again and keep one of them recorded.
+    make_broadcast(lines[DIR_WAYS], DIR_WAYS);
+    recorded = (evicted == 0) ? 1 : 0;
+    ack_hold = 400;
+    issue((POINTERS + 1 + recorded) % HOSTS, lines[recorded], OP_RS);
+    while (outstanding > 0) wait_cycles(1);
+    ack_hold = 0;
+    invalidates_before = count_back_invalidates;
+    single(1, lines[DIR_WAYS+1], OP_RS);
+    if (!dir_entry_of(lines[recorded], state, named) || state != `DMSC_DIR_BROADCAST)
+      fail("a recorded broadcast entry was taken as the victim");
+    if (holders_of(lines[recorded]) != POINTERS + 2)
+      fail($sformatf(
+           "recorded broadcast line has %0d holders, expected %0d",
+           holders_of(
+               lines[recorded]
+           ),
+           POINTERS + 2
+           ));
+    if (count_back_invalidates - invalidates_before != HOSTS)
+      fail("second broadcast victim did not back-invalidate every host");
+    $display("broadcast victims: first victim way of line %0d, recorded line %0d kept",
+             (evicted >= 0) ? lines[evicted] : -1, lines[recorded]);
+  endtask
+
+  // ALL WAYS RECORDED
+  // Half the ways hold broadcast entries and half exclusive ones, all recorded by readers
+  // that hold their CompAcks. A read of another line defers its eviction, which must take an
+  // exclusive way, since exclusive goes before broadcast.
+  task automatic recorded_victims();
+    int lines[DIR_WAYS+1];
+    int broadcast_ways;
+    int defers_at_start;
+    int victim;
+    logic [1:0] state;
+    logic [HOSTS-1:0] named;
+    broadcast_ways = DIR_WAYS / 2;
+    for (int index = 0; index <= DIR_WAYS; index++) lines[index] = 2 + SET_GROUPS * index;
+    for (int index = 0; index < broadcast_ways; index++) make_broadcast(lines[index], index);
+
+    ack_hold = 600;
+    for (int index = 0; index < DIR_WAYS; index++) begin
+      if (index < broadcast_ways) issue((POINTERS + 1 + index) % HOSTS, lines[index], OP_RS);
+      else issue(index % HOSTS, lines[index], OP_RO);
+    end
+    while (outstanding > 0) wait_cycles(1);
+    ack_hold = 0;
+    for (int index = broadcast_ways; index < DIR_WAYS; index++) begin
+      if (!dir_entry_of(lines[index], state, named) || state != `DMSC_DIR_EXCLUSIVE)
+        fail($sformatf("line %0d is not exclusive before the deferred eviction", lines[index]));
+    end
+
+    snoop_log.delete();
+    broadcasts_before = count_broadcast_events;
+    defers_at_start   = count_defers;
+    issue(1, lines[DIR_WAYS], OP_RS);
+    drain(5000);
+    if (count_defers == defers_at_start) fail("all-recorded set did not defer its eviction");
+    if (count_broadcast_events != broadcasts_before)
+      fail("deferred eviction took a broadcast way while an exclusive way was recorded");
+    victim = -1;
+    for (int index = 0; index < DIR_WAYS; index++) begin
+      if (!dir_entry_of(lines[index], state, named)) victim = index;
+    end
+    if (victim < broadcast_ways) fail("deferred eviction did not take an exclusive way");
+    else if (snoop_log.size() != 1 || snoop_log[0].line != lines[victim] ||
+             snoop_log[0].op != `DMSC_SNP_INV || snoop_log[0].host != victim % HOSTS)
+      fail("deferred eviction did not snoop the exclusive owner alone");
+    $display("all ways recorded: deferred eviction of line %0d",
+             (victim >= 0) ? lines[victim] : -1);
+  endtask
+
   // CASES
   initial begin
     int seed;
@@ -1343,6 +1450,10 @@ module tb;
     wait_cycles(2);
 
     owner_to_reader();
+    if (POINTERS < HOSTS) begin
+      broadcast_victims();
+      recorded_victims();
+    end
     wait_cycles(50);
 
     $display("requests %0d, reads checked %0d, snoops answered %0d (dirty %0d), replays %0d",
