@@ -94,7 +94,7 @@ Findings
      - A WriteBack hits way 2 and is granted, but only misses marked their way pending. Another miss takes way 2 before the data arrives, and the granted write is lost.
      - high
      - Every operation that will write the data array later without a new lookup marks its way pending, hits included, until the array write is done.
-     - not yet covered by a directed test. The random set-packed traffic of the slice unit test exercises it without a check aimed at it
+     - the case ``writeback_hit`` of the directed slice test, which holds the write data back while misses take every other way of the full set
    * - R2-3
      - Host A receives its read data and dies before CompAck, or promises snoop data and dies. Software removes A, the tracker never completes, and the removal waits forever.
      - high

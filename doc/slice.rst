@@ -177,3 +177,5 @@ Unit test
 ---------
 
 The unit test in ``dv/unit/slice`` drives one slice with a host cache model per host, a memory model with out-of-order returns and an independent coherence model. Every read is checked against the last write in the line's coherence order, the single-writer invariant is checked every cycle and a watchdog bounds every request. The test runs directed flows first, then random traffic on 96 lines that share four cache sets and four directory sets, then writes back and reads every line. It also measures the read hit latency from acceptance to ``m_dat_valid``, which is 8 cycles.
+
+The directed test in ``dv/unit/slice/directed`` uses the same host and memory models with fixed cases and checks the directory and cache contents after each one: the owner-to-reader handoff, broadcast victims with and without a recorded broadcast way, the deferred eviction of an all-recorded set, and a WriteBack granted on a hit while misses take the other ways of its set.

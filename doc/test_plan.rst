@@ -34,7 +34,7 @@ Unit tests
      - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs, the full directory set, the overflow probe
    * - ``slice/directed``
      - whole slice
-     - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded
+     - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back
    * - ``host``
      - host port, router, crossbars
      - credits after initialization, egress credit spending, snoop path independence, hash, fairness, beat order
@@ -62,7 +62,6 @@ Planned cases
 
 These cases are in the plan and not yet written, mostly because the maintenance engine is not built.
 
-* A full cache set with a WriteBack granted on a hit while misses take the other ways, checking that the granted data lands in its line.
 * Host removal while the host holds dirty lines, owes snoop responses, owes a CompAck and has promised snoop data, with requests queued at every point, then re-enable.
 * A flush range that starts while a directory eviction's dirty data is still on its way, checking that memory holds it when the flush completes.
 * An invalidate range under heavy traffic into full directory sets, checking progress.

@@ -1,4 +1,4 @@
-// Directed slice cases: directory policy and directory victims.
+// Directed slice cases: directory policy, directory victims and granted WriteBacks.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 
@@ -1423,6 +1423,50 @@ module tb;
              (victim >= 0) ? lines[victim] : -1);
   endtask
 
+  // WRITEBACK GRANTED ON A HIT
+  // A full cache set, a WriteBack that hits and is granted, and misses that allocate the
+  // set's other ways while the write data is held back. The data must land in its own way.
+  task automatic writeback_hit();
+    int lines[CACHE_WAYS*2];
+    int misses;
+    int owner_way;
+    int reads_at_start;
+    misses = (CACHE_WAYS < LINES / SET_GROUPS - CACHE_WAYS) ? CACHE_WAYS :
+        LINES / SET_GROUPS - CACHE_WAYS;
+    for (int index = 0; index < CACHE_WAYS + misses; index++) lines[index] = 3 + SET_GROUPS * index;
+    own_dirty(0, lines[0]);
+    for (int index = 1; index < CACHE_WAYS; index++) single(index % HOSTS, lines[index], OP_ONCE);
+    for (int index = 0; index < CACHE_WAYS; index++) begin
+      if (cache_way_of(lines[index]) < 0)
+        fail($sformatf("line %0d is not cached before the WriteBack", lines[index]));
+    end
+    owner_way = cache_way_of(lines[0]);
+
+    write_delay = 300;
+    write_data_host = 0;
+    write_data_seen = 0;
+    write_back(0, lines[0]);
+    while (writeback_held[0][lines[0]]) wait_cycles(1);
+    write_delay = 0;
+    reads_at_start = count_memory_reads;
+    for (int index = CACHE_WAYS; index < CACHE_WAYS + misses; index++)
+      issue(1 + index % (HOSTS - 1), lines[index], OP_ONCE);
+    while (count_memory_reads < reads_at_start + misses && !write_data_seen) wait_cycles(1);
+    if (write_data_seen) fail("write data arrived before the misses took their ways");
+    drain(5000);
+
+    if (cache_way_of(lines[0]) != owner_way)
+      fail($sformatf(
+           "written-back line moved from way %0d to %0d", owner_way, cache_way_of(lines[0])));
+    if (cache_state_of(lines[0]) != `DMSC_LINE_DIRTY) fail("written-back line is not dirty");
+    reads_at_start = count_memory_reads;
+    single(1, lines[0], OP_ONCE);
+    if (count_memory_reads != reads_at_start) fail("written-back line missed the cache");
+    for (int index = 1; index < CACHE_WAYS + misses; index++)
+      single(2 % HOSTS, lines[index], OP_ONCE);
+    $display("writeback on a hit: way %0d kept through %0d misses", owner_way, misses);
+  endtask
+
   // CASES
   initial begin
     int seed;
@@ -1454,6 +1498,7 @@ module tb;
       broadcast_victims();
       recorded_victims();
     end
+    writeback_hit();
     wait_cycles(50);
 
     $display("requests %0d, reads checked %0d, snoops answered %0d (dirty %0d), replays %0d",
