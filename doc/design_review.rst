@@ -135,6 +135,11 @@ Findings
      - low
      - None needed, the deferral unit prefers exclusive over broadcast. The test was missing.
      - the case ``recorded_victims`` of the directed slice test, which kills m37
+   * - T-4
+     - A build with 12 cache ways addresses the data array with the set row and the way concatenated, so the upper rows address past the bank depth, where the truncated address aliases lines of lower rows (reasoned from the source).
+     - high
+     - A line sits at row x ways + way in its bank, so every way count from 4 to 16 packs the bank without holes. For a power of two the product is a concatenation.
+     - lint of the build with 12 cache ways and 6 directory ways, and the slice unit test and directed slice test on it
    * - T-5
      - The directory unit test expected a head to drop its record when its pass frees the entry, the directory to evict the held way in an eviction pass, and a ReadOnce from the named owner to go unsnooped. The design notes and the interface specification say otherwise.
      - none (test fault)

@@ -19,7 +19,7 @@ Unit tests
      - data order, fairness, every single and double bit flip, RAM contents, credit counts, reset in traffic
    * - ``datapath/data_array`` and variants
      - data array
-     - contents, SECDED correction and detection, bank write queue order and completion, fixed read latency
+     - contents, SECDED correction and detection, bank write queue order and completion, fixed read latency, and a way count that is not a power of two
    * - ``datapath/snoop_engine`` and variants
      - snoop engine
      - every snoop sent once, per-host order, offers held until taken, one-cycle broadcast, event counts
@@ -29,12 +29,12 @@ Unit tests
    * - ``directory`` and variants
      - directory decision
      - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
-   * - ``slice``, ``slice/wide``, ``slice/manyslice``
+   * - ``slice``, ``slice/wide``, ``slice/manyslice``, ``slice/oddways``
      - whole slice
-     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs, the full directory set, the overflow probe
-   * - ``slice/directed``
+     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs, the full directory set, the overflow probe. ``slice/oddways`` has 12 cache ways and 6 directory ways
+   * - ``slice/directed``, ``slice/directed/oddways``
      - whole slice
-     - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back
+     - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. ``slice/directed/oddways`` runs the same cases with 12 cache ways and 6 directory ways
    * - ``host``
      - host port, router, crossbars
      - credits after initialization, egress credit spending, snoop path independence, hash, fairness, beat order

@@ -91,6 +91,21 @@
 `define DMSC_CFG_MEM_PORTS 16
 `define DMSC_CFG_TAG_BANKS 2
 
+// corner: twelve cache ways and six directory ways
+`elsif DMSC_BUILD_ODDWAYS
+`define DMSC_CFG_HOSTS 8
+`define DMSC_CFG_POINTERS 2
+`define DMSC_CFG_SLICES 2
+`define DMSC_CFG_CACHE_WAYS 12
+`define DMSC_CFG_CACHE_SETS 256
+`define DMSC_CFG_DIR_WAYS 6
+`define DMSC_CFG_DIR_SETS 128
+`define DMSC_CFG_TRACKERS 32
+`define DMSC_CFG_EVICT_TRACKERS 4
+`define DMSC_CFG_MAINT_TRACKERS 2
+`define DMSC_CFG_MEM_PORTS 2
+`define DMSC_CFG_TAG_BANKS 2
+
 // large build, the default
 `else
 `define DMSC_CFG_HOSTS 16

@@ -47,8 +47,8 @@ module dmsc_data_array #(
   localparam BANK_W = $clog2(DATA_BANKS);
   localparam BANK_INDEX_W = (DATA_BANKS > 1) ? BANK_W : 1;
   localparam ROW_W = SET_W - BANK_W;
-  localparam BANK_ADDRESS_W = ROW_W + WAY_W;
   localparam BANK_DEPTH = (CACHE_SETS >> BANK_W) * CACHE_WAYS;
+  localparam BANK_ADDRESS_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam WORDS = `DMSC_LINE_WORDS;
   localparam WORD_W = `DMSC_WORD_W;
   localparam LINE_W = `DMSC_LINE_W;
@@ -127,18 +127,35 @@ module dmsc_data_array #(
   wire [BANK_ADDRESS_W-1:0] queue_address;
 
   // BANK SELECT
-  // The low set bits pick the bank, and the rest of the set with the way address a line.
+  // The low set bits pick the bank. A line sits at row x CACHE_WAYS + way in its bank, so
+  // a way count that is not a power of two leaves no hole. The product is by a constant and
+  // reduces to a concatenation for a power of two.
+  localparam PRODUCT_W = ROW_W + WAY_W + 1;
+  localparam [WAY_W:0] WAY_COUNT = CACHE_WAYS[WAY_W:0];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [BANK_ADDRESS_W-1:0] line_address;
+    input [ROW_W-1:0] row;
+    input [WAY_W-1:0] way;
+    reg [PRODUCT_W-1:0] wide;
+    begin
+      wide = {{(WAY_W + 1) {1'b0}}, row} * {{ROW_W{1'b0}}, WAY_COUNT} + {{(ROW_W + 1) {1'b0}}, way};
+      line_address = wide[BANK_ADDRESS_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     if (DATA_BANKS > 1) begin : g_banked
       assign cmd_bank_next    = s_cmd_set[BANK_W-1:0];
-      assign cmd_address_next = {s_cmd_set[SET_W-1:BANK_W], s_cmd_way};
+      assign cmd_address_next = line_address(s_cmd_set[SET_W-1:BANK_W], s_cmd_way);
       assign queue_bank       = queue_set[BANK_W-1:0];
-      assign queue_address    = {queue_set[SET_W-1:BANK_W], queue_way};
+      assign queue_address    = line_address(queue_set[SET_W-1:BANK_W], queue_way);
     end else begin : g_single
       assign cmd_bank_next    = 1'b0;
-      assign cmd_address_next = {s_cmd_set, s_cmd_way};
+      assign cmd_address_next = line_address(s_cmd_set, s_cmd_way);
       assign queue_bank       = 1'b0;
-      assign queue_address    = {queue_set, queue_way};
+      assign queue_address    = line_address(queue_set, queue_way);
     end
   endgenerate
 
