@@ -18,7 +18,13 @@ Units
    * - ``dmsc_tracker_entry``
      - state of one tracker: request, chain links, pass requests, snoop targets, data and response waits
    * - ``dmsc_tag_pipe``
-     - stages P0 to P6, resource reservation and the P6 merge
+     - the tag pipeline, P0 to P6, connecting the three stage units below to the tag arrays
+   * - ``dmsc_tag_issue``
+     - P0: set and bank conflict check, resource reservation, victim buffer tokens, source select
+   * - ``dmsc_tag_check``
+     - P1 to P3: array read and compare, ordering at P2, the P3 decision and its P4 registers, the P4 array write
+   * - ``dmsc_tag_data``
+     - P4 to P6: eviction tracker allocation, snoop job and miss starts, data array access, the P6 merge, events and error reports
    * - ``dmsc_tag_decide``
      - the P3 decision: lookup, ECC replay, directory update, cache and directory victims, snoop plan
    * - ``dmsc_tag_arrays``

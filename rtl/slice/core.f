@@ -4,6 +4,9 @@ rtl/slice/dmsc_directory_probe.v
 rtl/slice/dmsc_tag_victim.v
 rtl/slice/dmsc_tag_decide.v
 rtl/slice/dmsc_tag_arrays.v
+rtl/slice/dmsc_tag_issue.v
+rtl/slice/dmsc_tag_check.v
+rtl/slice/dmsc_tag_data.v
 rtl/slice/dmsc_tag_pipe.v
 rtl/slice/dmsc_tracker_entry.v
 rtl/slice/dmsc_tracker.v

@@ -1,0 +1,726 @@
+// Tag pipeline P1 to P3: array read and compare, ordering, the P3 decision and its P4 registers.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+module dmsc_tag_check #(
+    parameter HOSTS = `DMSC_CFG_HOSTS,
+    parameter POINTERS = `DMSC_CFG_POINTERS,
+    parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS = `DMSC_CFG_DIR_SETS,
+    parameter TRACKERS = `DMSC_CFG_TRACKERS,
+    parameter POINTER_W = (POINTERS >= HOSTS) ? HOSTS : POINTERS * (((HOSTS > 1) ? $clog2(
+        HOSTS
+    ) : 1) + 1)
+) (
+    input clk,
+    input rst,
+
+    input [HOSTS-1:0] host_enable,
+
+    // P1 OPERATION
+    input                                         p1_valid,
+    input                                         p1_kind,
+    input [                 $clog2(TRACKERS)-1:0] p1_tracker,
+    input [                   `DMSC_REQ_OP_W-1:0] p1_op,
+    input                                         p1_evict,
+    input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] p1_host,
+    input [                       `DMSC_LA_W-1:0] p1_la,
+    input                                         p1_new,
+    input                                         p1_record_valid,
+    input [                 $clog2(DIR_WAYS)-1:0] p1_record_way,
+    input                                         p1_merge,
+    input                                         p1_refetch,
+    input                                         p1_probe,
+    input [                            HOSTS-1:0] p1_live,
+    input                                         p1_evict_claim,
+
+    // ARRAY READ AT P2
+    input [                                CACHE_WAYS-1:0] arr_cache_match,
+    input [                                CACHE_WAYS-1:0] arr_cache_valid,
+    input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] arr_cache_state,
+    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] arr_cache_tag,
+    input [                                CACHE_WAYS-1:0] arr_cache_single,
+    input [                                CACHE_WAYS-1:0] arr_cache_tag_double,
+    input [                                CACHE_WAYS-1:0] arr_cache_state_double,
+    input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] arr_cache_state_corrected,
+    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] arr_cache_tag_corrected,
+    input [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] arr_rrpv,
+    input [                                  DIR_WAYS-1:0] arr_dir_match,
+    input [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] arr_dir_state,
+    input [                        DIR_WAYS*POINTER_W-1:0] arr_dir_pointers,
+    input [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] arr_dir_tag,
+    input [                                  DIR_WAYS-1:0] arr_dir_single,
+    input [                                  DIR_WAYS-1:0] arr_dir_tag_double,
+    input [                                  DIR_WAYS-1:0] arr_dir_state_double,
+    input [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] arr_dir_state_corrected,
+    input [                        DIR_WAYS*POINTER_W-1:0] arr_dir_pointers_corrected,
+    input [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] arr_dir_tag_corrected,
+    input [                                           7:0] arr_syndrome,
+
+    // TRACKER COMPARE AT P2
+    input                        p2_chain_hit,
+    input [$clog2(TRACKERS)-1:0] p2_chain_index,
+    input [      CACHE_WAYS-1:0] p2_cache_pending,
+    input [        DIR_WAYS-1:0] p2_dir_recorded,
+    input [        DIR_WAYS-1:0] p2_dir_held,
+
+    // P2 AND P3 STATE
+    output                          p2_valid,
+    output [        `DMSC_LA_W-1:0] p2_la,
+    output                          p2_kind,
+    output                          p2_evict_claim,
+    output                          p3_valid,
+    output [$clog2(CACHE_SETS)-1:0] p3_cache_set,
+    output [  $clog2(DIR_SETS)-1:0] p3_dir_set,
+    output                          p3_kind,
+    output                          p3_evict_claim,
+    output                          token_release,
+
+    // ORDERING AT P2
+    output                        order_valid,
+    output [$clog2(TRACKERS)-1:0] order_tracker,
+    output                        order_join,
+    output [$clog2(TRACKERS)-1:0] order_predecessor,
+
+    // DECISION AT P4
+    output                          dec_valid,
+    output [  $clog2(TRACKERS)-1:0] dec_tracker,
+    output                          dec_kind,
+    output                          dec_replay,
+    output                          dec_rerun,
+    output [             HOSTS-1:0] dec_snoop_targets,
+    output                          dec_fill,
+    output                          dec_read_data,
+    output [     `DMSC_STATE_W-1:0] dec_grant,
+    output                          dec_rsp_valid,
+    output [   `DMSC_RSPO_OP_W-1:0] dec_rsp_op,
+    output                          dec_rsp_after,
+    output                          dec_write_data,
+    output                          dec_write_feed,
+    output                          dec_write_merge,
+    output                          dec_ack,
+    output                          dec_record_valid,
+    output [  $clog2(DIR_WAYS)-1:0] dec_record_way,
+    output                          dec_pending_valid,
+    output [$clog2(CACHE_WAYS)-1:0] dec_pending_way,
+    output                          dec_defer,
+    output                          dec_probe,
+    output                          dec_reserve,
+    output [  $clog2(DIR_WAYS)-1:0] dec_reserve_way,
+
+    // ARRAY WRITE AT P4
+    output                                                  write_cache,
+    output                                                  write_dir,
+    output [                        $clog2(CACHE_SETS)-1:0] write_cache_set,
+    output [                          $clog2(DIR_SETS)-1:0] write_dir_set,
+    output [                                CACHE_WAYS-1:0] write_cache_keep,
+    output [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] write_cache_state,
+    output [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] write_cache_tag,
+    output [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] write_rrpv,
+    output [                                  DIR_WAYS-1:0] write_dir_keep,
+    output [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] write_dir_state,
+    output [                        DIR_WAYS*POINTER_W-1:0] write_dir_pointers,
+    output [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] write_dir_tag,
+
+    // P4 OPERATION
+    output                          p4_valid,
+    output                          p4_evict_claim,
+    output [  $clog2(TRACKERS)-1:0] p4_tracker,
+    output [        `DMSC_LA_W-1:0] p4_la,
+    output                          p4_replay,
+    output [             HOSTS-1:0] p4_targets,
+    output                          p4_snoop_data,
+    output                          p4_broadcast,
+    output                          p4_fill,
+    output                          p4_evict_alloc,
+    output                          p4_evict_defer,
+    output [  $clog2(DIR_WAYS)-1:0] p4_evict_way,
+    output                          p4_op_evict,
+    output [        `DMSC_LA_W-1:0] p4_evict_la,
+    output [             HOSTS-1:0] p4_evict_targets,
+    output                          p4_evict_broadcast,
+    output                          p4_cmd_valid,
+    output [$clog2(CACHE_WAYS)-1:0] p4_cmd_way,
+    output                          p4_ctx_read,
+    output                          p4_ctx_victim,
+    output [        `DMSC_LA_W-1:0] p4_ctx_victim_la,
+    output                          p4_ctx_update,
+    output                          p4_ctx_around,
+    output                          p4_ctx_merge,
+    output                          p4_ctx_dirty,
+    output                          p4_bypass_ok,
+    output                          p4_hit_event,
+    output                          p4_miss_event,
+    output                          p4_evict_event,
+    output [                   3:0] p4_ecc_type,
+    output [                   3:0] p4_ecc_way,
+    output [                   7:0] p4_syndrome
+);
+
+  // WIDTHS
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam CSET_W = $clog2(CACHE_SETS);
+  localparam DSET_W = $clog2(DIR_SETS);
+  localparam CWAY_W = $clog2(CACHE_WAYS);
+  localparam DWAY_W = $clog2(DIR_WAYS);
+  localparam CTAG_W = `DMSC_LA_W - CSET_W;
+  localparam DTAG_W = `DMSC_LA_W - DSET_W;
+  localparam LA_W = `DMSC_LA_W;
+  localparam OP_W = `DMSC_REQ_OP_W;
+  localparam LSTATE_W = `DMSC_LINE_STATE_W;
+  localparam DSTATE_W = `DMSC_DIR_STATE_W;
+  localparam RRPV_W = `DMSC_RRPV_W;
+
+  localparam [DWAY_W-1:0] LAST_DIR_WAY = DIR_WAYS[DWAY_W-1:0] - 1'b1;
+
+  // STAGE REGISTERS
+  reg                 p2_valid_reg;
+  reg                 p2_kind_reg;
+  reg [TRACKER_W-1:0] p2_tracker_reg;
+  reg [     OP_W-1:0] p2_op_reg;
+  reg                 p2_evict_reg;
+  reg [   HOST_W-1:0] p2_host_reg;
+  reg [     LA_W-1:0] p2_la_reg;
+  reg                 p2_new_reg;
+  reg                 p2_record_valid_reg;
+  reg [   DWAY_W-1:0] p2_record_way_reg;
+  reg                 p2_merge_reg;
+  reg                 p2_refetch_reg;
+  reg                 p2_probe_reg;
+  reg [    HOSTS-1:0] p2_live_reg;
+  reg                 p2_evict_claim_reg;
+
+  reg                 p3_valid_reg;
+  reg                 p3_killed_reg;
+  reg                 p3_kind_reg;
+  reg [TRACKER_W-1:0] p3_tracker_reg;
+  reg [     OP_W-1:0] p3_op_reg;
+  reg                 p3_evict_reg;
+  reg [   HOST_W-1:0] p3_host_reg;
+  reg [     LA_W-1:0] p3_la_reg;
+  reg                 p3_record_valid_reg;
+  reg [   DWAY_W-1:0] p3_record_way_reg;
+  reg                 p3_merge_reg;
+  reg                 p3_refetch_reg;
+  reg                 p3_probe_reg;
+  reg [    HOSTS-1:0] p3_live_reg;
+  reg                 p3_evict_claim_reg;
+
+  reg                 p4_valid_reg;
+  reg                 p4_evict_claim_reg;
+
+  assign p3_cache_set = p3_la_reg[CSET_W-1:0];
+  assign p3_dir_set   = p3_la_reg[DSET_W-1:0];
+
+  // P1 TO P2
+  always @(posedge clk) begin
+    if (rst) begin
+      p2_valid_reg <= 1'b0;
+    end else begin
+      p2_valid_reg <= p1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_valid) begin
+      p2_kind_reg         <= p1_kind;
+      p2_tracker_reg      <= p1_tracker;
+      p2_op_reg           <= p1_op;
+      p2_evict_reg        <= p1_evict;
+      p2_host_reg         <= p1_host;
+      p2_la_reg           <= p1_la;
+      p2_new_reg          <= p1_new;
+      p2_record_valid_reg <= p1_record_valid;
+      p2_record_way_reg   <= p1_record_way;
+      p2_merge_reg        <= p1_merge;
+      p2_refetch_reg      <= p1_refetch;
+      p2_probe_reg        <= p1_probe;
+      p2_live_reg         <= p1_live;
+      p2_evict_claim_reg  <= p1_evict_claim;
+    end
+  end
+
+  // P2 ORDERING
+  // A new request that finds another tracker ordered on its line joins that chain's tail and
+  // goes on as a killed operation, which only returns its tokens at P3.
+  wire p2_join = p2_valid_reg & p2_new_reg & p2_chain_hit;
+
+  assign order_valid       = p2_valid_reg & p2_new_reg;
+  assign order_tracker     = p2_tracker_reg;
+  assign order_join        = p2_chain_hit;
+  assign order_predecessor = p2_chain_index;
+
+  // P2 TO P3
+  reg [         CACHE_WAYS-1:0] p3_cache_match_reg;
+  reg [         CACHE_WAYS-1:0] p3_cache_valid_reg;
+  reg [CACHE_WAYS*LSTATE_W-1:0] p3_cache_state_reg;
+  reg [  CACHE_WAYS*CTAG_W-1:0] p3_cache_tag_reg;
+  reg [         CACHE_WAYS-1:0] p3_cache_single_reg;
+  reg [         CACHE_WAYS-1:0] p3_cache_tag_double_reg;
+  reg [         CACHE_WAYS-1:0] p3_cache_state_double_reg;
+  reg [CACHE_WAYS*LSTATE_W-1:0] p3_cache_state_corrected_reg;
+  reg [  CACHE_WAYS*CTAG_W-1:0] p3_cache_tag_corrected_reg;
+  reg [  CACHE_WAYS*RRPV_W-1:0] p3_rrpv_reg;
+  reg [         CACHE_WAYS-1:0] p3_cache_pending_reg;
+  reg [           DIR_WAYS-1:0] p3_dir_match_reg;
+  reg [  DIR_WAYS*DSTATE_W-1:0] p3_dir_state_reg;
+  reg [ DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_reg;
+  reg [    DIR_WAYS*DTAG_W-1:0] p3_dir_tag_reg;
+  reg [           DIR_WAYS-1:0] p3_dir_single_reg;
+  reg [           DIR_WAYS-1:0] p3_dir_tag_double_reg;
+  reg [           DIR_WAYS-1:0] p3_dir_state_double_reg;
+  reg [  DIR_WAYS*DSTATE_W-1:0] p3_dir_state_corrected_reg;
+  reg [ DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_corrected_reg;
+  reg [    DIR_WAYS*DTAG_W-1:0] p3_dir_tag_corrected_reg;
+  reg [           DIR_WAYS-1:0] p3_dir_recorded_reg;
+  reg [           DIR_WAYS-1:0] p3_dir_held_reg;
+  reg [                    7:0] p3_syndrome_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p3_valid_reg <= 1'b0;
+    end else begin
+      p3_valid_reg <= p2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_reg) begin
+      p3_killed_reg                 <= p2_join;
+      p3_kind_reg                   <= p2_kind_reg;
+      p3_tracker_reg                <= p2_tracker_reg;
+      p3_op_reg                     <= p2_op_reg;
+      p3_evict_reg                  <= p2_evict_reg;
+      p3_host_reg                   <= p2_host_reg;
+      p3_la_reg                     <= p2_la_reg;
+      p3_record_valid_reg           <= p2_record_valid_reg;
+      p3_record_way_reg             <= p2_record_way_reg;
+      p3_merge_reg                  <= p2_merge_reg;
+      p3_refetch_reg                <= p2_refetch_reg;
+      p3_probe_reg                  <= p2_probe_reg;
+      p3_live_reg                   <= p2_live_reg;
+      p3_evict_claim_reg            <= p2_evict_claim_reg;
+      p3_cache_match_reg            <= arr_cache_match;
+      p3_cache_valid_reg            <= arr_cache_valid;
+      p3_cache_state_reg            <= arr_cache_state;
+      p3_cache_tag_reg              <= arr_cache_tag;
+      p3_cache_single_reg           <= arr_cache_single;
+      p3_cache_tag_double_reg       <= arr_cache_tag_double;
+      p3_cache_state_double_reg     <= arr_cache_state_double;
+      p3_cache_state_corrected_reg  <= arr_cache_state_corrected;
+      p3_cache_tag_corrected_reg    <= arr_cache_tag_corrected;
+      p3_rrpv_reg                   <= arr_rrpv;
+      p3_cache_pending_reg          <= p2_cache_pending;
+      p3_dir_match_reg              <= arr_dir_match;
+      p3_dir_state_reg              <= arr_dir_state;
+      p3_dir_pointers_reg           <= arr_dir_pointers;
+      p3_dir_tag_reg                <= arr_dir_tag;
+      p3_dir_single_reg             <= arr_dir_single;
+      p3_dir_tag_double_reg         <= arr_dir_tag_double;
+      p3_dir_state_double_reg       <= arr_dir_state_double;
+      p3_dir_state_corrected_reg    <= arr_dir_state_corrected;
+      p3_dir_pointers_corrected_reg <= arr_dir_pointers_corrected;
+      p3_dir_tag_corrected_reg      <= arr_dir_tag_corrected;
+      p3_dir_recorded_reg           <= p2_dir_recorded;
+      p3_dir_held_reg               <= p2_dir_held;
+      p3_syndrome_reg               <= arr_syndrome;
+    end
+  end
+
+  // P3 DECISION
+  wire                           p3_live = p3_valid_reg & ~p3_killed_reg;
+  reg  [             DWAY_W-1:0] rotate_reg;
+  wire                           replay;
+  wire                           rerun;
+  wire [              HOSTS-1:0] targets;
+  wire                           snoop_data;
+  wire                           broadcast;
+  wire                           fill;
+  wire                           read_data;
+  wire [      `DMSC_STATE_W-1:0] grant;
+  wire                           rsp_valid;
+  wire [    `DMSC_RSPO_OP_W-1:0] rsp_op;
+  wire                           rsp_after;
+  wire                           write_data;
+  wire                           write_feed;
+  wire                           write_merge;
+  wire                           ack;
+  wire                           record_valid;
+  wire [             DWAY_W-1:0] record_way;
+  wire                           pending_valid;
+  wire [             CWAY_W-1:0] pending_way;
+  wire                           evict_alloc;
+  wire                           evict_defer;
+  wire [             DWAY_W-1:0] evict_way;
+  wire                           defer;
+  wire                           probe_start;
+  wire                           way_reserve;
+  wire [             DWAY_W-1:0] reserve_way;
+  wire [               LA_W-1:0] evict_la;
+  wire [              HOSTS-1:0] evict_targets;
+  wire                           evict_broadcast;
+  wire                           cache_write;
+  wire [CACHE_WAYS*LSTATE_W-1:0] cache_state_row;
+  wire [  CACHE_WAYS*CTAG_W-1:0] cache_tag_row;
+  wire [         CACHE_WAYS-1:0] cache_keep;
+  wire [  CACHE_WAYS*RRPV_W-1:0] rrpv_row;
+  wire                           dir_row_write;
+  wire [  DIR_WAYS*DSTATE_W-1:0] dir_state_row;
+  wire [ DIR_WAYS*POINTER_W-1:0] dir_pointers_row;
+  wire [    DIR_WAYS*DTAG_W-1:0] dir_tag_row;
+  wire [           DIR_WAYS-1:0] dir_keep;
+  wire                           cmd_valid;
+  wire [             CWAY_W-1:0] cmd_way;
+  wire                           ctx_read;
+  wire                           ctx_victim;
+  wire [               LA_W-1:0] ctx_victim_la;
+  wire                           ctx_update;
+  wire                           ctx_around;
+  wire                           ctx_dirty;
+  wire                           bypass_ok;
+  wire                           uses_victim;
+  wire                           hit_event;
+  wire                           miss_event;
+  wire                           evict_event;
+  wire [                    3:0] ecc_type;
+  wire [                    3:0] ecc_way;
+
+  dmsc_tag_decide #(
+      .HOSTS     (HOSTS),
+      .POINTERS  (POINTERS),
+      .CACHE_WAYS(CACHE_WAYS),
+      .CACHE_SETS(CACHE_SETS),
+      .DIR_WAYS  (DIR_WAYS),
+      .DIR_SETS  (DIR_SETS)
+  ) u_decide (
+      .kind                  (p3_kind_reg),
+      .op                    (p3_op_reg),
+      .evict                 (p3_evict_reg),
+      .host                  (p3_host_reg),
+      .la                    (p3_la_reg),
+      .op_record_valid       (p3_record_valid_reg),
+      .op_record_way         (p3_record_way_reg),
+      .merge                 (p3_merge_reg),
+      .refetch               (p3_refetch_reg),
+      .probe                 (p3_probe_reg),
+      .live                  (p3_live_reg),
+      .host_enable           (host_enable),
+      .rotate                (rotate_reg),
+      .cache_match           (p3_cache_match_reg),
+      .cache_valid           (p3_cache_valid_reg),
+      .cache_state           (p3_cache_state_reg),
+      .cache_tag             (p3_cache_tag_reg),
+      .cache_single          (p3_cache_single_reg),
+      .cache_tag_double      (p3_cache_tag_double_reg),
+      .cache_state_double    (p3_cache_state_double_reg),
+      .cache_state_corrected (p3_cache_state_corrected_reg),
+      .cache_tag_corrected   (p3_cache_tag_corrected_reg),
+      .rrpv                  (p3_rrpv_reg),
+      .cache_pending         (p3_cache_pending_reg),
+      .dir_match             (p3_dir_match_reg),
+      .dir_state             (p3_dir_state_reg),
+      .dir_pointers          (p3_dir_pointers_reg),
+      .dir_tag               (p3_dir_tag_reg),
+      .dir_single            (p3_dir_single_reg),
+      .dir_tag_double        (p3_dir_tag_double_reg),
+      .dir_state_double      (p3_dir_state_double_reg),
+      .dir_state_corrected   (p3_dir_state_corrected_reg),
+      .dir_pointers_corrected(p3_dir_pointers_corrected_reg),
+      .dir_tag_corrected     (p3_dir_tag_corrected_reg),
+      .dir_recorded          (p3_dir_recorded_reg),
+      .dir_held              (p3_dir_held_reg),
+      .replay                (replay),
+      .rerun                 (rerun),
+      .targets               (targets),
+      .snoop_data            (snoop_data),
+      .broadcast             (broadcast),
+      .fill                  (fill),
+      .read_data             (read_data),
+      .grant                 (grant),
+      .rsp_valid             (rsp_valid),
+      .rsp_op                (rsp_op),
+      .rsp_after             (rsp_after),
+      .write_data            (write_data),
+      .write_feed            (write_feed),
+      .write_merge           (write_merge),
+      .ack                   (ack),
+      .record_valid          (record_valid),
+      .record_way            (record_way),
+      .pending_valid         (pending_valid),
+      .pending_way           (pending_way),
+      .evict_alloc           (evict_alloc),
+      .evict_defer           (evict_defer),
+      .evict_way             (evict_way),
+      .defer                 (defer),
+      .probe_start           (probe_start),
+      .reserve               (way_reserve),
+      .reserve_way           (reserve_way),
+      .evict_la              (evict_la),
+      .evict_targets         (evict_targets),
+      .evict_broadcast       (evict_broadcast),
+      .cache_write           (cache_write),
+      .cache_state_row       (cache_state_row),
+      .cache_tag_row         (cache_tag_row),
+      .cache_keep            (cache_keep),
+      .rrpv_row              (rrpv_row),
+      .dir_row_write         (dir_row_write),
+      .dir_state_row         (dir_state_row),
+      .dir_pointers_row      (dir_pointers_row),
+      .dir_tag_row           (dir_tag_row),
+      .dir_keep              (dir_keep),
+      .cmd_valid             (cmd_valid),
+      .cmd_way               (cmd_way),
+      .ctx_read              (ctx_read),
+      .ctx_victim            (ctx_victim),
+      .ctx_victim_la         (ctx_victim_la),
+      .ctx_update            (ctx_update),
+      .ctx_around            (ctx_around),
+      .ctx_dirty             (ctx_dirty),
+      .bypass_ok             (bypass_ok),
+      .uses_victim           (uses_victim),
+      .hit_event             (hit_event),
+      .miss_event            (miss_event),
+      .evict_event           (evict_event),
+      .ecc_type              (ecc_type),
+      .ecc_way               (ecc_way)
+  );
+
+  // The victim search starts one way further after each directory eviction.
+  always @(posedge clk) begin
+    if (rst) begin
+      rotate_reg <= {DWAY_W{1'b0}};
+    end else if (p3_live && evict_alloc) begin
+      rotate_reg <= (rotate_reg == LAST_DIR_WAY) ? {DWAY_W{1'b0}} : rotate_reg + 1'b1;
+    end
+  end
+
+  // VICTIM TOKEN RELEASE
+  assign token_release = p3_valid_reg & (p3_killed_reg | ~uses_victim);
+
+  // P3 TO P4
+  reg                           p4_kind_reg;
+  reg [          TRACKER_W-1:0] p4_tracker_reg;
+  reg [               LA_W-1:0] p4_la_reg;
+  reg                           p4_replay_reg;
+  reg                           p4_rerun_reg;
+  reg [              HOSTS-1:0] p4_targets_reg;
+  reg                           p4_snoop_data_reg;
+  reg                           p4_broadcast_reg;
+  reg                           p4_fill_reg;
+  reg                           p4_read_data_reg;
+  reg [      `DMSC_STATE_W-1:0] p4_grant_reg;
+  reg                           p4_rsp_valid_reg;
+  reg [    `DMSC_RSPO_OP_W-1:0] p4_rsp_op_reg;
+  reg                           p4_rsp_after_reg;
+  reg                           p4_write_data_reg;
+  reg                           p4_write_feed_reg;
+  reg                           p4_write_merge_reg;
+  reg                           p4_ack_reg;
+  reg                           p4_record_valid_reg;
+  reg [             DWAY_W-1:0] p4_record_way_reg;
+  reg                           p4_pending_valid_reg;
+  reg [             CWAY_W-1:0] p4_pending_way_reg;
+  reg                           p4_evict_alloc_reg;
+  reg                           p4_evict_defer_reg;
+  reg [             DWAY_W-1:0] p4_evict_way_reg;
+  reg                           p4_defer_reg;
+  reg                           p4_probe_reg;
+  reg                           p4_reserve_reg;
+  reg [             DWAY_W-1:0] p4_reserve_way_reg;
+  reg                           p4_op_evict_reg;
+  reg [               LA_W-1:0] p4_evict_la_reg;
+  reg [              HOSTS-1:0] p4_evict_targets_reg;
+  reg                           p4_evict_broadcast_reg;
+  reg                           p4_cmd_valid_reg;
+  reg [             CWAY_W-1:0] p4_cmd_way_reg;
+  reg                           p4_ctx_read_reg;
+  reg                           p4_ctx_victim_reg;
+  reg [               LA_W-1:0] p4_ctx_victim_la_reg;
+  reg                           p4_ctx_update_reg;
+  reg                           p4_ctx_around_reg;
+  reg                           p4_ctx_merge_reg;
+  reg                           p4_ctx_dirty_reg;
+  reg                           p4_bypass_ok_reg;
+  reg                           p4_hit_event_reg;
+  reg                           p4_miss_event_reg;
+  reg                           p4_evict_event_reg;
+  reg [                    3:0] p4_ecc_type_reg;
+  reg [                    3:0] p4_ecc_way_reg;
+  reg [                    7:0] p4_syndrome_reg;
+  reg                           p4_write_cache_reg;
+  reg                           p4_write_dir_reg;
+  reg [             CSET_W-1:0] p4_cache_set_reg;
+  reg [             DSET_W-1:0] p4_dir_set_reg;
+  reg [         CACHE_WAYS-1:0] p4_cache_keep_reg;
+  reg [CACHE_WAYS*LSTATE_W-1:0] p4_cache_state_reg;
+  reg [  CACHE_WAYS*CTAG_W-1:0] p4_cache_tag_reg;
+  reg [  CACHE_WAYS*RRPV_W-1:0] p4_rrpv_reg;
+  reg [           DIR_WAYS-1:0] p4_dir_keep_reg;
+  reg [  DIR_WAYS*DSTATE_W-1:0] p4_dir_state_reg;
+  reg [ DIR_WAYS*POINTER_W-1:0] p4_dir_pointers_reg;
+  reg [    DIR_WAYS*DTAG_W-1:0] p4_dir_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p4_valid_reg <= 1'b0;
+    end else begin
+      p4_valid_reg <= p3_live;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_live) begin
+      p4_kind_reg            <= p3_kind_reg;
+      p4_tracker_reg         <= p3_tracker_reg;
+      p4_la_reg              <= p3_la_reg;
+      p4_replay_reg          <= replay;
+      p4_rerun_reg           <= rerun;
+      p4_targets_reg         <= targets;
+      p4_snoop_data_reg      <= snoop_data;
+      p4_broadcast_reg       <= broadcast;
+      p4_fill_reg            <= fill;
+      p4_read_data_reg       <= read_data;
+      p4_grant_reg           <= grant;
+      p4_rsp_valid_reg       <= rsp_valid;
+      p4_rsp_op_reg          <= rsp_op;
+      p4_rsp_after_reg       <= rsp_after;
+      p4_write_data_reg      <= write_data;
+      p4_write_feed_reg      <= write_feed;
+      p4_write_merge_reg     <= write_merge;
+      p4_ack_reg             <= ack;
+      p4_record_valid_reg    <= record_valid;
+      p4_record_way_reg      <= record_way;
+      p4_pending_valid_reg   <= pending_valid;
+      p4_pending_way_reg     <= pending_way;
+      p4_evict_alloc_reg     <= evict_alloc;
+      p4_evict_defer_reg     <= evict_defer;
+      p4_evict_way_reg       <= evict_way;
+      p4_defer_reg           <= defer;
+      p4_probe_reg           <= probe_start;
+      p4_reserve_reg         <= way_reserve;
+      p4_reserve_way_reg     <= reserve_way;
+      p4_op_evict_reg        <= p3_evict_reg;
+      p4_evict_la_reg        <= evict_la;
+      p4_evict_targets_reg   <= evict_targets;
+      p4_evict_broadcast_reg <= evict_broadcast;
+      p4_cmd_valid_reg       <= cmd_valid;
+      p4_cmd_way_reg         <= cmd_way;
+      p4_ctx_read_reg        <= ctx_read;
+      p4_ctx_victim_reg      <= ctx_victim;
+      p4_ctx_victim_la_reg   <= ctx_victim_la;
+      p4_ctx_update_reg      <= ctx_update;
+      p4_ctx_around_reg      <= ctx_around;
+      p4_ctx_merge_reg       <= p3_merge_reg;
+      p4_ctx_dirty_reg       <= ctx_dirty;
+      p4_bypass_ok_reg       <= bypass_ok;
+      p4_hit_event_reg       <= hit_event;
+      p4_miss_event_reg      <= miss_event;
+      p4_evict_event_reg     <= evict_event;
+      p4_ecc_type_reg        <= ecc_type;
+      p4_ecc_way_reg         <= ecc_way;
+      p4_syndrome_reg        <= p3_syndrome_reg;
+      p4_write_cache_reg     <= cache_write;
+      p4_write_dir_reg       <= dir_row_write;
+      p4_cache_set_reg       <= p3_cache_set;
+      p4_dir_set_reg         <= p3_dir_set;
+      p4_cache_keep_reg      <= cache_keep;
+      p4_cache_state_reg     <= cache_state_row;
+      p4_cache_tag_reg       <= cache_tag_row;
+      p4_rrpv_reg            <= rrpv_row;
+      p4_dir_keep_reg        <= dir_keep;
+      p4_dir_state_reg       <= dir_state_row;
+      p4_dir_pointers_reg    <= dir_pointers_row;
+      p4_dir_tag_reg         <= dir_tag_row;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p3_valid_reg) begin
+      p4_evict_claim_reg <= p3_evict_claim_reg;
+    end
+  end
+
+  // P4 DECISION
+  assign dec_valid          = p4_valid_reg;
+  assign dec_tracker        = p4_tracker_reg;
+  assign dec_kind           = p4_kind_reg;
+  assign dec_replay         = p4_replay_reg;
+  assign dec_rerun          = p4_rerun_reg;
+  assign dec_defer          = p4_defer_reg & ~p4_replay_reg;
+  assign dec_probe          = p4_probe_reg & ~p4_replay_reg;
+  assign dec_reserve        = p4_reserve_reg & ~p4_replay_reg;
+  assign dec_reserve_way    = p4_reserve_way_reg;
+  assign dec_snoop_targets  = p4_targets_reg;
+  assign dec_fill           = p4_fill_reg;
+  assign dec_read_data      = p4_read_data_reg;
+  assign dec_grant          = p4_grant_reg;
+  assign dec_rsp_valid      = p4_rsp_valid_reg;
+  assign dec_rsp_op         = p4_rsp_op_reg;
+  assign dec_rsp_after      = p4_rsp_after_reg;
+  assign dec_write_data     = p4_write_data_reg;
+  assign dec_write_feed     = p4_write_feed_reg;
+  assign dec_write_merge    = p4_write_merge_reg;
+  assign dec_ack            = p4_ack_reg;
+  assign dec_record_valid   = p4_record_valid_reg;
+  assign dec_record_way     = p4_record_way_reg;
+  assign dec_pending_valid  = p4_pending_valid_reg;
+  assign dec_pending_way    = p4_pending_way_reg;
+
+  // P4 ARRAY WRITE
+  assign write_cache        = p4_valid_reg & p4_write_cache_reg;
+  assign write_dir          = p4_valid_reg & p4_write_dir_reg;
+  assign write_cache_set    = p4_cache_set_reg;
+  assign write_dir_set      = p4_dir_set_reg;
+  assign write_cache_keep   = p4_cache_keep_reg;
+  assign write_cache_state  = p4_cache_state_reg;
+  assign write_cache_tag    = p4_cache_tag_reg;
+  assign write_rrpv         = p4_rrpv_reg;
+  assign write_dir_keep     = p4_dir_keep_reg;
+  assign write_dir_state    = p4_dir_state_reg;
+  assign write_dir_pointers = p4_dir_pointers_reg;
+  assign write_dir_tag      = p4_dir_tag_reg;
+
+  // STAGE OUTPUTS
+  assign p2_valid           = p2_valid_reg;
+  assign p2_la              = p2_la_reg;
+  assign p2_kind            = p2_kind_reg;
+  assign p2_evict_claim     = p2_evict_claim_reg;
+  assign p3_valid           = p3_valid_reg;
+  assign p3_kind            = p3_kind_reg;
+  assign p3_evict_claim     = p3_evict_claim_reg;
+  assign p4_valid           = p4_valid_reg;
+  assign p4_evict_claim     = p4_evict_claim_reg;
+  assign p4_tracker         = p4_tracker_reg;
+  assign p4_la              = p4_la_reg;
+  assign p4_replay          = p4_replay_reg;
+  assign p4_targets         = p4_targets_reg;
+  assign p4_snoop_data      = p4_snoop_data_reg;
+  assign p4_broadcast       = p4_broadcast_reg;
+  assign p4_fill            = p4_fill_reg;
+  assign p4_evict_alloc     = p4_evict_alloc_reg;
+  assign p4_evict_defer     = p4_evict_defer_reg;
+  assign p4_evict_way       = p4_evict_way_reg;
+  assign p4_op_evict        = p4_op_evict_reg;
+  assign p4_evict_la        = p4_evict_la_reg;
+  assign p4_evict_targets   = p4_evict_targets_reg;
+  assign p4_evict_broadcast = p4_evict_broadcast_reg;
+  assign p4_cmd_valid       = p4_cmd_valid_reg;
+  assign p4_cmd_way         = p4_cmd_way_reg;
+  assign p4_ctx_read        = p4_ctx_read_reg;
+  assign p4_ctx_victim      = p4_ctx_victim_reg;
+  assign p4_ctx_victim_la   = p4_ctx_victim_la_reg;
+  assign p4_ctx_update      = p4_ctx_update_reg;
+  assign p4_ctx_around      = p4_ctx_around_reg;
+  assign p4_ctx_merge       = p4_ctx_merge_reg;
+  assign p4_ctx_dirty       = p4_ctx_dirty_reg;
+  assign p4_bypass_ok       = p4_bypass_ok_reg;
+  assign p4_hit_event       = p4_hit_event_reg;
+  assign p4_miss_event      = p4_miss_event_reg;
+  assign p4_evict_event     = p4_evict_event_reg;
+  assign p4_ecc_type        = p4_ecc_type_reg;
+  assign p4_ecc_way         = p4_ecc_way_reg;
+  assign p4_syndrome        = p4_syndrome_reg;
+
+endmodule

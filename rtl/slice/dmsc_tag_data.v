@@ -1,0 +1,366 @@
+// Tag pipeline P4 to P6: eviction and snoop starts, data array access, the P6 merge and error reports.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+module dmsc_tag_data #(
+    parameter HOSTS          = `DMSC_CFG_HOSTS,
+    parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
+    parameter TRACKERS       = `DMSC_CFG_TRACKERS,
+    parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
+    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS
+) (
+    input clk,
+    input rst,
+
+    input [EVICT_TRACKERS-1:0] evict_free,
+
+    // P4 OPERATION
+    input                          p4_valid,
+    input [  $clog2(TRACKERS)-1:0] p4_tracker,
+    input [        `DMSC_LA_W-1:0] p4_la,
+    input [$clog2(CACHE_SETS)-1:0] p4_cache_set,
+    input                          p4_replay,
+    input [             HOSTS-1:0] p4_targets,
+    input                          p4_snoop_data,
+    input                          p4_broadcast,
+    input                          p4_fill,
+    input                          p4_evict_alloc,
+    input                          p4_evict_defer,
+    input [  $clog2(DIR_WAYS)-1:0] p4_evict_way,
+    input                          p4_op_evict,
+    input [        `DMSC_LA_W-1:0] p4_evict_la,
+    input [             HOSTS-1:0] p4_evict_targets,
+    input                          p4_evict_broadcast,
+    input                          p4_cmd_valid,
+    input [$clog2(CACHE_WAYS)-1:0] p4_cmd_way,
+    input                          p4_ctx_read,
+    input                          p4_ctx_victim,
+    input [        `DMSC_LA_W-1:0] p4_ctx_victim_la,
+    input                          p4_ctx_update,
+    input                          p4_ctx_around,
+    input                          p4_ctx_merge,
+    input                          p4_ctx_dirty,
+    input                          p4_bypass_ok,
+    input                          p4_hit_event,
+    input                          p4_miss_event,
+    input                          p4_evict_event,
+    input [                   3:0] p4_ecc_type,
+    input [                   3:0] p4_ecc_way,
+    input [                   7:0] p4_syndrome,
+
+    // P5 AND P6 STATE
+    output p5_valid,
+    output p5_update,
+    output p6_valid,
+    output p6_update,
+
+    // EVICTION TRACKER ALLOCATION AT P4
+    output                        evict_alloc_valid,
+    output [$clog2(TRACKERS)-1:0] evict_alloc_index,
+    output [      `DMSC_LA_W-1:0] evict_alloc_la,
+    output [           HOSTS-1:0] evict_alloc_targets,
+    output                        evict_alloc_defer,
+    output [$clog2(DIR_WAYS)-1:0] evict_alloc_way,
+
+    // SNOOP JOB AT P4
+    output                        m_job_valid,
+    output [$clog2(TRACKERS)-1:0] m_job_tracker,
+    output                        m_job_op,
+    output [      `DMSC_LA_W-1:0] m_job_la,
+    output [           HOSTS-1:0] m_job_targets,
+    output                        m_job_broadcast,
+    output                        m_job_back_invalidate,
+
+    // MISS AT P4
+    output                        m_miss_valid,
+    output [$clog2(TRACKERS)-1:0] m_miss_tracker,
+    output [      `DMSC_LA_W-1:0] m_miss_la,
+
+    // DATA ARRAY COMMAND AT P4, RESULT AT P6
+    output                          m_cmd_valid,
+    output                          m_cmd_write,
+    output [$clog2(CACHE_SETS)-1:0] m_cmd_set,
+    output [$clog2(CACHE_WAYS)-1:0] m_cmd_way,
+    output [  $clog2(TRACKERS)-1:0] m_cmd_tag,
+    input                           s_rd_valid,
+    input  [      `DMSC_LINE_W-1:0] s_rd_data,
+    input  [  `DMSC_LINE_WORDS-1:0] s_rd_poison,
+    input  [  `DMSC_LINE_WORDS-1:0] s_rd_single,
+    input  [  `DMSC_LINE_WORDS-1:0] s_rd_double,
+    input  [                   7:0] s_rd_syndrome,
+
+    // LINE BUFFER READ AT P5, DATA AT P6
+    output                         lb_read_valid,
+    output [ $clog2(TRACKERS)-1:0] lb_read_index,
+    input  [     `DMSC_LINE_W-1:0] lb_read_data,
+    input  [`DMSC_LINE_MASK_W-1:0] lb_read_mask,
+    input  [ `DMSC_LINE_WORDS-1:0] lb_read_poison,
+
+    // P6 RESULTS
+    output                          p6_done_valid,
+    output [  $clog2(TRACKERS)-1:0] p6_done_tracker,
+    output                          p6_data_valid,
+    output                          p6_refetch,
+    output                          p6_bypass,
+    output [      `DMSC_LINE_W-1:0] p6_data,
+    output [  `DMSC_LINE_WORDS-1:0] p6_poison,
+    output                          m_victim_valid,
+    output [        `DMSC_LA_W-1:0] m_victim_la,
+    output [      `DMSC_LINE_W-1:0] m_victim_data,
+    output [ `DMSC_LINE_MASK_W-1:0] m_victim_strb,
+    output [  `DMSC_LINE_WORDS-1:0] m_victim_poison,
+    output                          m_bwq_valid,
+    output [$clog2(CACHE_SETS)-1:0] m_bwq_set,
+    output [$clog2(CACHE_WAYS)-1:0] m_bwq_way,
+    output [  $clog2(TRACKERS)-1:0] m_bwq_tag,
+    output [      `DMSC_LINE_W-1:0] m_bwq_data,
+    output [  `DMSC_LINE_WORDS-1:0] m_bwq_poison,
+
+    // EVENTS AND ERRORS
+    output        event_hit,
+    output        event_miss,
+    output        event_evict,
+    output        error_valid,
+    output [ 3:0] error_type,
+    output [41:0] error_la,
+    output [ 7:0] error_syndrome,
+    output [15:0] error_set,
+    output [ 3:0] error_way
+);
+
+  // WIDTHS
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
+  localparam CSET_W = $clog2(CACHE_SETS);
+  localparam CWAY_W = $clog2(CACHE_WAYS);
+  localparam LA_W = `DMSC_LA_W;
+  localparam LINE_W = `DMSC_LINE_W;
+  localparam MASK_W = `DMSC_LINE_MASK_W;
+  localparam WORDS = `DMSC_LINE_WORDS;
+  localparam EVICT_W = (EVICT_TRACKERS > 1) ? $clog2(EVICT_TRACKERS) : 1;
+
+  // Error log types
+  localparam [3:0] ERROR_DATA_CORRECTED = 4'd3;
+  localparam [3:0] ERROR_DATA_CLEAN = 4'd6;
+  localparam [3:0] ERROR_DATA_DIRTY = 4'd7;
+
+  // Log fields are zero-extended, and sets and ways always fit them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [15:0] set_field;
+    input [CSET_W-1:0] set;
+    reg [CSET_W+15:0] wide;
+    begin
+      wide = {16'd0, set};
+      set_field = wide[15:0];
+    end
+  endfunction
+
+  function [3:0] way_field;
+    input [CWAY_W-1:0] way_index;
+    reg [CWAY_W+3:0] wide;
+    begin
+      wide = {4'd0, way_index};
+      way_field = wide[3:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // P4 OUTPUTS
+  wire [EVICT_W-1:0] evict_free_index;
+  wire evict_free_found;
+
+  dmsc_priority_encode #(
+      .N(EVICT_TRACKERS)
+  ) u_evict_encode (
+      .request(evict_free),
+      .index  (evict_free_index),
+      .found  (evict_free_found)
+  );
+
+  wire [TRACKER_W-1:0] evict_index = REQUEST_POOL[TRACKER_W-1:0] +
+      {{(TRACKER_W - EVICT_W) {1'b0}}, evict_free_index};
+  wire evict_now = p4_valid & p4_evict_alloc & ~p4_replay;
+  wire own_job = p4_valid & (p4_targets != {HOSTS{1'b0}});
+  wire evict_job = evict_now & (p4_evict_targets != {HOSTS{1'b0}});
+
+  assign evict_alloc_valid = evict_now & evict_free_found;
+  assign evict_alloc_index = evict_index;
+  assign evict_alloc_la = p4_evict_la;
+  assign evict_alloc_targets = p4_evict_targets;
+  assign evict_alloc_defer = p4_evict_defer;
+  assign evict_alloc_way = p4_evict_way;
+
+  assign m_job_valid = own_job | evict_job;
+  assign m_job_tracker = own_job ? p4_tracker : evict_index;
+  assign m_job_op = own_job ? (p4_snoop_data ? `DMSC_SNP_DATA : `DMSC_SNP_INV) : `DMSC_SNP_INV;
+  assign m_job_la = own_job ? p4_la : p4_evict_la;
+  assign m_job_targets = own_job ? p4_targets : p4_evict_targets;
+  assign m_job_broadcast = own_job ? p4_broadcast : p4_evict_broadcast;
+  assign m_job_back_invalidate = ~own_job | p4_op_evict;
+
+  assign m_miss_valid = p4_valid & p4_fill;
+  assign m_miss_tracker = p4_tracker;
+  assign m_miss_la = p4_la;
+
+  assign m_cmd_valid = p4_valid & p4_cmd_valid;
+  assign m_cmd_write = 1'b0;
+  assign m_cmd_set = p4_cache_set;
+  assign m_cmd_way = p4_cmd_way;
+  assign m_cmd_tag = p4_tracker;
+
+  // P4 TO P5 TO P6
+  reg                 p5_valid_reg;
+  reg                 p5_update_reg;
+  reg                 p6_valid_reg;
+  reg                 p6_update_reg;
+  reg [TRACKER_W-1:0] p5_tracker_reg;
+  reg [     LA_W-1:0] p5_la_reg;
+  reg [   CWAY_W-1:0] p5_way_reg;
+  reg                 p5_read_reg;
+  reg                 p5_victim_reg;
+  reg [     LA_W-1:0] p5_victim_la_reg;
+  reg                 p5_around_reg;
+  reg                 p5_merge_reg;
+  reg                 p5_dirty_reg;
+  reg                 p5_bypass_ok_reg;
+  reg [TRACKER_W-1:0] p6_tracker_reg;
+  reg [     LA_W-1:0] p6_la_reg;
+  reg [   CWAY_W-1:0] p6_way_reg;
+  reg                 p6_read_reg;
+  reg                 p6_victim_reg;
+  reg [     LA_W-1:0] p6_victim_la_reg;
+  reg                 p6_around_reg;
+  reg                 p6_merge_reg;
+  reg                 p6_dirty_reg;
+  reg                 p6_bypass_ok_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p5_valid_reg  <= 1'b0;
+      p5_update_reg <= 1'b0;
+      p6_valid_reg  <= 1'b0;
+      p6_update_reg <= 1'b0;
+    end else begin
+      p5_valid_reg  <= p4_valid;
+      p5_update_reg <= p4_valid & p4_ctx_update;
+      p6_valid_reg  <= p5_valid_reg;
+      p6_update_reg <= p5_valid_reg & p5_update_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p4_valid) begin
+      p5_tracker_reg   <= p4_tracker;
+      p5_la_reg        <= p4_la;
+      p5_way_reg       <= p4_cmd_way;
+      p5_read_reg      <= p4_ctx_read;
+      p5_victim_reg    <= p4_ctx_victim;
+      p5_victim_la_reg <= p4_ctx_victim_la;
+      p5_around_reg    <= p4_ctx_around;
+      p5_merge_reg     <= p4_ctx_merge;
+      p5_dirty_reg     <= p4_ctx_dirty;
+      p5_bypass_ok_reg <= p4_bypass_ok;
+    end
+    if (p5_valid_reg) begin
+      p6_tracker_reg   <= p5_tracker_reg;
+      p6_la_reg        <= p5_la_reg;
+      p6_way_reg       <= p5_way_reg;
+      p6_read_reg      <= p5_read_reg;
+      p6_victim_reg    <= p5_victim_reg;
+      p6_victim_la_reg <= p5_victim_la_reg;
+      p6_around_reg    <= p5_around_reg;
+      p6_merge_reg     <= p5_merge_reg;
+      p6_dirty_reg     <= p5_dirty_reg;
+      p6_bypass_ok_reg <= p5_bypass_ok_reg;
+    end
+  end
+
+  // P5 LINE BUFFER READ
+  assign lb_read_valid = p5_valid_reg & (p5_update_reg | p5_around_reg);
+  assign lb_read_index = p5_tracker_reg;
+
+  // P6 MERGE
+  // A word's poison is replaced only when the write covers all eight bytes of it.
+  wire [WORDS-1:0] array_poison = s_rd_poison | s_rd_double;
+  wire [MASK_W-1:0] merge_mask = p6_merge_reg ? lb_read_mask : {MASK_W{1'b1}};
+  reg [LINE_W-1:0] merged_data;
+  reg [WORDS-1:0] merged_poison;
+  integer byte_index;
+  integer word_index;
+
+  always @* begin
+    for (byte_index = 0; byte_index < MASK_W; byte_index = byte_index + 1) begin
+      merged_data[byte_index*8+:8] = merge_mask[byte_index] ? lb_read_data[byte_index*8+:8] :
+          s_rd_data[byte_index*8+:8];
+    end
+    for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
+      if (&merge_mask[word_index*8+:8]) begin
+        merged_poison[word_index] = lb_read_poison[word_index];
+      end else begin
+        merged_poison[word_index] = array_poison[word_index] |
+            ((|merge_mask[word_index*8+:8]) & lb_read_poison[word_index]);
+      end
+    end
+  end
+
+  // P6 RESULTS
+  // A read that finds a double-bit error on a clean line drops the data, and its tracker
+  // takes a refetch pass that invalidates the way and reads the line from memory.
+  wire refetch_now = p6_valid_reg & p6_read_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
+
+  assign p6_done_valid = p6_valid_reg;
+  assign p6_done_tracker = p6_tracker_reg;
+  assign p6_data_valid = p6_valid_reg & p6_read_reg & ~refetch_now;
+  assign p6_refetch = refetch_now;
+  assign p6_bypass = p6_bypass_ok_reg & ~refetch_now;
+  assign p6_data = s_rd_data;
+  assign p6_poison = array_poison;
+
+  assign m_victim_valid = p6_valid_reg & (p6_victim_reg | p6_around_reg);
+  assign m_victim_la = p6_around_reg ? p6_la_reg : p6_victim_la_reg;
+  assign m_victim_data = p6_around_reg ? lb_read_data : s_rd_data;
+  assign m_victim_strb = p6_around_reg ? lb_read_mask : {MASK_W{1'b1}};
+  assign m_victim_poison = p6_around_reg ? lb_read_poison : array_poison;
+
+  assign m_bwq_valid = p6_valid_reg & p6_update_reg;
+  assign m_bwq_set = p6_la_reg[CSET_W-1:0];
+  assign m_bwq_way = p6_way_reg;
+  assign m_bwq_tag = p6_tracker_reg;
+  assign m_bwq_data = merged_data;
+  assign m_bwq_poison = merged_poison;
+
+  // EVENTS
+  assign event_hit = p4_valid & p4_hit_event;
+  assign event_miss = p4_valid & p4_miss_event;
+  assign event_evict = p4_valid & p4_evict_event;
+
+  // ERRORS
+  // P6 data errors are reported ahead of P4 tag errors, which are rarer.
+  wire data_read_used = p6_valid_reg & s_rd_valid &
+      (p6_read_reg | p6_victim_reg | (p6_update_reg & p6_merge_reg));
+  wire data_double = data_read_used & (|s_rd_double);
+  wire data_single = data_read_used & (|s_rd_single);
+  wire tag_error = p4_valid & (p4_ecc_type != 4'd0);
+  wire [LA_W-1:0] data_la = p6_victim_reg ? p6_victim_la_reg : p6_la_reg;
+
+  assign error_valid = data_double | data_single | tag_error;
+  assign error_type = data_double ? ((p6_dirty_reg | p6_victim_reg | p6_update_reg) ?
+                                     ERROR_DATA_DIRTY : ERROR_DATA_CLEAN) :
+      data_single ? ERROR_DATA_CORRECTED : p4_ecc_type;
+  assign error_la = (data_double | data_single) ? data_la : p4_la;
+  assign error_syndrome = (data_double | data_single) ? s_rd_syndrome : p4_syndrome;
+  assign error_set = (data_double | data_single) ? set_field(
+      p6_la_reg[CSET_W-1:0]
+  ) : set_field(
+      p4_cache_set
+  );
+  assign error_way = (data_double | data_single) ? way_field(p6_way_reg) : p4_ecc_way;
+
+
+  assign p5_valid = p5_valid_reg;
+  assign p5_update = p5_update_reg;
+  assign p6_valid = p6_valid_reg;
+  assign p6_update = p6_update_reg;
+
+endmodule

@@ -1,0 +1,314 @@
+// Tag pipeline P0: conflict check, resource reservation, source select and the P1 registers.
+`include "dmsc_defs.vh"
+`include "dmsc_config.vh"
+module dmsc_tag_issue #(
+    parameter HOSTS          = `DMSC_CFG_HOSTS,
+    parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
+    parameter TRACKERS       = `DMSC_CFG_TRACKERS,
+    parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
+    parameter TAG_BANKS      = `DMSC_CFG_TAG_BANKS,
+    parameter VICTIM_LINES   = `DMSC_CFG_VICTIM_LINES,
+    parameter BWQ_SLOTS      = 8
+) (
+    input clk,
+    input rst,
+    input init_done,
+
+    // CONTINUATIONS
+    input                                          s_cont_valid,
+    output                                         s_cont_ready,
+    input  [                 $clog2(TRACKERS)-1:0] s_cont_tracker,
+    input                                          s_cont_kind,
+    input  [                   `DMSC_REQ_OP_W-1:0] s_cont_op,
+    input                                          s_cont_evict,
+    input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_cont_host,
+    input  [                       `DMSC_LA_W-1:0] s_cont_la,
+    input                                          s_cont_record_valid,
+    input  [                 $clog2(DIR_WAYS)-1:0] s_cont_record_way,
+    input                                          s_cont_merge,
+    input                                          s_cont_refetch,
+    input                                          s_cont_probe,
+    input  [                            HOSTS-1:0] s_cont_live,
+
+    // MAINTENANCE SHARE
+    input                         s_maint_valid,
+    output                        s_maint_ready,
+    input  [$clog2(TRACKERS)-1:0] s_maint_tracker,
+    input  [  `DMSC_REQ_OP_W-1:0] s_maint_op,
+    input  [      `DMSC_LA_W-1:0] s_maint_la,
+
+    // NEW REQUESTS
+    input                                          s_new_valid,
+    output                                         s_new_ready,
+    input  [                 $clog2(TRACKERS)-1:0] s_new_tracker,
+    input  [                   `DMSC_REQ_OP_W-1:0] s_new_op,
+    input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_new_host,
+    input  [                       `DMSC_LA_W-1:0] s_new_la,
+
+    // RESOURCES
+    input                            victim_available,
+    output                           victim_reserve,
+    input  [     EVICT_TRACKERS-1:0] evict_free,
+    input  [$clog2(BWQ_SLOTS+1)-1:0] bwq_free,
+
+    // LATER STAGES
+    input                          p2_valid,
+    input [$clog2(CACHE_SETS)-1:0] p2_cache_set,
+    input [  $clog2(DIR_SETS)-1:0] p2_dir_set,
+    input                          p2_kind,
+    input                          p2_evict_claim,
+    input                          p3_valid,
+    input [$clog2(CACHE_SETS)-1:0] p3_cache_set,
+    input [  $clog2(DIR_SETS)-1:0] p3_dir_set,
+    input                          p3_kind,
+    input                          p3_evict_claim,
+    input                          token_release,
+    input                          p4_valid,
+    input                          p4_evict_claim,
+    input                          p5_valid,
+    input                          p5_update,
+    input                          p6_valid,
+    input                          p6_update,
+
+    // P1 OPERATION
+    output                                         p1_valid,
+    output                                         p1_kind,
+    output [                 $clog2(TRACKERS)-1:0] p1_tracker,
+    output [                   `DMSC_REQ_OP_W-1:0] p1_op,
+    output                                         p1_evict,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] p1_host,
+    output [                       `DMSC_LA_W-1:0] p1_la,
+    output                                         p1_new,
+    output                                         p1_record_valid,
+    output [                 $clog2(DIR_WAYS)-1:0] p1_record_way,
+    output                                         p1_merge,
+    output                                         p1_refetch,
+    output                                         p1_probe,
+    output [                            HOSTS-1:0] p1_live,
+    output                                         p1_evict_claim
+);
+
+  // WIDTHS
+  localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam TRACKER_W = $clog2(TRACKERS);
+  localparam CSET_W = $clog2(CACHE_SETS);
+  localparam DSET_W = $clog2(DIR_SETS);
+  localparam DWAY_W = $clog2(DIR_WAYS);
+  localparam LA_W = `DMSC_LA_W;
+  localparam OP_W = `DMSC_REQ_OP_W;
+  localparam BANK_W = $clog2(TAG_BANKS);
+  localparam BANK_IW = (TAG_BANKS > 1) ? BANK_W : 1;
+  localparam EVICT_COUNT_W = $clog2(EVICT_TRACKERS + 1);
+  localparam VICTIM_TOKENS = (VICTIM_LINES < 5) ? VICTIM_LINES : 5;
+  localparam TOKEN_W = 3;
+  localparam BWQ_W = $clog2(BWQ_SLOTS + 1);
+  localparam KIND_FIRST = 1'b0;
+  localparam KIND_UPDATE = 1'b1;
+
+  // Banks are taken from the low set bits, and every set is in bank 0 of a single bank.
+  function [BANK_IW-1:0] bank_of;
+    input [BANK_IW-1:0] set_low;
+    begin
+      bank_of = (TAG_BANKS > 1) ? set_low : {BANK_IW{1'b0}};
+    end
+  endfunction
+
+  // P1 REGISTERS
+  reg                  p1_valid_reg;
+  reg                  p1_kind_reg;
+  reg  [TRACKER_W-1:0] p1_tracker_reg;
+  reg  [     OP_W-1:0] p1_op_reg;
+  reg                  p1_evict_reg;
+  reg  [   HOST_W-1:0] p1_host_reg;
+  reg  [     LA_W-1:0] p1_la_reg;
+  reg                  p1_new_reg;
+  reg                  p1_record_valid_reg;
+  reg  [   DWAY_W-1:0] p1_record_way_reg;
+  reg                  p1_merge_reg;
+  reg                  p1_refetch_reg;
+  reg                  p1_probe_reg;
+  reg  [    HOSTS-1:0] p1_live_reg;
+  reg                  p1_evict_claim_reg;
+
+  wire [   CSET_W-1:0] p1_cache_set = p1_la_reg[CSET_W-1:0];
+  wire [   DSET_W-1:0] p1_dir_set = p1_la_reg[DSET_W-1:0];
+
+  // P0 CONFLICT CHECK
+  function conflict;
+    input [CSET_W-1:0] cache_set;
+    input [DSET_W-1:0] dir_set;
+    begin
+      conflict = (p1_valid_reg & ((p1_cache_set == cache_set) | (p1_dir_set == dir_set))) |
+          (p2_valid & ((p2_cache_set == cache_set) | (p2_dir_set == dir_set))) |
+          (p3_valid & ((p3_cache_set == cache_set) | (p3_dir_set == dir_set))) |
+          (p3_valid & ((bank_of(p3_cache_set[BANK_IW-1:0]) == bank_of(cache_set[BANK_IW-1:0])) |
+          (bank_of(p3_dir_set[BANK_IW-1:0]) == bank_of(dir_set[BANK_IW-1:0]))));
+    end
+  endfunction
+
+  // P0 RESOURCES
+  // Every pass holds a victim buffer token from P0 to P3, and every first pass of a request
+  // holds an eviction tracker claim from P0 to P4, so nothing after P0 can stall.
+  reg     [      TOKEN_W-1:0] victim_tokens_reg;
+  wire    [EVICT_COUNT_W-1:0] evict_free_count;
+  reg     [EVICT_COUNT_W-1:0] evict_count_sum;
+  integer                     evict_bit;
+
+  always @* begin
+    evict_count_sum = {EVICT_COUNT_W{1'b0}};
+    for (evict_bit = 0; evict_bit < EVICT_TRACKERS; evict_bit = evict_bit + 1) begin
+      evict_count_sum = evict_count_sum + {{(EVICT_COUNT_W - 1) {1'b0}}, evict_free[evict_bit]};
+    end
+  end
+
+  assign evict_free_count = evict_count_sum;
+
+  wire [2:0] evict_claims = {2'b00, p1_valid_reg & p1_evict_claim_reg} +
+      {2'b00, p2_valid & p2_evict_claim} + {2'b00, p3_valid & p3_evict_claim} +
+      {2'b00, p4_valid & p4_evict_claim};
+  wire evict_ok = ({3'b000, evict_free_count} > {{EVICT_COUNT_W{1'b0}}, evict_claims});
+
+  wire [BWQ_W-1:0] update_claims = {{(BWQ_W - 1) {1'b0}}, p1_valid_reg & p1_kind_reg} +
+      {{(BWQ_W - 1) {1'b0}}, p2_valid & p2_kind} +
+      {{(BWQ_W - 1) {1'b0}}, p3_valid & p3_kind} +
+      {{(BWQ_W - 1) {1'b0}}, p4_valid & p5_update} +
+      {{(BWQ_W - 1) {1'b0}}, p5_valid & p5_update} +
+      {{(BWQ_W - 1) {1'b0}}, p6_valid & p6_update};
+  wire bwq_ok = (bwq_free > update_claims);
+
+  wire victim_ok = (victim_tokens_reg != {TOKEN_W{1'b0}});
+
+  // P0 SOURCE SELECT
+  // Continuations first, then the maintenance share, then new requests. Maintenance gets
+  // every fourth cycle that continuations would otherwise take.
+  reg [1:0] maint_starve_reg;
+  wire maint_turn = (maint_starve_reg == 2'd3);
+
+  wire cont_resources = victim_ok & ((s_cont_kind == KIND_UPDATE) ? bwq_ok :
+      (s_cont_evict | evict_ok));
+  wire new_resources = victim_ok & evict_ok;
+  wire maint_resources = victim_ok & evict_ok;
+  wire cont_go = init_done & s_cont_valid & cont_resources & ~conflict(
+      s_cont_la[CSET_W-1:0], s_cont_la[DSET_W-1:0]
+  );
+  wire maint_go = init_done & s_maint_valid & maint_resources & ~conflict(
+      s_maint_la[CSET_W-1:0], s_maint_la[DSET_W-1:0]
+  );
+  wire new_go = init_done & s_new_valid & new_resources & ~conflict(
+      s_new_la[CSET_W-1:0], s_new_la[DSET_W-1:0]
+  );
+  wire pick_maint = maint_go & (maint_turn | ~cont_go);
+  wire pick_cont = cont_go & ~pick_maint;
+  wire pick_new = new_go & ~cont_go & ~maint_go;
+  wire issue = pick_cont | pick_maint | pick_new;
+
+  assign s_cont_ready  = pick_cont;
+  assign s_maint_ready = pick_maint;
+  assign s_new_ready   = pick_new;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      maint_starve_reg <= 2'd0;
+    end else if (pick_maint || !s_maint_valid) begin
+      maint_starve_reg <= 2'd0;
+    end else if (pick_cont && maint_starve_reg != 2'd3) begin
+      maint_starve_reg <= maint_starve_reg + 2'd1;
+    end
+  end
+
+  // TOKEN ACCOUNTING
+  wire [TOKEN_W-1:0] token_held = victim_tokens_reg +
+      {{(TOKEN_W - 1) {1'b0}}, p1_valid_reg} + {{(TOKEN_W - 1) {1'b0}}, p2_valid} +
+      {{(TOKEN_W - 1) {1'b0}}, p3_valid};
+  wire reserve = victim_available & (token_held < VICTIM_TOKENS[TOKEN_W-1:0]);
+
+  assign victim_reserve = reserve;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      victim_tokens_reg <= {TOKEN_W{1'b0}};
+    end else begin
+      victim_tokens_reg <= victim_tokens_reg + {{(TOKEN_W - 1) {1'b0}}, reserve} +
+          {{(TOKEN_W - 1) {1'b0}}, token_release} - {{(TOKEN_W - 1) {1'b0}}, issue};
+    end
+  end
+
+  // P0 TO P1
+  always @(posedge clk) begin
+    if (rst) begin
+      p1_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      if (pick_cont) begin
+        p1_kind_reg         <= s_cont_kind;
+        p1_tracker_reg      <= s_cont_tracker;
+        p1_op_reg           <= s_cont_op;
+        p1_evict_reg        <= s_cont_evict;
+        p1_host_reg         <= s_cont_host;
+        p1_la_reg           <= s_cont_la;
+        p1_new_reg          <= 1'b0;
+        p1_record_valid_reg <= s_cont_record_valid;
+        p1_record_way_reg   <= s_cont_record_way;
+        p1_merge_reg        <= s_cont_merge;
+        p1_refetch_reg      <= s_cont_refetch;
+        p1_probe_reg        <= s_cont_probe;
+        p1_live_reg         <= s_cont_live;
+        p1_evict_claim_reg  <= (s_cont_kind == KIND_FIRST) & ~s_cont_evict;
+      end else if (pick_maint) begin
+        p1_kind_reg         <= KIND_FIRST;
+        p1_tracker_reg      <= s_maint_tracker;
+        p1_op_reg           <= s_maint_op;
+        p1_evict_reg        <= 1'b0;
+        p1_host_reg         <= {HOST_W{1'b0}};
+        p1_la_reg           <= s_maint_la;
+        p1_new_reg          <= 1'b1;
+        p1_record_valid_reg <= 1'b0;
+        p1_record_way_reg   <= {DWAY_W{1'b0}};
+        p1_merge_reg        <= 1'b0;
+        p1_refetch_reg      <= 1'b0;
+        p1_probe_reg        <= 1'b0;
+        p1_live_reg         <= {HOSTS{1'b0}};
+        p1_evict_claim_reg  <= 1'b1;
+      end else begin
+        p1_kind_reg         <= KIND_FIRST;
+        p1_tracker_reg      <= s_new_tracker;
+        p1_op_reg           <= s_new_op;
+        p1_evict_reg        <= 1'b0;
+        p1_host_reg         <= s_new_host;
+        p1_la_reg           <= s_new_la;
+        p1_new_reg          <= 1'b1;
+        p1_record_valid_reg <= 1'b0;
+        p1_record_way_reg   <= {DWAY_W{1'b0}};
+        p1_merge_reg        <= 1'b0;
+        p1_refetch_reg      <= 1'b0;
+        p1_probe_reg        <= 1'b0;
+        p1_live_reg         <= {HOSTS{1'b0}};
+        p1_evict_claim_reg  <= 1'b1;
+      end
+    end
+  end
+
+  assign p1_valid        = p1_valid_reg;
+  assign p1_kind         = p1_kind_reg;
+  assign p1_tracker      = p1_tracker_reg;
+  assign p1_op           = p1_op_reg;
+  assign p1_evict        = p1_evict_reg;
+  assign p1_host         = p1_host_reg;
+  assign p1_la           = p1_la_reg;
+  assign p1_new          = p1_new_reg;
+  assign p1_record_valid = p1_record_valid_reg;
+  assign p1_record_way   = p1_record_way_reg;
+  assign p1_merge        = p1_merge_reg;
+  assign p1_refetch      = p1_refetch_reg;
+  assign p1_probe        = p1_probe_reg;
+  assign p1_live         = p1_live_reg;
+  assign p1_evict_claim  = p1_evict_claim_reg;
+
+endmodule
