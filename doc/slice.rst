@@ -159,6 +159,11 @@ The entry is written in the first pass. A ReadShared that finds an exclusive own
 
 Victim choice skips ways recorded by a tracker and takes invalid ways first, then shared, then exclusive, then broadcast or unreadable entries, with a rotating start. A victim that still names holders gets an eviction tracker, which is chained on the victim line in the same cycle, snoops the holders with SnpInv (every enabled host for broadcast or an unreadable entry) and writes any dirty data into the cache with an update pass. When every way is recorded, the pass chooses among the recorded ways that hold a live entry and that no deferred eviction holds yet, with the same preference. A recorded way in I is left out, because it may be reserved for a request of another line while it still carries the evicted line's tag. The eviction tracker is allocated with the way as its held way and joins the tail of the victim line's chain at P4, where the tracker compares the victim line with every tail. The request keeps its first pass and waits on the eviction tracker instead of a predecessor. While the way is held, the P2 masks show it as recorded to every line but the victim line, so only a request for the victim line may allocate it. When the eviction tracker reaches the head, it takes a first pass that evicts whatever entry the victim line holds in the held way, writes the way as I and snoops the holders with SnpInv. It keeps a record only when the victim line's entry is in another way, so the line's later requests never inherit the reserved way. The decision of that pass wakes the waiting request with the way as its record, and the request allocates it in its next first pass while the snoops are still out. When every recorded way is already held, the request replays its first pass.
 
+Hosts covered by a tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The directory invariant counts a host as covered for a line while a busy tracker on that line covers it. A tracker covers each of its snoop targets until that host's snoop response arrives. A request tracker for ReadShared or ReadOwn also covers its requester from acceptance until a first pass that is neither replayed nor rerun writes the entry, and during an overflow probe until the result pass writes it. Eviction trackers cover their snoop targets only.
+
 Errors
 ------
 
@@ -177,3 +182,23 @@ Unit test
 ---------
 
 The unit test in ``dv/unit/slice`` drives one slice with a host cache model per host, a memory model with out-of-order returns and an independent coherence model. Every read is checked against the last write in the line's coherence order, the single-writer invariant is checked every cycle and a watchdog bounds every request. The test runs directed flows first, then random traffic on 96 lines that share four cache sets and four directory sets, then writes back and reads every line. It also measures the read hit latency from acceptance to ``m_dat_valid``, which is 8 cycles.
+
+Directory monitor
+-----------------
+
+The top-level testbench keeps a shadow of every directory and of the hosts each tracker covers, so it can check the directory invariant on every cycle. Two bound monitors report to it through DPI-C imports. They are listed in ``rtl/checkers/monitors.f``, which only the top-level harness compiles, since the unit tests have no C++ side to receive the calls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - import
+     - called
+     - arguments
+   * - ``dmsc_monitor_dir_write``
+     - once for every directory way written by a pass, kept ways excepted
+     - ``where`` (slice instance path), ``set``, ``way``, ``la`` (the line the entry now describes), ``state`` (``DMSC_DIR_*``), ``holders`` (bit h for every host the entry names, zero in I and broadcast)
+   * - ``dmsc_monitor_cover``
+     - when the hosts that a tracker covers change
+     - ``where``, ``tracker`` (index in the slice), ``busy``, ``la``, ``hosts`` (bit h while the tracker covers host h)
+
+Both describe the state after the same clock edge. The directory write is therefore reported one edge after the RAM takes it. The initialization walk is not reported, and the shadow is cleared with the block's reset instead.

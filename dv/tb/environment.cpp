@@ -2,6 +2,8 @@
 
 #include <cinttypes>
 
+#include "directory_view.h"
+
 #include "Vdmsc_top.h"
 #include "verilated.h"
 
@@ -301,6 +303,7 @@ void Environment::ResetBlock(int cycles) {
   for (auto& port : ports_) port->BlockReset();
   apb.Reset();
   scoreboard.ownership.Clear();
+  Directory().reset();
   scoreboard.model.Resynchronize([this](uint64_t la) { return store.Read(la); });
   for (int i = 0; i < cycles; ++i) Step();
   in_reset_ = false;

@@ -13,7 +13,7 @@ TB_CASES := $(sort $(wildcard dv/tests/cases/*.case))
 TB_SOURCES := $(filter-out $(TB_DIR)/unit_test.cpp,$(wildcard $(TB_DIR)/*.cpp))
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/include/dmsc_defs.h
 TB_RTL_FILES := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f' 2> /dev/null)
-TB_CHECKER_LISTS := $(sort $(wildcard rtl/checkers/*_checkers.f))
+TB_CHECKER_LISTS := $(sort $(wildcard rtl/checkers/*_checkers.f)) $(wildcard rtl/checkers/monitors.f)
 TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2> /dev/null)
 
 # BUILDS
