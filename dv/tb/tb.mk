@@ -35,7 +35,7 @@ TB_RANDOM := random_mix random_hot random_reset
 TB_TARGETS := hit_latency ownership_contention
 TB_POINTER_LIMITED := zero_broadcast broadcast_counter
 
-TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)
+TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) fault_inject_smoke
 TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth
 TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_POINTER_LIMITED)
 TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)

@@ -182,6 +182,29 @@ module dmsc_ram_1r1w #(
 `endif
       reg [WIDTH-1:0] read_data_reg;
 
+`ifndef SYNTHESIS
+      // FAULT INJECTION
+      // The testbench reads and flips stored bits from C++ by these exports, in the scope of
+      // the wrapper instance.
+      export "DPI-C" function dmsc_ram_1r1w_width;
+      export "DPI-C" function dmsc_ram_1r1w_read;
+      export "DPI-C" function dmsc_ram_1r1w_flip;
+
+      function int dmsc_ram_1r1w_width();
+        return WIDTH;
+      endfunction
+
+      function int unsigned dmsc_ram_1r1w_read(input int row, input int chunk);
+        logic [WIDTH+31:0] padded;
+        padded = {32'd0, memory[row]};
+        return padded[chunk*32+:32];
+      endfunction
+
+      function void dmsc_ram_1r1w_flip(input int row, input int position);
+        memory[row][position] = ~memory[row][position];
+      endfunction
+`endif
+
       always @(posedge clk) begin
         if (read_enable) begin
           read_data_reg <= memory[read_address];
