@@ -271,7 +271,7 @@ Interrupts
      - a slice error of type 4
    * - 3
      - memory
-     - a memory port error, or a slice error of type 8 or 9
+     - a memory port error
    * - 4
      - protocol
      - a host port protocol error, a refused maintenance command, or a slice error of type 10
@@ -336,7 +336,7 @@ The log keeps a record of the first error since it was last cleared, a record of
      - protocol
      - ``ERR_COUNT_OTHER``
 
-A slice reporting type 0 or 11 to 15 is logged as it is and counted as other. An empty record reads as zero.
+A slice also reports a failed memory read or write that it waited on, as type 8 or 9. The log drops those reports, so every memory error is logged and counted once, from its memory port. A slice reporting type 0 or 11 to 15 is logged as it is and counted as other. An empty record reads as zero.
 
 Each record holds an info word, a line address and a syndrome. What the fields hold depends on the source.
 

@@ -392,6 +392,9 @@ TB_TEST(dr6_bresp_poison) {
                     "first error record type %u address 0x%08x, expected type 9 at 0x%08x", info & 0xf, address,
                     static_cast<uint32_t>(la));
   ok = ok && Expect((status >> 3) & 1, "IRQ_STATUS 0x%x lacks the memory bit", status);
+  uint32_t other = 0;
+  ok = ok && env.ApbRead(0x088, &other) &&
+       Expect(other == 1, "ERR_COUNT_OTHER %u, expected the write error counted once", other);
   ok = ok && Expect(env.Irq(), "irq low with the memory cause enabled and set");
   return ok;
 }

@@ -360,7 +360,8 @@ module tb_regs #(
       error_syndrome[slice*8+:8] = 8'(random_word());
       error_set[slice*16+:16] = 16'(random_word());
       error_way[slice*4+:4] = 4'(random_word());
-      if (error_valid[slice]) begin
+      // A slice's memory error is logged from its memory port only.
+      if (error_valid[slice] && kind != 4'd8 && kind != 4'd9) begin
         driven.records.push_back(
             '{{error_set[slice*16+:16], 4'd0, error_way[slice*4+:4], 4'(slice), kind},
             error_la[slice*LA_W+:LA_W], error_syndrome[slice*8+:8]});
@@ -374,7 +375,6 @@ module tb_regs #(
           else driven.causes[1] = 1;
         end else begin
           driven.other++;
-          if (kind == 8 || kind == 9) driven.causes[3] = 1;
           if (kind == 10) driven.causes[4] = 1;
         end
       end
