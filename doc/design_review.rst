@@ -154,7 +154,7 @@ Findings
      - A directory entry's error is found only by a request that hits it, so a cold entry with a single bit error can collect a second one.
      - medium
      - Specified: the directory scrub, on command and by the interval, corrects and writes back every entry it reads.
-     - top-level test ``scrub``, which cannot inject errors until the RAM models take bit flips
+     - top-level test ``scrub``, which flips bits in the directory RAM model
    * - V-3
      - A reset arrives part way through a maintenance walk, and the engine or the registers keep state from the old command.
      - medium

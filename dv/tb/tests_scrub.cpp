@@ -1,22 +1,17 @@
 #include <cinttypes>
 
+#include "fault_inject.h"
 #include "maintenance.h"
 #include "tests.h"
 
 namespace tb {
 namespace {
 
-enum class DirectoryField { kTag, kState };
+// Payload bits 0 and 1 hold the entry's state, the pointers sit above them.
+constexpr int kPointerBit = 4;
 
-// Bit flips in the directory RAM model. The harness has no fault injection into the
-// RAM models yet, so the scrub cannot be exercised and the test fails here.
-bool FlipDirectory(Environment& env, uint64_t la, DirectoryField field, int bit_a, int bit_b) {
-  (void)env;
-  (void)field;
-  (void)bit_a;
-  (void)bit_b;
-  TB_ERROR("no fault injection into the directory RAM model for line %" PRIx64, la);
-  return false;
+bool Flip(FaultInjector& faults, uint64_t la, dir_field field, int bit_a, int bit_b = -1) {
+  return Expect(faults.flip_directory(la, field, bit_a, bit_b), "line %" PRIx64 " has no directory entry to flip", la);
 }
 
 struct ScrubCheck {
@@ -51,6 +46,7 @@ bool ExpectRecord(Environment& env, const ErrorRecord& record, uint32_t type, ui
 TB_TEST(scrub) {
   if (!BringUp(env)) return false;
   MaintenanceDriver maint(env);
+  FaultInjector faults(env.config);
   int a = 0;
   int b = 1 % env.config.hosts;
   uint64_t base = 0x30000000ull + ((env.random.Next() & 0xfffff) << 8);
@@ -58,18 +54,18 @@ TB_TEST(scrub) {
   uint64_t walk = 8 * static_cast<uint64_t>(env.config.dir_sets) + 20000;
   ScrubCheck check;
 
-  // Single-bit errors in state and in tag are corrected and written back
+  // Single-bit errors in the payload and in the tag are corrected and written back
   uint64_t state_line = base + 1;
   uint64_t tag_line = base + 2;
   bool ok = Do(env, a, dmsc::kReadShared, state_line) && Do(env, a, dmsc::kReadShared, tag_line) && env.Quiesce(2000);
-  ok = ok && ClearLog(env) && FlipDirectory(env, state_line, DirectoryField::kState, 1, -1);
+  ok = ok && ClearLog(env) && Flip(faults, state_line, dir_field::payload, kPointerBit);
   ok = ok && maint.Run(DMSC_MAINT_OP_DIRECTORY_SCRUB, everything, walk, "scrub") && ReadScrubState(env, &check);
   ok = ok && Expect(check.corrected == 1 && check.uncorrected == 0, "scrub counted %u corrected and %u uncorrected",
                     check.corrected, check.uncorrected);
   ok = ok && ExpectRecord(env, check.last, DMSC_ERR_DIR_CORRECTED, state_line, "state bit");
   ok = ok && Expect((check.irq & (DMSC_IRQ_CORRECTED | DMSC_IRQ_MAINT_DONE)) == (DMSC_IRQ_CORRECTED | DMSC_IRQ_MAINT_DONE),
                     "IRQ_STATUS 0x%x after a corrected scrub", check.irq);
-  ok = ok && FlipDirectory(env, tag_line, DirectoryField::kTag, 3, -1);
+  ok = ok && Flip(faults, tag_line, dir_field::address, 3);
   ok = ok && maint.Run(DMSC_MAINT_OP_DIRECTORY_SCRUB, everything, walk, "scrub") && ReadScrubState(env, &check);
   ok = ok && Expect(check.corrected == 2, "second scrub counted %u corrected in all", check.corrected);
   ok = ok && ExpectRecord(env, check.last, DMSC_ERR_DIR_CORRECTED, tag_line, "tag bit");
@@ -91,7 +87,7 @@ TB_TEST(scrub) {
     };
   }
   ok = ok && Do(env, a, dmsc::kReadOwn, lost_state) && StoreRandom(env, a, lost_state) && ClearLog(env);
-  ok = ok && FlipDirectory(env, lost_state, DirectoryField::kState, 0, 2);
+  ok = ok && Flip(faults, lost_state, dir_field::payload, 0, 1);
   ok = ok && maint.Run(DMSC_MAINT_OP_DIRECTORY_SCRUB, everything, walk, "scrub") && ReadScrubState(env, &check);
   for (int host = 0; host < env.Hosts(); ++host) {
     env.Host(host).on_snoop = nullptr;
@@ -108,7 +104,7 @@ TB_TEST(scrub) {
   // no longer named, so the test drops it and leaves the line alone.
   uint64_t lost_tag = base + 4;
   ok = ok && Do(env, a, dmsc::kReadShared, lost_tag) && ClearLog(env);
-  ok = ok && FlipDirectory(env, lost_tag, DirectoryField::kTag, 1, 5);
+  ok = ok && Flip(faults, lost_tag, dir_field::address, 1, 5);
   ok = ok && maint.Run(DMSC_MAINT_OP_DIRECTORY_SCRUB, everything, walk, "scrub") && ReadScrubState(env, &check);
   ok = ok && Expect(check.uncorrected == 1, "scrub counted %u uncorrected for a tag double bit", check.uncorrected);
   ok = ok && ExpectRecord(env, check.last, DMSC_ERR_TAG_ADDRESS_FATAL, lost_tag, "tag double bit");
@@ -119,7 +115,7 @@ TB_TEST(scrub) {
   // neither busy nor done. Each set is read once, with four cycles a set allowed.
   uint64_t background = base + 5;
   ok = ok && Do(env, a, dmsc::kReadShared, background) && ClearLog(env);
-  ok = ok && FlipDirectory(env, background, DirectoryField::kState, 4, -1);
+  ok = ok && Flip(faults, background, dir_field::payload, 0);
   ok = ok && env.ApbWrite(DMSC_SCRUB_INTERVAL, 1);
   uint64_t bound = DMSC_SCRUB_INTERVAL_UNIT + 4 * static_cast<uint64_t>(env.config.dir_sets) + 200;
   uint64_t start = env.Cycle();
