@@ -53,6 +53,7 @@ TB_TEST(scrub) {
   LineRange everything{0, (uint64_t{1} << dmsc::kLineAddrWidth) - 1};
   uint64_t walk = 8 * static_cast<uint64_t>(env.config.dir_sets) + 20000;
   ScrubCheck check;
+  bool records = true;  // error records are checked apart, so that the sequence goes on past a wrong one
 
   // Single-bit errors in the payload and in the tag are corrected and written back
   uint64_t state_line = base + 1;
@@ -62,13 +63,13 @@ TB_TEST(scrub) {
   ok = ok && maint.Run(DMSC_MAINT_OP_DIRECTORY_SCRUB, everything, walk, "scrub") && ReadScrubState(env, &check);
   ok = ok && Expect(check.corrected == 1 && check.uncorrected == 0, "scrub counted %u corrected and %u uncorrected",
                     check.corrected, check.uncorrected);
-  ok = ok && ExpectRecord(env, check.last, DMSC_ERR_DIR_CORRECTED, state_line, "state bit");
+  records = ExpectRecord(env, check.last, DMSC_ERR_DIR_CORRECTED, state_line, "state bit") && records;
   ok = ok && Expect((check.irq & (DMSC_IRQ_CORRECTED | DMSC_IRQ_MAINT_DONE)) == (DMSC_IRQ_CORRECTED | DMSC_IRQ_MAINT_DONE),
                     "IRQ_STATUS 0x%x after a corrected scrub", check.irq);
   ok = ok && Flip(faults, tag_line, dir_field::address, 3);
   ok = ok && maint.Run(DMSC_MAINT_OP_DIRECTORY_SCRUB, everything, walk, "scrub") && ReadScrubState(env, &check);
   ok = ok && Expect(check.corrected == 2, "second scrub counted %u corrected in all", check.corrected);
-  ok = ok && ExpectRecord(env, check.last, DMSC_ERR_DIR_CORRECTED, tag_line, "tag bit");
+  records = ExpectRecord(env, check.last, DMSC_ERR_DIR_CORRECTED, tag_line, "tag bit") && records;
 
   // The corrected entries were written back: nothing more to find, and the pointers still work
   ok = ok && maint.Run(DMSC_MAINT_OP_DIRECTORY_SCRUB, everything, walk, "scrub") && ReadScrubState(env, &check);
@@ -95,8 +96,9 @@ TB_TEST(scrub) {
                       snooped[static_cast<size_t>(host)]);
   }
   ok = ok && Expect(check.uncorrected == 1, "scrub counted %u uncorrected", check.uncorrected);
-  ok = ok && ExpectRecord(env, check.last, DMSC_ERR_STATE_UNCORRECTABLE, lost_state, "state double bit");
-  ok = ok && Expect(check.last.address == lost_state, "state double bit logged at line %" PRIx64, check.last.address);
+  records = ExpectRecord(env, check.last, DMSC_ERR_STATE_UNCORRECTABLE, lost_state, "state double bit") && records;
+  records = Expect(check.last.address == lost_state, "state double bit logged at line %" PRIx64, check.last.address) &&
+            records;
   ok = ok && Expect((check.irq & DMSC_IRQ_UNCORRECTABLE) != 0, "IRQ_STATUS 0x%x lacks uncorrectable", check.irq);
   ok = ok && Do(env, b, dmsc::kReadOnce, lost_state);
 
@@ -107,7 +109,7 @@ TB_TEST(scrub) {
   ok = ok && Flip(faults, lost_tag, dir_field::address, 1, 5);
   ok = ok && maint.Run(DMSC_MAINT_OP_DIRECTORY_SCRUB, everything, walk, "scrub") && ReadScrubState(env, &check);
   ok = ok && Expect(check.uncorrected == 1, "scrub counted %u uncorrected for a tag double bit", check.uncorrected);
-  ok = ok && ExpectRecord(env, check.last, DMSC_ERR_TAG_ADDRESS_FATAL, lost_tag, "tag double bit");
+  records = ExpectRecord(env, check.last, DMSC_ERR_TAG_ADDRESS_FATAL, lost_tag, "tag double bit") && records;
   ok = ok && Expect((check.irq & DMSC_IRQ_FATAL) != 0, "IRQ_STATUS 0x%x lacks fatal", check.irq);
   env.Host(a).Drop(lost_tag);
 
@@ -128,9 +130,9 @@ TB_TEST(scrub) {
   ok = ok && Expect(check.corrected == 1, "background scrub found no error within %" PRIu64 " cycles", bound);
   ok = ok && Expect(!busy_seen, "background scrub showed busy in MAINT_STATUS");
   ok = ok && ReadScrubState(env, &check) && Expect(!(check.irq & DMSC_IRQ_MAINT_DONE), "background scrub set done");
-  ok = ok && ExpectRecord(env, check.last, DMSC_ERR_DIR_CORRECTED, background, "background scrub");
+  records = ExpectRecord(env, check.last, DMSC_ERR_DIR_CORRECTED, background, "background scrub") && records;
   ok = ok && env.ApbWrite(DMSC_SCRUB_INTERVAL, 0);
-  return ok && env.Quiesce(5000);
+  return ok && records && env.Quiesce(5000);
 }
 
 }  // namespace tb
