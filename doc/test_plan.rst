@@ -52,7 +52,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 
 * Flows: ``read_shared``, ``read_own``, ``read_once``, ``read_once_by_owner``, ``write_no_snoop``, ``write_back``, ``write_back_cancel``, ``clean_evict``, ``snoop_inv``, ``snoop_data``, ``comp_ack``, ``illegal_opcode``.
 * Review findings: ``dr1_dirty_owner_drop``, ``dr2_sharer_write``, ``dr2_owner_write``, ``dr3_evict_then_write_around``, ``dr5_same_line_ack_sweep``, ``dr6_bresp_poison``, ``dr13_miss_bandwidth``.
-* Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``.
+* Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``. On the small build ``fault_inject_smoke`` also flips data, tag and directory bits in the RAM models and checks the correction, refetch or poison and the log record of each.
 * Random: ``random_mix``, ``random_hot`` and ``random_reset``, with backpressure on every channel, late snoop answers and reset in mid-traffic.
 * Targets: ``hit_latency``, ``ownership_contention``, ``bandwidth``, ``zero_broadcast``, ``broadcast_counter``.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
