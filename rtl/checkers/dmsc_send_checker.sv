@@ -1,6 +1,13 @@
 // Assertions on the send scheduler's queues and output handshakes.
 `include "dmsc_defs.vh"
-module dmsc_send_checker (
+module dmsc_send_checker #(
+    parameter HOSTS     = 4,
+    parameter TRACKERS  = 64,
+    parameter HOST_W    = 2,
+    parameter COUNT_W   = 3,
+    parameter LEVEL_W   = 3,
+    parameter TRACKER_W = 6
+) (
     input                       clk,
     input                       rst,
     input                       data_push,
@@ -14,7 +21,14 @@ module dmsc_send_checker (
     input                       m_rsp_valid,
     input                       m_rsp_ready,
     input [`DMSC_HOST_ID_W-1:0] m_rsp_host,
-    input [`DMSC_RSPO_OP_W-1:0] m_rsp_op
+    input [`DMSC_RSPO_OP_W-1:0] m_rsp_op,
+    input [  HOSTS*COUNT_W-1:0] host_lines_reg,
+    input [        LEVEL_W-1:0] data_level,
+    input                       data_delivered,
+    input [         HOST_W-1:0] data_host,
+    input                       lb_grant,
+    input [      TRACKER_W-1:0] lb_index,
+    input [       TRACKERS-1:0] tracker_open_reg
 );
 
   // QUEUES
@@ -23,6 +37,26 @@ module dmsc_send_checker (
 
   a_bypass_alone :
   assert property (@(posedge clk) disable iff (rst) !(read_pending_reg && bypass_go));
+
+  // PER-HOST ADMISSION
+  // Every line read or bypassed and not yet taken is counted against exactly one host.
+  function automatic int lines_counted(input logic [HOSTS*COUNT_W-1:0] lines);
+    int total = 0;
+    for (int host = 0; host < HOSTS; host++) total += int'(lines[host*COUNT_W+:COUNT_W]);
+    return total;
+  endfunction
+
+  a_lines_counted :
+  assert property (@(posedge clk) disable iff (rst) lines_counted(
+      host_lines_reg
+  ) == int'(data_level) + int'(read_pending_reg));
+
+  a_taken_was_counted :
+  assert property (@(posedge clk) disable iff (rst)
+      data_delivered |-> host_lines_reg[data_host*COUNT_W+:COUNT_W] != '0);
+
+  a_read_admitted :
+  assert property (@(posedge clk) disable iff (rst) lb_grant |-> tracker_open_reg[lb_index]);
 
   // HANDSHAKES
   a_data_held :
@@ -43,4 +77,11 @@ module dmsc_send_checker (
 
 endmodule
 
-bind dmsc_send dmsc_send_checker u_checker (.*);
+bind dmsc_send dmsc_send_checker #(
+    .HOSTS    (HOSTS),
+    .TRACKERS (TRACKERS),
+    .HOST_W   (HOST_W),
+    .COUNT_W  (COUNT_W),
+    .LEVEL_W  (LEVEL_W),
+    .TRACKER_W(TRACKER_W)
+) u_checker (.*);

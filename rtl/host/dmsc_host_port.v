@@ -91,6 +91,7 @@ module dmsc_host_port #(
     input  [   `DMSC_STATE_W-1:0] s_line_state,
     input  [`DMSC_LINE_WORDS-1:0] s_line_poison,
     input  [    `DMSC_LINE_W-1:0] s_line_data,
+    output                        line_space,
 
     // PROTOCOL ERRORS
     output                  error_valid,
@@ -533,9 +534,7 @@ module dmsc_host_port #(
   wire                            line_head_valid;
   wire                            line_head_ready;
   wire [        LINE_ENTRY_W-1:0] line_head;
-  // verilator lint_off UNUSEDSIGNAL
-  wire [$clog2(LINE_QUEUE+1)-1:0] line_level;  // read by the bound checker
-  // verilator lint_on UNUSEDSIGNAL
+  wire [$clog2(LINE_QUEUE+1)-1:0] line_level;
   wire                            line_credit_available;
   reg                             beat_reg;
   reg                             dat_valid_reg;
@@ -568,6 +567,12 @@ module dmsc_host_port #(
       .spend    (beat_send),
       .available(line_credit_available)
   );
+
+  // Slices read a line for this host only while two or more slots are free, which leaves room
+  // for the lines already read when the level rises.
+  localparam [$clog2(LINE_QUEUE+1)-1:0] SPACE_LEVEL = LINE_QUEUE - 2;
+
+  assign line_space = (line_level <= SPACE_LEVEL);
 
   localparam LINE_HOME_LSB = `DMSC_RID_W;
   localparam LINE_STATE_LSB = LINE_HOME_LSB + `DMSC_HOME_ID_W;

@@ -8,6 +8,9 @@ module dmsc_send #(
     input clk,
     input rst,
 
+    // HOST EGRESS SPACE
+    input [HOSTS-1:0] host_space,
+
     // TRACKER STATE
     input  [                                  TRACKERS-1:0] send_data_ready,
     input  [                                  TRACKERS-1:0] send_rsp_ready,
@@ -72,6 +75,9 @@ module dmsc_send #(
   localparam RSP_ENTRY_W = HOST_W + RSP_OP_W + RID_W + TRACKER_W;
   localparam OUT_DEPTH = 4;
   localparam LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam HOST_SLOTS = 1 << HOST_W;
+  localparam COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam [COUNT_W-1:0] HOST_LINES = 2;  // lines per host read and not yet taken
 
   function [HEADER_W-1:0] header_of;
     input [TRACKER_W-1:0] index;
@@ -85,6 +91,9 @@ module dmsc_send #(
     end
   endfunction
 
+  // Per-tracker admission, set below
+  reg [TRACKERS-1:0] tracker_open_reg;
+
   // DATA OUTPUT QUEUE
   // A slot is counted as taken from the cycle its line buffer read is issued.
   wire [LEVEL_W-1:0] data_level;
@@ -96,7 +105,8 @@ module dmsc_send #(
   reg read_pending_reg;
   reg [HEADER_W-1:0] read_header_reg;
   wire [LEVEL_W:0] data_used = {1'b0, data_level} + {{LEVEL_W{1'b0}}, read_pending_reg};
-  wire bypass_go = p6_valid & p6_bypass_ok & ~read_pending_reg & (data_used < OUT_DEPTH);
+  wire bypass_go = p6_valid & p6_bypass_ok & ~read_pending_reg & (data_used < OUT_DEPTH) &
+      tracker_open_reg[p6_tracker];
   wire [LEVEL_W:0] data_after_bypass = data_used + {{LEVEL_W{1'b0}}, bypass_go};
 
   // SCHEDULE
@@ -112,7 +122,7 @@ module dmsc_send #(
   ) u_data_arbiter (
       .clk        (clk),
       .rst        (rst),
-      .request    (send_data_ready),
+      .request    (send_data_ready & tracker_open_reg),
       .advance    (lb_grant),
       .grant      (data_grant),
       .grant_index(data_grant_index),
@@ -172,6 +182,54 @@ module dmsc_send #(
   assign event_poison_read    = m_dat_valid & m_dat_ready & (|m_dat_poison);
   assign data_delivered       = m_dat_valid & m_dat_ready;
   assign data_delivered_index = data_tracker;
+
+  // PER-HOST ADMISSION
+  // A line is read for a host only while that host's port has room and fewer than HOST_LINES
+  // of its lines wait here, so a busy host cannot hold the lines of others behind its own. The
+  // per-tracker view is registered to keep the host select off the arbiter path, so a host can
+  // pass its limit by the lines picked in the cycle before.
+  reg [HOSTS*COUNT_W-1:0] host_lines_reg;
+  wire [HOST_SLOTS-1:0] host_open;
+  wire [HOST_W-1:0] bypass_host = tracker_host[p6_tracker*HOST_W+:HOST_W];
+  wire [HOST_W-1:0] read_host = tracker_host[data_grant_index*HOST_W+:HOST_W];
+
+  genvar host;
+  generate
+    for (host = 0; host < HOST_SLOTS; host = host + 1) begin : g_host
+      if (host < HOSTS) begin : g_count
+        localparam [HOST_W-1:0] ID = host;
+        wire [COUNT_W-1:0] lines = host_lines_reg[host*COUNT_W+:COUNT_W];
+        wire read_added = lb_grant & (read_host == ID);
+        wire bypass_added = bypass_go & (bypass_host == ID);
+        wire removed = data_delivered & (data_host == ID);
+        wire [COUNT_W-1:0] lines_next = lines + {{(COUNT_W - 1) {1'b0}}, read_added} +
+            {{(COUNT_W - 1) {1'b0}}, bypass_added} - {{(COUNT_W - 1) {1'b0}}, removed};
+
+        always @(posedge clk) begin
+          if (rst) begin
+            host_lines_reg[host*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+          end else begin
+            host_lines_reg[host*COUNT_W+:COUNT_W] <= lines_next;
+          end
+        end
+
+        assign host_open[host] = host_space[host] & (lines < HOST_LINES);
+      end else begin : g_absent
+        assign host_open[host] = 1'b0;
+      end
+    end
+  endgenerate
+
+  integer tracker;
+  always @(posedge clk) begin
+    if (rst) begin
+      tracker_open_reg <= {TRACKERS{1'b0}};
+    end else begin
+      for (tracker = 0; tracker < TRACKERS; tracker = tracker + 1) begin
+        tracker_open_reg[tracker] <= host_open[tracker_host[tracker*HOST_W+:HOST_W]];
+      end
+    end
+  end
 
   // RESPONSES
   // Responses wait on the ready, not the level.

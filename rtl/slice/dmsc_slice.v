@@ -72,6 +72,7 @@ module dmsc_slice #(
     output [`DMSC_TRACKER_ID_W-1:0] m_rsp_tracker,
 
     // READ DATA
+    input  [             HOSTS-1:0] host_line_space,
     output                          m_dat_valid,
     input                           m_dat_ready,
     output [   `DMSC_HOST_ID_W-1:0] m_dat_host,
@@ -719,6 +720,7 @@ module dmsc_slice #(
   ) u_send (
       .clk                 (clk),
       .rst                 (rst),
+      .host_space          (host_line_space),
       .send_data_ready     (send_data_ready),
       .send_rsp_ready      (send_rsp_ready),
       .tracker_host        (tracker_host),

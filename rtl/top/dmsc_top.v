@@ -186,6 +186,7 @@ module dmsc_top #(
   wire [     SLICES*`DMSC_HOST_ID_W-1:0] line_offer_host;
   wire [              SLICES*LINE_W-1:0] line_offer_payload;
   wire [                      HOSTS-1:0] line_valid;
+  wire [                      HOSTS-1:0] line_space;
   wire [                      HOSTS-1:0] line_ready;
   wire [               HOSTS*LINE_W-1:0] line_payload;
 
@@ -350,6 +351,7 @@ module dmsc_top #(
           .s_line_state    (line[`DMSC_RID_W+`DMSC_HOME_ID_W+:`DMSC_STATE_W]),
           .s_line_poison   (line[LINE_W-`DMSC_LINE_W-`DMSC_LINE_WORDS+:`DMSC_LINE_WORDS]),
           .s_line_data     (line[LINE_W-`DMSC_LINE_W+:`DMSC_LINE_W]),
+          .line_space      (line_space[host]),
           .error_valid     (host_error_valid[host]),
           .error_cause     (host_error_cause[host*4+:4]),
           .error_la        (host_error_la[host*`DMSC_LA_W+:`DMSC_LA_W])
@@ -573,6 +575,7 @@ module dmsc_top #(
           .m_rsp_op             (comp_op),
           .m_rsp_rid            (comp_rid),
           .m_rsp_tracker        (comp_tracker),
+          .host_line_space      (line_space),
           .m_dat_valid          (line_offer_valid[slice]),
           .m_dat_ready          (line_offer_ready[slice]),
           .m_dat_host           (line_offer_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W]),
