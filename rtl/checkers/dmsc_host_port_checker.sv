@@ -63,7 +63,7 @@ module dmsc_host_port_checker #(
 
     // SNOOP TABLE
     input [SNOOP_TABLE-1:0] table_valid_reg,
-    input                   snoop_head_ready,
+    input                   snoop_sent,
     input                   rsp_snoop_taken,
     input                   snoop_owed,
 
@@ -190,7 +190,7 @@ module dmsc_host_port_checker #(
     if (rst) begin
       outstanding <= 0;
     end else begin
-      outstanding <= outstanding + int'(snoop_head_ready) - int'(rsp_snoop_taken);
+      outstanding <= outstanding + int'(snoop_sent) - int'(rsp_snoop_taken);
     end
   end
 

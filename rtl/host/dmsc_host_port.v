@@ -377,6 +377,9 @@ module dmsc_host_port #(
   wire [$clog2(SNOOP_QUEUE+1)-1:0] snoop_level;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
   wire                             snoop_credit_available;
+  wire                             snoop_direct;
+  wire                             snoop_sent;
+  wire [          `DMSC_SNP_W-1:0] snoop_sent_msg;
   reg                              snp_valid_reg;
   reg  [          `DMSC_SNP_W-1:0] snp_msg_reg;
 
@@ -386,7 +389,7 @@ module dmsc_host_port #(
   ) u_snoop_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_snoop_valid),
+      .s_valid(s_snoop_valid & ~snoop_direct),
       .s_ready(s_snoop_ready),
       .s_data (s_snoop_msg),
       .m_valid(snoop_head_valid),
@@ -401,16 +404,21 @@ module dmsc_host_port #(
       .clk      (clk),
       .rst      (rst),
       .credit   (m_snp_credit),
-      .spend    (snoop_head_ready),
+      .spend    (snoop_sent),
       .available(snoop_credit_available)
   );
 
   // A snoop leaves only with a free table entry, so every snoop at the host can be answered.
+  // With the queue empty, a snoop from the slices goes straight to the output register.
   assign snoop_head_ready = snoop_head_valid & table_free_found & snoop_credit_available;
+  assign snoop_direct = ~snoop_head_valid & s_snoop_valid & table_free_found &
+      snoop_credit_available;
+  assign snoop_sent = snoop_head_ready | snoop_direct;
+  assign snoop_sent_msg = snoop_head_valid ? snoop_head : s_snoop_msg;
 
   generate
     for (entry = 0; entry < SNOOP_TABLE; entry = entry + 1) begin : g_table_entry
-      assign table_allocate[entry] = snoop_head_ready & (table_free_index == entry);
+      assign table_allocate[entry] = snoop_sent & (table_free_index == entry);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -424,7 +432,7 @@ module dmsc_host_port #(
 
       always @(posedge clk) begin
         if (table_allocate[entry]) begin
-          table_home_reg[entry] <= snoop_head[`DMSC_SNP_HOME_LSB+:`DMSC_HOME_ID_W];
+          table_home_reg[entry] <= snoop_sent_msg[`DMSC_SNP_HOME_LSB+:`DMSC_HOME_ID_W];
         end
       end
     end
@@ -434,13 +442,13 @@ module dmsc_host_port #(
     if (rst) begin
       snp_valid_reg <= 1'b0;
     end else begin
-      snp_valid_reg <= snoop_head_ready;
+      snp_valid_reg <= snoop_sent;
     end
   end
 
   always @(posedge clk) begin
-    if (snoop_head_ready) begin
-      snp_msg_reg <= snoop_head;
+    if (snoop_sent) begin
+      snp_msg_reg <= snoop_sent_msg;
     end
   end
 
@@ -530,18 +538,24 @@ module dmsc_host_port #(
 
   // DATA EGRESS
   // A line leaves as beat 0 then beat 1, each on its own credit, and nothing else uses the
-  // data channel between them.
-  wire                            line_head_valid;
-  wire                            line_head_ready;
-  wire [        LINE_ENTRY_W-1:0] line_head;
+  // data channel between them. A line that finds the queue empty sends beat 0 straight from
+  // the crossbar and is queued for beat 1.
+  wire line_head_valid;
+  wire line_head_ready;
+  wire [LINE_ENTRY_W-1:0] line_head;
   wire [$clog2(LINE_QUEUE+1)-1:0] line_level;
-  wire                            line_credit_available;
-  reg                             beat_reg;
-  reg                             dat_valid_reg;
-  reg  [        `DMSC_DATO_W-1:0] dat_msg_reg;
-  reg  [        `DMSC_DATO_W-1:0] beat_msg;
+  wire line_credit_available;
+  reg beat_reg;
+  reg dat_valid_reg;
+  reg [`DMSC_DATO_W-1:0] dat_msg_reg;
+  reg [`DMSC_DATO_W-1:0] beat_msg;
 
-  wire                            beat_send = line_head_valid & line_credit_available;
+  wire line_direct = ~line_head_valid & s_line_valid & line_credit_available;
+  wire beat_send = (line_head_valid & line_credit_available) | line_direct;
+  wire [LINE_ENTRY_W-1:0] line_in = {
+    s_line_data, s_line_poison, s_line_state, s_line_home, s_line_rid
+  };
+  wire [LINE_ENTRY_W-1:0] line_sent = line_head_valid ? line_head : line_in;
 
   dmsc_fifo #(
       .WIDTH(LINE_ENTRY_W),
@@ -551,7 +565,7 @@ module dmsc_host_port #(
       .rst    (rst),
       .s_valid(s_line_valid),
       .s_ready(s_line_ready),
-      .s_data ({s_line_data, s_line_poison, s_line_state, s_line_home, s_line_rid}),
+      .s_data (line_in),
       .m_valid(line_head_valid),
       .m_ready(line_head_ready),
       .m_data (line_head),
@@ -579,23 +593,23 @@ module dmsc_host_port #(
   localparam LINE_POISON_LSB = LINE_STATE_LSB + `DMSC_STATE_W;
   localparam LINE_DATA_LSB = LINE_POISON_LSB + `DMSC_LINE_WORDS;
 
-  assign line_head_ready = beat_send & beat_reg;
+  assign line_head_ready = line_head_valid & line_credit_available & beat_reg;
 
   always @* begin
     beat_msg = {`DMSC_DATO_W{1'b0}};
-    beat_msg[`DMSC_DATO_RID_LSB+:`DMSC_RID_W] = line_head[0+:`DMSC_RID_W];
-    beat_msg[`DMSC_DATO_HOME_LSB+:`DMSC_HOME_ID_W] = line_head[LINE_HOME_LSB+:`DMSC_HOME_ID_W];
+    beat_msg[`DMSC_DATO_RID_LSB+:`DMSC_RID_W] = line_sent[0+:`DMSC_RID_W];
+    beat_msg[`DMSC_DATO_HOME_LSB+:`DMSC_HOME_ID_W] = line_sent[LINE_HOME_LSB+:`DMSC_HOME_ID_W];
     beat_msg[`DMSC_DATO_BEAT_BIT] = beat_reg;
-    beat_msg[`DMSC_DATO_STATE_LSB+:`DMSC_STATE_W] = line_head[LINE_STATE_LSB+:`DMSC_STATE_W];
+    beat_msg[`DMSC_DATO_STATE_LSB+:`DMSC_STATE_W] = line_sent[LINE_STATE_LSB+:`DMSC_STATE_W];
     if (beat_reg) begin
       beat_msg[`DMSC_DATO_POISON_LSB+:`DMSC_BEAT_WORDS] =
-          line_head[LINE_POISON_LSB+`DMSC_BEAT_WORDS+:`DMSC_BEAT_WORDS];
+          line_sent[LINE_POISON_LSB+`DMSC_BEAT_WORDS+:`DMSC_BEAT_WORDS];
       beat_msg[`DMSC_DATO_DATA_LSB+:`DMSC_BEAT_W] =
-          line_head[LINE_DATA_LSB+`DMSC_BEAT_W+:`DMSC_BEAT_W];
+          line_sent[LINE_DATA_LSB+`DMSC_BEAT_W+:`DMSC_BEAT_W];
     end else begin
       beat_msg[`DMSC_DATO_POISON_LSB+:`DMSC_BEAT_WORDS] =
-          line_head[LINE_POISON_LSB+:`DMSC_BEAT_WORDS];
-      beat_msg[`DMSC_DATO_DATA_LSB+:`DMSC_BEAT_W] = line_head[LINE_DATA_LSB+:`DMSC_BEAT_W];
+          line_sent[LINE_POISON_LSB+:`DMSC_BEAT_WORDS];
+      beat_msg[`DMSC_DATO_DATA_LSB+:`DMSC_BEAT_W] = line_sent[LINE_DATA_LSB+:`DMSC_BEAT_W];
     end
   end
 
