@@ -14,6 +14,7 @@ module dmsc_send_checker #(
     input                       data_queue_ready,
     input                       read_pending_reg,
     input                       bypass_go,
+    input                       fill_go,
     input                       m_dat_valid,
     input                       m_dat_ready,
     input [`DMSC_HOST_ID_W-1:0] m_dat_host,
@@ -37,6 +38,9 @@ module dmsc_send_checker #(
 
   a_bypass_alone :
   assert property (@(posedge clk) disable iff (rst) !(read_pending_reg && bypass_go));
+
+  a_fill_alone :
+  assert property (@(posedge clk) disable iff (rst) fill_go |-> !read_pending_reg && !bypass_go);
 
   // PER-HOST ADMISSION
   // Every line read or bypassed and not yet taken is counted against exactly one host.

@@ -91,30 +91,37 @@ module dmsc_line_buffer #(
   localparam WORDS = `DMSC_LINE_WORDS;
   localparam HALF_W = BEAT_W + BEAT_MASK_W + BEAT_WORDS;
   localparam DAT_W = `DMSC_HOST_ID_W + `DMSC_TRACKER_ID_W + 2 + BEAT_WORDS + BEAT_MASK_W + BEAT_W;
-  localparam FILL_W = TRACKER_W + LINE_W + WORDS;
   localparam BWQ_W = CSET_W + CWAY_W + TRACKER_W + LINE_W + WORDS;
   localparam UPDATE_SLOTS = 8;
   localparam FILL_SLOTS = 2;
 
   // HOST DATA SKID
-  wire             dat_valid;
+  // A beat that finds the skid empty is written straight from the crossbar, and only a beat
+  // that cannot be written in its cycle is held. The ready stays registered.
+  wire dat_held;
+  wire [DAT_W-1:0] dat_held_data;
+  wire dat_valid;
   wire [DAT_W-1:0] dat_head;
-  wire             dat_pop;
+  wire dat_pop;
+  wire [DAT_W-1:0] dat_in = {
+    s_dat_host, s_dat_tracker, s_dat_beat, s_dat_kind, s_dat_poison, s_dat_mask, s_dat_data
+  };
 
   dmsc_skid #(
       .WIDTH(DAT_W)
   ) u_dat_skid (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(s_dat_valid),
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_dat_valid & ~(dat_pop & ~dat_held)),
       .s_ready(s_dat_ready),
-      .s_data({
-        s_dat_host, s_dat_tracker, s_dat_beat, s_dat_kind, s_dat_poison, s_dat_mask, s_dat_data
-      }),
-      .m_valid(dat_valid),
-      .m_ready(dat_pop),
-      .m_data(dat_head)
+      .s_data (dat_in),
+      .m_valid(dat_held),
+      .m_ready(dat_pop & dat_held),
+      .m_data (dat_held_data)
   );
+
+  assign dat_valid = dat_held | s_dat_valid;
+  assign dat_head  = dat_held ? dat_held_data : dat_in;
 
   wire [     BEAT_W-1:0] dat_data = dat_head[BEAT_W-1:0];
   wire [BEAT_MASK_W-1:0] dat_mask = dat_head[BEAT_W+:BEAT_MASK_W];
@@ -126,27 +133,16 @@ module dmsc_line_buffer #(
   assign beat_head_host    = dat_head[DAT_W-1-:`DMSC_HOST_ID_W];
   assign beat_head_valid   = dat_valid;
 
-  // FILL SKID
-  wire              fill_valid;
-  wire [FILL_W-1:0] fill_head;
-  wire              fill_pop;
+  // FILLS
+  // The memory request unit registers its fill output, so fills are taken from it directly.
+  wire                 fill_valid = s_fill_valid;
+  wire [TRACKER_W-1:0] fill_tracker = s_fill_tracker;
+  wire [   LINE_W-1:0] fill_data = s_fill_data;
+  wire [    WORDS-1:0] fill_poison = s_fill_poison;
+  wire                 fill_pop;
 
-  dmsc_skid #(
-      .WIDTH(FILL_W)
-  ) u_fill_skid (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_fill_valid),
-      .s_ready(s_fill_ready),
-      .s_data ({s_fill_tracker, s_fill_poison, s_fill_data}),
-      .m_valid(fill_valid),
-      .m_ready(fill_pop),
-      .m_data (fill_head)
-  );
+  assign s_fill_ready = fill_pop;
 
-  wire [TRACKER_W-1:0] fill_tracker = fill_head[FILL_W-1-:TRACKER_W];
-  wire [LINE_W-1:0] fill_data = fill_head[LINE_W-1:0];
-  wire [WORDS-1:0] fill_poison = fill_head[LINE_W+:WORDS];
   wire fill_locked = tracker_locked[fill_tracker];
   wire fill_cache = tracker_fill_cache[fill_tracker] & ~fill_locked;
 

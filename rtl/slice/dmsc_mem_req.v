@@ -354,20 +354,29 @@ module dmsc_mem_req #(
     end
   end
 
-  wire [FILL_W-1:0] fill_out;
+  // A fill that finds the skid empty is offered straight from the fill stage, and is held in
+  // the skid only if the line buffer does not take it in that cycle.
+  wire              fill_held;
+  wire [FILL_W-1:0] fill_held_data;
+  wire              f1_offer = f1_valid_reg & ~f1_conflict;
+  wire [FILL_W-1:0] f1_fill = {f1_tracker_reg, f1_poison, f1_data_reg};
+  wire              f1_direct = f1_offer & ~fill_held & m_fill_ready;
+  wire [FILL_W-1:0] fill_out = fill_held ? fill_held_data : f1_fill;
 
   dmsc_skid #(
       .WIDTH(FILL_W)
   ) u_fill_skid (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(f1_valid_reg & ~f1_conflict),
+      .s_valid(f1_offer & ~f1_direct),
       .s_ready(fill_skid_ready),
-      .s_data ({f1_tracker_reg, f1_poison, f1_data_reg}),
-      .m_valid(m_fill_valid),
-      .m_ready(m_fill_ready),
-      .m_data (fill_out)
+      .s_data (f1_fill),
+      .m_valid(fill_held),
+      .m_ready(m_fill_ready & fill_held),
+      .m_data (fill_held_data)
   );
+
+  assign m_fill_valid = fill_held | f1_offer;
 
   assign m_fill_tracker = fill_out[FILL_W-1-:TRACKER_W];
   assign m_fill_poison  = fill_out[LINE_W+:WORDS];

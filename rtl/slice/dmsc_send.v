@@ -42,6 +42,14 @@ module dmsc_send #(
     input  [`DMSC_LINE_WORDS-1:0] p6_poison,
     output                        bypass_sent,
 
+    // FILL BYPASS
+    input                         fill_taken,
+    input  [$clog2(TRACKERS)-1:0] fill_tracker,
+    input  [    `DMSC_LINE_W-1:0] fill_data,
+    input  [`DMSC_LINE_WORDS-1:0] fill_poison,
+    input  [        TRACKERS-1:0] send_fill_ready,
+    output                        fill_sent,
+
     // READ DATA TO HOSTS
     output                          m_dat_valid,
     input                           m_dat_ready,
@@ -108,6 +116,10 @@ module dmsc_send #(
   wire bypass_go = p6_valid & p6_bypass_ok & ~read_pending_reg & (data_used < OUT_DEPTH) &
       tracker_open_reg[p6_tracker];
   wire [LEVEL_W:0] data_after_bypass = data_used + {{LEVEL_W{1'b0}}, bypass_go};
+  // A fill that its tracker can send at once goes to the queue as it is written to the line
+  // buffer. It takes a slot only when a line buffer read in the same cycle still fits.
+  wire fill_go = fill_taken & send_fill_ready[fill_tracker] & tracker_open_reg[fill_tracker] &
+      ~read_pending_reg & ~bypass_go & (data_used < OUT_DEPTH - 1);
 
   // SCHEDULE
   // The arbiter index is used, not its one-hot grant.
@@ -134,6 +146,7 @@ module dmsc_send #(
   assign data_sent = lb_grant;
   assign data_sent_index = data_grant_index;
   assign bypass_sent = bypass_go;
+  assign fill_sent = fill_go;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -147,12 +160,18 @@ module dmsc_send #(
     if (lb_grant) read_header_reg <= header_of(data_grant_index);
   end
 
-  // The queue takes one line per cycle, so the bypass yields to a returning read.
-  wire data_push = read_pending_reg | bypass_go;
-  wire [DATA_ENTRY_W-1:0] data_entry = read_pending_reg ?
-      {read_header_reg, lb_poison, lb_data} : {header_of(
-      p6_tracker
-  ), p6_poison, p6_data};
+  // The queue takes one line per cycle, so the bypasses yield to a returning read, and a fill
+  // yields to a hit. A read that finds the queue empty is offered to the crossbar in the cycle
+  // it returns, and is queued only if the crossbar does not take it.
+  wire queue_valid;
+  wire [DATA_ENTRY_W-1:0] queue_head;
+  wire [HEADER_W-1:0] p6_header = header_of(p6_tracker);
+  wire [HEADER_W-1:0] fill_header = header_of(fill_tracker);
+  wire [DATA_ENTRY_W-1:0] read_entry = {read_header_reg, lb_poison, lb_data};
+  wire read_direct = read_pending_reg & ~queue_valid & m_dat_ready;
+  wire data_push = (read_pending_reg & ~read_direct) | bypass_go | fill_go;
+  wire [DATA_ENTRY_W-1:0] data_entry = read_pending_reg ? read_entry :
+      bypass_go ? {p6_header, p6_poison, p6_data} : {fill_header, fill_poison, fill_data};
 
   dmsc_fifo #(
       .WIDTH(DATA_ENTRY_W),
@@ -163,11 +182,14 @@ module dmsc_send #(
       .s_valid(data_push),
       .s_ready(data_queue_ready),
       .s_data (data_entry),
-      .m_valid(m_dat_valid),
+      .m_valid(queue_valid),
       .m_ready(m_dat_ready),
-      .m_data (data_head),
+      .m_data (queue_head),
       .level  (data_level)
   );
+
+  assign m_dat_valid = queue_valid | read_pending_reg;
+  assign data_head   = queue_valid ? queue_head : read_entry;
 
   wire [HOST_W-1:0] data_host = data_head[DATA_ENTRY_W-1-:HOST_W];
   wire [TRACKER_W-1:0] data_tracker = data_head[LINE_W+WORDS+STATE_W+:TRACKER_W];
@@ -192,6 +214,7 @@ module dmsc_send #(
   wire [HOST_SLOTS-1:0] host_open;
   wire [HOST_W-1:0] bypass_host = tracker_host[p6_tracker*HOST_W+:HOST_W];
   wire [HOST_W-1:0] read_host = tracker_host[data_grant_index*HOST_W+:HOST_W];
+  wire [HOST_W-1:0] fill_host = tracker_host[fill_tracker*HOST_W+:HOST_W];
 
   genvar host;
   generate
@@ -200,7 +223,7 @@ module dmsc_send #(
         localparam [HOST_W-1:0] ID = host;
         wire [COUNT_W-1:0] lines = host_lines_reg[host*COUNT_W+:COUNT_W];
         wire read_added = lb_grant & (read_host == ID);
-        wire bypass_added = bypass_go & (bypass_host == ID);
+        wire bypass_added = (bypass_go & (bypass_host == ID)) | (fill_go & (fill_host == ID));
         wire removed = data_delivered & (data_host == ID);
         wire [COUNT_W-1:0] lines_next = lines + {{(COUNT_W - 1) {1'b0}}, read_added} +
             {{(COUNT_W - 1) {1'b0}}, bypass_added} - {{(COUNT_W - 1) {1'b0}}, removed};

@@ -316,6 +316,8 @@ module dmsc_slice #(
   // SEND STATE
   wire [                TRACKERS-1:0] send_data_ready;
   wire [                TRACKERS-1:0] send_rsp_ready;
+  wire [                TRACKERS-1:0] send_fill_ready;
+  wire                                fill_sent;
   wire [                TRACKERS-1:0] feed_ready;
   wire                                data_sent;
   wire [               TRACKER_W-1:0] data_sent_index;
@@ -461,7 +463,9 @@ module dmsc_slice #(
       .p6_data_valid       (p6_data_valid),
       .p6_refetch          (p6_refetch),
       .bypass_sent         (bypass_sent),
+      .fill_sent           (fill_sent),
       .send_data_ready     (send_data_ready),
+      .send_fill_ready     (send_fill_ready),
       .send_rsp_ready      (send_rsp_ready),
       .feed_ready          (feed_ready),
       .data_sent           (data_sent),
@@ -746,6 +750,12 @@ module dmsc_slice #(
       .p6_data             (p6_data),
       .p6_poison           (p6_poison),
       .bypass_sent         (bypass_sent),
+      .fill_taken          (fill_taken),
+      .fill_tracker        (fill_index),
+      .fill_data           (fill_data),
+      .fill_poison         (fill_poison),
+      .send_fill_ready     (send_fill_ready),
+      .fill_sent           (fill_sent),
       .m_dat_valid         (m_dat_valid),
       .m_dat_ready         (m_dat_ready),
       .m_dat_host          (m_dat_host),

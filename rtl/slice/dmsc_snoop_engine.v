@@ -41,13 +41,17 @@ module dmsc_snoop_engine #(
   // JOB QUEUE
   // Every tracker holds at most one job, so a queue of TRACKERS entries never fills. A job
   // with no target is dropped here, so its tracker may reuse the slot at once.
-  wire               job_push = s_job_valid & (|s_job_targets);
-  wire               queue_valid;
-  wire [  JOB_W-1:0] queue_data;
-  wire               queue_pop;
+  wire job_push = s_job_valid & (|s_job_targets);
+  wire job_direct;
+  wire [JOB_W-1:0] job_in = {
+    s_job_broadcast, s_job_back_invalidate, s_job_targets, s_job_la, s_job_op, s_job_tracker
+  };
+  wire queue_valid;
+  wire [JOB_W-1:0] queue_data;
+  wire queue_pop;
   // Ready and level are read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire               queue_ready;
+  wire queue_ready;
   wire [LEVEL_W-1:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -57,23 +61,24 @@ module dmsc_snoop_engine #(
   ) u_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(job_push),
+      .s_valid(job_push & ~job_direct),
       .s_ready(queue_ready),
-      .s_data({
-        s_job_broadcast, s_job_back_invalidate, s_job_targets, s_job_la, s_job_op, s_job_tracker
-      }),
+      .s_data(job_in),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data(queue_data),
       .level(queue_level)
   );
 
-  wire queue_broadcast = queue_data[JOB_W-1];
-  wire queue_back_invalidate = queue_data[JOB_W-2];
-  wire [HOSTS-1:0] queue_targets = queue_data[JOB_W-3-:HOSTS];
-  wire [LA_W-1:0] queue_la = queue_data[TRACKER_W+1+:LA_W];
-  wire queue_op = queue_data[TRACKER_W];
-  wire [TRACKER_W-1:0] queue_tracker = queue_data[TRACKER_W-1:0];
+  // A job that finds the queue empty and the head free goes straight to the head.
+  wire refill = queue_valid | job_direct;
+  wire [JOB_W-1:0] refill_job = queue_valid ? queue_data : job_in;
+  wire refill_broadcast = refill_job[JOB_W-1];
+  wire refill_back_invalidate = refill_job[JOB_W-2];
+  wire [HOSTS-1:0] refill_targets = refill_job[JOB_W-3-:HOSTS];
+  wire [LA_W-1:0] refill_la = refill_job[TRACKER_W+1+:LA_W];
+  wire refill_op = refill_job[TRACKER_W];
+  wire [TRACKER_W-1:0] refill_tracker = refill_job[TRACKER_W-1:0];
 
   // HEAD JOB
   // The target mask is zero in an empty slot, so the mask alone says who still needs a snoop.
@@ -105,6 +110,7 @@ module dmsc_snoop_engine #(
   // REFILL
   // A retiring head is replaced from the queue in the same cycle, so jobs go out back to back.
   assign queue_pop = queue_valid & ~head_live;
+  assign job_direct = job_push & ~queue_valid & ~head_live;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -113,18 +119,18 @@ module dmsc_snoop_engine #(
     end else if (head_live) begin
       head_targets_reg <= head_left;
     end else begin
-      head_valid_reg   <= queue_valid;
-      head_targets_reg <= queue_valid ? queue_targets : {HOSTS{1'b0}};
+      head_valid_reg   <= refill;
+      head_targets_reg <= refill ? refill_targets : {HOSTS{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    if (!head_live && queue_valid) begin
-      head_op_reg              <= queue_op;
-      head_broadcast_reg       <= queue_broadcast;
-      head_back_invalidate_reg <= queue_back_invalidate;
-      head_tracker_reg         <= queue_tracker;
-      head_la_reg              <= queue_la;
+    if (!head_live && refill) begin
+      head_op_reg              <= refill_op;
+      head_broadcast_reg       <= refill_broadcast;
+      head_back_invalidate_reg <= refill_back_invalidate;
+      head_tracker_reg         <= refill_tracker;
+      head_la_reg              <= refill_la;
     end
   end
 

@@ -140,9 +140,11 @@ module dmsc_tracker #(
     input                        p6_data_valid,
     input                        p6_refetch,
     input                        bypass_sent,
+    input                        fill_sent,
 
     // SEND SCHEDULER
     output [                                  TRACKERS-1:0] send_data_ready,
+    output [                                  TRACKERS-1:0] send_fill_ready,
     output [                                  TRACKERS-1:0] send_rsp_ready,
     output [                                  TRACKERS-1:0] feed_ready,
     input                                                   data_sent,
@@ -510,7 +512,7 @@ module dmsc_tracker #(
           .p6_done(p6_done_valid & (p6_done_tracker == ID)),
           .p6_data(p6_data_valid & (p6_done_tracker == ID)),
           .p6_refetch(p6_refetch & (p6_done_tracker == ID)),
-          .bypass_sent(bypass_sent & (p6_done_tracker == ID)),
+          .bypass_sent((bypass_sent & (p6_done_tracker == ID)) | (fill_sent & (fill_index == ID))),
           .wake(wake_here),
           .wake_record_valid(wait_reserve[index] ? reserve_here : record_valid[record_source]),
           .wake_record_way(wait_reserve[index] ? dec_reserve_way :
@@ -557,6 +559,7 @@ module dmsc_tracker #(
           .hold_way(hold_way[index*DWAY_W+:DWAY_W]),
           .wait_reserve(wait_reserve[index]),
           .send_data_ready(send_data_ready[index]),
+          .send_fill_ready(send_fill_ready[index]),
           .send_rsp_ready(send_rsp_ready[index]),
           .feed_ready(feed_ready[index]),
           .locked(tracker_locked[index]),
