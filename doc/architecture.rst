@@ -23,7 +23,7 @@ Units
                               dmsc_regs (APB), dmsc_maint
 
 Per host port
-  ``dmsc_host_port`` holds ingress queues for requests, responses and data, each returning its own credits, and egress queues for snoops, responses and data, each spending credits that the host returns. The snoop path has its own queue and credits. A table of snoops outstanding at the host lets the port answer for a removed host.
+  ``dmsc_host_port`` holds ingress queues for requests, responses and data, each returning its own credits, and egress queues for snoops, responses and data, each spending credits that the host returns. The snoop path has its own queue and credits. A snoop or a line that finds its egress queue empty goes from the crossbar straight to the port's output register, and a line then stays queued only for its second beat. A table of snoops outstanding at the host lets the port answer for a removed host.
 
 Between ports, slices and memory
   ``dmsc_request_router`` hashes each request to a slice and arbitrates per slice, round-robin over hosts. Crossbars carry snoops, responses and whole lines from slices to host ports, CompAck and snoop responses on two separate paths from host ports to slices, data beats by home ID, and memory reads, writes and returns between slices and memory ports. Every crossbar output arbitrates round-robin.
@@ -74,7 +74,13 @@ These rules hold the pipeline together.
 * Data-only writes. Fill data and WriteBack data whose tag was written in the first pass go to the data array through a bank write queue, which writes any bank that P5 does not use in that cycle. Dirty snoop data and merged writes take a second pass.
 * No stall after P0. Everything a pass can need (victim buffer entry, miss queue slot, snoop job slot) is reserved at P0 or held per tracker.
 
-The line buffer of a slice is two 256-bit halves, each a one-read one-write RAM of one entry per tracker with byte mask and poison. A host beat writes one half, so no write mask is needed. P6 owns the write port in its cycle. Memory fills and host beats wait in skid FIFOs for a free write slot. The send scheduler picks any tracker whose destination host has egress space, so one slow host never blocks another, and a hit bypasses the buffer from P6.
+The line buffer of a slice is two 256-bit halves, each a one-read one-write RAM of one entry per tracker with byte mask and poison. A host beat writes one half, so no write mask is needed. P6 owns the write port in its cycle. A host beat or a fill is written in the cycle it arrives when the port is free, and otherwise waits in a skid.
+
+The send scheduler reads a line from the buffer for a host only while that host's port has at least two free line slots and fewer than two of the host's lines wait in the slice output queue. Every host port publishes its line queue space to all slices, and each slice registers that view per tracker to keep the host select off the arbiter path. A line for a busy host therefore stays in the line buffer while lines for other hosts pass it, and the output queue holds lines that can leave. Three paths skip the buffer read:
+
+* a hit goes from P6 to the output queue,
+* a fill whose tracker waits for nothing else goes to the output queue in the cycle it is written to the buffer,
+* a line read while the output queue is empty is offered to the crossbar in the cycle it is read, and queued only if the crossbar refuses it.
 
 Directory
 ---------

@@ -32,9 +32,9 @@ Units
    * - ``dmsc_tag_victim``
      - cache victim choice and RRPV update for SRRIP with 2-bit RRPVs
    * - ``dmsc_line_buffer``
-     - the two line buffer halves, the host data and fill skids, the bank write queues toward the data array
+     - the two line buffer halves, the host data skid, the bank write queues toward the data array
    * - ``dmsc_send``
-     - the send scheduler for read data and responses, with the P6 bypass for hits
+     - the send scheduler for read data and responses, with per-host admission, the P6 bypass for hits and the fill bypass
 
 Trackers
 --------
