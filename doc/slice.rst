@@ -18,7 +18,13 @@ Units
    * - ``dmsc_tracker_entry``
      - state of one tracker: request, chain links, pass requests, snoop targets, data and response waits
    * - ``dmsc_tag_pipe``
-     - stages P0 to P6, resource reservation and the P6 merge
+     - the tag pipeline, P0 to P6, connecting the three stage units below to the tag arrays
+   * - ``dmsc_tag_issue``
+     - P0: set and bank conflict check, resource reservation, victim buffer tokens, source select
+   * - ``dmsc_tag_check``
+     - P1 to P3: array read and compare, ordering at P2, the P3 decision and its P4 registers, the P4 array write
+   * - ``dmsc_tag_data``
+     - P4 to P6: eviction tracker allocation, snoop job and miss starts, data array access, the P6 merge, events and error reports
    * - ``dmsc_tag_decide``
      - the P3 decision: lookup, ECC replay, directory update, cache and directory victims, snoop plan
    * - ``dmsc_tag_arrays``
@@ -155,7 +161,7 @@ Directory
 
 An entry holds a state (I, shared, broadcast, exclusive) and a pointer field, with one SECDED code over the tag and one over state and pointers. The pointer field is ``POINTERS`` slots of a valid bit and a host, or a bit per host when ``POINTERS`` is at or above ``HOSTS``. An exclusive entry keeps its owner in slot 0.
 
-The entry is written in the first pass. A ReadShared that finds an exclusive owner sends SnpData and writes the owner and the requester as sharers at once, so the owner keeps a pointer even if it answers I. Adding a sharer to a shared entry whose pointers are all used starts an overflow probe. The first pass leaves the entry as it is, sends SnpData to the named hosts and answers the read at once, because the probe only decides how the entry records the sharers. The requester's tracker stays open and marks each probed host that answers shared. Its result pass, an update pass on its recorded way, writes the live named hosts back in their slots and the requester into the first free slot, or moves the entry to broadcast when every named host is still live. We find the start condition and the result in ``dmsc_directory_probe``, beside the directory, and the decision overrides the directory's next entry in both passes. A ReadShared that finds an exclusive owner and overflows the pointers still moves the entry to broadcast at once.
+The entry is written in the first pass. A ReadShared that finds an exclusive owner sends SnpData and writes the owner and the requester as sharers at once, so the owner keeps a pointer even if it answers I. Adding a sharer to a shared entry whose pointers are all used starts an overflow probe. The first pass leaves the entry as it is, sends SnpData to the named hosts and answers the read at once, because the probe only decides how the entry records the sharers. The requester's tracker stays open and marks each probed host that answers shared. Its result pass, an update pass on its recorded way, writes the live named hosts back in their slots and the requester into the first free slot, or moves the entry to broadcast when every named host is still live. We find the start condition and the result in ``dmsc_directory_probe``, beside the directory, and the decision overrides the directory's next entry in both passes. When the owner and the requester do not both fit in the pointers, as with one pointer per entry, the owner gets SnpInv instead and the entry names the requester alone. The owner's dirty data is written into the cache as dirty before the tracker completes, like any dirty snoop data, and the read is answered with it.
 
 Victim choice skips ways recorded by a tracker and takes invalid ways first, then shared, then exclusive, then broadcast or unreadable entries, with a rotating start. A victim that still names holders gets an eviction tracker, which is chained on the victim line in the same cycle, snoops the holders with SnpInv (every enabled host for broadcast or an unreadable entry) and writes any dirty data into the cache with an update pass. When every way is recorded, the pass chooses among the recorded ways that hold a live entry and that no deferred eviction holds yet, with the same preference. A recorded way in I is left out, because it may be reserved for a request of another line while it still carries the evicted line's tag. The eviction tracker is allocated with the way as its held way and joins the tail of the victim line's chain at P4, where the tracker compares the victim line with every tail. The request keeps its first pass and waits on the eviction tracker instead of a predecessor. While the way is held, the P2 masks show it as recorded to every line but the victim line, so only a request for the victim line may allocate it. When the eviction tracker reaches the head, it takes a first pass that evicts whatever entry the victim line holds in the held way, writes the way as I and snoops the holders with SnpInv. It keeps a record only when the victim line's entry is in another way, so the line's later requests never inherit the reserved way. The decision of that pass wakes the waiting request with the way as its record, and the request allocates it in its next first pass while the snoops are still out. When every recorded way is already held, the request replays its first pass.
 
@@ -177,3 +183,5 @@ Unit test
 ---------
 
 The unit test in ``dv/unit/slice`` drives one slice with a host cache model per host, a memory model with out-of-order returns and an independent coherence model. Every read is checked against the last write in the line's coherence order, the single-writer invariant is checked every cycle and a watchdog bounds every request. The test runs directed flows first, then random traffic on 96 lines that share four cache sets and four directory sets, then writes back and reads every line. It also measures the read hit latency from acceptance to ``m_dat_valid``, which is 8 cycles.
+
+The directed test in ``dv/unit/slice/directed`` uses the same host and memory models with fixed cases and checks the directory and cache contents after each one: the owner-to-reader handoff, broadcast victims with and without a recorded broadcast way, the deferred eviction of an all-recorded set, and a WriteBack granted on a hit while misses take the other ways of its set.
