@@ -87,6 +87,7 @@ module tb_host_port #(
   wire                     error_valid;
   wire  [             3:0] error_cause;
   wire  [            41:0] error_la;
+  wire                     line_space;
 
   dmsc_host_port #(
       .SLICES           (SLICES),
@@ -156,6 +157,7 @@ module tb_host_port #(
       .s_line_state    (s_line_state),
       .s_line_poison   (s_line_poison),
       .s_line_data     (s_line_data),
+      .line_space      (line_space),
       .error_valid     (error_valid),
       .error_cause     (error_cause),
       .error_la        (error_la)
@@ -874,6 +876,7 @@ module tb_host_port #(
              wdat_queue.size(), snoop_queue.size(), comp_queue.size(), line_queue.size(),
              answers.size());
     end
+    if (!line_space) $fatal(1, "tb_host_port: a drained port shows no line space");
     if (req_credits != REQ_CREDITS || rsp_credits != RSP_CREDITS || dat_credits != DAT_CREDITS)
     begin
       $fatal(1, "tb_host_port: host holds %0d/%0d/%0d credits after draining", req_credits,
@@ -959,9 +962,9 @@ module tb_host_port #(
              requests_routed, snoops_delivered, lines_delivered);
     end
     // LATENCY
-    // Ingress takes one cycle to the router, and a line leaves as its first beat two cycles
-    // after the slice offers it.
-    if (fastest_route != 1 || fastest_line != 2) begin
+    // Ingress takes one cycle to the router, and a line that finds the line queue empty leaves
+    // as its first beat one cycle after the slice offers it.
+    if (fastest_route != 1 || fastest_line != 1) begin
       $fatal(1, "tb_host_port: fastest request %0d cycles, fastest line %0d cycles", fastest_route,
              fastest_line);
     end

@@ -195,6 +195,7 @@ module tb;
       .m_rsp_op             (m_rsp_op),
       .m_rsp_rid            (m_rsp_rid),
       .m_rsp_tracker        (m_rsp_tracker),
+      .host_line_space      ({HOSTS{1'b1}}),
       .m_dat_valid          (m_dat_valid),
       .m_dat_ready          (m_dat_ready),
       .m_dat_host           (m_dat_host),
