@@ -120,7 +120,7 @@ Budgets
    * - target
      - budget
    * - read hit, unloaded, acceptance to first data beat, 16 cycles or fewer
-     - ingress 1, router 1, P0 to P6 7, send and crossbar 2, egress 1, so the first beat leaves in cycle 12
+     - ingress 1, router 1, P0 to P6 7, send and crossbar 2, and the line goes from the crossbar to the port's output register, so the first beat leaves in cycle 11
    * - 70% of aggregate host-port bandwidth, uniform random ReadShared, 90% hits, large build
      - 16 ports at one 256-bit beat per cycle carry 8 lines per cycle, so 70% is 5.6 lines per cycle, or 0.7 per slice. Reads and misses take one pass each, so the pipeline runs at about 0.7 and conflict stalls must stay under about 0.25 of cycles. Each read returns a CompAck and each directory eviction about one snoop response, so CompAck and snoop responses use separate paths into each slice, each taking one message per cycle
    * - zero broadcast snoops while no line has more than ``POINTERS`` sharers
@@ -131,3 +131,87 @@ Budgets
      - 72 lines in flight per port at 200 ns is 576 for 8 ports, against 8 x 108 request trackers
    * - timing at 360 MHz
      - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2
+
+Ownership handoff latency
+-------------------------
+
+The two-host case of the ownership target is the tightest: hosts 0 and 1 send ReadOwn to a line that misses in the same cycle, so the second request waits for the whole miss of the first and then for one handoff. We traced one run of ``make test-one TEST=small/ownership_contention`` (seed 1) with monitors bound to the host ports, the slice and the memory ports in a local build. The table counts cycles from the acceptance of both requests at their host ports. Request A is the one the router takes first and B is its successor. The last column is the same run after the changes below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - hop
+     - ends when
+     - before
+     - now
+   * - port ingress
+     - A leaves the request queue for the router
+     - 1
+     - 1
+   * - router
+     - the slice accepts A
+     - 1
+     - 1
+   * - first pass of A
+     - the miss is decided at P4
+     - 5
+     - 5
+   * - memory request
+     - the read leaves on AXI
+     - 5
+     - 5
+   * - AXI
+     - the read data returns (memory model, unloaded)
+     - 40
+     - 40
+   * - fill
+     - the line is written to the line buffer
+     - 6
+     - 4
+   * - data egress to A
+     - beat 1 reaches host A
+     - 6
+     - 3
+   * - CompAck return
+     - A completes in the slice
+     - 4
+     - 4
+   * - successor pass
+     - B's pass decides SnpInv at P4
+     - 6
+     - 6
+   * - snoop out
+     - SnpInv reaches host A
+     - 4
+     - 2
+   * - snoop answer
+     - host A sends SnpResp and beat 0
+     - 1
+     - 1
+   * - snoop data in
+     - beat 1 is written to the line buffer
+     - 4
+     - 3
+   * - data out to B
+     - beat 1 reaches host B
+     - 6
+     - 4
+   * - B's CompAck
+     - host B retires the request
+     - 1
+     - 1
+   * - total
+     - bound 80
+     - 90
+     - 80
+
+These changes removed the ten cycles:
+
+* A fill whose tracker waits for nothing else goes to the send queue in the cycle it is written to the line buffer, while the bank write queue writes it into the array (2 cycles).
+* The line buffer takes fills from the memory request unit without a second skid, and the memory request unit offers a fill straight from its fill stage when its skid is empty (2 cycles).
+* A line that finds the host port's line queue empty sends beat 0 from the crossbar (1 cycle on each of A and B).
+* A snoop job that finds the snoop engine idle goes straight to its head, and a snoop that finds the host port's snoop queue empty goes straight to the output register (2 cycles).
+* Host beats are written to the line buffer in the cycle they arrive when the write port is free (1 cycle).
+* A line read from the line buffer while the send queue is empty is offered to the crossbar in the cycle it is read (1 cycle).
+
+Each new path starts at a register and adds a multiplexer or a gate to an existing path. The fill bypass decision joins the line buffer write arbitration and the send queue push, and the read offer joins the crossbar grant and the send queue push, both in the same cycle as before. The memory request, the P0 to P4 pass and the CompAck path are unchanged. The bound is met with no cycle to spare, so any cycle added to this path will break it.
