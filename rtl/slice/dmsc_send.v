@@ -8,6 +8,9 @@ module dmsc_send #(
     input clk,
     input rst,
 
+    // HOST EGRESS SPACE
+    input [HOSTS-1:0] host_space,
+
     // TRACKER STATE
     input  [                                  TRACKERS-1:0] send_data_ready,
     input  [                                  TRACKERS-1:0] send_rsp_ready,
@@ -38,6 +41,14 @@ module dmsc_send #(
     input  [    `DMSC_LINE_W-1:0] p6_data,
     input  [`DMSC_LINE_WORDS-1:0] p6_poison,
     output                        bypass_sent,
+
+    // FILL BYPASS
+    input                         fill_taken,
+    input  [$clog2(TRACKERS)-1:0] fill_tracker,
+    input  [    `DMSC_LINE_W-1:0] fill_data,
+    input  [`DMSC_LINE_WORDS-1:0] fill_poison,
+    input  [        TRACKERS-1:0] send_fill_ready,
+    output                        fill_sent,
 
     // READ DATA TO HOSTS
     output                          m_dat_valid,
@@ -72,6 +83,9 @@ module dmsc_send #(
   localparam RSP_ENTRY_W = HOST_W + RSP_OP_W + RID_W + TRACKER_W;
   localparam OUT_DEPTH = 4;
   localparam LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam HOST_SLOTS = 1 << HOST_W;
+  localparam COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam [COUNT_W-1:0] HOST_LINES = 2;  // lines per host read and not yet taken
 
   function [HEADER_W-1:0] header_of;
     input [TRACKER_W-1:0] index;
@@ -85,6 +99,9 @@ module dmsc_send #(
     end
   endfunction
 
+  // Per-tracker admission, set below
+  reg [TRACKERS-1:0] tracker_open_reg;
+
   // DATA OUTPUT QUEUE
   // A slot is counted as taken from the cycle its line buffer read is issued.
   wire [LEVEL_W-1:0] data_level;
@@ -96,8 +113,13 @@ module dmsc_send #(
   reg read_pending_reg;
   reg [HEADER_W-1:0] read_header_reg;
   wire [LEVEL_W:0] data_used = {1'b0, data_level} + {{LEVEL_W{1'b0}}, read_pending_reg};
-  wire bypass_go = p6_valid & p6_bypass_ok & ~read_pending_reg & (data_used < OUT_DEPTH);
+  wire bypass_go = p6_valid & p6_bypass_ok & ~read_pending_reg & (data_used < OUT_DEPTH) &
+      tracker_open_reg[p6_tracker];
   wire [LEVEL_W:0] data_after_bypass = data_used + {{LEVEL_W{1'b0}}, bypass_go};
+  // A fill that its tracker can send at once goes to the queue as it is written to the line
+  // buffer. It takes a slot only when a line buffer read in the same cycle still fits.
+  wire fill_go = fill_taken & send_fill_ready[fill_tracker] & tracker_open_reg[fill_tracker] &
+      ~read_pending_reg & ~bypass_go & (data_used < OUT_DEPTH - 1);
 
   // SCHEDULE
   // The arbiter index is used, not its one-hot grant.
@@ -112,7 +134,7 @@ module dmsc_send #(
   ) u_data_arbiter (
       .clk        (clk),
       .rst        (rst),
-      .request    (send_data_ready),
+      .request    (send_data_ready & tracker_open_reg),
       .advance    (lb_grant),
       .grant      (data_grant),
       .grant_index(data_grant_index),
@@ -124,6 +146,7 @@ module dmsc_send #(
   assign data_sent = lb_grant;
   assign data_sent_index = data_grant_index;
   assign bypass_sent = bypass_go;
+  assign fill_sent = fill_go;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -137,12 +160,18 @@ module dmsc_send #(
     if (lb_grant) read_header_reg <= header_of(data_grant_index);
   end
 
-  // The queue takes one line per cycle, so the bypass yields to a returning read.
-  wire data_push = read_pending_reg | bypass_go;
-  wire [DATA_ENTRY_W-1:0] data_entry = read_pending_reg ?
-      {read_header_reg, lb_poison, lb_data} : {header_of(
-      p6_tracker
-  ), p6_poison, p6_data};
+  // The queue takes one line per cycle, so the bypasses yield to a returning read, and a fill
+  // yields to a hit. A read that finds the queue empty is offered to the crossbar in the cycle
+  // it returns, and is queued only if the crossbar does not take it.
+  wire queue_valid;
+  wire [DATA_ENTRY_W-1:0] queue_head;
+  wire [HEADER_W-1:0] p6_header = header_of(p6_tracker);
+  wire [HEADER_W-1:0] fill_header = header_of(fill_tracker);
+  wire [DATA_ENTRY_W-1:0] read_entry = {read_header_reg, lb_poison, lb_data};
+  wire read_direct = read_pending_reg & ~queue_valid & m_dat_ready;
+  wire data_push = (read_pending_reg & ~read_direct) | bypass_go | fill_go;
+  wire [DATA_ENTRY_W-1:0] data_entry = read_pending_reg ? read_entry :
+      bypass_go ? {p6_header, p6_poison, p6_data} : {fill_header, fill_poison, fill_data};
 
   dmsc_fifo #(
       .WIDTH(DATA_ENTRY_W),
@@ -153,11 +182,14 @@ module dmsc_send #(
       .s_valid(data_push),
       .s_ready(data_queue_ready),
       .s_data (data_entry),
-      .m_valid(m_dat_valid),
+      .m_valid(queue_valid),
       .m_ready(m_dat_ready),
-      .m_data (data_head),
+      .m_data (queue_head),
       .level  (data_level)
   );
+
+  assign m_dat_valid = queue_valid | read_pending_reg;
+  assign data_head   = queue_valid ? queue_head : read_entry;
 
   wire [HOST_W-1:0] data_host = data_head[DATA_ENTRY_W-1-:HOST_W];
   wire [TRACKER_W-1:0] data_tracker = data_head[LINE_W+WORDS+STATE_W+:TRACKER_W];
@@ -172,6 +204,55 @@ module dmsc_send #(
   assign event_poison_read    = m_dat_valid & m_dat_ready & (|m_dat_poison);
   assign data_delivered       = m_dat_valid & m_dat_ready;
   assign data_delivered_index = data_tracker;
+
+  // PER-HOST ADMISSION
+  // A line is read for a host only while that host's port has room and fewer than HOST_LINES
+  // of its lines wait here, so a busy host cannot hold the lines of others behind its own. The
+  // per-tracker view is registered to keep the host select off the arbiter path, so a host can
+  // pass its limit by the lines picked in the cycle before.
+  reg [HOSTS*COUNT_W-1:0] host_lines_reg;
+  wire [HOST_SLOTS-1:0] host_open;
+  wire [HOST_W-1:0] bypass_host = tracker_host[p6_tracker*HOST_W+:HOST_W];
+  wire [HOST_W-1:0] read_host = tracker_host[data_grant_index*HOST_W+:HOST_W];
+  wire [HOST_W-1:0] fill_host = tracker_host[fill_tracker*HOST_W+:HOST_W];
+
+  genvar host;
+  generate
+    for (host = 0; host < HOST_SLOTS; host = host + 1) begin : g_host
+      if (host < HOSTS) begin : g_count
+        localparam [HOST_W-1:0] ID = host;
+        wire [COUNT_W-1:0] lines = host_lines_reg[host*COUNT_W+:COUNT_W];
+        wire read_added = lb_grant & (read_host == ID);
+        wire bypass_added = (bypass_go & (bypass_host == ID)) | (fill_go & (fill_host == ID));
+        wire removed = data_delivered & (data_host == ID);
+        wire [COUNT_W-1:0] lines_next = lines + {{(COUNT_W - 1) {1'b0}}, read_added} +
+            {{(COUNT_W - 1) {1'b0}}, bypass_added} - {{(COUNT_W - 1) {1'b0}}, removed};
+
+        always @(posedge clk) begin
+          if (rst) begin
+            host_lines_reg[host*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
+          end else begin
+            host_lines_reg[host*COUNT_W+:COUNT_W] <= lines_next;
+          end
+        end
+
+        assign host_open[host] = host_space[host] & (lines < HOST_LINES);
+      end else begin : g_absent
+        assign host_open[host] = 1'b0;
+      end
+    end
+  endgenerate
+
+  integer tracker;
+  always @(posedge clk) begin
+    if (rst) begin
+      tracker_open_reg <= {TRACKERS{1'b0}};
+    end else begin
+      for (tracker = 0; tracker < TRACKERS; tracker = tracker + 1) begin
+        tracker_open_reg[tracker] <= host_open[tracker_host[tracker*HOST_W+:HOST_W]];
+      end
+    end
+  end
 
   // RESPONSES
   // Responses wait on the ready, not the level.
