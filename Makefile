@@ -108,15 +108,24 @@ UNIT_LISTS := $(shell find dv/unit -name '*.f' 2> /dev/null)
 UNIT_TESTS := $(sort $(patsubst dv/unit/%,%,$(patsubst %/tb,%,$(UNIT_LISTS:.f=))))
 unit_list = $(firstword $(wildcard dv/unit/$(1)/tb.f dv/unit/$(1).f))
 UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/unit/%/result)
+SIM_CONFIG := rtl/simulation.vlt
 SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique
 SIM_LISTS := $(wildcard $(RTL_LISTS)) $(CHECKER_LISTS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED)
 
+# Unit tests run for seconds, so their models are built for a short compile.
+SIM_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# The model folder is kept between runs. Verilator skips a verilation whose
+# inputs and options are unchanged, and the model's make then compiles nothing,
+# so a test that runs again in the same tree only runs. The file list is
+# rewritten only when it changes, because its date is one of those inputs.
 $(BUILD)/unit/%/result: FORCE
-	@rm -rf $(@D)/obj $(@D)/*.log $@ && mkdir -p $(@D)
-	@if ! awk "$$flatten" $(SIM_LISTS) $(call unit_list,$*) > $(@D)/files.f 2> $(@D)/build.log \
-	  || ! $(VERILATOR) $(SIM_FLAGS) --top-module tb +incdir+rtl $(WAIVERS) -f $(@D)/files.f \
-	    -Mdir $(@D)/obj -o sim >> $(@D)/build.log 2>&1; then \
+	@rm -f $(@D)/*.log $@ && mkdir -p $(@D)
+	@if ! awk "$$flatten" $(SIM_LISTS) $(call unit_list,$*) > $(@D)/files.f.new 2> $(@D)/build.log \
+	  || ! { cmp -s $(@D)/files.f.new $(@D)/files.f && rm $(@D)/files.f.new || mv $(@D)/files.f.new $(@D)/files.f; } \
+	  || ! $(VERILATOR) $(SIM_FLAGS) --top-module tb +incdir+rtl $(WAIVERS) $(SIM_CONFIG) -f $(@D)/files.f \
+	    -MAKEFLAGS "$(SIM_MAKE_FLAGS)" -Mdir $(@D)/obj -o sim >> $(@D)/build.log 2>&1; then \
 	  echo "FAIL $* build error, see $(@D)/build.log"; \
 	else \
 	  timeout $(TEST_TIMEOUT) $(@D)/obj/sim $(SIM_ARGS) > $(@D)/run.log 2>&1; status=$$?; \

@@ -56,8 +56,15 @@ TB_RESULTS := $(foreach run,$(TB_RUNS),$(if $(filter tb_unit,$(run)),$(TB_OUT)/u
 
 TB_VERILATOR_FLAGS := --cc --exe -Wall -Wno-fatal --assert --quiet --output-groups 0 \
   --x-assign unique --x-initial unique --top-module dmsc_top --prefix Vdmsc_top \
-  $(TB_COVERAGE) $(wildcard rtl/lint_waivers.vlt)
-TB_CXX_FLAGS := -O2 -std=c++17 -I$(abspath dv/include) -I$(abspath $(TB_DIR))
+  $(TB_COVERAGE) $(wildcard rtl/lint_waivers.vlt rtl/simulation.vlt)
+TB_CXX_FLAGS := -std=c++17 -I$(abspath dv/include) -I$(abspath $(TB_DIR))
+
+# The generated model is large and mostly straight-line code, so a light
+# optimization level saves more build time than it costs at run time. Its
+# construction code runs once and is not optimized. The harness is small and
+# does most of the work per cycle, so it keeps -O2.
+TB_MODEL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TB_HARNESS_OBJECTS := $(notdir $(TB_SOURCES:.cpp=.o))
 TB_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED) +seed=$(TEST_SEED)
 
 .PHONY: test-top tb-results tb-list tb-force
@@ -92,7 +99,7 @@ TB_VERILATE_$(1) = $(VERILATOR) $(TB_VERILATOR_FLAGS) $(if $(TB_DEFINE_$(1)),+de
 # The command is kept in a file that changes only when the command does.
 $(TB_OUT)/$(1)/verilate.cmd: tb-force
 	@mkdir -p $$(@D)
-	@echo '$$(TB_VERILATE_$(1))' > $$@.new
+	@echo '$$(TB_VERILATE_$(1)) $(TB_MODEL_OPT)' > $$@.new
 	@if cmp -s $$@.new $$@; then rm $$@.new; else mv $$@.new $$@; fi
 
 $(TB_OUT)/$(1)/verilate.status: $(TB_RTL_FILES) $(TB_OUT)/$(1)/dmsc_config_gen.h $(TB_OUT)/$(1)/verilate.cmd
@@ -102,7 +109,8 @@ $(TB_OUT)/$(1)/verilate.status: $(TB_RTL_FILES) $(TB_OUT)/$(1)/dmsc_config_gen.h
 # The harness alone recompiles when only the testbench changes.
 $(TB_OUT)/$(1)/build.status: $(TB_OUT)/$(1)/verilate.status $(TB_SOURCES) $(TB_HEADERS)
 	@if grep -qx ok $$< && $(MAKE) --no-print-directory -C $(TB_OUT)/$(1)/obj -f Vdmsc_top.mk \
-	    -j$(TB_BUILD_JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 dmsc_tb > $(TB_OUT)/$(1)/build.log 2>&1; \
+	    -j$(TB_BUILD_JOBS) $(TB_MODEL_OPT) --eval='$(TB_HARNESS_OBJECTS): override OPT_FAST = -O2' \
+	    dmsc_tb > $(TB_OUT)/$(1)/build.log 2>&1; \
 	then echo ok > $$@; else echo error > $$@; fi
 endef
 $(foreach build,$(TB_BUILDS),$(eval $(call tb_build_rules,$(build))))
@@ -139,7 +147,7 @@ $(foreach build,$(TB_BUILDS),$(foreach case,$(TB_CASE_RUNS_$(build)),$(eval $(ca
 # without the design.
 $(TB_OUT)/unit/result: $(TB_SOURCES) $(TB_HEADERS) $(TB_DIR)/unit_test.cpp $(TB_OUT)/small/dmsc_config_gen.h tb-force
 	@mkdir -p $(@D)
-	@if ! $(CXX) $(TB_CXX_FLAGS) -Wall -isystem $(TB_VERILATOR_ROOT)/include -I$(TB_OUT)/small \
+	@if ! $(CXX) -O2 $(TB_CXX_FLAGS) -Wall -isystem $(TB_VERILATOR_ROOT)/include -I$(TB_OUT)/small \
 	    -DDMSC_BUILD_SMALL $(addprefix $(TB_DIR)/,unit_test.cpp host_model.cpp reference_model.cpp \
 	    memory_model.cpp common.cpp messages.cpp) $(TB_VERILATOR_ROOT)/include/verilated.cpp \
 	    $(TB_VERILATOR_ROOT)/include/verilated_threads.cpp -o $(@D)/unit_test > $(@D)/build.log 2>&1; then \
