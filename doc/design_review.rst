@@ -165,3 +165,8 @@ Findings
      - high
      - Each maintenance operation takes its place in the line's order like a request, and the cache walk waits for the trackers busy at the end of the directory walk.
      - top-level test ``random_maint`` on every build
+   * - V-5
+     - A scrub finds a double-bit error in a directory entry's state. The error record (type 5) carries the line's cache set instead of the entry's directory set, so software looks for the entry in the wrong set. Single-bit records from the same scrub carry the directory set.
+     - low
+     - None yet. The record of a directory error found by a scrub must carry the set and way of the entry.
+     - top-level test ``scrub``, on the small build with the maintenance engine
