@@ -214,4 +214,4 @@ These changes removed the ten cycles:
 * Host beats are written to the line buffer in the cycle they arrive when the write port is free (1 cycle).
 * A line read from the line buffer while the send queue is empty is offered to the crossbar in the cycle it is read (1 cycle).
 
-Each new path starts at a register and adds a multiplexer or a gate to an existing path. The fill bypass decision joins the line buffer write arbitration and the send queue push, and the read offer joins the crossbar grant and the send queue push, both in the same cycle as before. The memory request, the P0 to P4 pass and the CompAck path are unchanged. The bound is met with no cycle to spare, so any cycle added to this path will break it.
+Each new path starts at a register and adds a multiplexer or a gate to an existing one, and we counted levels by hand. The longest is the read offer, which takes the line buffer's read data through the crossbar and the host port's beat multiplexer into the port's output register in one cycle. It carries data only, since the offer itself comes from the read-pending register. Synthesis has not been rerun on these changes. The memory request, the P0 to P4 pass and the CompAck path are unchanged. The bound is met with no cycle to spare, so any cycle added to this path will break it.
