@@ -47,7 +47,7 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 | Read hit latency, unloaded, first data beat | 16 cycles or fewer | 11 cycles on the small build since a line that finds the host port's line queue empty skips it, 12 on the other builds before that change | `make test-one TEST=small/hit_latency` |
 | Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 68.8% with silent drops (missed) with per-host admission in the slice send path, measured before the latency changes below, 39.5% with a CleanEvict on every drop before the admission change | `make test-one TEST=large/bandwidth` |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds | `make test` |
-| All hosts request ownership of one line | each done within hosts x 40 cycles | met with all hosts on every build (worst 455 of 640 cycles on the large build, 1899 of 2560 with 64 hosts, 83 of 160 on the small build). With two hosts when the first request misses, 80 of 80 cycles on the small, full-map and one-slice builds, and 90 of 80 on the other builds before the latency changes | `make test-one TEST=small/ownership_contention`, and `fullmap/` and `oneslice/` in place of `small/` |
+| All hosts request ownership of one line | each done within hosts x 40 cycles | met with all hosts on every build (83 of 160 cycles on the small build, 1719 of 2560 with 64 hosts, and 455 of 640 on the large build before the latency changes). With two hosts when the first request misses, 80 of 80 cycles on the small, full-map, one-slice and 64-host builds, not rerun on the large and sixteen-slice builds | `make test-one TEST=small/ownership_contention`, and `fullmap/`, `oneslice/` and `wide/` in place of `small/` |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -199 ps before buffering repair (missed), 3.2 million cells | `make synth` |
 | Routed small build, DRC, setup and hold at both corners | clean | not run | `make pnr` |
 | Planted faults killed | 30, at most 2 waived | 26 killed, 2 waived, 2 surviving (listed) | `make mutants` |
