@@ -4,5 +4,6 @@
 -f rtl/slice/core.f
 -f rtl/host/host.f
 -f rtl/mem/mem.f
+-f rtl/maint/maint.f
 -f rtl/regs/regs.f
 -f rtl/top/top.f

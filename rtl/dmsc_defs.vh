@@ -140,4 +140,14 @@
 // Slice and memory port both take (fold * count) >> 16 on different folds.
 `define DMSC_FOLD_W 16
 
+// MAINTENANCE COMMANDS
+// The codes are the MAINT_CMD opcodes.
+`define DMSC_MAINT_OP_W 3
+`define DMSC_MAINT_NONE 3'd0
+`define DMSC_MAINT_FLUSH 3'd1
+`define DMSC_MAINT_INVALIDATE 3'd2
+`define DMSC_MAINT_SCRUB 3'd3
+`define DMSC_MAINT_REMOVE 3'd4
+`define DMSC_MAINT_RELEASE 3'd5
+
 `endif

@@ -1,0 +1,2 @@
+rtl/maint/dmsc_maint_walker.v
+rtl/maint/dmsc_maint.v
