@@ -27,6 +27,10 @@ Units
      - P4 to P6: eviction tracker allocation, snoop job and miss starts, data array access, the P6 merge, events and error reports
    * - ``dmsc_tag_decide``
      - the P3 decision: lookup, ECC replay, directory update, cache and directory victims, snoop plan
+   * - ``dmsc_tag_decide_maint``
+     - the P3 decision of maintenance scans and action passes, and the removed-host rules, over the request decision
+   * - ``dmsc_maint_walker``
+     - set scans, maintenance tracker allocation, action passes and drains for the maintenance engine
    * - ``dmsc_tag_arrays``
      - banked tag, RRPV and directory RAMs, the two SECDED codes per entry, the init walker
    * - ``dmsc_directory``
@@ -114,7 +118,7 @@ The compare is split over two stages. At P1 the line, cache set and directory se
 Pipeline
 --------
 
-The pipeline takes one operation per cycle from three sources in priority order: continuations (a registered pick of the round-robin arbiter over entries that ask for a pass), the maintenance share (tied off until the maintenance walker exists, with a share of one cycle in four when it asks) and new requests in acceptance order.
+The pipeline takes one operation per cycle from three sources in priority order: continuations (a registered pick of the round-robin arbiter over entries that ask for a pass), the maintenance share (scans and action passes of the walker, with a share of one cycle in four when it asks) and new requests in acceptance order.
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +181,45 @@ A nonzero syndrome in any tag entry, or in a directory entry during a first pass
 
 Data words of a dirty line with an uncorrectable error are returned and written with their poison bit set. A read that finds an uncorrectable word in a clean line drops the data at P6 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory.
 
-The input ``release_failed`` clears the failed-write table and its overflow flag in one cycle. Until the maintenance engine exists, the top drives it from the start pulse of the release command and reports the command done in the next cycle, without a busy cycle.
+The input ``release_failed`` clears the failed-write table and its overflow flag in one cycle. The maintenance engine drives it in the cycle after the release command starts and reports the command done in the same cycle.
+
+Maintenance
+-----------
+
+The maintenance engine (``dmsc_maint``) runs one command at a time and moves every slice through the same phases. A range command walks the directory, drains, walks the cache, and drains again. A scrub walks the directory only. A removal first fences the port, waits until the port has handed on what the host sent, closes the host's waits, drains the trackers busy at the fence and the router, and then walks the directory. Each drain takes a snapshot of the busy trackers and of the pending-write table and waits until every entry in it has been idle once, so traffic that starts later never holds it. The background scrub is a directory walk that shows no busy and no done, and a command written meanwhile is held until it ends.
+
+Each slice has a walker (``dmsc_maint_walker``) that issues set scans through the pipeline's maintenance share, one per cycle when the share is free. A scan is a pass without a tracker. At P3 ``dmsc_tag_decide_maint`` marks the ways whose line wants an action in this walk, and the walker takes the mask and the ways' line addresses at P4. A slot of the walker's result queue is reserved for every scan in flight, so results never wait. Each marked way then gets a maintenance tracker from the ``MAINT_TRACKERS`` pool and an action pass on its line. The action pass is ordered at P2 like a new request, so it joins the chain of any tracker on the line and runs when it reaches the head.
+
+.. list-table::
+   :header-rows: 1
+
+   * - walk
+     - marked ways
+     - action pass
+   * - flush, directory
+     - exclusive entries in range
+     - SnpData to the owner, the entry becomes shared with the owner still named
+   * - invalidate, directory
+     - live entries in range
+     - SnpInv to the holders, or to every enabled host for a broadcast entry, the entry becomes I
+   * - remove host, directory
+     - pointer-mode entries that name the host
+     - the host leaves the entry, and an exclusive line is poisoned by an update pass
+   * - any directory walk
+     - entries whose state code is uncorrectable, in range where the command has one
+     - SnpInv to every enabled host, the entry becomes I, logged as type 5
+   * - flush, cache
+     - dirty lines in range
+     - the line goes to the victim buffer and stays clean
+   * - invalidate, cache
+     - valid lines in range
+     - a dirty line goes to the victim buffer, and the line becomes invalid
+
+Dirty snoop data of an action pass is written into the cache by the tracker's update pass, as for any tracker. A scan that finds a tag or directory error to correct takes the request decision, which writes the corrected set, and the walker scans the set again. Maintenance passes claim no eviction tracker.
+
+The slice closes the waits on a removed host while the engine holds ``close_valid``. A CompAck wait ends, and the tracker takes one more first pass that takes the requester out of the entry again, so the request ends without a directory change. Missing write data or snoop data, and a removed answer to a snoop of an exclusive owner, set the tracker's poison flag, and its update pass writes the line with every word poisoned. A first pass of a request from a host whose enable bit is clear writes no directory entry.
+
+A line flushed to memory stays cached, so a failed write would leave a good copy in the cache. The failed-write table is therefore also looked up at P1 with the pass's line, and a read that hits a line whose write failed returns every word poisoned.
 
 Events
 ------

@@ -61,6 +61,7 @@ module dmsc_host_port #(
     output [`DMSC_TRACKER_ID_W-1:0] m_snprsp_tracker,
     output                          m_snprsp_shared,
     output                          m_snprsp_data,
+    output                          m_snprsp_removed,
 
     // HOST DATA TO THE SLICES
     output                          m_wdat_valid,
@@ -91,6 +92,9 @@ module dmsc_host_port #(
     input  [   `DMSC_STATE_W-1:0] s_line_state,
     input  [`DMSC_LINE_WORDS-1:0] s_line_poison,
     input  [    `DMSC_LINE_W-1:0] s_line_data,
+
+    // HOST REMOVAL
+    output ingress_drained,
 
     // PROTOCOL ERRORS
     output                  error_valid,
@@ -167,8 +171,9 @@ module dmsc_host_port #(
   wire req_accept = s_req_valid & (req_held_reg != {REQ_HELD_W{1'b0}}) & req_queue_ready;
   wire rsp_accept = s_rsp_valid & (rsp_held_reg != {RSP_HELD_W{1'b0}}) & rsp_queue_ready;
   wire dat_accept = s_dat_valid & (dat_held_reg != {DAT_HELD_W{1'b0}}) & dat_queue_ready;
-  wire no_credit = (s_req_valid & ~req_accept) | (s_rsp_valid & ~rsp_accept) |
-      (s_dat_valid & ~dat_accept);
+  // A removed host may keep sending, and its messages are dropped without a report.
+  wire no_credit = ~fence & ((s_req_valid & ~req_accept) | (s_rsp_valid & ~rsp_accept) |
+      (s_dat_valid & ~dat_accept));
 
   always @(posedge clk) begin
     if (rst || !credit_enable) begin
@@ -303,20 +308,47 @@ module dmsc_host_port #(
       .found  (table_free_found)
   );
 
-  wire snoop_owed = |table_match;
+  wire                     snoop_owed = |table_match;
 
-  assign m_ack_valid      = rsp_head_valid & rsp_is_ack & rsp_slice_known;
-  assign m_ack_slice      = rsp_head_slice;
-  assign m_ack_tracker    = rsp_head_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
+  // REMOVED ANSWERS
+  // A fenced port answers for its host. A snoop still queued here is answered at once. A
+  // snoop already at the host is answered once the response queue is empty, so a real
+  // answer that arrived before the fence is never overtaken.
+  wire                     snoop_head_valid;
+  wire [  `DMSC_SNP_W-1:0] snoop_head;
+  wire [TABLE_INDEX_W-1:0] owed_index;
+  wire                     owed_found;
 
-  assign m_snprsp_valid   = rsp_head_valid & rsp_is_snoop & rsp_slice_known & snoop_owed;
-  assign m_snprsp_slice   = rsp_head_slice;
-  assign m_snprsp_tracker = rsp_head_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
-  assign m_snprsp_shared  = rsp_head[`DMSC_RSPI_STATE_BIT];
-  assign m_snprsp_data    = rsp_head[`DMSC_RSPI_DATA_BIT];
+  dmsc_priority_encode #(
+      .N(SNOOP_TABLE)
+  ) u_table_owed (
+      .request(table_valid_reg),
+      .index  (owed_index),
+      .found  (owed_found)
+  );
+
+  wire removed_queue = fence & ~rsp_head_valid & snoop_head_valid;
+  wire removed_table = fence & ~rsp_head_valid & ~snoop_head_valid & owed_found;
+  wire removed_answer = removed_queue | removed_table;
+  wire [`DMSC_HOME_ID_W-1:0] removed_home = removed_queue ?
+      snoop_head[`DMSC_SNP_HOME_LSB+:`DMSC_HOME_ID_W] : table_home_reg[owed_index];
+  wire [`DMSC_HOME_ID_W-1:0] answer_home = removed_answer ? removed_home : rsp_head_home;
+
+  assign m_ack_valid = rsp_head_valid & rsp_is_ack & rsp_slice_known;
+  assign m_ack_slice = rsp_head_slice;
+  assign m_ack_tracker = rsp_head_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
+
+  assign m_snprsp_valid   = (rsp_head_valid & rsp_is_snoop & rsp_slice_known & snoop_owed) |
+      removed_answer;
+  assign m_snprsp_slice = answer_home[`DMSC_HOME_SLICE_LSB+:`DMSC_SLICE_ID_W];
+  assign m_snprsp_tracker = answer_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
+  assign m_snprsp_shared = rsp_head[`DMSC_RSPI_STATE_BIT] & ~removed_answer;
+  assign m_snprsp_data = rsp_head[`DMSC_RSPI_DATA_BIT] & ~removed_answer;
+  assign m_snprsp_removed = removed_answer;
 
   wire rsp_ack_taken = m_ack_valid & m_ack_ready;
-  wire rsp_snoop_taken = m_snprsp_valid & m_snprsp_ready;
+  wire rsp_snoop_taken = m_snprsp_valid & m_snprsp_ready & ~removed_answer;
+  wire removed_taken = removed_answer & m_snprsp_ready;
   wire rsp_drop = rsp_head_valid & ~m_ack_valid & ~m_snprsp_valid;
 
   assign rsp_head_ready = rsp_ack_taken | rsp_snoop_taken | rsp_drop;
@@ -324,6 +356,7 @@ module dmsc_host_port #(
 
   // Only the lowest matching entry is released, in case a home ID was sent twice.
   assign table_release = rsp_snoop_taken ? (table_match & (~table_match + 1'b1)) :
+      (removed_taken & removed_table) ? ({{(SNOOP_TABLE - 1) {1'b0}}, 1'b1} << owed_index) :
       {SNOOP_TABLE{1'b0}};
 
   // DATA INGRESS
@@ -368,16 +401,21 @@ module dmsc_host_port #(
   assign dat_head_ready = (m_wdat_valid & m_wdat_ready) | dat_drop;
   assign dat_free = dat_head_valid & dat_head_ready;
 
+  // A snoop leaves only with a free table entry, so every snoop at the host can be answered.
+  wire snoop_credit_available;
+  wire snoop_send = ~fence & snoop_head_valid & table_free_found & snoop_credit_available;
+
+  // EGRESS CREDITS
+  // A fenced port holds no egress credit, and its next host returns its initial credits.
+  wire egress_reset = rst | fence;
+
   // SNOOP EGRESS
-  wire                             snoop_head_valid;
-  wire                             snoop_head_ready;
-  wire [          `DMSC_SNP_W-1:0] snoop_head;
+  wire snoop_head_ready;
   // verilator lint_off UNUSEDSIGNAL
   wire [$clog2(SNOOP_QUEUE+1)-1:0] snoop_level;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
-  wire                             snoop_credit_available;
-  reg                              snp_valid_reg;
-  reg  [          `DMSC_SNP_W-1:0] snp_msg_reg;
+  reg snp_valid_reg;
+  reg [`DMSC_SNP_W-1:0] snp_msg_reg;
 
   dmsc_fifo #(
       .WIDTH(`DMSC_SNP_W),
@@ -398,18 +436,17 @@ module dmsc_host_port #(
       .MAX(EGRESS_CREDIT_MAX)
   ) u_snp_credit (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (egress_reset),
       .credit   (m_snp_credit),
-      .spend    (snoop_head_ready),
+      .spend    (snoop_send),
       .available(snoop_credit_available)
   );
 
-  // A snoop leaves only with a free table entry, so every snoop at the host can be answered.
-  assign snoop_head_ready = snoop_head_valid & table_free_found & snoop_credit_available;
+  assign snoop_head_ready = snoop_send | (removed_queue & m_snprsp_ready);
 
   generate
     for (entry = 0; entry < SNOOP_TABLE; entry = entry + 1) begin : g_table_entry
-      assign table_allocate[entry] = snoop_head_ready & (table_free_index == entry);
+      assign table_allocate[entry] = snoop_send & (table_free_index == entry);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -433,12 +470,12 @@ module dmsc_host_port #(
     if (rst) begin
       snp_valid_reg <= 1'b0;
     end else begin
-      snp_valid_reg <= snoop_head_ready;
+      snp_valid_reg <= snoop_send;
     end
   end
 
   always @(posedge clk) begin
-    if (snoop_head_ready) begin
+    if (snoop_send) begin
       snp_msg_reg <= snoop_head;
     end
   end
@@ -502,19 +539,21 @@ module dmsc_host_port #(
       .MAX(EGRESS_CREDIT_MAX)
   ) u_rsp_credit_count (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (egress_reset),
       .credit   (m_rsp_credit),
       .spend    (comp_head_ready),
       .available(comp_credit_available)
   );
 
-  assign comp_head_ready = comp_head_valid & comp_credit_available;
+  // A fenced port drops what it would send. The slice treats the dropped read data as
+  // acknowledged and the dropped WriteGrant as cancelled when it closes the host's waits.
+  assign comp_head_ready = comp_head_valid & (comp_credit_available | fence);
 
   always @(posedge clk) begin
     if (rst) begin
       rsp_valid_reg <= 1'b0;
     end else begin
-      rsp_valid_reg <= comp_head_ready;
+      rsp_valid_reg <= comp_head_ready & ~fence;
     end
   end
 
@@ -542,7 +581,7 @@ module dmsc_host_port #(
   reg  [        `DMSC_DATO_W-1:0] dat_msg_reg;
   reg  [        `DMSC_DATO_W-1:0] beat_msg;
 
-  wire                            beat_send = line_head_valid & line_credit_available;
+  wire                            beat_send = line_head_valid & (line_credit_available | fence);
 
   dmsc_fifo #(
       .WIDTH(LINE_ENTRY_W),
@@ -563,7 +602,7 @@ module dmsc_host_port #(
       .MAX(EGRESS_CREDIT_MAX)
   ) u_dat_credit_count (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (egress_reset),
       .credit   (m_dat_credit),
       .spend    (beat_send),
       .available(line_credit_available)
@@ -599,7 +638,7 @@ module dmsc_host_port #(
       beat_reg      <= 1'b0;
       dat_valid_reg <= 1'b0;
     end else begin
-      dat_valid_reg <= beat_send;
+      dat_valid_reg <= beat_send & ~fence;
       if (beat_send) begin
         beat_reg <= ~beat_reg;
       end
@@ -682,6 +721,8 @@ module dmsc_host_port #(
     error_cause_reg <= error_cause_next;
     error_la_reg <= (error_cause_next == CAUSE_REQUEST_OP) ? request_la : {`DMSC_LA_W{1'b0}};
   end
+
+  assign ingress_drained = ~rsp_head_valid & ~dat_head_valid;
 
   assign error_valid = error_valid_reg;
   assign error_cause = error_cause_reg;

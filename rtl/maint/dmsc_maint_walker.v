@@ -19,6 +19,7 @@ module dmsc_maint_walker #(
     input  walk_start,
     input  walk_cache,
     output walk_done,
+    output walk_phase,
     input  drain_start,
     output drain_done,
 
@@ -238,6 +239,9 @@ module dmsc_maint_walker #(
 
   assign drain_done = (drain_trackers_reg == {TRACKERS{1'b0}}) &
       (drain_writes_reg == {WRITE_SLOTS{1'b0}});
+
+  // The phase stays set after the walk, while its last actions complete.
+  assign walk_phase = cache_reg;
 
   // DONE
   assign walk_done = ~walking_reg & ~queue_out_valid & ~armed_reg &

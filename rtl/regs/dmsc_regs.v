@@ -37,6 +37,7 @@ module dmsc_regs #(
     // CONFIGURATION AND STATUS
     output [ HOSTS-1:0] host_enable,
     output [      31:0] scrub_interval,
+    output              scrub_interval_write,
     input  [SLICES-1:0] init_done,
 
     // MAINTENANCE ENGINE
@@ -48,6 +49,7 @@ module dmsc_regs #(
     input                        maint_busy,
     input                        maint_done,
     input                        maint_error,
+    input  [          HOSTS-1:0] maint_fence,
 
     // EVENTS FROM THE SLICES
     input [                                      SLICES-1:0] event_hit,
@@ -222,15 +224,17 @@ module dmsc_regs #(
       host_enable_reg    <= {HOSTS{1'b1}};
       scrub_interval_reg <= 32'd0;
     end else begin
-      host_enable_reg <= host_enable_next[HOSTS-1:0];
+      // A write only sets enable bits, and a removal clears its host's bit and holds it.
+      host_enable_reg <= (host_enable_reg | host_enable_next[HOSTS-1:0]) & ~maint_fence;
       if (write_hit(ADDR_SCRUB_INTERVAL)) begin
         scrub_interval_reg <= merge_bytes(scrub_interval_reg, s_apb_pwdata, s_apb_pstrb);
       end
     end
   end
 
-  assign host_enable    = host_enable_reg;
-  assign scrub_interval = scrub_interval_reg;
+  assign host_enable          = host_enable_reg;
+  assign scrub_interval       = scrub_interval_reg;
+  assign scrub_interval_write = write_hit(ADDR_SCRUB_INTERVAL);
 
   // ===========================================================================================
   // MAINTENANCE

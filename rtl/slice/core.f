@@ -3,6 +3,7 @@ rtl/slice/dmsc_directory_defer.v
 rtl/slice/dmsc_directory_probe.v
 rtl/slice/dmsc_tag_victim.v
 rtl/slice/dmsc_tag_decide.v
+rtl/slice/dmsc_tag_decide_maint.v
 rtl/slice/dmsc_tag_arrays.v
 rtl/slice/dmsc_tag_issue.v
 rtl/slice/dmsc_tag_check.v

@@ -72,7 +72,14 @@ module dmsc_mem_req #(
     // ERRORS
     output                  error_read,
     output                  error_write,
-    output [`DMSC_LA_W-1:0] error_la
+    output [`DMSC_LA_W-1:0] error_la,
+
+    // WRITES OUTSTANDING, FOR MAINTENANCE DRAINS
+    output [WRITE_TABLE-1:0] write_busy,
+
+    // FAILED WRITE OF A LINE THE PIPELINE READS
+    input  [`DMSC_LA_W-1:0] hit_la,
+    output                  hit_failed
 );
 
   localparam TRACKER_W = $clog2(TRACKERS);
@@ -196,7 +203,8 @@ module dmsc_mem_req #(
       .free_valid       (b_valid_reg),
       .free_index       (b_index_reg),
       .free_la          (free_la),
-      .free_full        (free_full)
+      .free_full        (free_full),
+      .busy             (write_busy)
   );
 
   // WRITE ISSUE
@@ -319,7 +327,9 @@ module dmsc_mem_req #(
       .release_all  (release_all),
       .lookup_la    (fill_la),
       .lookup_poison(fill_failed),
-      .overflow     (failed_overflow)
+      .overflow     (failed_overflow),
+      .hit_la       (hit_la),
+      .hit_failed   (hit_failed)
   );
 
   // FILL STAGE

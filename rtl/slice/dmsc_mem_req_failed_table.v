@@ -17,7 +17,11 @@ module dmsc_mem_req_failed_table #(
     // LOOKUP
     input  [`DMSC_LA_W-1:0] lookup_la,
     output                  lookup_poison,
-    output                  overflow
+    output                  overflow,
+
+    // LOOKUP OF A CACHE HIT
+    input  [`DMSC_LA_W-1:0] hit_la,
+    output                  hit_failed
 );
 
   localparam ENTRIES = FAILED_TABLE;
@@ -31,12 +35,14 @@ module dmsc_mem_req_failed_table #(
   // COMPARE
   wire [ENTRIES-1:0] update_match;
   wire [ENTRIES-1:0] lookup_match;
+  wire [ENTRIES-1:0] hit_match;
 
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_compare
       assign update_match[entry] = valid_reg[entry] & (la_reg[entry] == update_la);
       assign lookup_match[entry] = valid_reg[entry] & (la_reg[entry] == lookup_la);
+      assign hit_match[entry] = valid_reg[entry] & (la_reg[entry] == hit_la);
     end
   endgenerate
 
@@ -78,5 +84,8 @@ module dmsc_mem_req_failed_table #(
 
   assign lookup_poison = overflow_reg | (|lookup_match);
   assign overflow = overflow_reg;
+
+  // A line flushed to memory stays cached after its write fails, so hits are checked too.
+  assign hit_failed = |hit_match;
 
 endmodule

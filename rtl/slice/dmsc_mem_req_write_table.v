@@ -32,7 +32,10 @@ module dmsc_mem_req_write_table #(
     input                                                      free_valid,
     input  [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] free_index,
     output [                                   `DMSC_LA_W-1:0] free_la,
-    output                                                     free_full
+    output                                                     free_full,
+
+    // OCCUPANCY FOR MAINTENANCE DRAINS
+    output [WRITE_TABLE-1:0] busy
 );
 
   localparam ENTRIES = WRITE_TABLE;
@@ -202,5 +205,7 @@ module dmsc_mem_req_write_table #(
       predecessor_reg[free_entry] <= alloc_predecessor;
     end
   end
+
+  assign busy = valid_reg;
 
 endmodule

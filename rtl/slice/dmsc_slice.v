@@ -110,6 +110,22 @@ module dmsc_slice #(
     output             init_done,
     input              release_failed,
 
+    // MAINTENANCE
+    input  [`DMSC_MAINT_OP_W-1:0] maint_op,
+    // Host IDs above the host count are refused by the registers.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [ `DMSC_HOST_ID_W-1:0] maint_host,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [      `DMSC_LA_W-1:0] maint_start_la,
+    input  [      `DMSC_LA_W-1:0] maint_end_la,
+    input                         walk_start,
+    input                         walk_cache,
+    output                        walk_done,
+    input                         drain_start,
+    output                        drain_done,
+    input                         close_valid,
+    input  [ `DMSC_HOST_ID_W-1:0] close_host,
+
     // EVENTS
     // Counts of snoops sent in the cycle, HOST_W + 1 bits each.
     output                                       event_hit,
@@ -147,30 +163,50 @@ module dmsc_slice #(
   localparam [3:0] ERROR_PROTOCOL = 4'd10;
 
   // PIPE SOURCES
-  wire                                new_valid;
-  wire                                new_ready;
-  wire [               TRACKER_W-1:0] new_tracker;
-  wire [                    OP_W-1:0] new_op;
-  wire [                  HOST_W-1:0] new_host;
-  wire [                    LA_W-1:0] new_la;
-  wire                                cont_valid;
-  wire                                cont_ready;
-  wire [               TRACKER_W-1:0] cont_tracker;
-  wire                                cont_kind;
-  wire [                    OP_W-1:0] cont_op;
-  wire                                cont_evict;
-  wire [                  HOST_W-1:0] cont_host;
-  wire [                    LA_W-1:0] cont_la;
-  wire                                cont_record_valid;
-  wire [                  DWAY_W-1:0] cont_record_way;
-  wire                                cont_merge;
-  wire                                cont_refetch;
-  wire                                cont_probe;
-  wire [                   HOSTS-1:0] cont_live;
-  // The maintenance walker is not built yet, so its share of the pipeline stays idle.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                                maint_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 new_valid;
+  wire                 new_ready;
+  wire [TRACKER_W-1:0] new_tracker;
+  wire [     OP_W-1:0] new_op;
+  wire [   HOST_W-1:0] new_host;
+  wire [     LA_W-1:0] new_la;
+  wire                 cont_valid;
+  wire                 cont_ready;
+  wire [TRACKER_W-1:0] cont_tracker;
+  wire                 cont_kind;
+  wire [     OP_W-1:0] cont_op;
+  wire                 cont_evict;
+  wire [   HOST_W-1:0] cont_host;
+  wire [     LA_W-1:0] cont_la;
+  wire                 cont_record_valid;
+  wire [   DWAY_W-1:0] cont_record_way;
+  wire                 cont_merge;
+  wire                 cont_refetch;
+  wire                 cont_probe;
+  wire [    HOSTS-1:0] cont_live;
+  wire                 cont_poison;
+  wire                 cont_forget;
+  wire                 maint_valid;
+  wire                 maint_ready;
+  wire                 maint_scan;
+  wire [TRACKER_W-1:0] maint_tracker;
+  wire [     LA_W-1:0] maint_la;
+
+  // MAINTENANCE WALK
+  localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
+  localparam SCAN_SET_W = (CACHE_SETS > DIR_SETS) ? $clog2(CACHE_SETS) : $clog2(DIR_SETS);
+  wire                                walk_phase_cache;
+  wire                                scan_valid;
+  wire                                scan_retry;
+  wire [              SCAN_SET_W-1:0] scan_set;
+  wire [               SCAN_WAYS-1:0] scan_ways;
+  wire [          SCAN_WAYS*LA_W-1:0] scan_la;
+  wire [          MAINT_TRACKERS-1:0] maint_free;
+  wire                                maint_alloc_valid;
+  wire [               TRACKER_W-1:0] maint_alloc_index;
+  wire [                    LA_W-1:0] maint_alloc_la;
+  wire [                TRACKERS-1:0] tracker_busy;
+  wire [             WRITE_TABLE-1:0] write_busy;
+  wire                                p1_failed;
 
   // COMPARE AND ORDERING
   wire                                p1_valid;
@@ -210,6 +246,8 @@ module dmsc_slice #(
   wire                                dec_probe;
   wire                                dec_reserve;
   wire [                  DWAY_W-1:0] dec_reserve_way;
+  wire                                dec_owner;
+  wire                                dec_poison;
   wire                                evict_alloc_valid;
   wire [               TRACKER_W-1:0] evict_alloc_index;
   wire [                    LA_W-1:0] evict_alloc_la;
@@ -347,6 +385,42 @@ module dmsc_slice #(
   wire                                memory_error_write;
   wire [                    LA_W-1:0] memory_error_la;
 
+  // MAINTENANCE WALKER
+  dmsc_maint_walker #(
+      .CACHE_WAYS    (CACHE_WAYS),
+      .CACHE_SETS    (CACHE_SETS),
+      .DIR_WAYS      (DIR_WAYS),
+      .DIR_SETS      (DIR_SETS),
+      .TRACKERS      (TRACKERS),
+      .MAINT_TRACKERS(MAINT_TRACKERS),
+      .WRITE_SLOTS   (WRITE_TABLE)
+  ) u_walker (
+      .clk          (clk),
+      .rst          (rst),
+      .walk_start   (walk_start),
+      .walk_cache   (walk_cache),
+      .walk_done    (walk_done),
+      .walk_phase   (walk_phase_cache),
+      .drain_start  (drain_start),
+      .drain_done   (drain_done),
+      .m_op_valid   (maint_valid),
+      .m_op_ready   (maint_ready),
+      .m_op_scan    (maint_scan),
+      .m_op_tracker (maint_tracker),
+      .m_op_la      (maint_la),
+      .s_scan_valid (scan_valid),
+      .s_scan_retry (scan_retry),
+      .s_scan_set   (scan_set),
+      .s_scan_ways  (scan_ways),
+      .s_scan_la    (scan_la),
+      .maint_free   (maint_free),
+      .m_alloc_valid(maint_alloc_valid),
+      .m_alloc_index(maint_alloc_index),
+      .m_alloc_la   (maint_alloc_la),
+      .tracker_busy (tracker_busy),
+      .write_busy   (write_busy)
+  );
+
   // TRACKER
   dmsc_tracker #(
       .HOSTS         (HOSTS),
@@ -376,6 +450,15 @@ module dmsc_slice #(
       .s_snprsp_shared     (s_snprsp_shared),
       .s_snprsp_data       (s_snprsp_data),
       .s_snprsp_removed    (s_snprsp_removed),
+      .maint_alloc_valid   (maint_alloc_valid),
+      .maint_alloc_index   (maint_alloc_index),
+      .maint_alloc_la      (maint_alloc_la),
+      .maint_issue         (maint_valid & maint_ready & ~maint_scan),
+      .maint_issue_tracker (maint_tracker),
+      .maint_free          (maint_free),
+      .tracker_busy        (tracker_busy),
+      .close_valid         (close_valid),
+      .close_host          (close_host),
       .beat_head_valid     (beat_head_valid),
       .beat_head_host      (beat_head_host),
       .beat_head_tracker   (beat_head_tracker),
@@ -412,6 +495,8 @@ module dmsc_slice #(
       .m_cont_merge        (cont_merge),
       .m_cont_refetch      (cont_refetch),
       .m_cont_probe        (cont_probe),
+      .m_cont_poison       (cont_poison),
+      .m_cont_forget       (cont_forget),
       .m_cont_live         (cont_live),
       .p1_valid            (p1_valid),
       .p1_la               (p1_la),
@@ -448,6 +533,8 @@ module dmsc_slice #(
       .dec_probe           (dec_probe),
       .dec_reserve         (dec_reserve),
       .dec_reserve_way     (dec_reserve_way),
+      .dec_owner           (dec_owner),
+      .dec_poison          (dec_poison),
       .evict_alloc_valid   (evict_alloc_valid),
       .evict_alloc_index   (evict_alloc_index),
       .evict_alloc_la      (evict_alloc_la),
@@ -515,12 +602,25 @@ module dmsc_slice #(
       .s_cont_merge         (cont_merge),
       .s_cont_refetch       (cont_refetch),
       .s_cont_probe         (cont_probe),
+      .s_cont_poison        (cont_poison),
+      .s_cont_forget        (cont_forget),
+      .p1_failed            (p1_failed),
       .s_cont_live          (cont_live),
-      .s_maint_valid        (1'b0),
+      .s_maint_valid        (maint_valid),
       .s_maint_ready        (maint_ready),
-      .s_maint_tracker      ({TRACKER_W{1'b0}}),
-      .s_maint_op           ({OP_W{1'b0}}),
-      .s_maint_la           ({LA_W{1'b0}}),
+      .s_maint_scan         (maint_scan),
+      .s_maint_tracker      (maint_tracker),
+      .s_maint_la           (maint_la),
+      .maint_op             (maint_op),
+      .maint_cache          (walk_phase_cache),
+      .maint_host           (maint_host[HOST_W-1:0]),
+      .maint_start_la       (maint_start_la),
+      .maint_end_la         (maint_end_la),
+      .m_scan_valid         (scan_valid),
+      .m_scan_retry         (scan_retry),
+      .m_scan_set           (scan_set),
+      .m_scan_ways          (scan_ways),
+      .m_scan_la            (scan_la),
       .s_new_valid          (new_valid),
       .s_new_ready          (new_ready),
       .s_new_tracker        (new_tracker),
@@ -566,6 +666,8 @@ module dmsc_slice #(
       .dec_probe            (dec_probe),
       .dec_reserve          (dec_reserve),
       .dec_reserve_way      (dec_reserve_way),
+      .dec_owner            (dec_owner),
+      .dec_poison           (dec_poison),
       .evict_alloc_valid    (evict_alloc_valid),
       .evict_alloc_index    (evict_alloc_index),
       .evict_alloc_la       (evict_alloc_la),
@@ -866,7 +968,10 @@ module dmsc_slice #(
       .release_all     (release_failed),
       .error_read      (memory_error_read),
       .error_write     (memory_error_write),
-      .error_la        (memory_error_la)
+      .error_la        (memory_error_la),
+      .write_busy      (write_busy),
+      .hit_la          (p1_la),
+      .hit_failed      (p1_failed)
   );
 
   // ERROR REPORT

@@ -34,6 +34,18 @@ module dmsc_tag_check #(
     input                                         p1_probe,
     input [                            HOSTS-1:0] p1_live,
     input                                         p1_evict_claim,
+    input                                         p1_maint,
+    input                                         p1_forget,
+    input                                         p1_scan,
+    input                                         p1_poison,
+    input                                         p1_failed,
+
+    // MAINTENANCE MODE
+    input [                 `DMSC_MAINT_OP_W-1:0] maint_op,
+    input                                         maint_cache,
+    input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] maint_host,
+    input [                       `DMSC_LA_W-1:0] maint_start_la,
+    input [                       `DMSC_LA_W-1:0] maint_end_la,
 
     // ARRAY READ AT P2
     input [                                CACHE_WAYS-1:0] arr_cache_match,
@@ -108,6 +120,15 @@ module dmsc_tag_check #(
     output                          dec_probe,
     output                          dec_reserve,
     output [  $clog2(DIR_WAYS)-1:0] dec_reserve_way,
+    output                          dec_owner,
+    output                          dec_poison,
+
+    // SCAN RESULTS
+    output                                                                         m_scan_valid,
+    output                                                                         m_scan_retry,
+    output [((CACHE_SETS > DIR_SETS) ? $clog2(CACHE_SETS) : $clog2(DIR_SETS))-1:0] m_scan_set,
+    output [                ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)-1:0] m_scan_ways,
+    output [     ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)*`DMSC_LA_W-1:0] m_scan_la,
 
     // ARRAY WRITE AT P4
     output                                                  write_cache,
@@ -155,7 +176,10 @@ module dmsc_tag_check #(
     output                          p4_evict_event,
     output [                   3:0] p4_ecc_type,
     output [                   3:0] p4_ecc_way,
-    output [                   7:0] p4_syndrome
+    output [                   7:0] p4_syndrome,
+    output                          p4_scan,
+    output                          p4_poison,
+    output                          p4_failed
 );
 
   // WIDTHS
@@ -172,6 +196,9 @@ module dmsc_tag_check #(
   localparam LSTATE_W = `DMSC_LINE_STATE_W;
   localparam DSTATE_W = `DMSC_DIR_STATE_W;
   localparam RRPV_W = `DMSC_RRPV_W;
+  localparam KIND_FIRST_PASS = 1'b0;
+  localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
+  localparam SCAN_SET_W = (CACHE_SETS > DIR_SETS) ? CSET_W : DSET_W;
 
   localparam [DWAY_W-1:0] LAST_DIR_WAY = DIR_WAYS[DWAY_W-1:0] - 1'b1;
 
@@ -191,6 +218,11 @@ module dmsc_tag_check #(
   reg                 p2_probe_reg;
   reg [    HOSTS-1:0] p2_live_reg;
   reg                 p2_evict_claim_reg;
+  reg                 p2_maint_reg;
+  reg                 p2_forget_reg;
+  reg                 p2_scan_reg;
+  reg                 p2_poison_reg;
+  reg                 p2_failed_reg;
 
   reg                 p3_valid_reg;
   reg                 p3_killed_reg;
@@ -207,6 +239,11 @@ module dmsc_tag_check #(
   reg                 p3_probe_reg;
   reg [    HOSTS-1:0] p3_live_reg;
   reg                 p3_evict_claim_reg;
+  reg                 p3_maint_reg;
+  reg                 p3_forget_reg;
+  reg                 p3_scan_reg;
+  reg                 p3_poison_reg;
+  reg                 p3_failed_reg;
 
   reg                 p4_valid_reg;
   reg                 p4_evict_claim_reg;
@@ -239,6 +276,11 @@ module dmsc_tag_check #(
       p2_probe_reg        <= p1_probe;
       p2_live_reg         <= p1_live;
       p2_evict_claim_reg  <= p1_evict_claim;
+      p2_maint_reg        <= p1_maint;
+      p2_forget_reg       <= p1_forget;
+      p2_scan_reg         <= p1_scan;
+      p2_poison_reg       <= p1_poison;
+      p2_failed_reg       <= p1_failed;
     end
   end
 
@@ -302,6 +344,11 @@ module dmsc_tag_check #(
       p3_probe_reg                  <= p2_probe_reg;
       p3_live_reg                   <= p2_live_reg;
       p3_evict_claim_reg            <= p2_evict_claim_reg;
+      p3_maint_reg                  <= p2_maint_reg;
+      p3_forget_reg                 <= p2_forget_reg;
+      p3_scan_reg                   <= p2_scan_reg;
+      p3_poison_reg                 <= p2_poison_reg;
+      p3_failed_reg                 <= p2_failed_reg;
       p3_cache_match_reg            <= arr_cache_match;
       p3_cache_valid_reg            <= arr_cache_valid;
       p3_cache_state_reg            <= arr_cache_state;
@@ -387,6 +434,53 @@ module dmsc_tag_check #(
   wire [                    3:0] ecc_type;
   wire [                    3:0] ecc_way;
 
+  // Decision of the request pass, before the maintenance decision takes over.
+  wire                           base_replay;
+  wire                           base_rerun;
+  wire [              HOSTS-1:0] base_targets;
+  wire                           base_snoop_data;
+  wire                           base_broadcast;
+  wire                           base_fill;
+  wire                           base_read_data;
+  wire                           base_write_data;
+  wire                           base_rsp_valid;
+  wire                           base_ack;
+  wire                           base_record_valid;
+  wire [             DWAY_W-1:0] base_record_way;
+  wire                           base_pending_valid;
+  wire                           base_evict_alloc;
+  wire                           base_defer;
+  wire                           base_probe_start;
+  wire                           base_cache_write;
+  wire [CACHE_WAYS*LSTATE_W-1:0] base_cache_state_row;
+  wire [  CACHE_WAYS*CTAG_W-1:0] base_cache_tag_row;
+  wire [         CACHE_WAYS-1:0] base_cache_keep;
+  wire [  CACHE_WAYS*RRPV_W-1:0] base_rrpv_row;
+  wire                           base_dir_row_write;
+  wire [  DIR_WAYS*DSTATE_W-1:0] base_dir_state_row;
+  wire [ DIR_WAYS*POINTER_W-1:0] base_dir_pointers_row;
+  wire [    DIR_WAYS*DTAG_W-1:0] base_dir_tag_row;
+  wire [           DIR_WAYS-1:0] base_dir_keep;
+  wire                           base_cmd_valid;
+  wire [             CWAY_W-1:0] base_cmd_way;
+  wire                           base_ctx_read;
+  wire                           base_ctx_victim;
+  wire [               LA_W-1:0] base_ctx_victim_la;
+  wire                           base_ctx_update;
+  wire                           base_ctx_around;
+  wire                           base_bypass_ok;
+  wire                           base_uses_victim;
+  wire                           base_hit_event;
+  wire                           base_miss_event;
+  wire                           base_evict_event;
+  wire [                    3:0] base_ecc_type;
+  wire                           base_way_reserve;
+  wire                           p3_owner;
+  wire                           p3_poison;
+  wire                           scan_retry;
+  wire [          SCAN_WAYS-1:0] scan_ways;
+  wire [     SCAN_WAYS*LA_W-1:0] scan_la;
+
   dmsc_tag_decide #(
       .HOSTS     (HOSTS),
       .POINTERS  (POINTERS),
@@ -431,60 +525,182 @@ module dmsc_tag_check #(
       .dir_tag_corrected     (p3_dir_tag_corrected_reg),
       .dir_recorded          (p3_dir_recorded_reg),
       .dir_held              (p3_dir_held_reg),
-      .replay                (replay),
-      .rerun                 (rerun),
-      .targets               (targets),
-      .snoop_data            (snoop_data),
-      .broadcast             (broadcast),
-      .fill                  (fill),
-      .read_data             (read_data),
+      .replay                (base_replay),
+      .rerun                 (base_rerun),
+      .targets               (base_targets),
+      .snoop_data            (base_snoop_data),
+      .broadcast             (base_broadcast),
+      .fill                  (base_fill),
+      .read_data             (base_read_data),
       .grant                 (grant),
-      .rsp_valid             (rsp_valid),
+      .rsp_valid             (base_rsp_valid),
       .rsp_op                (rsp_op),
       .rsp_after             (rsp_after),
-      .write_data            (write_data),
+      .write_data            (base_write_data),
       .write_feed            (write_feed),
       .write_merge           (write_merge),
-      .ack                   (ack),
-      .record_valid          (record_valid),
-      .record_way            (record_way),
-      .pending_valid         (pending_valid),
+      .ack                   (base_ack),
+      .record_valid          (base_record_valid),
+      .record_way            (base_record_way),
+      .pending_valid         (base_pending_valid),
       .pending_way           (pending_way),
-      .evict_alloc           (evict_alloc),
+      .evict_alloc           (base_evict_alloc),
       .evict_defer           (evict_defer),
       .evict_way             (evict_way),
-      .defer                 (defer),
-      .probe_start           (probe_start),
-      .reserve               (way_reserve),
+      .defer                 (base_defer),
+      .probe_start           (base_probe_start),
+      .reserve               (base_way_reserve),
       .reserve_way           (reserve_way),
       .evict_la              (evict_la),
       .evict_targets         (evict_targets),
       .evict_broadcast       (evict_broadcast),
-      .cache_write           (cache_write),
-      .cache_state_row       (cache_state_row),
-      .cache_tag_row         (cache_tag_row),
-      .cache_keep            (cache_keep),
-      .rrpv_row              (rrpv_row),
-      .dir_row_write         (dir_row_write),
-      .dir_state_row         (dir_state_row),
-      .dir_pointers_row      (dir_pointers_row),
-      .dir_tag_row           (dir_tag_row),
-      .dir_keep              (dir_keep),
-      .cmd_valid             (cmd_valid),
-      .cmd_way               (cmd_way),
-      .ctx_read              (ctx_read),
-      .ctx_victim            (ctx_victim),
-      .ctx_victim_la         (ctx_victim_la),
-      .ctx_update            (ctx_update),
-      .ctx_around            (ctx_around),
+      .cache_write           (base_cache_write),
+      .cache_state_row       (base_cache_state_row),
+      .cache_tag_row         (base_cache_tag_row),
+      .cache_keep            (base_cache_keep),
+      .rrpv_row              (base_rrpv_row),
+      .dir_row_write         (base_dir_row_write),
+      .dir_state_row         (base_dir_state_row),
+      .dir_pointers_row      (base_dir_pointers_row),
+      .dir_tag_row           (base_dir_tag_row),
+      .dir_keep              (base_dir_keep),
+      .cmd_valid             (base_cmd_valid),
+      .cmd_way               (base_cmd_way),
+      .ctx_read              (base_ctx_read),
+      .ctx_victim            (base_ctx_victim),
+      .ctx_victim_la         (base_ctx_victim_la),
+      .ctx_update            (base_ctx_update),
+      .ctx_around            (base_ctx_around),
       .ctx_dirty             (ctx_dirty),
-      .bypass_ok             (bypass_ok),
-      .uses_victim           (uses_victim),
-      .hit_event             (hit_event),
-      .miss_event            (miss_event),
-      .evict_event           (evict_event),
-      .ecc_type              (ecc_type),
+      .bypass_ok             (base_bypass_ok),
+      .uses_victim           (base_uses_victim),
+      .hit_event             (base_hit_event),
+      .miss_event            (base_miss_event),
+      .evict_event           (base_evict_event),
+      .ecc_type              (base_ecc_type),
       .ecc_way               (ecc_way)
+  );
+
+  dmsc_tag_decide_maint #(
+      .HOSTS     (HOSTS),
+      .POINTERS  (POINTERS),
+      .CACHE_WAYS(CACHE_WAYS),
+      .CACHE_SETS(CACHE_SETS),
+      .DIR_WAYS  (DIR_WAYS),
+      .DIR_SETS  (DIR_SETS)
+  ) u_decide_maint (
+      .mode_op              (maint_op),
+      .mode_cache           (maint_cache),
+      .mode_host            (maint_host),
+      .mode_start_la        (maint_start_la),
+      .mode_end_la          (maint_end_la),
+      .host_enable          (host_enable),
+      .maint                (p3_maint_reg),
+      .scan                 (p3_scan_reg),
+      .forget               (p3_forget_reg),
+      .request              ((p3_kind_reg == KIND_FIRST_PASS) & ~p3_maint_reg & ~p3_evict_reg),
+      .requester            (p3_host_reg),
+      .la                   (p3_la_reg),
+      .cache_match          (p3_cache_match_reg),
+      .cache_state          (p3_cache_state_reg),
+      .cache_tag            (p3_cache_tag_reg),
+      .cache_single         (p3_cache_single_reg),
+      .cache_tag_double     (p3_cache_tag_double_reg),
+      .cache_state_double   (p3_cache_state_double_reg),
+      .rrpv                 (p3_rrpv_reg),
+      .cache_pending        (p3_cache_pending_reg),
+      .dir_match            (p3_dir_match_reg),
+      .dir_state            (p3_dir_state_reg),
+      .dir_pointers         (p3_dir_pointers_reg),
+      .dir_tag              (p3_dir_tag_reg),
+      .dir_single           (p3_dir_single_reg),
+      .dir_tag_double       (p3_dir_tag_double_reg),
+      .dir_state_double     (p3_dir_state_double_reg),
+      .base_replay          (base_replay),
+      .base_rerun           (base_rerun),
+      .base_targets         (base_targets),
+      .base_snoop_data      (base_snoop_data),
+      .base_broadcast       (base_broadcast),
+      .base_fill            (base_fill),
+      .base_read_data       (base_read_data),
+      .base_write_data      (base_write_data),
+      .base_rsp_valid       (base_rsp_valid),
+      .base_ack             (base_ack),
+      .base_record_valid    (base_record_valid),
+      .base_record_way      (base_record_way),
+      .base_pending_valid   (base_pending_valid),
+      .base_evict_alloc     (base_evict_alloc),
+      .base_defer           (base_defer),
+      .base_probe_start     (base_probe_start),
+      .base_cache_write     (base_cache_write),
+      .base_cache_state_row (base_cache_state_row),
+      .base_cache_tag_row   (base_cache_tag_row),
+      .base_cache_keep      (base_cache_keep),
+      .base_rrpv_row        (base_rrpv_row),
+      .base_dir_row_write   (base_dir_row_write),
+      .base_dir_state_row   (base_dir_state_row),
+      .base_dir_pointers_row(base_dir_pointers_row),
+      .base_dir_tag_row     (base_dir_tag_row),
+      .base_dir_keep        (base_dir_keep),
+      .base_cmd_valid       (base_cmd_valid),
+      .base_cmd_way         (base_cmd_way),
+      .base_ctx_read        (base_ctx_read),
+      .base_ctx_victim      (base_ctx_victim),
+      .base_ctx_victim_la   (base_ctx_victim_la),
+      .base_ctx_update      (base_ctx_update),
+      .base_ctx_around      (base_ctx_around),
+      .base_bypass_ok       (base_bypass_ok),
+      .base_uses_victim     (base_uses_victim),
+      .base_hit_event       (base_hit_event),
+      .base_miss_event      (base_miss_event),
+      .base_evict_event     (base_evict_event),
+      .base_ecc_type        (base_ecc_type),
+      .base_reserve         (base_way_reserve),
+      .replay               (replay),
+      .rerun                (rerun),
+      .targets              (targets),
+      .snoop_data           (snoop_data),
+      .broadcast            (broadcast),
+      .fill                 (fill),
+      .read_data            (read_data),
+      .write_data           (write_data),
+      .rsp_valid            (rsp_valid),
+      .ack                  (ack),
+      .record_valid         (record_valid),
+      .record_way           (record_way),
+      .pending_valid        (pending_valid),
+      .evict_alloc          (evict_alloc),
+      .defer                (defer),
+      .probe_start          (probe_start),
+      .cache_write          (cache_write),
+      .cache_state_row      (cache_state_row),
+      .cache_tag_row        (cache_tag_row),
+      .cache_keep           (cache_keep),
+      .rrpv_row             (rrpv_row),
+      .dir_row_write        (dir_row_write),
+      .dir_state_row        (dir_state_row),
+      .dir_pointers_row     (dir_pointers_row),
+      .dir_tag_row          (dir_tag_row),
+      .dir_keep             (dir_keep),
+      .cmd_valid            (cmd_valid),
+      .cmd_way              (cmd_way),
+      .ctx_read             (ctx_read),
+      .ctx_victim           (ctx_victim),
+      .ctx_victim_la        (ctx_victim_la),
+      .ctx_update           (ctx_update),
+      .ctx_around           (ctx_around),
+      .bypass_ok            (bypass_ok),
+      .uses_victim          (uses_victim),
+      .hit_event            (hit_event),
+      .miss_event           (miss_event),
+      .evict_event          (evict_event),
+      .ecc_type             (ecc_type),
+      .reserve              (way_reserve),
+      .poison               (p3_poison),
+      .owner                (p3_owner),
+      .scan_retry           (scan_retry),
+      .scan_ways            (scan_ways),
+      .scan_la              (scan_la)
   );
 
   // The victim search starts one way further after each directory eviction.
@@ -549,6 +765,14 @@ module dmsc_tag_check #(
   reg [                    3:0] p4_ecc_type_reg;
   reg [                    3:0] p4_ecc_way_reg;
   reg [                    7:0] p4_syndrome_reg;
+  reg                           p4_scan_reg;
+  reg                           p4_scan_retry_reg;
+  reg [          SCAN_WAYS-1:0] p4_scan_ways_reg;
+  reg [     SCAN_WAYS*LA_W-1:0] p4_scan_la_reg;
+  reg                           p4_owner_reg;
+  reg                           p4_dec_poison_reg;
+  reg                           p4_poison_reg;
+  reg                           p4_failed_reg;
   reg                           p4_write_cache_reg;
   reg                           p4_write_dir_reg;
   reg [             CSET_W-1:0] p4_cache_set_reg;
@@ -621,6 +845,14 @@ module dmsc_tag_check #(
       p4_ecc_type_reg        <= ecc_type;
       p4_ecc_way_reg         <= ecc_way;
       p4_syndrome_reg        <= p3_syndrome_reg;
+      p4_scan_reg            <= p3_scan_reg;
+      p4_scan_retry_reg      <= scan_retry;
+      p4_scan_ways_reg       <= scan_ways;
+      p4_scan_la_reg         <= scan_la;
+      p4_owner_reg           <= p3_owner;
+      p4_dec_poison_reg      <= p3_poison;
+      p4_poison_reg          <= p3_poison_reg;
+      p4_failed_reg          <= p3_failed_reg;
       p4_write_cache_reg     <= cache_write;
       p4_write_dir_reg       <= dir_row_write;
       p4_cache_set_reg       <= p3_cache_set;
@@ -643,7 +875,8 @@ module dmsc_tag_check #(
   end
 
   // P4 DECISION
-  assign dec_valid          = p4_valid_reg;
+  // A scan belongs to no tracker, so its result goes to the walker only.
+  assign dec_valid          = p4_valid_reg & ~p4_scan_reg;
   assign dec_tracker        = p4_tracker_reg;
   assign dec_kind           = p4_kind_reg;
   assign dec_replay         = p4_replay_reg;
@@ -722,5 +955,17 @@ module dmsc_tag_check #(
   assign p4_ecc_type        = p4_ecc_type_reg;
   assign p4_ecc_way         = p4_ecc_way_reg;
   assign p4_syndrome        = p4_syndrome_reg;
+  assign p4_scan            = p4_scan_reg;
+  assign p4_poison          = p4_poison_reg;
+  assign p4_failed          = p4_failed_reg;
+
+  // MAINTENANCE RESULTS
+  assign dec_owner          = p4_owner_reg;
+  assign dec_poison         = p4_dec_poison_reg & ~p4_replay_reg;
+  assign m_scan_valid       = p4_valid_reg & p4_scan_reg;
+  assign m_scan_retry       = p4_scan_retry_reg;
+  assign m_scan_set         = p4_la_reg[SCAN_SET_W-1:0];
+  assign m_scan_ways        = p4_scan_ways_reg;
+  assign m_scan_la          = p4_scan_la_reg;
 
 endmodule

@@ -48,6 +48,9 @@ module dmsc_tag_data #(
     input [                   3:0] p4_ecc_type,
     input [                   3:0] p4_ecc_way,
     input [                   7:0] p4_syndrome,
+    input                          p4_scan,
+    input                          p4_poison,
+    input                          p4_failed,
 
     // P5 AND P6 STATE
     output p5_valid,
@@ -224,6 +227,9 @@ module dmsc_tag_data #(
   reg                 p5_merge_reg;
   reg                 p5_dirty_reg;
   reg                 p5_bypass_ok_reg;
+  reg                 p5_scan_reg;
+  reg                 p5_poison_reg;
+  reg                 p5_failed_reg;
   reg [TRACKER_W-1:0] p6_tracker_reg;
   reg [     LA_W-1:0] p6_la_reg;
   reg [   CWAY_W-1:0] p6_way_reg;
@@ -234,6 +240,9 @@ module dmsc_tag_data #(
   reg                 p6_merge_reg;
   reg                 p6_dirty_reg;
   reg                 p6_bypass_ok_reg;
+  reg                 p6_scan_reg;
+  reg                 p6_poison_reg;
+  reg                 p6_failed_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -261,6 +270,9 @@ module dmsc_tag_data #(
       p5_merge_reg     <= p4_ctx_merge;
       p5_dirty_reg     <= p4_ctx_dirty;
       p5_bypass_ok_reg <= p4_bypass_ok;
+      p5_scan_reg      <= p4_scan;
+      p5_poison_reg    <= p4_poison;
+      p5_failed_reg    <= p4_failed;
     end
     if (p5_valid_reg) begin
       p6_tracker_reg   <= p5_tracker_reg;
@@ -273,6 +285,9 @@ module dmsc_tag_data #(
       p6_merge_reg     <= p5_merge_reg;
       p6_dirty_reg     <= p5_dirty_reg;
       p6_bypass_ok_reg <= p5_bypass_ok_reg;
+      p6_scan_reg      <= p5_scan_reg;
+      p6_poison_reg    <= p5_poison_reg;
+      p6_failed_reg    <= p5_failed_reg;
     end
   end
 
@@ -309,13 +324,14 @@ module dmsc_tag_data #(
   // takes a refetch pass that invalidates the way and reads the line from memory.
   wire refetch_now = p6_valid_reg & p6_read_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
 
-  assign p6_done_valid = p6_valid_reg;
+  assign p6_done_valid = p6_valid_reg & ~p6_scan_reg;
   assign p6_done_tracker = p6_tracker_reg;
   assign p6_data_valid = p6_valid_reg & p6_read_reg & ~refetch_now;
   assign p6_refetch = refetch_now;
   assign p6_bypass = p6_bypass_ok_reg & ~refetch_now;
   assign p6_data = s_rd_data;
-  assign p6_poison = array_poison;
+  // A read of a line whose write to memory failed returns every word poisoned.
+  assign p6_poison = array_poison | {WORDS{p6_failed_reg}};
 
   assign m_victim_valid = p6_valid_reg & (p6_victim_reg | p6_around_reg);
   assign m_victim_la = p6_around_reg ? p6_la_reg : p6_victim_la_reg;
@@ -328,7 +344,8 @@ module dmsc_tag_data #(
   assign m_bwq_way = p6_way_reg;
   assign m_bwq_tag = p6_tracker_reg;
   assign m_bwq_data = merged_data;
-  assign m_bwq_poison = merged_poison;
+  // A line whose dirty data was lost to a removed host is written with every word poisoned.
+  assign m_bwq_poison = p6_poison_reg ? {WORDS{1'b1}} : merged_poison;
 
   // EVENTS
   assign event_hit = p4_valid & p4_hit_event;

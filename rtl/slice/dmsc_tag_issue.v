@@ -8,6 +8,7 @@ module dmsc_tag_issue #(
     parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
     parameter TRACKERS       = `DMSC_CFG_TRACKERS,
     parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
+    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS,
     parameter TAG_BANKS      = `DMSC_CFG_TAG_BANKS,
     parameter VICTIM_LINES   = `DMSC_CFG_VICTIM_LINES,
     parameter BWQ_SLOTS      = 8
@@ -30,13 +31,15 @@ module dmsc_tag_issue #(
     input                                          s_cont_merge,
     input                                          s_cont_refetch,
     input                                          s_cont_probe,
+    input                                          s_cont_poison,
+    input                                          s_cont_forget,
     input  [                            HOSTS-1:0] s_cont_live,
 
     // MAINTENANCE SHARE
     input                         s_maint_valid,
     output                        s_maint_ready,
+    input                         s_maint_scan,
     input  [$clog2(TRACKERS)-1:0] s_maint_tracker,
-    input  [  `DMSC_REQ_OP_W-1:0] s_maint_op,
     input  [      `DMSC_LA_W-1:0] s_maint_la,
 
     // NEW REQUESTS
@@ -87,7 +90,11 @@ module dmsc_tag_issue #(
     output                                         p1_refetch,
     output                                         p1_probe,
     output [                            HOSTS-1:0] p1_live,
-    output                                         p1_evict_claim
+    output                                         p1_evict_claim,
+    output                                         p1_maint,
+    output                                         p1_forget,
+    output                                         p1_scan,
+    output                                         p1_poison
 );
 
   // WIDTHS
@@ -106,6 +113,7 @@ module dmsc_tag_issue #(
   localparam BWQ_W = $clog2(BWQ_SLOTS + 1);
   localparam KIND_FIRST = 1'b0;
   localparam KIND_UPDATE = 1'b1;
+  localparam MAINT_BASE = TRACKERS - MAINT_TRACKERS;
 
   // Banks are taken from the low set bits, and every set is in bank 0 of a single bank.
   function [BANK_IW-1:0] bank_of;
@@ -131,6 +139,10 @@ module dmsc_tag_issue #(
   reg                  p1_probe_reg;
   reg  [    HOSTS-1:0] p1_live_reg;
   reg                  p1_evict_claim_reg;
+  reg                  p1_maint_reg;  // first pass of maintenance, a scan included
+  reg                  p1_forget_reg;  // a removed requester leaves the entry
+  reg                  p1_scan_reg;
+  reg                  p1_poison_reg;
 
   wire [   CSET_W-1:0] p1_cache_set = p1_la_reg[CSET_W-1:0];
   wire [   DSET_W-1:0] p1_dir_set = p1_la_reg[DSET_W-1:0];
@@ -186,10 +198,12 @@ module dmsc_tag_issue #(
   reg [1:0] maint_starve_reg;
   wire maint_turn = (maint_starve_reg == 2'd3);
 
+  // Maintenance passes never allocate an eviction tracker, so they claim none.
+  wire cont_maint = (s_cont_tracker >= MAINT_BASE[TRACKER_W-1:0]);
   wire cont_resources = victim_ok & ((s_cont_kind == KIND_UPDATE) ? bwq_ok :
-      (s_cont_evict | evict_ok));
+      (s_cont_evict | cont_maint | s_cont_forget | evict_ok));
   wire new_resources = victim_ok & evict_ok;
-  wire maint_resources = victim_ok & evict_ok;
+  wire maint_resources = victim_ok;
   wire cont_go = init_done & s_cont_valid & cont_resources & ~conflict(
       s_cont_la[CSET_W-1:0], s_cont_la[DSET_W-1:0]
   );
@@ -247,35 +261,44 @@ module dmsc_tag_issue #(
   always @(posedge clk) begin
     if (issue) begin
       if (pick_cont) begin
-        p1_kind_reg         <= s_cont_kind;
-        p1_tracker_reg      <= s_cont_tracker;
-        p1_op_reg           <= s_cont_op;
-        p1_evict_reg        <= s_cont_evict;
-        p1_host_reg         <= s_cont_host;
-        p1_la_reg           <= s_cont_la;
-        p1_new_reg          <= 1'b0;
+        p1_kind_reg <= s_cont_kind;
+        p1_tracker_reg <= s_cont_tracker;
+        p1_op_reg <= s_cont_op;
+        p1_evict_reg <= s_cont_evict;
+        p1_host_reg <= s_cont_host;
+        p1_la_reg <= s_cont_la;
+        p1_new_reg <= 1'b0;
         p1_record_valid_reg <= s_cont_record_valid;
-        p1_record_way_reg   <= s_cont_record_way;
-        p1_merge_reg        <= s_cont_merge;
-        p1_refetch_reg      <= s_cont_refetch;
-        p1_probe_reg        <= s_cont_probe;
-        p1_live_reg         <= s_cont_live;
-        p1_evict_claim_reg  <= (s_cont_kind == KIND_FIRST) & ~s_cont_evict;
+        p1_record_way_reg <= s_cont_record_way;
+        p1_merge_reg <= s_cont_merge;
+        p1_refetch_reg <= s_cont_refetch;
+        p1_probe_reg <= s_cont_probe;
+        p1_live_reg <= s_cont_live;
+        p1_evict_claim_reg  <= (s_cont_kind == KIND_FIRST) & ~s_cont_evict & ~cont_maint &
+            ~s_cont_forget;
+        p1_maint_reg <= (s_cont_kind == KIND_FIRST) & (cont_maint | s_cont_forget);
+        p1_forget_reg <= (s_cont_kind == KIND_FIRST) & s_cont_forget;
+        p1_scan_reg <= 1'b0;
+        p1_poison_reg <= s_cont_poison;
       end else if (pick_maint) begin
         p1_kind_reg         <= KIND_FIRST;
         p1_tracker_reg      <= s_maint_tracker;
-        p1_op_reg           <= s_maint_op;
+        p1_op_reg           <= `DMSC_REQ_READ_ONCE;
         p1_evict_reg        <= 1'b0;
         p1_host_reg         <= {HOST_W{1'b0}};
         p1_la_reg           <= s_maint_la;
-        p1_new_reg          <= 1'b1;
+        p1_new_reg          <= ~s_maint_scan;
+        p1_maint_reg        <= 1'b1;
+        p1_forget_reg       <= 1'b0;
+        p1_scan_reg         <= s_maint_scan;
+        p1_poison_reg       <= 1'b0;
         p1_record_valid_reg <= 1'b0;
         p1_record_way_reg   <= {DWAY_W{1'b0}};
         p1_merge_reg        <= 1'b0;
         p1_refetch_reg      <= 1'b0;
         p1_probe_reg        <= 1'b0;
         p1_live_reg         <= {HOSTS{1'b0}};
-        p1_evict_claim_reg  <= 1'b1;
+        p1_evict_claim_reg  <= 1'b0;
       end else begin
         p1_kind_reg         <= KIND_FIRST;
         p1_tracker_reg      <= s_new_tracker;
@@ -291,6 +314,10 @@ module dmsc_tag_issue #(
         p1_probe_reg        <= 1'b0;
         p1_live_reg         <= {HOSTS{1'b0}};
         p1_evict_claim_reg  <= 1'b1;
+        p1_maint_reg        <= 1'b0;
+        p1_forget_reg       <= 1'b0;
+        p1_scan_reg         <= 1'b0;
+        p1_poison_reg       <= 1'b0;
       end
     end
   end
@@ -310,5 +337,9 @@ module dmsc_tag_issue #(
   assign p1_probe        = p1_probe_reg;
   assign p1_live         = p1_live_reg;
   assign p1_evict_claim  = p1_evict_claim_reg;
+  assign p1_maint        = p1_maint_reg;
+  assign p1_forget       = p1_forget_reg;
+  assign p1_scan         = p1_scan_reg;
+  assign p1_poison       = p1_poison_reg;
 
 endmodule

@@ -22,27 +22,42 @@ module dmsc_tag_pipe #(
     output             init_done,
 
     // CONTINUATIONS
-    input                                          s_cont_valid,
-    output                                         s_cont_ready,
-    input  [                 $clog2(TRACKERS)-1:0] s_cont_tracker,
-    input                                          s_cont_kind,
-    input  [                   `DMSC_REQ_OP_W-1:0] s_cont_op,
-    input                                          s_cont_evict,
-    input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_cont_host,
-    input  [                       `DMSC_LA_W-1:0] s_cont_la,
-    input                                          s_cont_record_valid,
-    input  [                 $clog2(DIR_WAYS)-1:0] s_cont_record_way,
-    input                                          s_cont_merge,
-    input                                          s_cont_refetch,
-    input                                          s_cont_probe,
-    input  [                            HOSTS-1:0] s_cont_live,
+    input s_cont_valid,
+    output s_cont_ready,
+    input [$clog2(TRACKERS)-1:0] s_cont_tracker,
+    input s_cont_kind,
+    input [`DMSC_REQ_OP_W-1:0] s_cont_op,
+    input s_cont_evict,
+    input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_cont_host,
+    input [`DMSC_LA_W-1:0] s_cont_la,
+    input s_cont_record_valid,
+    input [$clog2(DIR_WAYS)-1:0] s_cont_record_way,
+    input s_cont_merge,
+    input s_cont_refetch,
+    input s_cont_probe,
+    input s_cont_poison,
+    input s_cont_forget,
+    input [HOSTS-1:0] s_cont_live,
+    input p1_failed,  // the line's last write failed
 
     // MAINTENANCE SHARE
-    input                         s_maint_valid,
-    output                        s_maint_ready,
-    input  [$clog2(TRACKERS)-1:0] s_maint_tracker,
-    input  [  `DMSC_REQ_OP_W-1:0] s_maint_op,
-    input  [      `DMSC_LA_W-1:0] s_maint_la,
+    input                                          s_maint_valid,
+    output                                         s_maint_ready,
+    input                                          s_maint_scan,
+    input  [                 $clog2(TRACKERS)-1:0] s_maint_tracker,
+    input  [                       `DMSC_LA_W-1:0] s_maint_la,
+    input  [                 `DMSC_MAINT_OP_W-1:0] maint_op,
+    input                                          maint_cache,
+    input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] maint_host,
+    input  [                       `DMSC_LA_W-1:0] maint_start_la,
+    input  [                       `DMSC_LA_W-1:0] maint_end_la,
+
+    // SCAN RESULTS AT P4
+    output                                                                         m_scan_valid,
+    output                                                                         m_scan_retry,
+    output [((CACHE_SETS > DIR_SETS) ? $clog2(CACHE_SETS) : $clog2(DIR_SETS))-1:0] m_scan_set,
+    output [                ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)-1:0] m_scan_ways,
+    output [     ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)*`DMSC_LA_W-1:0] m_scan_la,
 
     // NEW REQUESTS
     input                                          s_new_valid,
@@ -98,6 +113,8 @@ module dmsc_tag_pipe #(
     output                          dec_probe,
     output                          dec_reserve,
     output [  $clog2(DIR_WAYS)-1:0] dec_reserve_way,
+    output                          dec_owner,
+    output                          dec_poison,
 
     // EVICTION TRACKER ALLOCATION AT P4
     output                        evict_alloc_valid,
@@ -203,6 +220,13 @@ module dmsc_tag_pipe #(
   wire                           p1_probe;
   wire [              HOSTS-1:0] p1_live;
   wire                           p1_evict_claim;
+  wire                           p1_maint;
+  wire                           p1_forget;
+  wire                           p1_scan;
+  wire                           p1_poison;
+  wire                           p4_scan;
+  wire                           p4_poison;
+  wire                           p4_failed;
 
   wire                           p2_valid;
   wire [               LA_W-1:0] p2_la;
@@ -294,6 +318,7 @@ module dmsc_tag_pipe #(
       .DIR_SETS      (DIR_SETS),
       .TRACKERS      (TRACKERS),
       .EVICT_TRACKERS(EVICT_TRACKERS),
+      .MAINT_TRACKERS(MAINT_TRACKERS),
       .TAG_BANKS     (TAG_BANKS),
       .VICTIM_LINES  (VICTIM_LINES),
       .BWQ_SLOTS     (BWQ_SLOTS)
@@ -314,11 +339,13 @@ module dmsc_tag_pipe #(
       .s_cont_merge       (s_cont_merge),
       .s_cont_refetch     (s_cont_refetch),
       .s_cont_probe       (s_cont_probe),
+      .s_cont_poison      (s_cont_poison),
+      .s_cont_forget      (s_cont_forget),
       .s_cont_live        (s_cont_live),
       .s_maint_valid      (s_maint_valid),
       .s_maint_ready      (s_maint_ready),
+      .s_maint_scan       (s_maint_scan),
       .s_maint_tracker    (s_maint_tracker),
-      .s_maint_op         (s_maint_op),
       .s_maint_la         (s_maint_la),
       .s_new_valid        (s_new_valid),
       .s_new_ready        (s_new_ready),
@@ -361,7 +388,11 @@ module dmsc_tag_pipe #(
       .p1_refetch         (p1_refetch),
       .p1_probe           (p1_probe),
       .p1_live            (p1_live),
-      .p1_evict_claim     (p1_evict_claim)
+      .p1_evict_claim     (p1_evict_claim),
+      .p1_maint           (p1_maint),
+      .p1_forget          (p1_forget),
+      .p1_scan            (p1_scan),
+      .p1_poison          (p1_poison)
   );
 
   // TAG ARRAYS
@@ -445,6 +476,16 @@ module dmsc_tag_pipe #(
       .p1_probe                  (p1_probe),
       .p1_live                   (p1_live),
       .p1_evict_claim            (p1_evict_claim),
+      .p1_maint                  (p1_maint),
+      .p1_forget                 (p1_forget),
+      .p1_scan                   (p1_scan),
+      .p1_poison                 (p1_poison),
+      .p1_failed                 (p1_failed),
+      .maint_op                  (maint_op),
+      .maint_cache               (maint_cache),
+      .maint_host                (maint_host),
+      .maint_start_la            (maint_start_la),
+      .maint_end_la              (maint_end_la),
       .arr_cache_match           (arr_cache_match),
       .arr_cache_valid           (arr_cache_valid),
       .arr_cache_state           (arr_cache_state),
@@ -509,6 +550,13 @@ module dmsc_tag_pipe #(
       .dec_probe                 (dec_probe),
       .dec_reserve               (dec_reserve),
       .dec_reserve_way           (dec_reserve_way),
+      .dec_owner                 (dec_owner),
+      .dec_poison                (dec_poison),
+      .m_scan_valid              (m_scan_valid),
+      .m_scan_retry              (m_scan_retry),
+      .m_scan_set                (m_scan_set),
+      .m_scan_ways               (m_scan_ways),
+      .m_scan_la                 (m_scan_la),
       .write_cache               (write_cache),
       .write_dir                 (write_dir),
       .write_cache_set           (write_cache_set),
@@ -552,7 +600,10 @@ module dmsc_tag_pipe #(
       .p4_evict_event            (p4_evict_event),
       .p4_ecc_type               (p4_ecc_type),
       .p4_ecc_way                (p4_ecc_way),
-      .p4_syndrome               (p4_syndrome)
+      .p4_syndrome               (p4_syndrome),
+      .p4_scan                   (p4_scan),
+      .p4_poison                 (p4_poison),
+      .p4_failed                 (p4_failed)
   );
 
   // P4 TO P6 DATA STAGE
@@ -600,6 +651,9 @@ module dmsc_tag_pipe #(
       .p4_ecc_type          (p4_ecc_type),
       .p4_ecc_way           (p4_ecc_way),
       .p4_syndrome          (p4_syndrome),
+      .p4_scan              (p4_scan),
+      .p4_poison            (p4_poison),
+      .p4_failed            (p4_failed),
       .p5_valid             (p5_valid),
       .p5_update            (p5_update),
       .p6_valid             (p6_valid),

@@ -41,6 +41,21 @@ module dmsc_tracker #(
     input                          s_snprsp_data,
     input                          s_snprsp_removed,
 
+    // MAINTENANCE TRACKERS
+    input                         maint_alloc_valid,
+    input  [$clog2(TRACKERS)-1:0] maint_alloc_index,
+    input  [      `DMSC_LA_W-1:0] maint_alloc_la,
+    input                         maint_issue,
+    input  [$clog2(TRACKERS)-1:0] maint_issue_tracker,
+    output [  MAINT_TRACKERS-1:0] maint_free,
+    output [        TRACKERS-1:0] tracker_busy,
+
+    // HOST REMOVAL
+    input                       close_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [`DMSC_HOST_ID_W-1:0] close_host,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // HOST DATA BEAT CHECK
     input                           beat_head_valid,
     input  [   `DMSC_HOST_ID_W-1:0] beat_head_host,
@@ -84,6 +99,8 @@ module dmsc_tracker #(
     output                                         m_cont_merge,
     output                                         m_cont_refetch,
     output                                         m_cont_probe,
+    output                                         m_cont_poison,
+    output                                         m_cont_forget,
     output [                            HOSTS-1:0] m_cont_live,
 
     // ADDRESS COMPARE, P1 TO P2
@@ -126,6 +143,8 @@ module dmsc_tracker #(
     input                           dec_probe,
     input                           dec_reserve,
     input  [  $clog2(DIR_WAYS)-1:0] dec_reserve_way,
+    input                           dec_owner,
+    input                           dec_poison,
     input                           evict_alloc_valid,
     input  [  $clog2(TRACKERS)-1:0] evict_alloc_index,
     input  [        `DMSC_LA_W-1:0] evict_alloc_la,
@@ -173,6 +192,7 @@ module dmsc_tracker #(
   localparam TRACKER_W = $clog2(TRACKERS);
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
   localparam REQUEST_W = (REQUEST_POOL > 1) ? $clog2(REQUEST_POOL) : 1;
+  localparam MAINT_BASE = TRACKERS - MAINT_TRACKERS;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
@@ -185,10 +205,7 @@ module dmsc_tracker #(
   localparam KIND_UPDATE = 1'b1;
 
   // ENTRY STATE
-  // Maintenance entries and the state below are read by the checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [TRACKERS-1:0] valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   // Read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TRACKERS-1:0] is_new;
@@ -202,6 +219,8 @@ module dmsc_tracker #(
   wire [TRACKERS-1:0] merge;
   wire [TRACKERS-1:0] refetch;
   wire [TRACKERS-1:0] probe;
+  wire [TRACKERS-1:0] poison;
+  wire [TRACKERS-1:0] forget;
   wire [TRACKERS*HOSTS-1:0] live;
   wire [TRACKERS-1:0] hold_valid;
   wire [TRACKERS-1:0] wait_reserve;
@@ -316,7 +335,8 @@ module dmsc_tracker #(
   assign m_cont_tracker = cand_reg;
   assign m_cont_kind = cand_update ? KIND_UPDATE : KIND_FIRST;
   assign m_cont_op = op[cand_reg*OP_W+:OP_W];
-  assign m_cont_evict = (cand_reg >= REQUEST_POOL[TRACKER_W-1:0]);
+  assign m_cont_evict = (cand_reg >= REQUEST_POOL[TRACKER_W-1:0]) &
+      (cand_reg < MAINT_BASE[TRACKER_W-1:0]);
   assign m_cont_host = host[cand_reg*HOST_W+:HOST_W];
   assign m_cont_la = la[cand_reg*LA_W+:LA_W];
   // A deferred eviction passes its held way in place of a record.
@@ -326,6 +346,8 @@ module dmsc_tracker #(
   assign m_cont_merge = merge[cand_reg];
   assign m_cont_refetch = refetch[cand_reg];
   assign m_cont_probe = probe[cand_reg];
+  assign m_cont_poison = poison[cand_reg];
+  assign m_cont_forget = forget[cand_reg];
   assign m_cont_live = live[cand_reg*HOSTS+:HOSTS];
 
   // ADDRESS COMPARE
@@ -455,10 +477,12 @@ module dmsc_tracker #(
     for (index = 0; index < TRACKERS; index = index + 1) begin : g_entry
       localparam [TRACKER_W-1:0] ID = index;
       localparam IS_EVICT = (index >= REQUEST_POOL) && (index < REQUEST_POOL + EVICT_TRACKERS);
+      localparam IS_MAINT = (index >= MAINT_BASE);
       wire [TRACKER_W-1:0] prev = prev_index[index*TRACKER_W+:TRACKER_W];
       wire order_here = order_valid & (order_tracker == ID);
       wire handoff_here = complete[order_predecessor];
       wire alloc_here = IS_EVICT ? (evict_alloc_valid & (evict_alloc_index == ID)) :
+          IS_MAINT ? (maint_alloc_valid & (maint_alloc_index == ID)) :
           (request_accept & (request_index == ID) & (index < REQUEST_POOL));
       // A request that waits on a deferred eviction wakes when that tracker reserves the way.
       wire reserve_here = dec_valid & dec_reserve & (dec_tracker == prev);
@@ -476,12 +500,13 @@ module dmsc_tracker #(
           .clk(clk),
           .rst(rst),
           .alloc(alloc_here),
-          .alloc_op(IS_EVICT ? `DMSC_REQ_READ_OWN : s_req_op),
+          .alloc_op(IS_EVICT ? `DMSC_REQ_READ_OWN : IS_MAINT ? `DMSC_REQ_READ_ONCE : s_req_op),
           .alloc_host(s_req_host[HOST_W-1:0]),
           .alloc_rid(s_req_rid),
-          .alloc_la(IS_EVICT ? evict_alloc_la : s_req_la),
+          .alloc_la(IS_EVICT ? evict_alloc_la : IS_MAINT ? maint_alloc_la : s_req_la),
           .alloc_targets(evict_alloc_targets),
-          .issue((m_new_ready & (new_head == ID)) | (m_cont_ready & (cand_reg == ID))),
+          .issue((m_new_ready & (new_head == ID)) | (m_cont_ready & (cand_reg == ID)) |
+                 (maint_issue & (maint_issue_tracker == ID))),
           .order(order_here),
           .order_join(order_join),
           .handoff(handoff_here),
@@ -522,15 +547,21 @@ module dmsc_tracker #(
           .alloc_way(evict_alloc_way),
           .dec_defer(dec_defer),
           .dec_probe(dec_probe),
+          .dec_owner(dec_owner),
+          .dec_poison(dec_poison),
           .snoop_shared(s_snprsp_shared),
           .defer_prev(evict_alloc_index),
           .snoop_response(s_snprsp_valid & snoop_ok & (snoop_index == ID)),
           .snoop_host(s_snprsp_host[HOST_W-1:0]),
           .snoop_data_follows(snoop_data_follows),
+          .snoop_removed(s_snprsp_removed),
           .beat(beat_taken & (beat_index == ID)),
           .beat_kind(beat_head_kind),
           .beat_index(beat_head_beat),
           .ack(s_ack_valid & ack_ok & (ack_index == ID)),
+          .close_host(close_valid & valid[index] & ~IS_EVICT & ~IS_MAINT &
+                      (host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
+          .close_data(close_valid & (data_host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
           .fill_done(fill_taken & (fill_index == ID)),
           .bank_push         ((fill_taken & fill_to_cache & (fill_index == ID)) |
                               (update_pushed & (update_pushed_index == ID))),
@@ -552,6 +583,8 @@ module dmsc_tracker #(
           .merge(merge[index]),
           .refetch(refetch[index]),
           .probe(probe[index]),
+          .poison(poison[index]),
+          .forget(forget[index]),
           .live(live[index*HOSTS+:HOSTS]),
           .hold_valid(hold_valid[index]),
           .hold_way(hold_way[index*DWAY_W+:DWAY_W]),
@@ -585,6 +618,8 @@ module dmsc_tracker #(
   endgenerate
 
   assign evict_free   = ~valid[REQUEST_POOL+:EVICT_TRACKERS];
+  assign maint_free   = ~valid[MAINT_BASE+:MAINT_TRACKERS];
+  assign tracker_busy = valid;
   assign tracker_host = host;
   assign tracker_way  = pending_way;
 

@@ -52,6 +52,8 @@ module dmsc_tracker_entry #(
     input [$clog2(CACHE_WAYS)-1:0] dec_pending_way,
     input                          dec_defer,
     input                          dec_probe,
+    input                          dec_owner,
+    input                          dec_poison,
     input [  $clog2(TRACKERS)-1:0] defer_prev,
     input                          p6_done,
     input                          p6_data,
@@ -68,10 +70,15 @@ module dmsc_tracker_entry #(
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] snoop_host,
     input                                         snoop_data_follows,
     input                                         snoop_shared,
+    input                                         snoop_removed,
     input                                         beat,
     input                                         beat_kind,
     input                                         beat_index,
     input                                         ack,
+
+    // HOST REMOVAL
+    input close_host,  // the requester is removed
+    input close_data,  // the host that promised snoop data is removed
 
     // MEMORY AND CACHE WRITES
     input fill_done,
@@ -98,6 +105,8 @@ module dmsc_tracker_entry #(
     output                                         merge,
     output                                         refetch,
     output                                         probe,
+    output                                         poison,
+    output                                         forget,
     output [                            HOSTS-1:0] live,
     output                                         hold_valid,
     output [                 $clog2(DIR_WAYS)-1:0] hold_way,
@@ -166,6 +175,9 @@ module dmsc_tracker_entry #(
   reg refetch_reg;  // clean line with a data error, read again from memory
   reg probe_reg;  // overflow probe out, its result pass still to come
   reg [HOSTS-1:0] live_reg;  // probed hosts that answered shared
+  reg poison_reg;  // the line lost its dirty data to a removed host
+  reg forget_reg;  // a removed requester's CompAck never came, so its entry is undone
+  reg owner_reg;  // the snoop targets hold the line exclusive
 
   // SNOOPS
   reg [HOSTS-1:0] targets_reg;
@@ -224,6 +236,15 @@ module dmsc_tracker_entry #(
       (~rsp_after_reg | (settled & ~update_reg & ~in_pipe_reg));
   assign feed_ready = valid_reg & feed_reg & ~in_pipe_reg;
 
+  // LOST DATA
+  // A CompAck from a removed requester is taken as given. Write data or promised snoop data
+  // that will never come, a removed owner's answer, and a removed host's owned line leave the
+  // line poisoned by an update pass.
+  wire close_write = close_host & write_reg;
+  wire close_snoop_data = close_data & snoop_data_reg & ~snoop_beats_done;
+  wire poison_now = (dec & ~dec_replay & dec_poison) |
+      (snoop_response & snoop_bit & snoop_removed & owner_reg) | close_write | close_snoop_data;
+
   // CONTROL STATE
   always @(posedge clk) begin
     if (rst) begin
@@ -242,6 +263,9 @@ module dmsc_tracker_entry #(
       merge_reg         <= 1'b0;
       refetch_reg       <= 1'b0;
       probe_reg         <= 1'b0;
+      poison_reg        <= 1'b0;
+      forget_reg        <= 1'b0;
+      owner_reg         <= 1'b0;
       targets_reg       <= {HOSTS{1'b0}};
       snoop_data_reg    <= 1'b0;
       snoop_beats_reg   <= 2'b00;
@@ -281,6 +305,9 @@ module dmsc_tracker_entry #(
         merge_reg         <= 1'b0;
         refetch_reg       <= 1'b0;
         probe_reg         <= 1'b0;
+        poison_reg        <= 1'b0;
+        forget_reg        <= 1'b0;
+        owner_reg         <= 1'b0;
         targets_reg       <= ((EVICT != 0) && !defer_alloc) ? alloc_targets : {HOSTS{1'b0}};
         snoop_data_reg    <= 1'b0;
         snoop_beats_reg   <= 2'b00;
@@ -311,6 +338,8 @@ module dmsc_tracker_entry #(
         wait_reserve_reg  <= 1'b0;
         pending_valid_reg <= 1'b0;
         dirty_reg         <= 1'b0;
+        poison_reg        <= 1'b0;
+        forget_reg        <= 1'b0;
       end else begin
         // ORDERING
         if (issue) in_pipe_reg <= 1'b1;
@@ -340,9 +369,13 @@ module dmsc_tracker_entry #(
             probe_reg   <= probe_reg & dec_replay;
           end else begin
             first_reg <= dec_replay | dec_rerun;
+            if (!dec_replay) forget_reg <= 1'b0;
           end
           if (!dec_replay) begin
-            if (dec_snoop_targets != {HOSTS{1'b0}}) targets_reg <= dec_snoop_targets;
+            if (dec_snoop_targets != {HOSTS{1'b0}}) begin
+              targets_reg <= dec_snoop_targets;
+              owner_reg   <= dec_owner;
+            end
             if (dec_fill) begin
               fill_reg       <= 1'b1;
               fill_cache_reg <= dec_pending_valid;
@@ -446,6 +479,25 @@ module dmsc_tracker_entry #(
         end
         if (rsp_delivered) rsp_leaving_reg <= 1'b0;
         if (ack) ack_reg <= 1'b0;
+
+        // WAITS ON A REMOVED HOST
+        // A CompAck that never comes is taken as given, and a pass takes the requester out
+        // of the entry again, so the request ends without a directory change.
+        if (close_host && ack_reg) begin
+          ack_reg    <= 1'b0;
+          forget_reg <= 1'b1;
+          first_reg  <= 1'b1;
+        end
+        if (close_write) write_reg <= 1'b0;
+        if (close_snoop_data) begin
+          snoop_data_reg  <= 1'b0;
+          snoop_beats_reg <= 2'b00;
+        end
+        if (poison_now) begin
+          poison_reg <= 1'b1;
+          update_reg <= 1'b1;
+          merge_reg  <= 1'b0;
+        end
       end
     end
   end
@@ -488,6 +540,8 @@ module dmsc_tracker_entry #(
   assign merge             = merge_reg;
   assign refetch           = refetch_reg;
   assign probe             = probe_reg;
+  assign poison            = poison_reg;
+  assign forget            = forget_reg;
   assign live              = live_reg;
   assign hold_valid        = hold_valid_reg;
   assign hold_way          = hold_way_reg;

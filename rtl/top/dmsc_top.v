@@ -109,17 +109,14 @@ module dmsc_top #(
 
   // MESSAGE WIDTHS BETWEEN PORTS AND SLICES
   localparam ACK_W = `DMSC_HOST_ID_W + `DMSC_TRACKER_ID_W;
-  localparam SNPRSP_W = `DMSC_HOST_ID_W + `DMSC_TRACKER_ID_W + 2;
+  localparam SNPRSP_W = `DMSC_HOST_ID_W + `DMSC_TRACKER_ID_W + 3;
   localparam WDAT_W = `DMSC_HOST_ID_W + `DMSC_TRACKER_ID_W + 2 + `DMSC_BEAT_WORDS +
       `DMSC_BEAT_MASK_W + `DMSC_BEAT_W;
   localparam LINE_W = `DMSC_RID_W + `DMSC_HOME_ID_W + `DMSC_STATE_W + `DMSC_LINE_WORDS +
       `DMSC_LINE_W;
 
-  // Host removal is not driven yet, so every port stays unfenced.
-  localparam [HOSTS-1:0] FENCE = {HOSTS{1'b0}};
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam EVENT_COUNT_W = HOST_W + 1;
-  localparam [2:0] MAINT_RELEASE_FAILED = 3'd5;
 
   // SLICE STATUS AND CONFIGURATION
   wire [                     SLICES-1:0] slice_init_done;
@@ -240,8 +237,23 @@ module dmsc_top #(
   wire [  MEM_PORTS*`DMSC_MEM_TAG_W-1:0] port_resp_tag;
   wire [                  MEM_PORTS-1:0] port_resp_error;
 
-  // FAILED-WRITE RELEASE
+  // MAINTENANCE
   wire                                   release_failed;
+  wire [                      HOSTS-1:0] maint_fence;
+  wire [                      HOSTS-1:0] port_fence;
+  wire [                      HOSTS-1:0] port_drained;
+  wire [                      HOSTS-1:0] router_holds;
+  wire                                   close_valid;
+  wire [            `DMSC_HOST_ID_W-1:0] close_host;
+  wire [           `DMSC_MAINT_OP_W-1:0] walk_op;
+  wire [            `DMSC_HOST_ID_W-1:0] walk_host;
+  wire [                 `DMSC_LA_W-1:0] walk_start_la;
+  wire [                 `DMSC_LA_W-1:0] walk_end_la;
+  wire                                   walk_start;
+  wire                                   walk_cache;
+  wire [                     SLICES-1:0] walk_done;
+  wire                                   drain_start;
+  wire [                     SLICES-1:0] drain_done;
 
   // EVENTS AND ERRORS
   wire [                     SLICES-1:0] event_hit;
@@ -274,6 +286,7 @@ module dmsc_top #(
       wire [`DMSC_TRACKER_ID_W-1:0] snprsp_tracker;
       wire                          snprsp_shared;
       wire                          snprsp_data;
+      wire                          snprsp_removed;
       wire [`DMSC_TRACKER_ID_W-1:0] wdat_tracker;
       wire                          wdat_beat;
       wire                          wdat_kind;
@@ -293,7 +306,7 @@ module dmsc_top #(
           .clk             (clk),
           .rst             (rst),
           .init_done       (init_done),
-          .fence           (FENCE[host]),
+          .fence           (port_fence[host]),
           .s_req_valid     (s_req_valid[host]),
           .s_req_msg       (s_req_msg[host*`DMSC_REQ_W+:`DMSC_REQ_W]),
           .s_req_credit    (s_req_credit[host]),
@@ -328,6 +341,7 @@ module dmsc_top #(
           .m_snprsp_tracker(snprsp_tracker),
           .m_snprsp_shared (snprsp_shared),
           .m_snprsp_data   (snprsp_data),
+          .m_snprsp_removed(snprsp_removed),
           .m_wdat_valid    (wdat_valid[host]),
           .m_wdat_ready    (wdat_ready[host]),
           .m_wdat_slice    (wdat_slice[host*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
@@ -352,13 +366,17 @@ module dmsc_top #(
           .s_line_data     (line[LINE_W-`DMSC_LINE_W+:`DMSC_LINE_W]),
           .error_valid     (host_error_valid[host]),
           .error_cause     (host_error_cause[host*4+:4]),
+          .ingress_drained (port_drained[host]),
           .error_la        (host_error_la[host*`DMSC_LA_W+:`DMSC_LA_W])
       );
 
       assign ack_payload[host*ACK_W+:ACK_W] = {ack_tracker, HOST_ID};
       assign snprsp_payload[host*SNPRSP_W+:SNPRSP_W] = {
-        snprsp_data, snprsp_shared, snprsp_tracker, HOST_ID
+        snprsp_removed, snprsp_data, snprsp_shared, snprsp_tracker, HOST_ID
       };
+
+      // A port is fenced from the removal's start, and stays fenced while its host is off.
+      assign port_fence[host] = maint_fence[host] | ~host_enable[host];
       assign wdat_payload[host*WDAT_W+:WDAT_W] = {
         wdat_data, wdat_mask, wdat_poison, wdat_kind, wdat_beat, wdat_tracker, HOST_ID
       };
@@ -550,9 +568,9 @@ module dmsc_top #(
           .s_snprsp_valid       (slice_snprsp_valid[slice]),
           .s_snprsp_host        (snprsp[0+:`DMSC_HOST_ID_W]),
           .s_snprsp_tracker     (snprsp[`DMSC_HOST_ID_W+:`DMSC_TRACKER_ID_W]),
-          .s_snprsp_shared      (snprsp[SNPRSP_W-2]),
-          .s_snprsp_data        (snprsp[SNPRSP_W-1]),
-          .s_snprsp_removed     (1'b0),
+          .s_snprsp_shared      (snprsp[SNPRSP_W-3]),
+          .s_snprsp_data        (snprsp[SNPRSP_W-2]),
+          .s_snprsp_removed     (snprsp[SNPRSP_W-1]),
           .s_dat_valid          (slice_wdat_valid[slice]),
           .s_dat_ready          (slice_wdat_ready[slice]),
           .s_dat_host           (wdat[0+:`DMSC_HOST_ID_W]),
@@ -604,6 +622,17 @@ module dmsc_top #(
           .host_enable          (host_enable),
           .init_done            (slice_init_done[slice]),
           .release_failed       (release_failed),
+          .maint_op             (walk_op),
+          .maint_host           (walk_host),
+          .maint_start_la       (walk_start_la),
+          .maint_end_la         (walk_end_la),
+          .walk_start           (walk_start),
+          .walk_cache           (walk_cache),
+          .walk_done            (walk_done[slice]),
+          .drain_start          (drain_start),
+          .drain_done           (drain_done[slice]),
+          .close_valid          (close_valid),
+          .close_host           (close_host),
           .event_hit            (event_hit[slice]),
           .event_miss           (event_miss[slice]),
           .event_snoop          (event_snoop[slice*EVENT_COUNT_W+:EVENT_COUNT_W]),
@@ -768,33 +797,70 @@ module dmsc_top #(
     end
   endgenerate
 
-  // REGISTERS
-  // The maintenance engine is not instantiated yet, so only the release of failed writes is
-  // answered, and the other commands go nowhere.
-  wire                        maint_start;
-  wire [                 2:0] maint_op;
-  // verilator lint_off UNUSEDSIGNAL
-  wire [`DMSC_APB_DATA_W-1:0] scrub_interval;
-  wire [ `DMSC_HOST_ID_W-1:0] maint_host;
-  wire [      `DMSC_LA_W-1:0] maint_start_la;
-  wire [      `DMSC_LA_W-1:0] maint_end_la;
-  // verilator lint_on UNUSEDSIGNAL
+  // ROUTER OCCUPANCY BY HOST
+  // A removal waits until no request of its host sits in a router output register.
+  reg [HOSTS-1:0] router_holds_any;
+  integer router_slice;
 
-  // FAILED-WRITE RELEASE
-  // Every slice clears its failed-write table in the cycle of the start pulse, so the command
-  // is done in the next cycle without ever showing busy.
-  reg                         maint_done_reg;
-
-  assign release_failed = maint_start & (maint_op == MAINT_RELEASE_FAILED);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      maint_done_reg <= 1'b0;
-    end else begin
-      maint_done_reg <= release_failed;
+  always @* begin
+    router_holds_any = {HOSTS{1'b0}};
+    for (router_slice = 0; router_slice < SLICES; router_slice = router_slice + 1) begin
+      if (slice_req_valid[router_slice]) begin
+        router_holds_any = router_holds_any | ({{(HOSTS - 1) {1'b0}}, 1'b1} <<
+            slice_req_host[router_slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W]);
+      end
     end
   end
 
+  assign router_holds = router_holds_any;
+
+  // MAINTENANCE ENGINE
+  wire                        maint_start;
+  wire [`DMSC_MAINT_OP_W-1:0] maint_op;
+  wire [`DMSC_APB_DATA_W-1:0] scrub_interval;
+  wire                        scrub_interval_write;
+  wire [ `DMSC_HOST_ID_W-1:0] maint_host;
+  wire [      `DMSC_LA_W-1:0] maint_start_la;
+  wire [      `DMSC_LA_W-1:0] maint_end_la;
+  wire                        maint_busy;
+  wire                        maint_done;
+  wire                        maint_error;
+
+  dmsc_maint #(
+      .HOSTS (HOSTS),
+      .SLICES(SLICES)
+  ) u_maint (
+      .clk                 (clk),
+      .rst                 (rst),
+      .maint_start         (maint_start),
+      .maint_op            (maint_op),
+      .maint_host          (maint_host),
+      .maint_start_la      (maint_start_la),
+      .maint_end_la        (maint_end_la),
+      .maint_busy          (maint_busy),
+      .maint_done          (maint_done),
+      .maint_error         (maint_error),
+      .scrub_interval      (scrub_interval),
+      .scrub_interval_write(scrub_interval_write),
+      .write_error         (|port_error_write),
+      .fence               (maint_fence),
+      .port_drained        (port_drained),
+      .router_holds        (router_holds),
+      .close_valid         (close_valid),
+      .close_host          (close_host),
+      .release_failed      (release_failed),
+      .walk_op             (walk_op),
+      .walk_host           (walk_host),
+      .walk_start_la       (walk_start_la),
+      .walk_end_la         (walk_end_la),
+      .walk_start          (walk_start),
+      .walk_cache          (walk_cache),
+      .walk_done           (walk_done),
+      .drain_start         (drain_start),
+      .drain_done          (drain_done)
+  );
+
+  // REGISTERS
   dmsc_regs #(
       .HOSTS         (HOSTS),
       .POINTERS      (POINTERS),
@@ -823,15 +889,17 @@ module dmsc_top #(
       .irq                  (irq),
       .host_enable          (host_enable),
       .scrub_interval       (scrub_interval),
+      .scrub_interval_write (scrub_interval_write),
       .init_done            (slice_init_done),
       .maint_start          (maint_start),
       .maint_op             (maint_op),
       .maint_host           (maint_host),
       .maint_start_la       (maint_start_la),
       .maint_end_la         (maint_end_la),
-      .maint_busy           (1'b0),
-      .maint_done           (maint_done_reg),
-      .maint_error          (1'b0),
+      .maint_busy           (maint_busy),
+      .maint_done           (maint_done),
+      .maint_error          (maint_error),
+      .maint_fence          (maint_fence),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_snoop          (event_snoop),

@@ -59,6 +59,11 @@ module tb;
   logic                 error_read;
   logic                 error_write;
   logic [         41:0] error_la;
+  logic [WRITE_TABLE-1:0] write_busy;
+  // Hits are not part of this test, so the hit lookup is left idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hit_failed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dmsc_mem_req #(
       .TRACKERS     (TRACKERS),
@@ -107,7 +112,10 @@ module tb;
       .release_all     (release_all),
       .error_read      (error_read),
       .error_write     (error_write),
-      .error_la        (error_la)
+      .error_la        (error_la),
+      .write_busy      (write_busy),
+      .hit_la          (42'd0),
+      .hit_failed      (hit_failed)
   );
 
   // MEMORY MODEL
@@ -702,6 +710,7 @@ module tb;
         int'(dut.table_credit_reg) != WRITE_TABLE) begin
       $fatal(1, "reservations not returned");
     end
+    if (write_busy != '0) $fatal(1, "writes still shown outstanding after every response");
 
     // BLOCKED READ DOES NOT STALL OTHERS
     // A read waits behind an unanswered write while a read of another address goes out.

@@ -62,6 +62,9 @@ module tb_host_port #(
   wire  [             7:0] m_snprsp_tracker;
   wire                     m_snprsp_shared;
   wire                     m_snprsp_data;
+  // The port is never fenced here, so it never answers for its host.
+  wire                     m_snprsp_removed;
+  wire                     ingress_drained;
   wire                     m_wdat_valid;
   logic                    m_wdat_ready;
   wire  [             3:0] m_wdat_slice;
@@ -134,6 +137,8 @@ module tb_host_port #(
       .m_snprsp_tracker(m_snprsp_tracker),
       .m_snprsp_shared (m_snprsp_shared),
       .m_snprsp_data   (m_snprsp_data),
+      .m_snprsp_removed(m_snprsp_removed),
+      .ingress_drained (ingress_drained),
       .m_wdat_valid    (m_wdat_valid),
       .m_wdat_ready    (m_wdat_ready),
       .m_wdat_slice    (m_wdat_slice),
@@ -318,6 +323,7 @@ module tb_host_port #(
 
   // OUTPUT CHECKS AT THE NEGATIVE EDGE
   task automatic check_host_side();
+    if (m_snprsp_removed) $fatal(1, "tb_host_port: removed answer from a port never fenced");
     if (m_snp_valid) begin
       logic [11:0] home;
       owed_t answer;
@@ -965,6 +971,9 @@ module tb_host_port #(
       $fatal(1, "tb_host_port: fastest request %0d cycles, fastest line %0d cycles", fastest_route,
              fastest_line);
     end
+
+    // Every response and data beat has left the ingress queues by now.
+    if (!ingress_drained) $fatal(1, "tb_host_port: ingress not drained at the end");
 
     // Sending without a credit is a host fault that the bound checker rejects, so cause 6
     // is not provoked here.

@@ -122,6 +122,7 @@ module tb_maint #(
   genvar slice;
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      logic                      walk_phase;
       logic                      op_valid;
       logic                      op_ready;
       logic                      op_scan;
@@ -157,6 +158,7 @@ module tb_maint #(
           .walk_start   (walk_start),
           .walk_cache   (walk_cache),
           .walk_done    (walk_done[slice]),
+          .walk_phase   (walk_phase),
           .drain_start  (drain_start),
           .drain_done   (drain_done[slice]),
           .m_op_valid   (op_valid),
@@ -201,6 +203,7 @@ module tb_maint #(
 
           // SCAN RESULT
           scan_valid  <= pipe_valid[PIPE_DEPTH-2];
+          if (op_valid && walk_phase != in_cache_walk) error("walk phase differs from the walk");
           if (pipe_valid[PIPE_DEPTH-2]) begin
             automatic int set = int'(pipe_set[PIPE_DEPTH-2]);
             automatic int phase = int'(in_cache_walk);

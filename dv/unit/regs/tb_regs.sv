@@ -51,6 +51,8 @@ module tb_regs #(
   logic                      maint_busy;
   logic                      maint_done;
   logic                      maint_error;
+  logic [         HOSTS-1:0] maint_fence;
+  logic                      scrub_interval_write;
   logic [        SLICES-1:0] event_hit;
   logic [        SLICES-1:0] event_miss;
   logic [     SLICES*CW-1:0] event_snoop;
@@ -99,6 +101,7 @@ module tb_regs #(
       .irq                  (irq),
       .host_enable          (host_enable),
       .scrub_interval       (scrub_interval),
+      .scrub_interval_write (scrub_interval_write),
       .init_done            (init_done),
       .maint_start          (maint_start),
       .maint_op             (maint_op),
@@ -108,6 +111,7 @@ module tb_regs #(
       .maint_busy           (maint_busy),
       .maint_done           (maint_done),
       .maint_error          (maint_error),
+      .maint_fence          (maint_fence),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_snoop          (event_snoop),
@@ -154,6 +158,9 @@ module tb_regs #(
 
   // configuration
   logic [63:0] model_host_enable;
+  logic [63:0] model_fence;  // removal in progress, as the test's engine drives it
+  logic [HOSTS-1:0] fence_next;  // raised by the engine in the cycle after the start
+  bit expect_scrub_write;
   logic [31:0] model_scrub;
   logic [41:0] model_start_la;
   logic [41:0] model_end_la;
@@ -190,6 +197,8 @@ module tb_regs #(
 
   function automatic void model_reset();
     model_host_enable = '0;
+    model_fence = '0;
+    expect_scrub_write = 0;
     for (int host = 0; host < HOSTS; host++) model_host_enable[host] = 1'b1;
     model_scrub = '0;
     model_start_la = '0;
@@ -297,14 +306,17 @@ module tb_regs #(
     for (int host = 0; host < HOSTS; host++) enable_mask[host] = 1'b1;
     case (address)
       12'h020: begin
-        model_host_enable[31:0] = merge(model_host_enable[31:0], data, strobe);
-        model_host_enable &= enable_mask;
+        model_host_enable[31:0] |= merge(model_host_enable[31:0], data, strobe);
+        model_host_enable &= enable_mask & ~model_fence;
       end
       12'h024: begin
-        model_host_enable[63:32] = merge(model_host_enable[63:32], data, strobe);
-        model_host_enable &= enable_mask;
+        model_host_enable[63:32] |= merge(model_host_enable[63:32], data, strobe);
+        model_host_enable &= enable_mask & ~model_fence;
       end
-      12'h028: model_scrub = merge(model_scrub, data, strobe);
+      12'h028: begin
+        model_scrub = merge(model_scrub, data, strobe);
+        expect_scrub_write = 1;
+      end
       12'h030: begin
         logic [2:0] op = data[2:0] & {3{strobe[0]}};
         logic [5:0] host = data[13:8] & {6{strobe[1]}};
@@ -444,6 +456,8 @@ module tb_regs #(
 
   // The test's own maintenance engine, busy for a while after each start.
   task automatic drive_engine();
+    if (fence_next != '0) maint_fence = fence_next;
+    fence_next  = '0;
     maint_done  = 1'b0;
     maint_error = 1'b0;
     case (maint_phase)
@@ -459,6 +473,7 @@ module tb_regs #(
           maint_phase = 0;
           maint_busy  = 1'b0;
           maint_done  = 1'b1;
+          maint_fence = '0;
           maint_error = random_chance(30);
         end else maint_countdown--;
       end
@@ -519,12 +534,17 @@ module tb_regs #(
     logic [6:0] irq_set;
     bit overflow_event;
 
+    // the fence as the block sees it at this edge
+    model_fence = '0;
+    model_fence[HOSTS-1:0] = maint_fence;
+
     // outputs that show the state before this edge
     if (irq != |(model_irq_status & model_irq_enable)) begin
       $fatal(1, "tb_regs: irq %0b, status %h enable %h", irq, model_irq_status, model_irq_enable);
     end
     if (host_enable != model_host_enable[HOSTS-1:0]) $fatal(1, "tb_regs: host_enable");
     if (scrub_interval != model_scrub) $fatal(1, "tb_regs: scrub_interval");
+    expect_scrub_write = 0;
     if (maint_start != expect_start) $fatal(1, "tb_regs: maint_start %0b", maint_start);
     if (maint_start) begin
       if (maint_op != expect_op || maint_host != expect_host ||
@@ -533,6 +553,7 @@ module tb_regs #(
       end
       maint_phase = 1;
       maint_countdown = random_below(4);
+      if (maint_op == 3'd4) fence_next = HOSTS'(1) << maint_host;
     end
     expect_start = 0;
     if (!pready) $fatal(1, "tb_regs: wait state");
@@ -560,6 +581,11 @@ module tb_regs #(
       end
     end
 
+    model_host_enable &= ~model_fence;
+
+    // the scrub interval write shows in its access phase
+    if (scrub_interval_write != expect_scrub_write) $fatal(1, "tb_regs: scrub_interval_write");
+
     // maintenance status at this edge
     if (expect_start) begin
       model_pending = 1;
@@ -580,7 +606,7 @@ module tb_regs #(
       model_first_valid = 0;
       model_first = '{0, 0, 0};
       model_last = '{0, 0, 0};
-        model_severe_seen = 0;
+      model_severe_seen = 0;
     end else begin
       if (log_input.records.size() != 0) begin
         if (!model_first_valid) begin
@@ -660,6 +686,8 @@ module tb_regs #(
     penable = 1'b0;
     apb_phase = 0;
     maint_busy = 1'b0;
+    maint_fence = '0;
+    fence_next = '0;
     maint_phase = 0;
     model_reset();
   endtask
@@ -677,6 +705,8 @@ module tb_regs #(
     pstrb = '0;
     pprot = '0;
     maint_busy = 1'b0;
+    maint_fence = '0;
+    fence_next = '0;
     maint_done = 1'b0;
     maint_error = 1'b0;
     maint_phase = 0;

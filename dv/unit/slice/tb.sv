@@ -140,6 +140,9 @@ module tb;
   logic s_mwr_error = 0;
   logic [HOSTS-1:0] host_enable = {HOSTS{1'b1}};
   logic release_failed = 0;
+  // The slice test runs no maintenance, so the walker only has to stay idle.
+  logic walk_done;
+  logic drain_done;
   wire init_done;
   wire event_hit;
   wire event_miss;
@@ -226,6 +229,17 @@ module tb;
       .host_enable          (host_enable),
       .release_failed       (release_failed),
       .init_done            (init_done),
+      .maint_op             (3'd0),
+      .maint_host           (6'd0),
+      .maint_start_la       (42'd0),
+      .maint_end_la         (42'd0),
+      .walk_start           (1'b0),
+      .walk_cache           (1'b0),
+      .walk_done            (walk_done),
+      .drain_start          (1'b0),
+      .drain_done           (drain_done),
+      .close_valid          (1'b0),
+      .close_host           (6'd0),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_snoop          (event_snoop),
@@ -769,7 +783,7 @@ module tb;
       outstanding--;
     end else begin
       ack_queue.push_back('{6'(host), tracker, line,
-                            cycle + 1 + longint'(ack_hold) + longint'(pick(ack_delay + 1))});
+                          cycle + 1 + longint'(ack_hold) + longint'(pick(ack_delay + 1))});
       requests[host][rid].valid = 0;
       outstanding--;
     end
@@ -1364,8 +1378,8 @@ module tb;
     $display("chain joins %0d, wake-up hand-offs %0d, replayed passes %0d, deferred evictions %0d",
              count_joins, count_handoffs, count_replays, count_defers);
     $display("snoops sent %0d, counted %0d, broadcast %0d, back-invalidation %0d of %0d",
-             count_snoops_sent, count_snoop_events, count_broadcast_events,
-             count_back_invalidates, count_evict_snoops_sent);
+             count_snoops_sent, count_snoop_events, count_broadcast_events, count_back_invalidates,
+             count_evict_snoops_sent);
     if (count_snoop_events != count_snoops_sent) fail("snoop event count differs from snoops sent");
     if (count_back_invalidates != count_evict_snoops_sent)
       fail("back-invalidation count differs from eviction snoops sent");
