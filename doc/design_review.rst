@@ -165,3 +165,38 @@ Findings
      - none (test fault)
      - The test's model now follows the documented rules. The design was unchanged.
      - the directory unit test in all five variants
+   * - MT-1
+     - A flush writes dirty line X to memory and keeps it clean in the cache, and the write gets an error response. X goes into the failed-write table, but a later read hits the clean copy and returns it without poison.
+     - high
+     - The failed-write table is also looked up at P1 with the line of every pass, and a read that hits a line whose write failed returns every word poisoned.
+     - top-level test ``flush_range`` (write error during a flush)
+   * - MT-2
+     - A background scrub is running when software writes a command. Refusing it as busy would make a command fail for a reason software cannot see in ``MAINT_STATUS``.
+     - medium
+     - The command is accepted, shows busy, and starts when the scrub ends. The background scrub never shows busy or done.
+     - the maintenance unit test, which runs commands across background scrubs
+   * - MT-3
+     - A scan finds a directory entry with a correctable error, marks the set's ways from the uncorrected row, and the actions then run on lines that the corrected row does not hold.
+     - medium
+     - A scan that finds an error takes the request decision, which writes the corrected set, and the walker scans the set again instead of using the mask.
+     - the maintenance unit test (random retries), and ``scrub`` once the harness injects directory errors
+   * - MT-4
+     - The walker allocates a maintenance tracker in the cycle after another allocation, before the tracker shows busy, and hands the same tracker to two lines.
+     - high
+     - Trackers allocated in the previous cycle are masked from the free search.
+     - checker ``a_no_double_alloc`` and the maintenance unit test
+   * - MT-5
+     - Scan results arrive at P4 in a burst while the action queue is full, and a result has nowhere to go because nothing after P0 may stall.
+     - high
+     - The walker reserves a queue slot for every scan it issues, and a second scan of a set reuses the slot of the entry that asked for it.
+     - checker ``a_result_room`` and the maintenance unit test
+   * - MT-6
+     - A removed host owes the CompAck of a ReadOwn that has already named it owner. The removal walk then finds it as owner and poisons the line, although the request was to complete without a directory change.
+     - medium
+     - Closing the CompAck wait gives the tracker one more first pass that takes the requester out of the entry, so the walk no longer finds it.
+     - top-level test ``host_removal`` (the line owing a CompAck)
+   * - MT-7
+     - A directory eviction back-invalidates a removed host that owned the victim line, and the port answers removed. The eviction tracker does not know the host was owner, so the line keeps its old data without poison.
+     - medium
+     - None yet. The eviction allocation does not carry the victim's state to the tracker.
+     - not covered, listed in the known issues

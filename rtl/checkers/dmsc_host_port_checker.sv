@@ -63,8 +63,11 @@ module dmsc_host_port_checker #(
 
     // SNOOP TABLE
     input [SNOOP_TABLE-1:0] table_valid_reg,
-    input                   snoop_head_ready,
+    input                   snoop_send,
     input                   rsp_snoop_taken,
+    input                   removed_taken,
+    input                   removed_table,
+    input                   m_snprsp_removed,
     input                   snoop_owed,
 
     input       error_valid,
@@ -190,7 +193,8 @@ module dmsc_host_port_checker #(
     if (rst) begin
       outstanding <= 0;
     end else begin
-      outstanding <= outstanding + int'(snoop_head_ready) - int'(rsp_snoop_taken);
+      outstanding <= outstanding + int'(snoop_send) - int'(rsp_snoop_taken) -
+          int'(removed_taken && removed_table);
     end
   end
 
@@ -200,7 +204,16 @@ module dmsc_host_port_checker #(
   ) == outstanding && outstanding <= SNOOP_TABLE);
 
   a_snprsp_owed :
-  assert property (@(posedge clk) disable iff (rst) m_snprsp_valid |-> snoop_owed);
+  assert property (@(posedge clk) disable iff (rst) m_snprsp_valid && !m_snprsp_removed |->
+      snoop_owed);
+
+  // REMOVED HOST
+  // Only a fenced port answers for its host, and it sends the host nothing.
+  a_removed_fenced :
+  assert property (@(posedge clk) disable iff (rst) m_snprsp_removed |-> fence);
+
+  a_fenced_silent :
+  assert property (@(posedge clk) disable iff (rst) fence |-> !snoop_send);
 
   // DATA BEATS
   // Beat 1 follows beat 0 of the same line with no other data message between them.

@@ -205,6 +205,8 @@ module dmsc_slice #(
   wire [               TRACKER_W-1:0] maint_alloc_index;
   wire [                    LA_W-1:0] maint_alloc_la;
   wire [                TRACKERS-1:0] tracker_busy;
+  wire [                TRACKERS-1:0] tracker_poison;
+  wire [                   WORDS-1:0] send_poison;
   wire [             WRITE_TABLE-1:0] write_busy;
   wire                                p1_failed;
 
@@ -457,6 +459,7 @@ module dmsc_slice #(
       .maint_issue_tracker (maint_tracker),
       .maint_free          (maint_free),
       .tracker_busy        (tracker_busy),
+      .tracker_poison      (tracker_poison),
       .close_valid         (close_valid),
       .close_host          (close_host),
       .beat_head_valid     (beat_head_valid),
@@ -852,7 +855,7 @@ module dmsc_slice #(
       .m_dat_rid           (m_dat_rid),
       .m_dat_tracker       (m_dat_tracker),
       .m_dat_state         (m_dat_state),
-      .m_dat_poison        (m_dat_poison),
+      .m_dat_poison        (send_poison),
       .m_dat_data          (m_dat_data),
       .m_rsp_valid         (m_rsp_valid),
       .m_rsp_ready         (m_rsp_ready),
@@ -986,5 +989,8 @@ module dmsc_slice #(
   assign error_syndrome = (pipe_error_valid & ~memory_error) ? pipe_error_syndrome : 8'd0;
   assign error_set = (pipe_error_valid & ~memory_error) ? pipe_error_set : 16'd0;
   assign error_way = (pipe_error_valid & ~memory_error) ? pipe_error_way : 4'd0;
+
+  // A read whose owner was removed before sending its data leaves with every word poisoned.
+  assign m_dat_poison = send_poison | {WORDS{tracker_poison[m_dat_tracker[TRACKER_W-1:0]]}};
 
 endmodule

@@ -49,6 +49,7 @@ module dmsc_tracker #(
     input  [$clog2(TRACKERS)-1:0] maint_issue_tracker,
     output [  MAINT_TRACKERS-1:0] maint_free,
     output [        TRACKERS-1:0] tracker_busy,
+    output [        TRACKERS-1:0] tracker_poison,
 
     // HOST REMOVAL
     input                       close_valid,
@@ -617,10 +618,11 @@ module dmsc_tracker #(
     end
   endgenerate
 
-  assign evict_free   = ~valid[REQUEST_POOL+:EVICT_TRACKERS];
-  assign maint_free   = ~valid[MAINT_BASE+:MAINT_TRACKERS];
+  assign evict_free = ~valid[REQUEST_POOL+:EVICT_TRACKERS];
+  assign maint_free = ~valid[MAINT_BASE+:MAINT_TRACKERS];
   assign tracker_busy = valid;
+  assign tracker_poison = poison;
   assign tracker_host = host;
-  assign tracker_way  = pending_way;
+  assign tracker_way = pending_way;
 
 endmodule

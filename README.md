@@ -25,8 +25,7 @@ Duitama-MSC is a memory-side cache and coherent home agent for a pooled-memory a
 - Set-associative tags with SRRIP replacement, SECDED on tag and directory entries and on every 64-bit data word, and poison for uncorrectable dirty data.
 - 512-bit AXI4 memory ports with out-of-order returns, one write per line outstanding, and SLVERR, DECERR and write errors turned into poison.
 - APB registers with the parameters, host enable, error log, 48-bit counters and interrupts.
-
-The maintenance engine (range flush and invalidate, directory scrub, host removal) is specified but not built yet.
+- A maintenance engine with range flush and invalidate, directory scrub on command and by interval, and host removal with a port fence. Each slice walks its sets in parallel through a share of its pipeline while requests keep flowing, and line actions take their place in the line's order on their own trackers.
 
 The large build has 16 hosts, 8 slices of 4 MiB and 8 memory ports. The small build has 4 hosts, 2 slices of 1 MiB and 2 memory ports.
 
