@@ -41,6 +41,9 @@ Unit tests
    * - ``mem/*``
      - AXI master, memory crossbars
      - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash
+   * - ``maint``
+     - maintenance engine and walkers
+     - command phases and their order (directory walk, drain, cache walk, drain), every set scanned once per walk plus a second scan after an error, one action per wanted way on a maintenance tracker, drains against a snapshot of busy trackers and writes, the removal fence waits, background scrubs with commands held behind them, and write errors in ``MAINT_STATUS``, against a model of the slices at three sizes
    * - ``regs``
      - registers
      - every register against a model, counters, error log, interrupts
