@@ -63,7 +63,7 @@ module dmsc_host_port_checker #(
 
     // SNOOP TABLE
     input [SNOOP_TABLE-1:0] table_valid_reg,
-    input                   snoop_send,
+    input                   snoop_sent,
     input                   rsp_snoop_taken,
     input                   removed_taken,
     input                   removed_table,
@@ -193,7 +193,7 @@ module dmsc_host_port_checker #(
     if (rst) begin
       outstanding <= 0;
     end else begin
-      outstanding <= outstanding + int'(snoop_send) - int'(rsp_snoop_taken) -
+      outstanding <= outstanding + int'(snoop_sent) - int'(rsp_snoop_taken) -
           int'(removed_taken && removed_table);
     end
   end
@@ -213,7 +213,7 @@ module dmsc_host_port_checker #(
   assert property (@(posedge clk) disable iff (rst) m_snprsp_removed |-> fence);
 
   a_fenced_silent :
-  assert property (@(posedge clk) disable iff (rst) fence |-> !snoop_send);
+  assert property (@(posedge clk) disable iff (rst) fence |-> !snoop_sent);
 
   // DATA BEATS
   // Beat 1 follows beat 0 of the same line with no other data message between them.
