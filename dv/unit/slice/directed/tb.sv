@@ -140,6 +140,9 @@ module tb;
   logic s_mwr_error = 0;
   logic [HOSTS-1:0] host_enable = {HOSTS{1'b1}};
   logic release_failed = 0;
+  // The directed test runs no maintenance, so the walker only has to stay idle.
+  logic walk_done;
+  logic drain_done;
   wire init_done;
   wire event_hit;
   wire event_miss;
@@ -227,6 +230,17 @@ module tb;
       .host_enable          (host_enable),
       .release_failed       (release_failed),
       .init_done            (init_done),
+      .maint_op             (3'd0),
+      .maint_host           (6'd0),
+      .maint_start_la       (42'd0),
+      .maint_end_la         (42'd0),
+      .walk_start           (1'b0),
+      .walk_cache           (1'b0),
+      .walk_done            (walk_done),
+      .drain_start          (1'b0),
+      .drain_done           (drain_done),
+      .close_valid          (1'b0),
+      .close_host           (6'd0),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_snoop          (event_snoop),
