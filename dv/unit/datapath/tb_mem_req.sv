@@ -61,9 +61,7 @@ module tb;
   logic [         41:0] error_la;
   logic [WRITE_TABLE-1:0] write_busy;
   // Hits are not part of this test, so the hit lookup is left idle.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic hit_failed;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dmsc_mem_req #(
       .TRACKERS     (TRACKERS),
