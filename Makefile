@@ -25,6 +25,14 @@ MODEL_MK := dv/murphi/model.mk
 TEST_TIMEOUT ?= 600
 TEST_SEED ?= 1
 
+# COMPILER CACHE
+# Verilator's makefiles compile through ccache where it is installed. Most of a
+# model's files come out the same for a planted fault or a second test of the
+# same block, so those compile once per run.
+export OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+
 # BUILDS
 # Each build is chosen by a define. The layout build maps arrays to macros, so
 # its lint reads the macro models.
@@ -87,6 +95,20 @@ lint-assert-%: FORCE
 	@test -n "$(CHECKER_LISTS)" || { echo "FAIL  lint checkers $*: no checker list in rtl/checkers"; exit 1; }
 	$(call check,$(VERILATOR) --lint-only -Wall --assert --quiet --top-module $(TOP) $(FLAGS_$*) $(WAIVERS) -f $(RTL_LIST) $(addprefix -f ,$(CHECKER_LISTS)),$(BUILD)/lint/assert-$*.log,lint checkers $*)
 
+# A build with a top-level harness is verilated for its tests with the same
+# top, defines, waivers, checkers, --assert and -Wall, so its checker lint reads
+# that verilation's log instead of running the same work a second time.
+lower = $(shell echo $(1) | tr A-Z a-z)
+define harness_lint
+lint-assert-$(1): $(TB_OUT)/$(call lower,$(1))/verilate.status
+	@test -n "$(CHECKER_LISTS)" || { echo "FAIL  lint checkers $(1): no checker list in rtl/checkers"; exit 1; }
+	@if grep -qx ok $$< && ! grep -qi 'warning' $(TB_OUT)/$(call lower,$(1))/verilate.log; then \
+	  echo "ok    lint checkers $(1)"; \
+	else \
+	  cat $(TB_OUT)/$(call lower,$(1))/verilate.log; echo "FAIL  lint checkers $(1)"; exit 1; \
+	fi
+endef
+
 # ELABORATION BY SYNTHESIS
 elab:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(addprefix elab-,$(ELAB_BUILDS))
@@ -109,11 +131,13 @@ UNIT_TESTS := $(sort $(patsubst dv/unit/%,%,$(patsubst %/tb,%,$(UNIT_LISTS:.f=))
 unit_list = $(firstword $(wildcard dv/unit/$(1)/tb.f dv/unit/$(1).f))
 UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/unit/%/result)
 SIM_CONFIG := rtl/simulation.vlt
-SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique
+SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique \
+  --output-groups 2
 SIM_LISTS := $(wildcard $(RTL_LISTS)) $(CHECKER_LISTS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED)
 
-# Unit tests run for seconds, so their models are built for a short compile.
+# Unit tests run for seconds, so their models are built for a short compile,
+# in a few large files because the tests already build side by side.
 SIM_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # The model folder is kept between runs. Verilator skips a verilation whose
@@ -139,6 +163,7 @@ $(BUILD)/unit/%/result: FORCE
 # line per test and takes TOP_TESTS to run fewer.
 ifneq ($(wildcard $(TB_MK)),)
 include $(TB_MK)
+$(foreach build,$(BUILDS),$(if $(filter $(call lower,$(build)),$(TB_BUILDS)),$(eval $(call harness_lint,$(build)))))
 
 $(BUILD)/test/top.result: FORCE
 	@mkdir -p $(@D)

@@ -69,14 +69,30 @@ if [[ ! -s $out/rows.tsv ]]; then
   exit 0
 fi
 
+# COMPILER CACHE
+# Every copy compiles through the tree's own cache, so a mutant recompiles only
+# the files that its changed line reaches.
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+
 # BASELINE
-# Each named test first runs on an unchanged copy of the tree.
-rm -rf "$out/baseline" && mkdir -p "$out/baseline"
-tar --exclude=./build --exclude=./.git -cf - . | tar -C "$out/baseline" -xf -
-cut -f 9 "$out/rows.tsv" | grep -vx -- - | sort -u |
-  xargs -P "${JOBS:-$(nproc)}" -I {} timeout "$((2 * time_limit))" make -C "$out/baseline" \
-    --no-print-directory -s test-one TEST={} BUILD=build/{} TEST_TIMEOUT="$time_limit" 2> /dev/null |
-  grep -E '^(PASS|FAIL) ' > "$out/baseline.txt" || true
+# Each named test first runs unchanged in this tree, reusing the models that an
+# earlier make test built. Unit tests have a folder each and run side by side.
+# Top-level tests share their harness folders, so they run one after another.
+cut -f 9 "$out/rows.tsv" | grep -vx -- - | sort -u > "$out/tests.txt"
+export time_limit
+baseline() {
+  timeout "$((2 * time_limit))" make --no-print-directory -s test-one TEST="$1" \
+    TEST_TIMEOUT="$time_limit" 2> /dev/null
+}
+export -f baseline
+{
+  while read -r test; do
+    [[ -f dv/unit/$test/tb.f || -f dv/unit/$test.f ]] && echo "$test"
+  done < "$out/tests.txt" | xargs -P "${JOBS:-$(nproc)}" -I {} bash -c 'baseline "$@"' baseline {}
+  while read -r test; do
+    [[ -f dv/unit/$test/tb.f || -f dv/unit/$test.f ]] || baseline "$test"
+  done < "$out/tests.txt"
+} | grep -E '^(PASS|FAIL) ' > "$out/baseline.txt" || true
 
 # RUN
 export -f run_one
