@@ -131,8 +131,9 @@ UNIT_TESTS := $(sort $(patsubst dv/unit/%,%,$(patsubst %/tb,%,$(UNIT_LISTS:.f=))
 unit_list = $(firstword $(wildcard dv/unit/$(1)/tb.f dv/unit/$(1).f))
 UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/unit/%/result)
 SIM_CONFIG := rtl/simulation.vlt
+SIM_GROUPS ?= 2
 SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique \
-  --output-groups 2
+  --output-groups $(SIM_GROUPS)
 SIM_LISTS := $(wildcard $(RTL_LISTS)) $(CHECKER_LISTS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED)
 

@@ -41,7 +41,7 @@ run_one() {
     return
   fi
 
-  timeout "$((2 * time_limit))" make -C "$dir/tree" --no-print-directory test-one TEST="$test" \
+  timeout "$((2 * time_limit))" make -C "$dir/tree" --no-print-directory test-one TEST="$test" SIM_GROUPS=0 \
     TEST_TIMEOUT="$time_limit" > "$dir/test.log" 2>&1 && status=0 || status=$?
   if (( status == 0 )); then
     echo "survived" > "$dir/outcome"
@@ -71,7 +71,9 @@ fi
 
 # COMPILER CACHE
 # Every copy compiles through the tree's own cache, so a mutant recompiles only
-# the files that its changed line reaches.
+# the files that its changed line reaches. Unit models are written one file per
+# module here (SIM_GROUPS=0), because a change in a grouped file misses the
+# cache for the whole group.
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 
 # BASELINE
@@ -81,7 +83,7 @@ export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 cut -f 9 "$out/rows.tsv" | grep -vx -- - | sort -u > "$out/tests.txt"
 export time_limit
 baseline() {
-  timeout "$((2 * time_limit))" make --no-print-directory -s test-one TEST="$1" \
+  timeout "$((2 * time_limit))" make --no-print-directory -s test-one TEST="$1" SIM_GROUPS=0 \
     TEST_TIMEOUT="$time_limit" 2> /dev/null
 }
 export -f baseline
