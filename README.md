@@ -38,6 +38,8 @@ make lint elab test
 
 A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice. `make model` model-checks the coherence protocol. `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`.
 
+The checker lint of a build with a top-level harness reads the log of that harness's verilation, so `make lint` also verilates the harnesses and `make test` then only compiles them. Unit test models are kept in `build/unit` and rebuilt only when what they read changes. Where ccache is installed, every model compiles through it, with its cache in `build/ccache`, and `.ci/run` installs it.
+
 The tool flow, the tools' versions and the step each runs are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
