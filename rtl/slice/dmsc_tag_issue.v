@@ -67,6 +67,7 @@ module dmsc_tag_issue #(
     input                          token_release,
     input                          p4_valid,
     input                          p4_evict_claim,
+    input                          p4_update,
     input                          p5_valid,
     input                          p5_update,
     input                          p6_valid,
@@ -173,7 +174,7 @@ module dmsc_tag_issue #(
   wire [BWQ_W-1:0] update_claims = {{(BWQ_W - 1) {1'b0}}, p1_valid_reg & p1_kind_reg} +
       {{(BWQ_W - 1) {1'b0}}, p2_valid & p2_kind} +
       {{(BWQ_W - 1) {1'b0}}, p3_valid & p3_kind} +
-      {{(BWQ_W - 1) {1'b0}}, p4_valid & p5_update} +
+      {{(BWQ_W - 1) {1'b0}}, p4_valid & p4_update} +
       {{(BWQ_W - 1) {1'b0}}, p5_valid & p5_update} +
       {{(BWQ_W - 1) {1'b0}}, p6_valid & p6_update};
   wire bwq_ok = (bwq_free > update_claims);

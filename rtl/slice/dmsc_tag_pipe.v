@@ -343,6 +343,7 @@ module dmsc_tag_pipe #(
       .token_release      (token_release),
       .p4_valid           (p4_valid),
       .p4_evict_claim     (p4_evict_claim),
+      .p4_update          (p4_ctx_update),
       .p5_valid           (p5_valid),
       .p5_update          (p5_update),
       .p6_valid           (p6_valid),

@@ -1,0 +1,5 @@
++define+DMSC_BUILD_SMALL
+-f rtl/common/common.f
+-f rtl/slice/datapath.f
+-f rtl/slice/core.f
+dv/unit/slice/bank_queue/tb.sv
