@@ -27,6 +27,7 @@ write_netlist $out_dir/$top.v
 report_results > $out_dir/summary.txt
 report_cell_usage > $out_dir/cells.txt
 report_checks -path_count 20 > $out_dir/paths.txt
+report_checks -path_count 2000 -slack_max 0 -format end > $out_dir/endpoints.txt
 report_memories > $out_dir/memories.txt
 set channel [open $out_dir/worst_slack.txt w]
 puts $channel [worst_slack]
