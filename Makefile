@@ -199,8 +199,11 @@ synth: $(BUILD)/dmsc_files.txt
 	  || { tail -40 $(SYNTH_DIR)/synth.log; echo "FAIL synth"; exit 1; }
 	@grep -qE '^-?[0-9.e+-]+$$' $(SYNTH_DIR)/worst_slack.txt || { echo "FAIL synth: no worst slack"; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
+	@if awk '{ exit !($$1 >= 1e29) }' $(SYNTH_DIR)/worst_slack.txt; then \
+	  echo "FAIL synth: no path was timed"; exit 1; \
+	fi
 	@if awk '{ exit !($$1 < 0) }' $(SYNTH_DIR)/worst_slack.txt; then \
-	  echo "negative slack at the slow corner"; test "$(SYNTH_STRICT)" != 1; \
+	  echo "FAIL synth: negative slack at the slow corner"; exit 1; \
 	fi
 
 pnr: $(BUILD)/dmsc_files.txt
