@@ -8,7 +8,10 @@ module dmsc_mem_req_write_table_checker #(
     input                                                     free_entry_found,
     input                                                     issue_fire,
     input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] issue_index,
+    input                                                     grant_valid_reg,
+    input [                                  WRITE_TABLE-1:0] grant_select_reg,
     input                                                     pick_valid_reg,
+    input [                                  WRITE_TABLE-1:0] pick_select_reg,
     input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] pick_index_reg,
     input                                                     free_valid,
     input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] free_index,
@@ -60,6 +63,24 @@ module dmsc_mem_req_write_table_checker #(
   a_pick_ready :
   assert property (@(posedge clk) disable iff (rst) pick_valid_reg |-> valid_reg[pick_index_reg] &&
       !issued_reg[pick_index_reg] && !waiting_reg[pick_index_reg]);
+
+  // ISSUE SELECT
+  // The registered grant names one ready entry, and the pick keeps its one-hot and its index
+  // in step.
+  a_grant_ready :
+  assert property (@(posedge clk) disable iff (rst) grant_valid_reg |-> $onehot(
+      grant_select_reg
+  ) && (grant_select_reg & ~(valid_reg & ~issued_reg & ~waiting_reg)) == '0);
+
+  a_grant_empty :
+  assert property (@(posedge clk) disable iff (rst) !grant_valid_reg |-> grant_select_reg == '0);
+
+  a_pick_select :
+  assert property (@(posedge clk) disable iff (rst) pick_select_reg ==
+      (pick_valid_reg ? WRITE_TABLE'(1) << pick_index_reg : '0));
+
+  a_grant_not_picked :
+  assert property (@(posedge clk) disable iff (rst) (grant_select_reg & pick_select_reg) == '0);
 
   a_free_issued :
   assert property (@(posedge clk) disable iff (rst) free_valid |-> valid_reg[free_index] &&

@@ -40,6 +40,43 @@ module dmsc_mem_req_write_table #(
   localparam SLOT_W = (VICTIM_LINES > 1) ? $clog2(VICTIM_LINES) : 1;
   localparam LA_W = `DMSC_LA_W;
 
+  // Kogge-Stone inclusive prefix OR, bit i is the OR of bits 0 to i
+  function [ENTRIES-1:0] prefix_or;
+    input [ENTRIES-1:0] value;
+    integer level;
+    begin
+      prefix_or = value;
+      for (level = 0; level < $clog2(ENTRIES); level = level + 1) begin
+        prefix_or = prefix_or | (prefix_or << (1 << level));
+      end
+    end
+  endfunction
+
+  function [2*ENTRIES-1:0] prefix_or_double;
+    input [2*ENTRIES-1:0] value;
+    integer level;
+    begin
+      prefix_or_double = value;
+      for (level = 0; level < $clog2(2 * ENTRIES); level = level + 1) begin
+        prefix_or_double = prefix_or_double | (prefix_or_double << (1 << level));
+      end
+    end
+  endfunction
+
+  // Index of the set bit of a one-hot vector
+  function [INDEX_W-1:0] index_of;
+    input [ENTRIES-1:0] select;
+    integer entry_index;
+    begin
+      index_of = {INDEX_W{1'b0}};
+      for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+        if (select[entry_index]) begin
+          index_of = index_of | entry_index[INDEX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   // ENTRIES
   // An entry is valid from the victim's arrival to its write response. The newest entry
   // of each address is the tail, and an entry behind another one waits until its
@@ -108,44 +145,55 @@ module dmsc_mem_req_write_table #(
   );
 
   // ISSUE SELECT
-  // The pick is registered a cycle before its issue, so the round-robin search and the
-  // slot and address read fall in different cycles. A picked entry cannot change before
-  // it fires, since only issued entries are freed and only free entries are allocated.
-  reg                pick_valid_reg;
-  reg  [INDEX_W-1:0] pick_index_reg;
-  wire [ENTRIES-1:0] pick_select = {{(ENTRIES - 1) {1'b0}}, pick_valid_reg} << pick_index_reg;
-  wire [ENTRIES-1:0] issue_request = valid_reg & ~issued_reg & ~waiting_reg & ~pick_select;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ENTRIES-1:0] issue_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [INDEX_W-1:0] grant_index;
-  wire               grant_valid;
-  wire               pick_load = ~pick_valid_reg | issue_enable;
-  wire               issue_fire = pick_valid_reg & issue_enable;
+  // The round-robin grant is registered as a one-hot vector and becomes the pick a cycle
+  // later, so the search, the index encode and the slot and address read fall in different
+  // cycles. The pointer follows the registered grant, one cycle behind it, which is safe
+  // because the held grant and the held pick are both kept out of the search. A held entry
+  // cannot change before it fires, since only issued entries are freed and only free
+  // entries are allocated.
+  reg grant_valid_reg;
+  reg [ENTRIES-1:0] grant_select_reg;
+  reg [ENTRIES-1:0] mask_reg;  // entries after the last grant
+  reg pick_valid_reg;
+  reg [ENTRIES-1:0] pick_select_reg;
+  reg [INDEX_W-1:0] pick_index_reg;
+  wire pick_load = ~pick_valid_reg | issue_enable;
+  wire grant_load = ~grant_valid_reg | pick_load;
+  wire issue_fire = pick_valid_reg & issue_enable;
 
-  dmsc_rr_arbiter #(
-      .N(ENTRIES)
-  ) u_issue_arbiter (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (issue_request),
-      .advance    (pick_load),
-      .grant      (issue_grant),
-      .grant_index(grant_index),
-      .grant_valid(grant_valid)
-  );
+  // The entries after the pointer form the low half of the search and all entries the high
+  // half, so the first request of the doubled vector is the round-robin winner.
+  wire [  ENTRIES-1:0] issue_request = valid_reg & ~issued_reg & ~waiting_reg &
+      ~pick_select_reg & ~grant_select_reg;
+  wire [2*ENTRIES-1:0] search = {issue_request, issue_request & mask_reg};
+  wire [2*ENTRIES-1:0] search_prefix = prefix_or_double(search);
+  wire [2*ENTRIES-1:0] search_first = search & ~(search_prefix << 1);
+  wire [ENTRIES-1:0] grant_select = search_first[ENTRIES-1:0] | search_first[2*ENTRIES-1:ENTRIES];
+  wire grant_found = search_prefix[2*ENTRIES-1];
+  wire [ENTRIES-1:0] grant_prefix = prefix_or(grant_select_reg);
+  wire [ENTRIES-1:0] mask_next = grant_prefix << 1;
 
   always @(posedge clk) begin
     if (rst) begin
-      pick_valid_reg <= 1'b0;
-    end else if (pick_load) begin
-      pick_valid_reg <= grant_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pick_load && grant_valid) begin
-      pick_index_reg <= grant_index;
+      grant_valid_reg  <= 1'b0;
+      grant_select_reg <= {ENTRIES{1'b0}};
+      mask_reg         <= {ENTRIES{1'b1}};
+      pick_valid_reg   <= 1'b0;
+      pick_select_reg  <= {ENTRIES{1'b0}};
+      pick_index_reg   <= {INDEX_W{1'b0}};
+    end else begin
+      if (grant_load) begin
+        grant_valid_reg  <= grant_found;
+        grant_select_reg <= grant_select;
+      end
+      if (grant_valid_reg) begin
+        mask_reg <= mask_next;
+      end
+      if (pick_load) begin
+        pick_valid_reg  <= grant_valid_reg;
+        pick_select_reg <= grant_select_reg;
+        pick_index_reg  <= index_of(grant_select_reg);
+      end
     end
   end
 
