@@ -62,6 +62,8 @@ The model holds these parts of the slice design:
 
 * P0 arbitration among woken and continuing trackers, the maintenance
   tracker and the oldest new request, and the set conflict against P1 to P3;
+* the new request stage in front of P0, which a new request skips only when
+  the stage and P1 to P3 are empty;
 * the P2 ordering compare, tail join, in-order wake and the completion
   hand-off when the tail completes at the same edge;
 * recorded directory ways handed from head to successor, victim choice among
@@ -216,6 +218,8 @@ The pipeline model:
   every-way-recorded case is reached only with one directory way;
 * holds one set, so the bank conflict is covered by the set conflict and
   never checked alone;
+* holds one new request in the new request stage, where the design holds
+  two, and leaves the second in the queue;
 * allows one outside event per cycle, so two trackers never complete at the
   same edge;
 * leaves out continuation passes for dirty snoop data and probe results, ECC

@@ -116,6 +116,8 @@ Pipeline
 
 The pipeline takes one operation per cycle from three sources in priority order: continuations (a registered pick of the round-robin arbiter over entries that ask for a pass), the maintenance share (tied off until the maintenance walker exists, with a share of one cycle in four when it asks) and new requests in acceptance order.
 
+New requests pass through a two-entry register stage in front of P0, so the set conflict check compares registered addresses and not the tracker's queue read. A new request skips the stage only when the stage is empty and P1 to P3 are empty, since it then has no set to compare. A hit on an idle slice therefore keeps its latency, and a new request behind other operations waits one more cycle. The tracker counts a new request as in the pipeline from the cycle it leaves the queue.
+
 .. list-table::
    :header-rows: 1
 

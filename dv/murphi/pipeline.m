@@ -67,6 +67,7 @@ var
   stage: array[Stage] of StageSlot;
   newQueue: array[RequestId] of TrackerId;
   newCount: QueueCount;
+  newStage: StageSlot;
   evictQueue: array[RequestId] of TrackerId;
   evictCount: QueueCount;
   tag: array[Way] of Tag;
@@ -122,6 +123,11 @@ end;
 
 function InPipeline(t: TrackerId): boolean;
 begin
+  if newStage.valid then
+    if newStage.id = t then
+      return true;
+    end;
+  end;
   for s: Stage do
     if stage[s].valid then
       if stage[s].id = t then
@@ -484,6 +490,8 @@ begin
   end;
   undefine newQueue;
   newCount := 0;
+  newStage.valid := false;
+  undefine newStage.id;
   undefine evictQueue;
   evictCount := 0;
   for w: Way do
@@ -573,8 +581,20 @@ end;
 
 -- CLOCK
 
+-- A new request waits in the new request stage, or goes to P0 straight from the
+-- queue when the stage is empty and P1 to P3 are empty.
+function PipeQuiet(): boolean;
+begin
+  return !stage[1].valid & !stage[2].valid & !stage[3].valid;
+end;
+
 function Candidate(t: TrackerId): boolean;
 begin
+  if newStage.valid then
+    if newStage.id = t then
+      return true;
+    end;
+  end;
   if InPipeline(t) then
     return false;
   end;
@@ -584,7 +604,18 @@ begin
   if t = MAINT & tracker[t].phase = New then
     return true;
   end;
-  return newCount > 0 & newQueue[0] = t;
+  return !newStage.valid & PipeQuiet() & newCount > 0 & newQueue[0] = t;
+end;
+
+procedure PopNewQueue();
+begin
+  for i: RequestId do
+    if i + 1 < newCount then
+      newQueue[i] := newQueue[i + 1];
+    end;
+  end;
+  newCount := newCount - 1;
+  undefine newQueue[newCount];
 end;
 
 -- One set, so any operation in P1 to P3 is a set conflict, and the bank
@@ -599,6 +630,12 @@ begin
   return !stage[0].valid | P0Advances();
 end;
 
+procedure ClearNewStage();
+begin
+  newStage.valid := false;
+  undefine newStage.id;
+end;
+
 procedure ClearStage(s: Stage);
 begin
   stage[s].valid := false;
@@ -607,6 +644,7 @@ end;
 
 procedure Clock(issue: boolean; pick: TrackerId);
 var handoff: array[TrackerId] of boolean;
+var direct: boolean;
 var keep: boolean;
 var advance: boolean;
 var written: boolean;
@@ -693,21 +731,28 @@ begin
   end;
 
   -- arbitration into P0
+  direct := false;
   if issue then
     assert !stage[0].valid "P0 taken twice";
     stage[0].valid := true;
     stage[0].id := pick;
-    if tracker[pick].phase = New & pick != MAINT then
+    if newStage.valid & newStage.id = pick then
+      ClearNewStage();
+    elsif tracker[pick].phase = New & pick != MAINT then
+      assert !newStage.valid "new request passed the new request stage";
       assert newQueue[0] = pick "new request issued out of order";
-      for i: RequestId do
-        if i + 1 < newCount then
-          newQueue[i] := newQueue[i + 1];
-        end;
-      end;
-      newCount := newCount - 1;
-      undefine newQueue[newCount];
+      PopNewQueue();
+      direct := true;
     end;
     tracker[pick].phase := InPipe;
+  end;
+
+  -- the new request stage takes the queue head that P0 did not
+  if !newStage.valid & !direct & newCount > 0 then
+    newStage.valid := true;
+    newStage.id := newQueue[0];
+    tracker[newQueue[0]].phase := InPipe;
+    PopNewQueue();
   end;
 
   event := false;

@@ -181,6 +181,42 @@ module dmsc_tag_issue #(
 
   wire victim_ok = (victim_tokens_reg != {TOKEN_W{1'b0}});
 
+  // P0 NEW REQUEST STAGE
+  // New requests are registered ahead of P0, so the set compare starts from a register and
+  // not from the tracker's queue read. A request goes straight to P0 only when nothing is
+  // staged and P1 to P3 are empty, since it then has no set to compare. A hit on an idle
+  // slice keeps its latency that way.
+  localparam NEW_W = TRACKER_W + OP_W + HOST_W + LA_W;
+
+  wire                 new_staged;
+  wire                 new_stage_ready;
+  wire [    NEW_W-1:0] staged;
+  wire [TRACKER_W-1:0] staged_tracker = staged[NEW_W-1-:TRACKER_W];
+  wire [     OP_W-1:0] staged_op = staged[LA_W+HOST_W+:OP_W];
+  wire [   HOST_W-1:0] staged_host = staged[LA_W+:HOST_W];
+  wire [     LA_W-1:0] staged_la = staged[LA_W-1:0];
+  wire                 pipe_quiet = ~p1_valid_reg & ~p2_valid & ~p3_valid;
+  wire                 new_direct = s_new_valid & ~new_staged & pipe_quiet;
+  wire                 pick_direct;
+
+  dmsc_skid #(
+      .WIDTH(NEW_W)
+  ) u_new_stage (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_new_valid & ~pick_direct),
+      .s_ready(new_stage_ready),
+      .s_data ({s_new_tracker, s_new_op, s_new_host, s_new_la}),
+      .m_valid(new_staged),
+      .m_ready(pick_new),
+      .m_data (staged)
+  );
+
+  wire [TRACKER_W-1:0] new_tracker = new_staged ? staged_tracker : s_new_tracker;
+  wire [OP_W-1:0] new_op = new_staged ? staged_op : s_new_op;
+  wire [HOST_W-1:0] new_host = new_staged ? staged_host : s_new_host;
+  wire [LA_W-1:0] new_la = new_staged ? staged_la : s_new_la;
+
   // P0 SOURCE SELECT
   // Continuations first, then the maintenance share, then new requests. Maintenance gets
   // every fourth cycle that continuations would otherwise take.
@@ -197,9 +233,9 @@ module dmsc_tag_issue #(
   wire maint_go = init_done & s_maint_valid & maint_resources & ~conflict(
       s_maint_la[CSET_W-1:0], s_maint_la[DSET_W-1:0]
   );
-  wire new_go = init_done & s_new_valid & new_resources & ~conflict(
-      s_new_la[CSET_W-1:0], s_new_la[DSET_W-1:0]
-  );
+  wire new_go = init_done & new_resources & (new_staged ? ~conflict(
+      staged_la[CSET_W-1:0], staged_la[DSET_W-1:0]
+  ) : new_direct);
   wire pick_maint = maint_go & (maint_turn | ~cont_go);
   wire pick_cont = cont_go & ~pick_maint;
   wire pick_new = new_go & ~cont_go & ~maint_go;
@@ -207,7 +243,8 @@ module dmsc_tag_issue #(
 
   assign s_cont_ready  = pick_cont;
   assign s_maint_ready = pick_maint;
-  assign s_new_ready   = pick_new;
+  assign s_new_ready   = s_new_valid & new_stage_ready;
+  assign pick_direct   = pick_new & ~new_staged;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -279,11 +316,11 @@ module dmsc_tag_issue #(
         p1_evict_claim_reg  <= 1'b1;
       end else begin
         p1_kind_reg         <= KIND_FIRST;
-        p1_tracker_reg      <= s_new_tracker;
-        p1_op_reg           <= s_new_op;
+        p1_tracker_reg      <= new_tracker;
+        p1_op_reg           <= new_op;
         p1_evict_reg        <= 1'b0;
-        p1_host_reg         <= s_new_host;
-        p1_la_reg           <= s_new_la;
+        p1_host_reg         <= new_host;
+        p1_la_reg           <= new_la;
         p1_new_reg          <= 1'b1;
         p1_record_valid_reg <= 1'b0;
         p1_record_way_reg   <= {DWAY_W{1'b0}};
