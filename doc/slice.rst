@@ -146,7 +146,7 @@ New requests pass through a two-entry register stage in front of P0, so the set 
      - data array result, line buffer data
      - line buffer write or bypass send, victim buffer push, merged line into the bank write queue
 
-Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P6.
+Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. P4 chooses among the free eviction trackers of the cycle before, less the one it allocated in that cycle, so the choice starts from registers. A tracker freed in that cycle is seen a cycle late, which the claims allow for, since they count only trackers that were free at P0. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P6.
 
 Pass kinds
 ----------

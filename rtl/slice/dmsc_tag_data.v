@@ -167,13 +167,19 @@ module dmsc_tag_data #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // P4 OUTPUTS
-  wire [EVICT_W-1:0] evict_free_index;
-  wire evict_free_found;
+  // The free eviction trackers are sampled a cycle ahead, less the one allocated in that
+  // cycle, so the choice starts from registers. A tracker freed in the last cycle is seen
+  // one cycle late, which P0 allows for, since its claims count only trackers that were
+  // free when the pass issued.
+  reg  [EVICT_TRACKERS-1:0] evict_free_reg;
+  reg  [EVICT_TRACKERS-1:0] evict_taken_reg;
+  wire [       EVICT_W-1:0] evict_free_index;
+  wire                      evict_free_found;
 
   dmsc_priority_encode #(
       .N(EVICT_TRACKERS)
   ) u_evict_encode (
-      .request(evict_free),
+      .request(evict_free_reg & ~evict_taken_reg),
       .index  (evict_free_index),
       .found  (evict_free_found)
   );
@@ -183,6 +189,17 @@ module dmsc_tag_data #(
   wire evict_now = p4_valid & p4_evict_alloc & ~p4_replay;
   wire own_job = p4_valid & (p4_targets != {HOSTS{1'b0}});
   wire evict_job = evict_now & (p4_evict_targets != {HOSTS{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      evict_free_reg  <= {EVICT_TRACKERS{1'b0}};
+      evict_taken_reg <= {EVICT_TRACKERS{1'b0}};
+    end else begin
+      evict_free_reg <= evict_free;
+      evict_taken_reg <= (evict_now && evict_free_found) ?
+          {{(EVICT_TRACKERS - 1) {1'b0}}, 1'b1} << evict_free_index : {EVICT_TRACKERS{1'b0}};
+    end
+  end
 
   assign evict_alloc_valid = evict_now & evict_free_found;
   assign evict_alloc_index = evict_index;
