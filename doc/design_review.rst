@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models are listed with them.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M) and from directed tests and surviving mutants (T) are listed with them.
 
 Findings
 --------
@@ -94,7 +94,7 @@ Findings
      - A WriteBack hits way 2 and is granted, but only misses marked their way pending. Another miss takes way 2 before the data arrives, and the granted write is lost.
      - high
      - Every operation that will write the data array later without a new lookup marks its way pending, hits included, until the array write is done.
-     - not yet covered by a directed test. The random set-packed traffic of the slice unit test exercises it without a check aimed at it
+     - the case ``writeback_hit`` of the directed slice test, which holds the write data back while misses take every other way of the full set
    * - R2-3
      - Host A receives its read data and dies before CompAck, or promises snoop data and dies. Software removes A, the tracker never completes, and the removal waits forever.
      - high
@@ -120,3 +120,28 @@ Findings
      - high
      - A way chosen for an eviction that joins a chain is held for the victim line until the eviction tracker reaches the head.
      - ``make model`` run ``pipeline_one_way``, and the case ``dir_evict_held_way``
+   * - T-1
+     - With one pointer per entry, host A owns X and host B reads it. The owner and the reader do not both fit, so the entry goes to broadcast, and every owner-to-reader handoff costs a broadcast invalidation later.
+     - medium
+     - The owner is snooped with SnpInv instead of SnpData, its dirty data is written into the cache before the tracker completes, and the reader becomes the only sharer.
+     - the case ``owner_to_reader`` of the directed slice test on the one-pointer build, the directory unit test, and ``make model`` run ``protocol_one_pointer``
+   * - T-2
+     - A directory set holds only broadcast entries, one of them recorded by an open reader. A victim choice that takes a recorded broadcast way evicts the open reader's line, and one that skips every broadcast way replays forever. Mutant m30 (the first) survived the slice test.
+     - medium
+     - None needed, the design skips recorded ways in every class. The test was missing.
+     - the case ``broadcast_victims`` of the directed slice test, which kills m30
+   * - T-3
+     - Every way of a directory set is recorded, half by exclusive entries and half by broadcast ones. A deferred eviction that prefers the broadcast way snoops every host where one SnpInv would do. Mutant m37 survived the slice test.
+     - low
+     - None needed, the deferral unit prefers exclusive over broadcast. The test was missing.
+     - the case ``recorded_victims`` of the directed slice test, which kills m37
+   * - T-4
+     - A build with 12 cache ways addresses the data array with the set row and the way concatenated, so the upper rows address past the bank depth, where the truncated address aliases lines of lower rows (reasoned from the source).
+     - high
+     - A line sits at row x ways + way in its bank, so every way count from 4 to 16 packs the bank without holes. For a power of two the product is a concatenation.
+     - lint of the build with 12 cache ways and 6 directory ways, and the slice unit test and directed slice test on it
+   * - T-5
+     - The directory unit test expected a head to drop its record when its pass frees the entry, the directory to evict the held way in an eviction pass, and a ReadOnce from the named owner to go unsnooped. The design notes and the interface specification say otherwise.
+     - none (test fault)
+     - The test's model now follows the documented rules. The design was unchanged.
+     - the directory unit test in all five variants

@@ -19,7 +19,7 @@ Unit tests
      - data order, fairness, every single and double bit flip, RAM contents, credit counts, reset in traffic
    * - ``datapath/data_array`` and variants
      - data array
-     - contents, SECDED correction and detection, bank write queue order and completion, fixed read latency
+     - contents, SECDED correction and detection, bank write queue order and completion, fixed read latency, and a way count that is not a power of two
    * - ``datapath/snoop_engine`` and variants
      - snoop engine
      - every snoop sent once, per-host order, offers held until taken, one-cycle broadcast, event counts
@@ -28,10 +28,13 @@ Unit tests
      - read after write per line, one write per line, failed-write poison and overflow, release, out-of-order memory
    * - ``directory`` and variants
      - directory decision
-     - next entry, snoop targets and victim choice in every entry state against a model of the documented rules
-   * - ``slice``, ``slice/wide``, ``slice/manyslice``
+     - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
+   * - ``slice``, ``slice/wide``, ``slice/manyslice``, ``slice/oddways``
      - whole slice
-     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs, the full directory set, the overflow probe
+     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs, the full directory set, the overflow probe. ``slice/oddways`` has 12 cache ways and 6 directory ways
+   * - ``slice/directed``, ``slice/directed/small``, ``slice/directed/oddways``
+     - whole slice
+     - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
    * - ``host``
      - host port, router, crossbars
      - credits after initialization, egress credit spending, snoop path independence, hash, fairness, beat order
@@ -49,7 +52,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 
 * Flows: ``read_shared``, ``read_own``, ``read_once``, ``read_once_by_owner``, ``write_no_snoop``, ``write_back``, ``write_back_cancel``, ``clean_evict``, ``snoop_inv``, ``snoop_data``, ``comp_ack``, ``illegal_opcode``.
 * Review findings: ``dr1_dirty_owner_drop``, ``dr2_sharer_write``, ``dr2_owner_write``, ``dr3_evict_then_write_around``, ``dr5_same_line_ack_sweep``, ``dr6_bresp_poison``, ``dr13_miss_bandwidth``.
-* Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``.
+* Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``. On the small build ``fault_inject_smoke`` also flips data, tag and directory bits in the RAM models and checks the correction, refetch or poison and the log record of each.
 * Random: ``random_mix``, ``random_hot`` and ``random_reset``, with backpressure on every channel, late snoop answers and reset in mid-traffic.
 * Targets: ``hit_latency``, ``ownership_contention``, ``bandwidth``, ``zero_broadcast``, ``broadcast_counter``.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
@@ -59,7 +62,6 @@ Planned cases
 
 These cases are in the plan and not yet written, mostly because the maintenance engine is not built.
 
-* A full cache set with a WriteBack granted on a hit while misses take the other ways, checking that the granted data lands in its line.
 * Host removal while the host holds dirty lines, owes snoop responses, owes a CompAck and has promised snoop data, with requests queued at every point, then re-enable.
 * A flush range that starts while a directory eviction's dirty data is still on its way, checking that memory holds it when the flush completes.
 * An invalidate range under heavy traffic into full directory sets, checking progress.
