@@ -120,6 +120,8 @@ Pipeline
 
 The pipeline takes one operation per cycle from three sources in priority order: continuations (a registered pick of the round-robin arbiter over entries that ask for a pass), the maintenance share (scans and action passes of the walker, with a share of one cycle in four when it asks) and new requests in acceptance order.
 
+New requests pass through a two-entry register stage in front of P0, so the set conflict check compares registered addresses and not the tracker's queue read. A new request skips the stage only when the stage is empty and P1 to P3 are empty, since it then has no set to compare. A hit on an idle slice therefore keeps its latency, and a new request behind other operations waits one more cycle. The tracker counts a new request as in the pipeline from the cycle it leaves the queue.
+
 .. list-table::
    :header-rows: 1
 
@@ -148,7 +150,7 @@ The pipeline takes one operation per cycle from three sources in priority order:
      - data array result, line buffer data
      - line buffer write or bypass send, victim buffer push, merged line into the bank write queue
 
-Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P6.
+Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. P4 chooses among the free eviction trackers of the cycle before, less the one it allocated in that cycle, so the choice starts from registers. A tracker freed in that cycle is seen a cycle late, which the claims allow for, since they count only trackers that were free at P0. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P6.
 
 Pass kinds
 ----------
