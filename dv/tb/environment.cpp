@@ -273,6 +273,7 @@ void Environment::Step() {
   context_->timeInc(1);
   ++cycle_;
   scoreboard.ownership.EndCycle();
+  if (!in_reset_) directory_check.Cycle(cycle_, scoreboard.ownership, Hosts());
   if ((cycle_ & 255) == 0) {
     for (auto& host : hosts_) host->CheckProgress(watchdog_bound);
   }
@@ -301,6 +302,7 @@ void Environment::ResetBlock(int cycles) {
   for (auto& port : ports_) port->BlockReset();
   apb.Reset();
   scoreboard.ownership.Clear();
+  directory_check.Reset();
   scoreboard.model.Resynchronize([this](uint64_t la) { return store.Read(la); });
   for (int i = 0; i < cycles; ++i) Step();
   in_reset_ = false;

@@ -10,6 +10,7 @@
 #include "apb_driver.h"
 #include "common.h"
 #include "config.h"
+#include "directory_check.h"
 #include "host_model.h"
 #include "memory_model.h"
 #include "scoreboard.h"
@@ -69,6 +70,7 @@ class Environment {
   BuildConfig config;
   Options options;
   Scoreboard scoreboard;
+  DirectoryCheck directory_check;
   MemoryStore store;
   ApbDriver apb;
   Random random;

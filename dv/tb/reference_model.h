@@ -59,6 +59,11 @@ class OwnershipChecker {
   void EndCycle();
   void Clear();
   std::string Holders(uint64_t line_address) const;
+  void ForEachLine(const std::function<void(uint64_t line_address, const std::vector<int>& holders)>& visit) const {
+    for (const auto& line : lines_) {
+      if (!line.second.holders.empty()) visit(line.first, line.second.holders);
+    }
+  }
   size_t HolderCount(uint64_t line_address) const {
     auto found = lines_.find(line_address);
     return found == lines_.end() ? 0 : found->second.holders.size();
