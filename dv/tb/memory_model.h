@@ -90,6 +90,7 @@ class MemoryPort {
   void BlockReset();
   bool Idle() const;
   size_t InFlight() const { return reads_.size() + writes_.size(); }
+  size_t ReadsInFlight() const { return reads_.size() + (read_presented_ ? 1 : 0); }
 
   MemorySettings settings;
   MemoryStats stats;

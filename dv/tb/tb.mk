@@ -33,14 +33,16 @@ TB_DIRECTED := read_shared read_own read_once write_no_snoop write_back write_ba
   dr5_same_line_ack_sweep dr6_bresp_poison
 TB_RANDOM := random_mix random_hot random_reset
 TB_TARGETS := hit_latency ownership_contention
-TB_POINTER_LIMITED := zero_broadcast broadcast_counter
+TB_POINTER_LIMITED := zero_broadcast broadcast_counter broadcast_then_silent_drop
+TB_CORNER := dir_evict_writeback_race dirty_double_bit_read dirty_single_bit_read tag_bit_errors \
+  trackers_full_writebacks first_cycle_after_reset
 
-TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)
-TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth
-TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_POINTER_LIMITED)
-TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)
-TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS)
-TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_POINTER_LIMITED)
+TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
+TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth
+TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED)
+TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
+TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
+TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED)
 
 # A case file names its build on a config line; any runs on the small and large builds.
 tb_case_config = $(or $(shell sed -n 's/^config[ \t]*\([a-z]*\).*/\1/p' $(1) | head -1),any)
