@@ -199,32 +199,61 @@ TB_TEST(zero_broadcast) {
   if (!Expect(!env.config.FullMap(), "zero_broadcast needs a build with fewer pointers than hosts")) return false;
   Random random(env.options.seed + 23);
 
-  // Each line has a fixed group of at most POINTERS readers
+  // Each line has a fixed group of readers. A group has POINTERS hosts, and at least two
+  // so that an owner's line can move to a reader.
+  const int pointers = env.config.pointers;
+  const int group_size = std::max(pointers, 2);
   std::vector<uint64_t> lines;
   std::vector<std::vector<int>> readers;
   for (int i = 0; i < 48; ++i) {
     lines.push_back(FreshLine(env));
     std::vector<int> group;
     int first = static_cast<int>(random.Below(static_cast<uint64_t>(env.Hosts())));
-    for (int k = 0; k < env.config.pointers; ++k) group.push_back((first + k * 5) % env.Hosts());
+    for (int k = 0; k < group_size; ++k) group.push_back((first + k * 5) % env.Hosts());
     std::sort(group.begin(), group.end());
     group.erase(std::unique(group.begin(), group.end()), group.end());
     readers.push_back(group);
   }
+
+  // One ReadShared or ReadOwn per line at a time. A ReadShared goes out only while the
+  // holders stay within the pointer count, or when the only holder owns the line.
+  uint64_t migrations = 0;
   env.before_cycle = [&]() {
     if (!random.Chance(0.5)) return;
     size_t line = random.Below(lines.size());
+    uint64_t la = lines[line];
     int host = readers[line][random.Below(readers[line].size())];
     HostModel& model = env.Host(host);
-    LineState state = model.State(lines[line]);
-    if (state != LineState::kI && !model.Busy(lines[line])) {
-      if (state == LineState::kUD) {
-        model.Issue(dmsc::kWriteBack, lines[line]);
+    LineState state = model.State(la);
+    if (state != LineState::kI && !model.Busy(la)) {
+      if (state == LineState::kUC && random.Chance(0.5)) {
+        uint8_t bytes[64];
+        random.Fill(bytes, 64);
+        model.Store(la, bytes);
+      } else if (state == LineState::kUD) {
+        model.Issue(dmsc::kWriteBack, la);
       } else {
-        model.Drop(lines[line]);
+        model.Drop(la);
       }
-    } else if (model.Outstanding() < 8) {
-      model.Issue(random.Chance(0.8) ? dmsc::kReadShared : dmsc::kReadOwn, lines[line]);
+      return;
+    }
+    if (model.Outstanding() >= 8 || state != LineState::kI) return;
+    int holders = 0;
+    bool owned = false;
+    for (int other = 0; other < env.Hosts(); ++other) {
+      if (env.Host(other).Busy(la)) return;
+      LineState held = env.Host(other).State(la);
+      if (held == LineState::kI && !env.Host(other).WritebackPending(la)) continue;
+      ++holders;
+      owned = owned || held == LineState::kUC || held == LineState::kUD;
+    }
+    if (random.Chance(0.2)) {
+      model.Issue(dmsc::kReadOwn, la);
+    } else if (owned && holders == 1) {
+      model.Issue(dmsc::kReadShared, la);
+      ++migrations;
+    } else if (!owned && holders < pointers) {
+      model.Issue(dmsc::kReadShared, la);
     }
   };
   env.Run(6000);
@@ -233,6 +262,8 @@ TB_TEST(zero_broadcast) {
   uint64_t broadcasts = 0;
   ok = ok && env.ReadCounter(kBroadcastSnoops, &broadcasts);
   Report::Get().Metric("broadcast_snoops_" + env.config.name, static_cast<double>(broadcasts), "snoops");
+  TB_INFO("owner-to-reader migrations %" PRIu64, migrations);
+  ok = ok && Expect(migrations >= 20, "only %" PRIu64 " owner-to-reader migrations", migrations);
   return ok && Expect(broadcasts == 0, "%" PRIu64 " broadcast snoops with no line over the pointer count", broadcasts);
 }
 
