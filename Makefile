@@ -130,6 +130,7 @@ $(BUILD)/unit/%/result: FORCE
 # line per test and takes TOP_TESTS to run fewer.
 ifneq ($(wildcard $(TB_MK)),)
 include $(TB_MK)
+include dv/tb/soak.mk
 
 $(BUILD)/test/top.result: FORCE
 	@mkdir -p $(@D)

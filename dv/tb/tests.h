@@ -33,6 +33,9 @@ bool Expect(bool condition, const char* format, ...) __attribute__((format(print
 uint64_t FreshLine(Environment& env);
 bool RunCaseFile(Environment& env, const std::string& path);
 
+// A numeric plusargument such as +run_scale=4, or the fallback when it is absent.
+uint64_t NumberArgument(const Environment& env, const char* name, uint64_t fallback);
+
 }  // namespace tb
 
 #endif

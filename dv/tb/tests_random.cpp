@@ -11,7 +11,7 @@ uint64_t RunLength(const Environment& env, uint64_t base) {
   uint64_t length = base;
   if (env.config.hosts >= 16) length /= 2;
   if (env.config.hosts >= 64) length /= 2;
-  return length;
+  return length * NumberArgument(env, "+run_scale=", 1);
 }
 
 // Every pool line read once more after the traffic stops, by a host that does not own it.
