@@ -51,8 +51,53 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 * Review findings: ``dr1_dirty_owner_drop``, ``dr2_sharer_write``, ``dr2_owner_write``, ``dr3_evict_then_write_around``, ``dr5_same_line_ack_sweep``, ``dr6_bresp_poison``, ``dr13_miss_bandwidth``.
 * Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``.
 * Random: ``random_mix``, ``random_hot`` and ``random_reset``, with backpressure on every channel, late snoop answers and reset in mid-traffic.
+* Corner cases: ``dir_evict_writeback_race``, ``broadcast_then_silent_drop`` (only where the pointers are fewer than the hosts), ``dirty_double_bit_read``, ``dirty_single_bit_read``, ``tag_bit_errors``, ``trackers_full_writebacks`` and ``first_cycle_after_reset``.
 * Targets: ``hit_latency``, ``ownership_contention``, ``bandwidth``, ``zero_broadcast``, ``broadcast_counter``.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
+
+Every top-level test checks the directory invariant on every cycle. Each host that a host model may hold a line in must be covered by the line's directory entry or by a busy tracker on the line, unless the entry is in broadcast mode. The view of the directory comes from a bound monitor. A test that moved data fails when the view saw no entry, so the check cannot pass by not running.
+
+The error tests flip bits in the RAM simulation models from the testbench. The expected outcome of each flip is the one in the interface specification, and the model of each line is told of the poison before the read that should return it.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - test
+   * - a late back-invalidation SnpInv crossing a WriteBack of its line, which gets WbCancel
+     - ``dir_evict_writeback_race``
+   * - a WriteBack granted while an eviction that needs its way is in flight, with no back-invalidation sent
+     - ``dir_evict_writeback_race``
+   * - the written data left its host exactly once, and the back-invalidation count matches the snoops seen
+     - ``dir_evict_writeback_race``
+   * - a broadcast entry whose sharers all dropped silently, emptied by ReadOwn, then a round within the pointer count with no broadcast snoop
+     - ``broadcast_then_silent_drop``
+   * - a full directory set of broadcast entries, one evicted with a SnpInv to every host, then the line back in pointer mode
+     - ``broadcast_then_silent_drop``
+   * - an owner's line read by another host with no line held past the pointer count, and no broadcast snoop
+     - ``zero_broadcast``
+   * - a double-bit error in a dirty word, poisoned for every reader until a write covers the word, logged with address and syndrome
+     - ``dirty_double_bit_read``
+   * - a double-bit error in a clean word, served from memory without poison
+     - ``dirty_double_bit_read``
+   * - a single-bit error in a data word, corrected and counted once
+     - ``dirty_single_bit_read``
+   * - single-bit errors in an address tag and a tag state, double-bit state errors on clean and dirty lines, and a fatal address tag error
+     - ``tag_bit_errors``
+   * - every request tracker of every slice busy on misses to slow memory while WriteBacks and snoop data arrive
+     - ``trackers_full_writebacks``
+   * - a request sent in the first cycle allowed after reset, and after a reset in mid-traffic
+     - ``first_cycle_after_reset``
+
+The specification gives no numeric bound on request completion, only that it is set by the snoop and memory latencies a request waits on. The tests use the cycle watchdog of the host models, 20000 cycles unless a test sets another.
+
+Soak runs
+---------
+
+``make soak`` runs ``random_mix``, ``random_hot``, ``random_reset`` and ``random_soak`` on every build, outside CI. ``SOAK_SEEDS`` sets the number of seeds per test and build, from ``SOAK_FIRST_SEED``, and ``SOAK_SCALE`` multiplies the length of each run. ``random_soak`` mixes late snoops, CleanEvicts, WriteNoSnoops, memory read errors on lines that are only read, single-bit flips in the data, tag and directory RAMs, double-bit flips in clean data, and resets. Results and the log of each run are in ``build/soak``. The CI seeds of the random tests are unchanged.
 
 Planned cases
 -------------
@@ -63,4 +108,3 @@ These cases are in the plan and not yet written, mostly because the maintenance 
 * Host removal while the host holds dirty lines, owes snoop responses, owes a CompAck and has promised snoop data, with requests queued at every point, then re-enable.
 * A flush range that starts while a directory eviction's dirty data is still on its way, checking that memory holds it when the flush completes.
 * An invalidate range under heavy traffic into full directory sets, checking progress.
-* A check, on every cycle, that every host holding a line is named by the directory, by an active tracker's targets, or by a broadcast entry.
