@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M) and from directed tests (T) are listed with them.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M), from directed tests (T) and from the top-level corner tests (C) are listed with them.
 
 Findings
 --------
@@ -124,9 +124,34 @@ Findings
      - With one pointer per entry, host A owns X and host B reads it. The owner and the reader do not both fit, so the entry goes to broadcast, and every owner-to-reader handoff costs a broadcast invalidation later.
      - medium
      - The owner is snooped with SnpInv instead of SnpData, its dirty data is written into the cache before the tracker completes, and the reader becomes the only sharer.
-     - the case ``owner_to_reader`` of the directed slice test on the one-pointer build, the directory unit test, and ``make model`` run ``protocol_one_pointer``
+     - the case ``owner_to_reader`` of the directed slice test on the one-pointer build, the directory unit test, ``make model`` run ``protocol_one_pointer``, and the top-level test ``zero_broadcast`` with owner-to-reader migrations
    * - T-5
      - The directory unit test expected a head to drop its record when its pass frees the entry, the directory to evict the held way in an eviction pass, and a ReadOnce from the named owner to go unsnooped. The design notes and the interface specification say otherwise.
      - none (test fault)
      - The test's model now follows the documented rules. The design was unchanged.
      - the directory unit test in all five variants
+   * - C-1
+     - A directory eviction chooses X while X's owner sends a WriteBack of it. If the home took both the SnpInv answer from the writeback buffer and the WriteBack data, or neither, X would be written twice or lost.
+     - high
+     - None needed. The eviction is ordered on the victim line, so a crossing WriteBack gets WbCancel, and a WriteBack ordered first leaves the entry in I for the eviction. The test found no fault on the builds it ran on.
+     - top-level test ``dir_evict_writeback_race``
+   * - C-2
+     - Every sharer of a broadcast entry drops the line silently. If a ReadOwn or an eviction that empties the line left the entry in broadcast mode, every later invalidation of the line would broadcast.
+     - medium
+     - None needed. The entry returns to pointer mode, and a later round within the pointer count sends no broadcast snoop. The test found no fault on the builds it ran on.
+     - top-level test ``broadcast_then_silent_drop``
+   * - C-3
+     - A double-bit error in a dirty data word is returned as data, or its poison is dropped by a later read. A single-bit error is counted again on every read because the corrected word is not written back. A tag error is handled other than the specification says.
+     - high
+     - Not yet known. The tests are written against the fault injection interface of the RAM models, which the harness does not have yet, so they fail without running.
+     - top-level tests ``dirty_double_bit_read``, ``dirty_single_bit_read`` and ``tag_bit_errors``
+   * - C-4
+     - Every request tracker waits on slow memory while WriteBacks and snoop data arrive. If write data or snoop data needed a free tracker, the slice would deadlock.
+     - high
+     - None needed. Snoop and write data land in the buffers of trackers that are already held, and every WriteBack completes once a tracker frees. The test found no fault on the builds it ran on.
+     - top-level test ``trackers_full_writebacks``
+   * - C-5
+     - A request sent in the first cycle after the first request credit, after reset or after a reset in mid-traffic, is dropped or misrouted because some state is still in initialization.
+     - medium
+     - None needed. The test found no fault on the builds it ran on.
+     - top-level test ``first_cycle_after_reset``
