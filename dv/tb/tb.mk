@@ -13,7 +13,7 @@ TB_CASES := $(sort $(wildcard dv/tests/cases/*.case))
 TB_SOURCES := $(filter-out $(TB_DIR)/unit_test.cpp,$(wildcard $(TB_DIR)/*.cpp))
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/include/dmsc_defs.h
 TB_RTL_FILES := $(shell find rtl -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.f' 2> /dev/null)
-TB_CHECKER_LISTS := $(sort $(wildcard rtl/checkers/*_checkers.f))
+TB_CHECKER_LISTS := $(sort $(wildcard rtl/checkers/*_checkers.f)) $(wildcard rtl/checkers/monitors.f)
 TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2> /dev/null)
 
 # BUILDS
@@ -37,7 +37,7 @@ TB_POINTER_LIMITED := zero_broadcast broadcast_counter broadcast_then_silent_dro
 TB_CORNER := dir_evict_writeback_race dirty_double_bit_read dirty_single_bit_read tag_bit_errors \
   trackers_full_writebacks first_cycle_after_reset
 
-TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
+TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) fault_inject_smoke
 TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth
 TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED)
 TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
