@@ -3,7 +3,6 @@
 
 #include <cstdint>
 #include <set>
-#include <string>
 #include <utility>
 
 #include "reference_model.h"
@@ -14,20 +13,17 @@ namespace tb {
 // directory entry or a busy tracker on the line, unless the entry is in broadcast mode.
 class DirectoryCheck {
  public:
-  void Cycle(uint64_t cycle, const OwnershipChecker& ownership, int hosts);
+  void Cycle(uint64_t cycle, const OwnershipChecker& ownership);
   void Reset();
 
   // Fails a test that moved data while the directory view reported nothing.
   bool Finish(bool moved_data);
 
-  static bool ViewAvailable();
   uint64_t Checks() const { return checks_; }
 
   bool enabled = true;
 
  private:
-  std::string Entry(uint64_t line_address, int hosts) const;
-
   uint64_t checks_ = 0;
   uint64_t misses_ = 0;
   std::set<std::pair<uint64_t, int>> reported_;

@@ -1,6 +1,6 @@
 #include <cinttypes>
 
-#include "fault_access.h"
+#include "fault_inject.h"
 #include "tests.h"
 
 namespace tb {
@@ -99,13 +99,12 @@ bool CleanInCache(Environment& env, int host, uint64_t la) {
   return Do(env, host, dmsc::kReadOnce, la) && env.Quiesce(5000);
 }
 
-bool NeedFaults() { return Expect(FaultsBuilt(), "the harness was built without RAM fault injection"); }
-
 }  // namespace
 
 // DATA WORDS
 TB_TEST(dirty_double_bit_read) {
-  if (!BringUp(env) || !NeedFaults()) return false;
+  if (!BringUp(env)) return false;
+  FaultInjector faults(env.config);
   const int hosts = env.Hosts();
   const int writer = 0;
   const int reader = 1;
@@ -117,7 +116,7 @@ TB_TEST(dirty_double_bit_read) {
   bool ok = DirtyInCache(env, writer, la) && ClearErrors(env);
   ErrorLog before;
   ok = ok && ReadErrors(env, &before);
-  ok = ok && Expect(FlipData(la, word, 3, 41), "no data entry for dirty line %" PRIx64, la);
+  ok = ok && Expect(faults.flip_data(la, word, 3, 41), "no data entry for dirty line %" PRIx64, la);
   if (!ok) return false;
   PoisonWords(env, la, 1u << word);
   ok = Do(env, reader, dmsc::kReadShared, la);
@@ -142,7 +141,7 @@ TB_TEST(dirty_double_bit_read) {
   // The same on a clean line is served from memory without poison
   uint64_t clean = FreshLine(env);
   ok = ok && CleanInCache(env, writer, clean) && ClearErrors(env);
-  ok = ok && Expect(FlipData(clean, 2, 7, 60), "no data entry for clean line %" PRIx64, clean);
+  ok = ok && Expect(faults.flip_data(clean, 2, 7, 60), "no data entry for clean line %" PRIx64, clean);
   ok = ok && Do(env, reader, dmsc::kReadShared, clean) && ReadErrors(env, &log);
   ok = ok && CheckRecord(log, kCleanDataUncorrectable, clean, "double-bit error in a clean word");
   ok = ok && Do(env, later, dmsc::kReadOnce, clean);
@@ -150,13 +149,14 @@ TB_TEST(dirty_double_bit_read) {
 }
 
 TB_TEST(dirty_single_bit_read) {
-  if (!BringUp(env) || !NeedFaults()) return false;
+  if (!BringUp(env)) return false;
+  FaultInjector faults(env.config);
   const int writer = 0;
   const int reader = 1;
   const int later = 2 % env.Hosts();
   uint64_t la = FreshLine(env);
   bool ok = DirtyInCache(env, writer, la) && ClearErrors(env);
-  ok = ok && Expect(FlipData(la, 6, 17, -1), "no data entry for dirty line %" PRIx64, la);
+  ok = ok && Expect(faults.flip_data(la, 6, 17, -1), "no data entry for dirty line %" PRIx64, la);
   ok = ok && Do(env, reader, dmsc::kReadShared, la);
   ErrorLog log;
   ok = ok && ReadErrors(env, &log);
@@ -175,18 +175,19 @@ TB_TEST(dirty_single_bit_read) {
 
 // TAG ENTRIES
 TB_TEST(tag_bit_errors) {
-  if (!BringUp(env) || !NeedFaults()) return false;
+  if (!BringUp(env)) return false;
+  FaultInjector faults(env.config);
   const int writer = 0;
   const int reader = 1;
   ErrorLog log;
   bool ok = true;
 
   // Single-bit errors in either code are corrected in place
-  for (TagPart part : {TagPart::kAddress, TagPart::kState}) {
-    const char* name = part == TagPart::kAddress ? "address tag" : "tag state";
+  for (tag_field part : {tag_field::address, tag_field::state}) {
+    const char* name = part == tag_field::address ? "address tag" : "tag state";
     uint64_t la = FreshLine(env);
     ok = ok && DirtyInCache(env, writer, la) && ClearErrors(env);
-    ok = ok && Expect(FlipTag(la, part, 2, -1), "no tag entry for line %" PRIx64, la);
+    ok = ok && Expect(faults.flip_tag(la, part, 2, -1), "no tag entry for line %" PRIx64, la);
     ok = ok && Do(env, reader, dmsc::kReadOnce, la) && Do(env, writer, dmsc::kReadOnce, la) && ReadErrors(env, &log);
     if (!ok) return false;
     ok = Expect(log.Type() == kTagCorrected, "single-bit %s error logged as type %u", name, log.Type());
@@ -203,7 +204,7 @@ TB_TEST(tag_bit_errors) {
     bool written = false;
     MemoryPort& port = env.Port(env.PortOf(la));
     port.on_accept = [&](uint64_t line, bool write) { written = written || (write && line == la); };
-    ok = ok && Expect(FlipTag(la, TagPart::kState, 1, 4), "no tag entry for line %" PRIx64, la);
+    ok = ok && Expect(faults.flip_tag(la, tag_field::state, 1, 4), "no tag entry for line %" PRIx64, la);
     ok = ok && Do(env, reader, dmsc::kReadShared, la) && env.Quiesce(5000);
     env.Run(200);
     port.on_accept = nullptr;
@@ -221,7 +222,7 @@ TB_TEST(tag_bit_errors) {
   // A double-bit address error drops the entry and is fatal; the clean line comes from memory
   uint64_t la = FreshLine(env);
   ok = ok && CleanInCache(env, writer, la) && ClearErrors(env);
-  ok = ok && Expect(FlipTag(la, TagPart::kAddress, 0, 9), "no tag entry for line %" PRIx64, la);
+  ok = ok && Expect(faults.flip_tag(la, tag_field::address, 0, 9), "no tag entry for line %" PRIx64, la);
   ok = ok && Do(env, reader, dmsc::kReadShared, la) && ReadErrors(env, &log);
   if (!ok) return false;
   ok = Expect(log.Type() == kTagAddressFatal, "double-bit address tag error logged as type %u", log.Type());

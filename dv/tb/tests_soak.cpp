@@ -3,7 +3,7 @@
 #include <cstring>
 #include <set>
 
-#include "fault_access.h"
+#include "fault_inject.h"
 #include "tests.h"
 #include "traffic.h"
 
@@ -48,22 +48,27 @@ struct QuietLines {
 // Flips one bit of an entry that was not flipped before, so two flips never meet in one code word.
 class Injector {
  public:
-  Injector(Environment& env, Random& random) : env_(env), random_(random) {}
+  Injector(Environment& env, Random& random) : faults_(env.config), random_(random) {}
 
   void Tick(const std::vector<uint64_t>& pool, const QuietLines& quiet) {
-    if (!FaultsBuilt() || !random_.Chance(0.004)) return;
+    if (!random_.Chance(0.004)) return;
     bool double_bit = random_.Chance(0.3) && !quiet.lines.empty();
     const std::vector<uint64_t>& lines = double_bit ? quiet.lines : pool;
     uint64_t la = lines[random_.Below(lines.size())];
-    int kind = static_cast<int>(random_.Below(3));
-    if (double_bit) kind = 0;
+    int kind = double_bit ? 0 : static_cast<int>(random_.Below(3));
     if (!flipped_.insert({la, kind}).second) return;
     int bit = static_cast<int>(random_.Below(16));
     int second = double_bit ? bit + 1 + static_cast<int>(random_.Below(20)) : -1;
     bool hit = false;
-    if (kind == 0) hit = FlipData(la, static_cast<int>(random_.Below(8)), bit, second);
-    if (kind == 1) hit = FlipTag(la, random_.Chance(0.5) ? TagPart::kAddress : TagPart::kState, bit % 8, -1);
-    if (kind == 2) hit = FlipDirectory(la, random_.Chance(0.5) ? DirectoryPart::kTag : DirectoryPart::kState, bit % 8, -1);
+    if (kind == 0) {
+      hit = faults_.flip_data(la, static_cast<int>(random_.Below(8)), bit, second);
+    } else if (kind == 1) {
+      hit = random_.Chance(0.5) ? faults_.flip_tag(la, tag_field::address, bit % 8)
+                                : faults_.flip_tag(la, tag_field::state, bit % 2);
+    } else {
+      hit = random_.Chance(0.5) ? faults_.flip_directory(la, dir_field::address, bit % 8)
+                                : faults_.flip_directory(la, dir_field::payload, bit % 2);
+    }
     if (hit) ++injected;
   }
   void Forget() { flipped_.clear(); }
@@ -71,7 +76,7 @@ class Injector {
   uint64_t injected = 0;
 
  private:
-  Environment& env_;
+  FaultInjector faults_;
   Random& random_;
   std::set<std::pair<uint64_t, int>> flipped_;
 };
@@ -143,8 +148,8 @@ TB_TEST(random_soak) {
     ok = Do(env, host, dmsc::kReadOnce, all[i]);
   }
   ok = ok && env.Quiesce(20000);
-  TB_INFO("soak: %d segments, %" PRIu64 " reads checked, %" PRIu64 " bit flips injected%s", segments,
-          env.scoreboard.reads_checked, injector.injected, FaultsBuilt() ? "" : " (no fault injection built)");
+  TB_INFO("soak: %d segments, %" PRIu64 " reads checked, %" PRIu64 " bit flips injected", segments,
+          env.scoreboard.reads_checked, injector.injected);
   ok = ok && Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
   return ok && Expect(injector.injected > 0, "no bit flip was injected");
 }
