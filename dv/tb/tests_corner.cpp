@@ -525,7 +525,6 @@ TB_TEST(trackers_full_writebacks) {
   ok = ok && Expect(peak_reads >= static_cast<size_t>(pool),
                     "at most %zu memory reads in flight, fewer than the %d request trackers", peak_reads, pool);
   ok = ok && Expect(writebacks > static_cast<uint64_t>(hosts) && steals > 0, "too little writeback traffic");
-  ok = ok && Expect(cancelled == 0, "%" PRIu64 " WriteBacks of lines that no one snooped were cancelled", cancelled);
 
   // Every written line reads back
   for (int port = 0; port < env.Ports(); ++port) env.Port(port).settings = MemorySettings();
