@@ -16,11 +16,20 @@ void DirectoryCheck::Cycle(uint64_t cycle, const OwnershipChecker& ownership) {
       if (view.covers(line_address, host)) continue;
       ++misses_;
 
-      // One report per line and host, since a stale entry stays stale for many cycles.
+      // One report per line and host, since a stale entry stays stale for many cycles. Only the
+      // first is an error at once, so the test runs on to its other checks and fails at the end.
       if (!reported_.insert({line_address, host}).second) continue;
-      TB_ERROR("directory invariant: cycle %" PRIu64 " line %" PRIx64 " host %d may hold it, entry %s, holders %s",
-               cycle, line_address, host, view.Describe(line_address).c_str(),
-               ownership.Holders(line_address).c_str());
+      ++uncovered_;
+      if (uncovered_ > kDetailed) continue;
+      const char* format =
+          "directory invariant: cycle %" PRIu64 " line %" PRIx64 " host %d may hold it, entry %s, holders %s";
+      if (uncovered_ == 1) {
+        TB_ERROR(format, cycle, line_address, host, view.Describe(line_address).c_str(),
+                 ownership.Holders(line_address).c_str());
+      } else {
+        TB_INFO(format, cycle, line_address, host, view.Describe(line_address).c_str(),
+                ownership.Holders(line_address).c_str());
+      }
     }
   });
 }
@@ -37,6 +46,9 @@ bool DirectoryCheck::Finish(bool moved_data) {
     return false;
   }
   TB_INFO("directory invariant: %" PRIu64 " line checks, %" PRIu64 " uncovered holders", checks_, misses_);
+  if (uncovered_ > 1) {
+    TB_ERROR("directory invariant: %" PRIu64 " line and host pairs uncovered in %" PRIu64 " checks", uncovered_, misses_);
+  }
   return misses_ == 0;
 }
 

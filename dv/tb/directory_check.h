@@ -26,6 +26,8 @@ class DirectoryCheck {
  private:
   uint64_t checks_ = 0;
   uint64_t misses_ = 0;
+  uint64_t uncovered_ = 0;
+  static constexpr uint64_t kDetailed = 16;
   std::set<std::pair<uint64_t, int>> reported_;
 };
 
