@@ -158,7 +158,7 @@ Findings
    * - C-3
      - A double-bit error in a dirty data word is returned as data, or its poison is dropped by a later read. A single-bit error is counted again on every read because the corrected word is not written back. A tag error is handled other than the specification says.
      - high
-     - Not yet known. The tests are written against the fault injection interface of the RAM models, which the harness does not have yet, so they fail without running.
+     - The double-bit cases in dirty and clean words and every tag case behave as specified on the small build. A corrected data word is not written back (C-7).
      - top-level tests ``dirty_double_bit_read``, ``dirty_single_bit_read`` and ``tag_bit_errors``
    * - C-4
      - Every request tracker waits on slow memory while WriteBacks and snoop data arrive. If write data or snoop data needed a free tracker, the slice would deadlock.
@@ -170,3 +170,13 @@ Findings
      - medium
      - None needed. The test found no fault on the builds it ran on.
      - top-level test ``first_cycle_after_reset``
+   * - C-6
+     - Host A is granted a WriteBack of X and still holds the dirty line in its writeback buffer until it sends the data. The first pass has already written X's entry as I, and no busy tracker covers A, so for a few cycles A holds X without being named. The per-cycle directory check fails in every test with a WriteBack.
+     - medium
+     - Not fixed. The line's chain holds later requests until the data arrives, so no wrong data was seen. Either the entry keeps naming the requester until its data has arrived, as the interface specification says, or the WriteBack tracker covers its requester until then and the tracker coverage rule and its monitor say so.
+     - the directory check of every top-level test, first seen in ``write_back``
+   * - C-7
+     - A single-bit error in a dirty data word is corrected in the data returned, but the corrected word is not written back. A second read of the line counts a second corrected error, and a later second flip in the word would be uncorrectable.
+     - low
+     - Not fixed. The corrected word should be written back, as the interface specification says of every single-bit error.
+     - top-level test ``dirty_single_bit_read``
