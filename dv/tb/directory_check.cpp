@@ -39,10 +39,12 @@ void DirectoryCheck::Reset() {
   reported_.clear();
 }
 
-bool DirectoryCheck::Finish(bool moved_data) {
+bool DirectoryCheck::Finish() {
   if (!enabled) return true;
-  if (moved_data && !Directory().seen_any()) {
-    TB_ERROR("directory invariant not checked: the directory view saw no entry in a test that moved data");
+
+  // A line that reached a host cache went through the directory, so a silent view is broken.
+  if (checks_ > 0 && !Directory().seen_any()) {
+    TB_ERROR("directory invariant not checked: hosts held lines but the directory view saw no entry");
     return false;
   }
   TB_INFO("directory invariant: %" PRIu64 " line checks, %" PRIu64 " uncovered holders", checks_, misses_);

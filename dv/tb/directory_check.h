@@ -16,8 +16,8 @@ class DirectoryCheck {
   void Cycle(uint64_t cycle, const OwnershipChecker& ownership);
   void Reset();
 
-  // Fails a test that moved data while the directory view reported nothing.
-  bool Finish(bool moved_data);
+  // Fails a test in which hosts held lines while the directory view reported nothing.
+  bool Finish();
 
   uint64_t Checks() const { return checks_; }
 

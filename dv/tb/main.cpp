@@ -52,8 +52,7 @@ int main(int argc, char** argv) {
     tb::Environment env(options);
     std::printf("INFO build %s, seed %" PRIu64 ", test %s\n", env.config.name.c_str(), options.seed, name.c_str());
     passed = options.case_file.empty() ? test->second(env) : tb::RunCaseFile(env, options.case_file);
-    bool moved_data = env.scoreboard.completed > 0 || env.scoreboard.read_beats > 0;
-    passed = env.directory_check.Finish(moved_data) && passed;
+    passed = env.directory_check.Finish() && passed;
     passed = passed && tb::Report::Get().Errors() == 0;
     std::printf("INFO %" PRIu64 " cycles, %" PRIu64 " reads checked, %d errors\n", env.Cycle(),
                 env.scoreboard.reads_checked, tb::Report::Get().Errors());
