@@ -180,3 +180,8 @@ Findings
      - low
      - Not fixed. The corrected word should be written back, as the interface specification says of every single-bit error.
      - top-level test ``dirty_single_bit_read``
+   * - C-8
+     - On the 64-host build every request tracker holds a miss to slow memory while WriteBacks and snoop data arrive. When the fills return, the line buffer takes a memory fill it has no space for, and its checker stops the run.
+     - high
+     - Not fixed. Seen before the latest line buffer changes on main were merged, so it must be checked again on them.
+     - top-level test ``trackers_full_writebacks`` on the wide build
