@@ -38,9 +38,9 @@ Units
    * - ``dmsc_tag_victim``
      - cache victim choice and RRPV update for SRRIP with 2-bit RRPVs
    * - ``dmsc_line_buffer``
-     - the two line buffer halves, the host data and fill skids, the bank write queues toward the data array
+     - the two line buffer halves, the host data skid, the bank write queues toward the data array
    * - ``dmsc_send``
-     - the send scheduler for read data and responses, with the P6 bypass for hits
+     - the send scheduler for read data and responses, with per-host admission, the P6 bypass for hits and the fill bypass
 
 Trackers
 --------
@@ -168,7 +168,7 @@ Victim choice skips ways recorded by a tracker and takes invalid ways first, the
 Hosts covered by a tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The directory invariant counts a host as covered for a line while a busy tracker on that line covers it. A tracker covers each of its snoop targets until that host's snoop response arrives. A request tracker for ReadShared or ReadOwn also covers its requester from acceptance until a first pass that is neither replayed nor rerun writes the entry, and during an overflow probe until the result pass writes it. Eviction trackers cover their snoop targets only.
+The directory invariant counts a host as covered for a line while a busy tracker on that line covers it. A tracker covers each of its snoop targets until that host's snoop response arrives. A request tracker for ReadShared or ReadOwn also covers its requester from acceptance until a first pass that is neither replayed nor rerun writes the entry, and during an overflow probe until the result pass writes it. Eviction trackers cover their snoop targets only. An entry whose tag code is uncorrectable is dropped, so the invariant does not hold for its line after that fatal error.
 
 Errors
 ------
