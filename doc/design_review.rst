@@ -163,7 +163,7 @@ Findings
    * - C-4
      - Every request tracker waits on slow memory while WriteBacks and snoop data arrive. If write data or snoop data needed a free tracker, the slice would deadlock.
      - high
-     - None needed. Snoop and write data land in the buffers of trackers that are already held, and every WriteBack completes once a tracker frees. The test found no fault on the builds it ran on.
+     - None needed on the small and sixteen-slice builds, where snoop and write data land in the buffers of trackers that are already held and every WriteBack completes once a tracker frees. On the 64-host build the returning fills overflow the line buffer (C-8).
      - top-level test ``trackers_full_writebacks``
    * - C-5
      - A request sent in the first cycle after the first request credit, after reset or after a reset in mid-traffic, is dropped or misrouted because some state is still in initialization.
