@@ -41,6 +41,9 @@ Unit tests
    * - ``mem/*``
      - AXI master, memory crossbars
      - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash
+   * - ``maint``
+     - maintenance engine and walkers
+     - command phases and their order (directory walk, drain, cache walk, drain), every set scanned once per walk plus a second scan after an error, one action per wanted way on a maintenance tracker, drains against a snapshot of busy trackers and writes, the removal fence waits, background scrubs with commands held behind them, and write errors in ``MAINT_STATUS``, against a model of the slices at three sizes
    * - ``regs``
      - registers
      - every register against a model, counters, error log, interrupts
@@ -56,6 +59,14 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 * Random: ``random_mix``, ``random_hot`` and ``random_reset``, with backpressure on every channel, late snoop answers and reset in mid-traffic.
 * Corner cases: ``dir_evict_writeback_race``, ``broadcast_then_silent_drop`` (only where the pointers are fewer than the hosts), ``dirty_double_bit_read``, ``dirty_single_bit_read``, ``tag_bit_errors``, ``trackers_full_writebacks`` and ``first_cycle_after_reset``.
 * Targets: ``hit_latency``, ``ownership_contention``, ``bandwidth``, ``zero_broadcast``, ``broadcast_counter``.
+* Maintenance, on every build:
+
+  * ``flush_range`` flushes lines in every host and cache state, then checks that memory holds the last write of each line, that no host keeps a line in UC or UD, and that a second flush writes nothing. It also starts a flush while a directory eviction's dirty data is still on its way, and meets a memory write error that ``MAINT_STATUS`` and the error log must report.
+  * ``invalidate_range`` checks the exact outcome with no other traffic (no copy left, memory current, a miss on every later read, no hit or miss counted, one eviction per cached line). It then runs an invalidate under heavy traffic into full directory sets and checks that it ends within a bound derived in the test from the set counts.
+  * ``host_removal`` stops a host that holds dirty and clean unique lines, owes snoop responses as owner and as sharer, owes a CompAck, has promised snoop data, holds granted writes without data and has a WriteNoSnoop waiting in the slice, while other hosts have requests chained on those lines and send more in every cycle around the fence. Owned lines must read poisoned, the others their last write, and every request of the other hosts must complete. The host is then enabled again and runs traffic.
+  * ``scrub`` injects single and double bit errors into directory entries and checks the correction, the snoops, the counts, the error records and the interrupts, on command and by the interval.
+  * ``random_maint`` mixes flush, invalidate, scrub and release commands into random traffic and checks, at the end of each range command, memory against the values each line held since the command, and every host copy against its grant time.
+  * ``maint_reset`` resets the block part way through a walk and checks that a request sent in the cycle after the first credit pulse completes, that the maintenance registers read their reset values, and that the next command runs.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
 
 Every top-level test checks the directory invariant on every cycle. Each host that a host model may hold a line in must be covered by the line's directory entry or by a busy tracker on the line, unless the entry is in broadcast mode. The view of the directory comes from a bound monitor. A test that moved data fails when the view saw no entry, so the check cannot pass by not running.
@@ -101,12 +112,3 @@ Soak runs
 ---------
 
 ``make soak`` runs ``random_mix``, ``random_hot``, ``random_reset`` and ``random_soak`` on every build, outside CI. ``SOAK_SEEDS`` sets the number of seeds per test and build, from ``SOAK_FIRST_SEED``, and ``SOAK_SCALE`` multiplies the length of each run. ``random_soak`` mixes late snoops, CleanEvicts, WriteNoSnoops, memory read errors on lines that are only read, single-bit flips in the data, tag and directory RAMs, double-bit flips in clean data, and resets. Results and the log of each run are in ``build/soak``. The CI seeds of the random tests are unchanged.
-
-Planned cases
--------------
-
-These cases are in the plan and not yet written, mostly because the maintenance engine is not built.
-
-* Host removal while the host holds dirty lines, owes snoop responses, owes a CompAck and has promised snoop data, with requests queued at every point, then re-enable.
-* A flush range that starts while a directory eviction's dirty data is still on its way, checking that memory holds it when the flush completes.
-* An invalidate range under heavy traffic into full directory sets, checking progress.

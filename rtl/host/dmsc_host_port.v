@@ -61,6 +61,7 @@ module dmsc_host_port #(
     output [`DMSC_TRACKER_ID_W-1:0] m_snprsp_tracker,
     output                          m_snprsp_shared,
     output                          m_snprsp_data,
+    output                          m_snprsp_removed,
 
     // HOST DATA TO THE SLICES
     output                          m_wdat_valid,
@@ -92,6 +93,9 @@ module dmsc_host_port #(
     input  [`DMSC_LINE_WORDS-1:0] s_line_poison,
     input  [    `DMSC_LINE_W-1:0] s_line_data,
     output                        line_space,
+
+    // HOST REMOVAL
+    output ingress_drained,
 
     // PROTOCOL ERRORS
     output                  error_valid,
@@ -168,8 +172,9 @@ module dmsc_host_port #(
   wire req_accept = s_req_valid & (req_held_reg != {REQ_HELD_W{1'b0}}) & req_queue_ready;
   wire rsp_accept = s_rsp_valid & (rsp_held_reg != {RSP_HELD_W{1'b0}}) & rsp_queue_ready;
   wire dat_accept = s_dat_valid & (dat_held_reg != {DAT_HELD_W{1'b0}}) & dat_queue_ready;
-  wire no_credit = (s_req_valid & ~req_accept) | (s_rsp_valid & ~rsp_accept) |
-      (s_dat_valid & ~dat_accept);
+  // A removed host may keep sending, and its messages are dropped without a report.
+  wire no_credit = ~fence & ((s_req_valid & ~req_accept) | (s_rsp_valid & ~rsp_accept) |
+      (s_dat_valid & ~dat_accept));
 
   always @(posedge clk) begin
     if (rst || !credit_enable) begin
@@ -304,20 +309,47 @@ module dmsc_host_port #(
       .found  (table_free_found)
   );
 
-  wire snoop_owed = |table_match;
+  wire                     snoop_owed = |table_match;
 
-  assign m_ack_valid      = rsp_head_valid & rsp_is_ack & rsp_slice_known;
-  assign m_ack_slice      = rsp_head_slice;
-  assign m_ack_tracker    = rsp_head_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
+  // REMOVED ANSWERS
+  // A fenced port answers for its host. A snoop still queued here is answered at once. A
+  // snoop already at the host is answered once the response queue is empty, so a real
+  // answer that arrived before the fence is never overtaken.
+  wire                     snoop_head_valid;
+  wire [  `DMSC_SNP_W-1:0] snoop_head;
+  wire [TABLE_INDEX_W-1:0] owed_index;
+  wire                     owed_found;
 
-  assign m_snprsp_valid   = rsp_head_valid & rsp_is_snoop & rsp_slice_known & snoop_owed;
-  assign m_snprsp_slice   = rsp_head_slice;
-  assign m_snprsp_tracker = rsp_head_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
-  assign m_snprsp_shared  = rsp_head[`DMSC_RSPI_STATE_BIT];
-  assign m_snprsp_data    = rsp_head[`DMSC_RSPI_DATA_BIT];
+  dmsc_priority_encode #(
+      .N(SNOOP_TABLE)
+  ) u_table_owed (
+      .request(table_valid_reg),
+      .index  (owed_index),
+      .found  (owed_found)
+  );
+
+  wire removed_queue = fence & ~rsp_head_valid & snoop_head_valid;
+  wire removed_table = fence & ~rsp_head_valid & ~snoop_head_valid & owed_found;
+  wire removed_answer = removed_queue | removed_table;
+  wire [`DMSC_HOME_ID_W-1:0] removed_home = removed_queue ?
+      snoop_head[`DMSC_SNP_HOME_LSB+:`DMSC_HOME_ID_W] : table_home_reg[owed_index];
+  wire [`DMSC_HOME_ID_W-1:0] answer_home = removed_answer ? removed_home : rsp_head_home;
+
+  assign m_ack_valid = rsp_head_valid & rsp_is_ack & rsp_slice_known;
+  assign m_ack_slice = rsp_head_slice;
+  assign m_ack_tracker = rsp_head_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
+
+  assign m_snprsp_valid   = (rsp_head_valid & rsp_is_snoop & rsp_slice_known & snoop_owed) |
+      removed_answer;
+  assign m_snprsp_slice = answer_home[`DMSC_HOME_SLICE_LSB+:`DMSC_SLICE_ID_W];
+  assign m_snprsp_tracker = answer_home[`DMSC_HOME_TRACKER_LSB+:`DMSC_TRACKER_ID_W];
+  assign m_snprsp_shared = rsp_head[`DMSC_RSPI_STATE_BIT] & ~removed_answer;
+  assign m_snprsp_data = rsp_head[`DMSC_RSPI_DATA_BIT] & ~removed_answer;
+  assign m_snprsp_removed = removed_answer;
 
   wire rsp_ack_taken = m_ack_valid & m_ack_ready;
-  wire rsp_snoop_taken = m_snprsp_valid & m_snprsp_ready;
+  wire rsp_snoop_taken = m_snprsp_valid & m_snprsp_ready & ~removed_answer;
+  wire removed_taken = removed_answer & m_snprsp_ready;
   wire rsp_drop = rsp_head_valid & ~m_ack_valid & ~m_snprsp_valid;
 
   assign rsp_head_ready = rsp_ack_taken | rsp_snoop_taken | rsp_drop;
@@ -325,6 +357,7 @@ module dmsc_host_port #(
 
   // Only the lowest matching entry is released, in case a home ID was sent twice.
   assign table_release = rsp_snoop_taken ? (table_match & (~table_match + 1'b1)) :
+      (removed_taken & removed_table) ? ({{(SNOOP_TABLE - 1) {1'b0}}, 1'b1} << owed_index) :
       {SNOOP_TABLE{1'b0}};
 
   // DATA INGRESS
@@ -369,10 +402,12 @@ module dmsc_host_port #(
   assign dat_head_ready = (m_wdat_valid & m_wdat_ready) | dat_drop;
   assign dat_free = dat_head_valid & dat_head_ready;
 
+  // EGRESS CREDITS
+  // A fenced port holds no egress credit, and its next host returns its initial credits.
+  wire                             egress_reset = rst | fence;
+
   // SNOOP EGRESS
-  wire                             snoop_head_valid;
   wire                             snoop_head_ready;
-  wire [          `DMSC_SNP_W-1:0] snoop_head;
   // verilator lint_off UNUSEDSIGNAL
   wire [$clog2(SNOOP_QUEUE+1)-1:0] snoop_level;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
@@ -402,18 +437,21 @@ module dmsc_host_port #(
       .MAX(EGRESS_CREDIT_MAX)
   ) u_snp_credit (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (egress_reset),
       .credit   (m_snp_credit),
       .spend    (snoop_sent),
       .available(snoop_credit_available)
   );
 
   // A snoop leaves only with a free table entry, so every snoop at the host can be answered.
-  // With the queue empty, a snoop from the slices goes straight to the output register.
-  assign snoop_head_ready = snoop_head_valid & table_free_found & snoop_credit_available;
-  assign snoop_direct = ~snoop_head_valid & s_snoop_valid & table_free_found &
+  // With the queue empty, a snoop from the slices goes straight to the output register. A
+  // fenced port sends nothing and answers its queued snoops itself.
+  wire snoop_from_queue = ~fence & snoop_head_valid & table_free_found & snoop_credit_available;
+
+  assign snoop_head_ready = snoop_from_queue | (removed_queue & m_snprsp_ready);
+  assign snoop_direct = ~fence & ~snoop_head_valid & s_snoop_valid & table_free_found &
       snoop_credit_available;
-  assign snoop_sent = snoop_head_ready | snoop_direct;
+  assign snoop_sent = snoop_from_queue | snoop_direct;
   assign snoop_sent_msg = snoop_head_valid ? snoop_head : s_snoop_msg;
 
   generate
@@ -511,19 +549,21 @@ module dmsc_host_port #(
       .MAX(EGRESS_CREDIT_MAX)
   ) u_rsp_credit_count (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (egress_reset),
       .credit   (m_rsp_credit),
       .spend    (comp_head_ready),
       .available(comp_credit_available)
   );
 
-  assign comp_head_ready = comp_head_valid & comp_credit_available;
+  // A fenced port drops what it would send. The slice treats the dropped read data as
+  // acknowledged and the dropped WriteGrant as cancelled when it closes the host's waits.
+  assign comp_head_ready = comp_head_valid & (comp_credit_available | fence);
 
   always @(posedge clk) begin
     if (rst) begin
       rsp_valid_reg <= 1'b0;
     end else begin
-      rsp_valid_reg <= comp_head_ready;
+      rsp_valid_reg <= comp_head_ready & ~fence;
     end
   end
 
@@ -550,8 +590,8 @@ module dmsc_host_port #(
   reg [`DMSC_DATO_W-1:0] dat_msg_reg;
   reg [`DMSC_DATO_W-1:0] beat_msg;
 
-  wire line_direct = ~line_head_valid & s_line_valid & line_credit_available;
-  wire beat_send = (line_head_valid & line_credit_available) | line_direct;
+  wire line_direct = ~fence & ~line_head_valid & s_line_valid & line_credit_available;
+  wire beat_send = (line_head_valid & (line_credit_available | fence)) | line_direct;
   wire [LINE_ENTRY_W-1:0] line_in = {
     s_line_data, s_line_poison, s_line_state, s_line_home, s_line_rid
   };
@@ -576,7 +616,7 @@ module dmsc_host_port #(
       .MAX(EGRESS_CREDIT_MAX)
   ) u_dat_credit_count (
       .clk      (clk),
-      .rst      (rst),
+      .rst      (egress_reset),
       .credit   (m_dat_credit),
       .spend    (beat_send),
       .available(line_credit_available)
@@ -618,7 +658,7 @@ module dmsc_host_port #(
       beat_reg      <= 1'b0;
       dat_valid_reg <= 1'b0;
     end else begin
-      dat_valid_reg <= beat_send;
+      dat_valid_reg <= beat_send & ~fence;
       if (beat_send) begin
         beat_reg <= ~beat_reg;
       end
@@ -701,6 +741,8 @@ module dmsc_host_port #(
     error_cause_reg <= error_cause_next;
     error_la_reg <= (error_cause_next == CAUSE_REQUEST_OP) ? request_la : {`DMSC_LA_W{1'b0}};
   end
+
+  assign ingress_drained = ~rsp_head_valid & ~dat_head_valid;
 
   assign error_valid = error_valid_reg;
   assign error_cause = error_cause_reg;
