@@ -88,7 +88,6 @@ class HostModel {
   bool HasOutstandingRead(uint64_t la) const;
   int Outstanding() const { return outstanding_; }
   int Unsent() const { return static_cast<int>(request_queue_.size()); }
-  int IngressCredits(int channel) const { return ingress_credits_[channel]; }
   bool Idle() const;
   bool Started() const { return started_; }
   bool Active(int rid) const { return rid >= 0 && requests_[rid & 255].active; }
