@@ -166,6 +166,7 @@ $(BUILD)/unit/%/result: FORCE
 ifneq ($(wildcard $(TB_MK)),)
 include $(TB_MK)
 $(foreach build,$(BUILDS),$(if $(filter $(call lower,$(build)),$(TB_BUILDS)),$(eval $(call harness_lint,$(build)))))
+include dv/tb/soak.mk
 
 $(BUILD)/test/top.result: FORCE
 	@mkdir -p $(@D)

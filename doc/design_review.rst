@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M) and from directed tests and surviving mutants (T) are listed with them.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M), from directed tests and surviving mutants (T) and from the top-level corner tests (C) are listed with them.
 
 Findings
 --------
@@ -124,7 +124,7 @@ Findings
      - With one pointer per entry, host A owns X and host B reads it. The owner and the reader do not both fit, so the entry goes to broadcast, and every owner-to-reader handoff costs a broadcast invalidation later.
      - medium
      - The owner is snooped with SnpInv instead of SnpData, its dirty data is written into the cache before the tracker completes, and the reader becomes the only sharer.
-     - the case ``owner_to_reader`` of the directed slice test on the one-pointer build, the directory unit test, and ``make model`` run ``protocol_one_pointer``
+     - the case ``owner_to_reader`` of the directed slice test on the one-pointer build, the directory unit test, ``make model`` run ``protocol_one_pointer``, and the top-level test ``zero_broadcast`` with owner-to-reader migrations
    * - T-2
      - A directory set holds only broadcast entries, one of them recorded by an open reader. A victim choice that takes a recorded broadcast way evicts the open reader's line, and one that skips every broadcast way replays forever. Mutant m30 (the first) survived the slice test.
      - medium
@@ -145,6 +145,46 @@ Findings
      - none (test fault)
      - The test's model now follows the documented rules. The design was unchanged.
      - the directory unit test in all five variants
+   * - C-1
+     - A directory eviction chooses X while X's owner sends a WriteBack of it. If the home took both the SnpInv answer from the writeback buffer and the WriteBack data, or neither, X would be written twice or lost.
+     - high
+     - None needed. The eviction is ordered on the victim line, so a crossing WriteBack gets WbCancel, and a WriteBack ordered first leaves the entry in I for the eviction. The test found no fault on the builds it ran on.
+     - top-level test ``dir_evict_writeback_race``
+   * - C-2
+     - Every sharer of a broadcast entry drops the line silently. If a ReadOwn or an eviction that empties the line left the entry in broadcast mode, every later invalidation of the line would broadcast.
+     - medium
+     - None needed. The entry returns to pointer mode, and a later round within the pointer count sends no broadcast snoop. The test found no fault on the builds it ran on.
+     - top-level test ``broadcast_then_silent_drop``
+   * - C-3
+     - A double-bit error in a dirty data word is returned as data, or its poison is dropped by a later read. A single-bit error is counted again on every read because the corrected word is not written back. A tag error is handled other than the specification says.
+     - high
+     - The double-bit cases in dirty and clean words and every tag case behave as specified on the small build. A corrected data word is not written back (C-7).
+     - top-level tests ``dirty_double_bit_read``, ``dirty_single_bit_read`` and ``tag_bit_errors``
+   * - C-4
+     - Every request tracker waits on slow memory while WriteBacks and snoop data arrive. If write data or snoop data needed a free tracker, the slice would deadlock.
+     - high
+     - None needed on the small and sixteen-slice builds, where snoop and write data land in the buffers of trackers that are already held and every WriteBack completes once a tracker frees. On the 64-host build the returning fills overflow the line buffer (C-8).
+     - top-level test ``trackers_full_writebacks``
+   * - C-5
+     - A request sent in the first cycle after the first request credit, after reset or after a reset in mid-traffic, is dropped or misrouted because some state is still in initialization.
+     - medium
+     - None needed. The test found no fault on the builds it ran on.
+     - top-level test ``first_cycle_after_reset``
+   * - C-6
+     - Host A is granted a WriteBack of X and still holds the dirty line in its writeback buffer until it sends the data. The first pass has already written X's entry as I, and no busy tracker covers A, so for a few cycles A holds X without being named. The per-cycle directory check fails in every test with a WriteBack.
+     - medium
+     - Not fixed. The line's chain holds later requests until the data arrives, so no wrong data was seen. Either the entry keeps naming the requester until its data has arrived, as the interface specification says, or the WriteBack tracker covers its requester until then and the tracker coverage rule and its monitor say so.
+     - the directory check of every top-level test, first seen in ``write_back``
+   * - C-7
+     - A single-bit error in a dirty data word is corrected in the data returned, but the corrected word is not written back. A second read of the line counts a second corrected error, and a later second flip in the word would be uncorrectable.
+     - low
+     - Not fixed. The corrected word should be written back, as the interface specification says of every single-bit error.
+     - top-level test ``dirty_single_bit_read``
+   * - C-8
+     - On the 64-host build every request tracker holds a miss to slow memory while WriteBacks and snoop data arrive. When the fills return, the line buffer takes a memory fill it has no space for, and its checker stops the run.
+     - high
+     - Not fixed. Seen before the latest line buffer changes on main were merged, so it must be checked again on them.
+     - top-level test ``trackers_full_writebacks`` on the wide build
    * - V-1
      - Host A receives a ReadOwn's data and stores into the line, then stops before its CompAck. The removal completes the ReadOwn as acknowledged without naming A, so the line keeps the value A was sent and A's stores are lost without poison, unlike a dirty line that A had acknowledged.
      - medium
