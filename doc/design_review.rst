@@ -173,7 +173,7 @@ Findings
    * - C-6
      - Host A is granted a WriteBack of X and still holds the dirty line in its writeback buffer until it sends the data. The first pass has already written X's entry as I, and no busy tracker covers A, so for a few cycles A holds X without being named. The per-cycle directory check fails in every test with a WriteBack.
      - medium
-     - Not fixed. The line's chain holds later requests until the data arrives, so no wrong data was seen. Either the entry keeps naming the requester until its data has arrived, as the interface specification says, or the WriteBack tracker covers its requester until then and the tracker coverage rule and its monitor say so.
+     - The line's chain holds later requests until the data arrives, so no port sees a difference. The WriteBack tracker covers its requester until both data beats have arrived. The tracker coverage rule, the tracker monitor and the interface specification's sentence on granted WriteBacks say so.
      - the directory check of every top-level test, first seen in ``write_back``
    * - C-7
      - A single-bit error in a dirty data word is corrected in the data returned, but the corrected word is not written back. A second read of the line counts a second corrected error, and a later second flip in the word would be uncorrectable.

@@ -378,7 +378,7 @@ Each request takes a tracker in the slice that owns its line. The tracker orders
 
 Dirty data in a snoop response is forwarded to the requester and always written into the cache as dirty before the tracker completes. A host therefore never receives a line in a dirty state, and a line that its new owner drops silently is still current in the cache.
 
-A host that dropped a clean unique line silently is still named as exclusive owner. Its next ReadShared or ReadOwn of the line sends it no snoop. A ReadOnce or WriteNoSnoop does snoop the named owner even when it is the requester, because a host may send either while it holds the line. A CleanEvict from a host that the entry does not name changes nothing, and a CleanEvict from the exclusive owner or the last sharer frees the entry. A granted WriteBack keeps naming its requester until its data has arrived.
+A host that dropped a clean unique line silently is still named as exclusive owner. Its next ReadShared or ReadOwn of the line sends it no snoop. A ReadOnce or WriteNoSnoop does snoop the named owner even when it is the requester, because a host may send either while it holds the line. A CleanEvict from a host that the entry does not name changes nothing, and a CleanEvict from the exclusive owner or the last sharer frees the entry. A granted WriteBack leaves the line's entry in its first pass, and its tracker covers the requester until its data has arrived, so the next request to the line is ordered after the data.
 
 Snoop data travels on the data channel and its SnpResp on the response channel, so the data can reach the home first. The home keeps it and matches it to the response.
 

@@ -174,7 +174,7 @@ Victim choice skips ways recorded by a tracker and takes invalid ways first, the
 Hosts covered by a tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The directory invariant counts a host as covered for a line while a busy tracker on that line covers it. A tracker covers each of its snoop targets until that host's snoop response arrives. A request tracker for ReadShared or ReadOwn also covers its requester from acceptance until a first pass that is neither replayed nor rerun writes the entry, and during an overflow probe until the result pass writes it. Eviction trackers cover their snoop targets only. An entry whose tag code is uncorrectable is dropped, so the invariant does not hold for its line after that fatal error.
+The directory invariant counts a host as covered for a line while a busy tracker on that line covers it. A tracker covers each of its snoop targets until that host's snoop response arrives. A request tracker for ReadShared or ReadOwn also covers its requester from acceptance until a first pass that is neither replayed nor rerun writes the entry, and during an overflow probe until the result pass writes it. A granted WriteBack has taken its requester out of the entry in its first pass, so its tracker covers the requester until both data beats have arrived. Eviction trackers cover their snoop targets only. An entry whose tag code is uncorrectable is dropped, so the invariant does not hold for its line after that fatal error.
 
 Errors
 ------

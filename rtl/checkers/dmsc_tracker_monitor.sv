@@ -13,6 +13,7 @@ module dmsc_tracker_monitor #(
     input [                       `DMSC_LA_W-1:0] la_reg,
     input                                         first_reg,
     input                                         probe_reg,
+    input                                         write_reg,
     input [                            HOSTS-1:0] targets_reg
 );
 
@@ -27,10 +28,13 @@ module dmsc_tracker_monitor #(
   // COVERED HOSTS
   // Outstanding snoop targets, and the requester of a read until a first pass names it. A
   // pass that is replayed, rerun or deferred leaves first_reg set, and an overflow probe
-  // names the requester only in its result pass.
+  // names the requester only in its result pass. A granted WriteBack has already taken its
+  // requester out of the entry, and covers it until both data beats have arrived.
   wire requester_read = (EVICT == 0) &&
       (op_reg == `DMSC_REQ_READ_SHARED || op_reg == `DMSC_REQ_READ_OWN);
-  wire requester_pending = valid_reg & requester_read & (first_reg | probe_reg);
+  wire requester_writing = (EVICT == 0) && (op_reg == `DMSC_REQ_WRITE_BACK) && write_reg;
+  wire requester_pending = valid_reg & ((requester_read & (first_reg | probe_reg)) |
+                                        requester_writing);
 
   logic [HOSTS-1:0] covered;
 
