@@ -210,6 +210,7 @@ module dmsc_tag_issue #(
   wire                 pipe_quiet = ~p1_valid_reg & ~p2_valid & ~p3_valid;
   wire                 new_direct = s_new_valid & ~new_staged & pipe_quiet;
   wire                 pick_direct;
+  wire                 pick_new;
 
   dmsc_skid #(
       .WIDTH(NEW_W)
@@ -252,7 +253,7 @@ module dmsc_tag_issue #(
   ) : new_direct);
   wire pick_maint = maint_go & (maint_turn | ~cont_go);
   wire pick_cont = cont_go & ~pick_maint;
-  wire pick_new = new_go & ~cont_go & ~maint_go;
+  assign pick_new = new_go & ~cont_go & ~maint_go;
   wire issue = pick_cont | pick_maint | pick_new;
 
   assign s_cont_ready  = pick_cont;
