@@ -2,4 +2,5 @@
 -f rtl/common/common.f
 -f rtl/slice/datapath.f
 -f rtl/slice/core.f
++incdir+dv/unit/slice
 dv/unit/slice/tb.sv

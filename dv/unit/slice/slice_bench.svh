@@ -1,0 +1,373 @@
+// Slice and its surroundings shared by the slice unit tests.
+
+  `include "dmsc_secded.vh"
+
+  // The testbench keeps every build parameter and port in view but reads only some of them.
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off UNUSEDSIGNAL
+
+  // CONFIGURATION
+  localparam HOSTS = `DMSC_CFG_HOSTS;
+  localparam POINTERS = `DMSC_CFG_POINTERS;
+  localparam CACHE_WAYS = `DMSC_CFG_CACHE_WAYS;
+  localparam CACHE_SETS = `DMSC_CFG_CACHE_SETS;
+  localparam DIR_WAYS = `DMSC_CFG_DIR_WAYS;
+  localparam DIR_SETS = `DMSC_CFG_DIR_SETS;
+  localparam TRACKERS = `DMSC_CFG_TRACKERS;
+  localparam EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS;
+  localparam MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS;
+  localparam TAG_BANKS = `DMSC_CFG_TAG_BANKS;
+  localparam EVENT_W = ((HOSTS > 1) ? $clog2(HOSTS) : 1) + 1;  // snoop counts per cycle
+  localparam LINES = 96;
+  localparam SET_GROUPS = 4;  // lines that share a cache set and a directory set
+  localparam STRIDE = 4096;  // above every build's set count
+  localparam HIT_BUDGET = 8;  // slice acceptance to m_dat_valid
+  localparam WATCHDOG = 20000;
+
+  localparam [2:0] OP_RS = `DMSC_REQ_READ_SHARED;
+  localparam [2:0] OP_RO = `DMSC_REQ_READ_OWN;
+  localparam [2:0] OP_ONCE = `DMSC_REQ_READ_ONCE;
+  localparam [2:0] OP_WNS = `DMSC_REQ_WRITE_NO_SNOOP;
+  localparam [2:0] OP_WB = `DMSC_REQ_WRITE_BACK;
+  localparam [2:0] OP_CE = `DMSC_REQ_CLEAN_EVICT;
+
+  typedef enum logic [1:0] {
+    ST_I,
+    ST_SC,
+    ST_UC,
+    ST_UD
+  } line_state_t;
+
+  // RANDOM
+  int unsigned random_state = 32'h1234_5678;
+  function automatic int unsigned rnd();
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
+    return random_state;
+  endfunction
+  function automatic int unsigned pick(int unsigned count);
+    return rnd() % count;
+  endfunction
+  function automatic logic [511:0] random_line();
+    logic [511:0] value;
+    for (int word = 0; word < 16; word++) value[word*32+:32] = rnd();
+    return value;
+  endfunction
+
+  // CLOCK AND RESET
+  logic   clk;
+  logic   rst;
+  longint cycle;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle <= cycle + 1;
+    end
+  end
+
+  // DUT PORTS
+  logic s_req_valid = 0;
+  wire s_req_ready;
+  logic [5:0] s_req_host = 0;
+  logic [2:0] s_req_op = 0;
+  logic [7:0] s_req_rid = 0;
+  logic [41:0] s_req_la = 0;
+  logic s_ack_valid = 0;
+  logic [5:0] s_ack_host = 0;
+  logic [7:0] s_ack_tracker = 0;
+  logic s_snprsp_valid = 0;
+  logic [5:0] s_snprsp_host = 0;
+  logic [7:0] s_snprsp_tracker = 0;
+  logic s_snprsp_shared = 0;
+  logic s_snprsp_data = 0;
+  logic s_dat_valid = 0;
+  wire s_dat_ready;
+  logic [5:0] s_dat_host = 0;
+  logic [7:0] s_dat_tracker = 0;
+  logic s_dat_beat = 0;
+  logic s_dat_kind = 0;
+  logic [3:0] s_dat_poison = 0;
+  logic [31:0] s_dat_mask = 0;
+  logic [255:0] s_dat_data = 0;
+  wire [HOSTS-1:0] m_snp_valid;
+  logic [HOSTS-1:0] m_snp_ready = 0;
+  wire m_snp_op;
+  wire [7:0] m_snp_tracker;
+  wire [41:0] m_snp_la;
+  wire m_rsp_valid;
+  logic m_rsp_ready = 0;
+  wire [5:0] m_rsp_host;
+  wire [1:0] m_rsp_op;
+  wire [7:0] m_rsp_rid;
+  wire [7:0] m_rsp_tracker;
+  wire m_dat_valid;
+  logic m_dat_ready = 0;
+  wire [5:0] m_dat_host;
+  wire [7:0] m_dat_rid;
+  wire [7:0] m_dat_tracker;
+  wire [1:0] m_dat_state;
+  wire [7:0] m_dat_poison;
+  wire [511:0] m_dat_data;
+  wire m_mrd_valid;
+  logic m_mrd_ready = 0;
+  wire [41:0] m_mrd_la;
+  wire [7:0] m_mrd_tag;
+  logic s_mrd_valid = 0;
+  wire s_mrd_ready;
+  logic [7:0] s_mrd_tag = 0;
+  logic [511:0] s_mrd_data = 0;
+  logic [7:0] s_mrd_poison = 0;
+  logic s_mrd_error = 0;
+  wire m_mwr_valid;
+  logic m_mwr_ready = 0;
+  wire [41:0] m_mwr_la;
+  wire [7:0] m_mwr_tag;
+  wire [511:0] m_mwr_data;
+  wire [63:0] m_mwr_strb;
+  wire [7:0] m_mwr_poison;
+  logic s_mwr_valid = 0;
+  logic [7:0] s_mwr_tag = 0;
+  logic s_mwr_error = 0;
+  logic [HOSTS-1:0] host_enable = {HOSTS{1'b1}};
+  logic release_failed = 0;
+  // These tests run no maintenance, so the walker only has to stay idle.
+  logic walk_done;
+  logic drain_done;
+  wire init_done;
+  wire event_hit;
+  wire event_miss;
+  wire [EVENT_W-1:0] event_snoop;
+  wire [EVENT_W-1:0] event_broadcast;
+  wire [EVENT_W-1:0] event_back_invalidate;
+  wire event_evict;
+  wire event_poison_read;
+  wire error_valid;
+  wire [3:0] error_type;
+  wire [41:0] error_la;
+  wire [7:0] error_syndrome;
+  wire [15:0] error_set;
+  wire [3:0] error_way;
+
+  dmsc_slice #(
+      .SLICE_INDEX(0)
+  ) dut (
+      .clk                  (clk),
+      .rst                  (rst),
+      .s_req_valid          (s_req_valid),
+      .s_req_ready          (s_req_ready),
+      .s_req_host           (s_req_host),
+      .s_req_op             (s_req_op),
+      .s_req_rid            (s_req_rid),
+      .s_req_la             (s_req_la),
+      .s_ack_valid          (s_ack_valid),
+      .s_ack_host           (s_ack_host),
+      .s_ack_tracker        (s_ack_tracker),
+      .s_snprsp_valid       (s_snprsp_valid),
+      .s_snprsp_host        (s_snprsp_host),
+      .s_snprsp_tracker     (s_snprsp_tracker),
+      .s_snprsp_shared      (s_snprsp_shared),
+      .s_snprsp_data        (s_snprsp_data),
+      .s_snprsp_removed     (1'b0),
+      .s_dat_valid          (s_dat_valid),
+      .s_dat_ready          (s_dat_ready),
+      .s_dat_host           (s_dat_host),
+      .s_dat_tracker        (s_dat_tracker),
+      .s_dat_beat           (s_dat_beat),
+      .s_dat_kind           (s_dat_kind),
+      .s_dat_poison         (s_dat_poison),
+      .s_dat_mask           (s_dat_mask),
+      .s_dat_data           (s_dat_data),
+      .m_snp_valid          (m_snp_valid),
+      .m_snp_ready          (m_snp_ready),
+      .m_snp_op             (m_snp_op),
+      .m_snp_tracker        (m_snp_tracker),
+      .m_snp_la             (m_snp_la),
+      .m_rsp_valid          (m_rsp_valid),
+      .m_rsp_ready          (m_rsp_ready),
+      .m_rsp_host           (m_rsp_host),
+      .m_rsp_op             (m_rsp_op),
+      .m_rsp_rid            (m_rsp_rid),
+      .m_rsp_tracker        (m_rsp_tracker),
+      .host_line_space      ({HOSTS{1'b1}}),
+      .m_dat_valid          (m_dat_valid),
+      .m_dat_ready          (m_dat_ready),
+      .m_dat_host           (m_dat_host),
+      .m_dat_rid            (m_dat_rid),
+      .m_dat_tracker        (m_dat_tracker),
+      .m_dat_state          (m_dat_state),
+      .m_dat_poison         (m_dat_poison),
+      .m_dat_data           (m_dat_data),
+      .m_mrd_valid          (m_mrd_valid),
+      .m_mrd_ready          (m_mrd_ready),
+      .m_mrd_la             (m_mrd_la),
+      .m_mrd_tag            (m_mrd_tag),
+      .s_mrd_valid          (s_mrd_valid),
+      .s_mrd_ready          (s_mrd_ready),
+      .s_mrd_tag            (s_mrd_tag),
+      .s_mrd_data           (s_mrd_data),
+      .s_mrd_poison         (s_mrd_poison),
+      .s_mrd_error          (s_mrd_error),
+      .m_mwr_valid          (m_mwr_valid),
+      .m_mwr_ready          (m_mwr_ready),
+      .m_mwr_la             (m_mwr_la),
+      .m_mwr_tag            (m_mwr_tag),
+      .m_mwr_data           (m_mwr_data),
+      .m_mwr_strb           (m_mwr_strb),
+      .m_mwr_poison         (m_mwr_poison),
+      .s_mwr_valid          (s_mwr_valid),
+      .s_mwr_tag            (s_mwr_tag),
+      .s_mwr_error          (s_mwr_error),
+      .host_enable          (host_enable),
+      .release_failed       (release_failed),
+      .init_done            (init_done),
+      .maint_op             (3'd0),
+      .maint_host           (6'd0),
+      .maint_start_la       (42'd0),
+      .maint_end_la         (42'd0),
+      .walk_start           (1'b0),
+      .walk_cache           (1'b0),
+      .walk_done            (walk_done),
+      .drain_start          (1'b0),
+      .drain_done           (drain_done),
+      .close_valid          (1'b0),
+      .close_host           (6'd0),
+      .event_hit            (event_hit),
+      .event_miss           (event_miss),
+      .event_snoop          (event_snoop),
+      .event_broadcast      (event_broadcast),
+      .event_back_invalidate(event_back_invalidate),
+      .event_evict          (event_evict),
+      .event_poison_read    (event_poison_read),
+      .error_valid          (error_valid),
+      .error_type           (error_type),
+      .error_la             (error_la),
+      .error_syndrome       (error_syndrome),
+      .error_set            (error_set),
+      .error_way            (error_way)
+  );
+
+  // ERRORS
+  int errors = 0;
+  function automatic void fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $display("FAIL slice: too many errors");
+      $fatal(1);
+    end
+  endfunction
+
+  // ADDRESSES
+  function automatic logic [41:0] la_of(int line);
+    int group;
+    int offset;
+    group  = line / SET_GROUPS;
+    offset = line % SET_GROUPS;
+    return 42'(offset) + 42'(group) * 42'(STRIDE);
+  endfunction
+  function automatic int line_of(logic [41:0] la);
+    int line;
+    line = int'(la % STRIDE) + int'(la / STRIDE) * SET_GROUPS;
+    if (line >= LINES || la_of(line) != la) begin
+      fail($sformatf("address %h is not a test line", la));
+      return 0;
+    end
+    return line;
+  endfunction
+
+  // MEMORY AND COHERENCE MODEL
+  // The model holds the last write of each line in coherence order. A host's dirty data
+  // enters it when the host sends that data, which is the moment the write is ordered.
+  logic [511:0] memory_data[LINES];
+  logic [7:0] memory_poison[LINES];
+  logic [511:0] model_data[LINES];
+  logic [7:0] model_poison[LINES];
+
+  function automatic void merge(input logic [511:0] old_data, input logic [7:0] old_poison,
+                                input logic [511:0] new_data, input logic [63:0] mask,
+                                input logic [7:0] new_poison, output logic [511:0] data,
+                                output logic [7:0] poison);
+    for (int byte_index = 0; byte_index < 64; byte_index++) begin
+      data[byte_index*8+:8] = mask[byte_index] ? new_data[byte_index*8+:8] :
+          old_data[byte_index*8+:8];
+    end
+    for (int word = 0; word < 8; word++) begin
+      if (&mask[word*8+:8]) poison[word] = new_poison[word];
+      else poison[word] = old_poison[word] | ((|mask[word*8+:8]) & new_poison[word]);
+    end
+  endfunction
+
+  // HOSTS
+  line_state_t host_state[HOSTS][LINES];
+  logic [511:0] host_data[HOSTS][LINES];
+  logic [7:0] host_poison[HOSTS][LINES];
+  bit busy[HOSTS][LINES];
+  bit writeback_held[HOSTS][LINES];  // line in the writeback buffer, still answering snoops
+  logic [511:0] writeback_data[HOSTS][LINES];
+  logic [7:0] writeback_poison[HOSTS][LINES];
+
+  typedef struct {
+    bit valid;
+    int line;
+    logic [2:0] op;
+    logic [511:0] data;
+    logic [63:0] mask;
+    logic [7:0] poison;
+    longint issued;
+  } request_t;
+  request_t requests[HOSTS][256];
+  int next_rid[HOSTS];
+  int outstanding = 0;
+
+  // INGRESS QUEUES
+  typedef struct {
+    logic [5:0]  host;
+    logic [2:0]  op;
+    logic [7:0]  rid;
+    logic [41:0] la;
+  } req_msg_t;
+  typedef struct {
+    logic [5:0] host;
+    logic [7:0] tracker;
+    int line;
+    longint due;
+  } ack_msg_t;
+  typedef struct {
+    logic [5:0] host;
+    logic [7:0] tracker;
+    bit shared;
+    bit data;
+    longint due;
+  } snprsp_msg_t;
+  typedef struct {
+    logic [5:0] host;
+    logic [7:0] tracker;
+    bit beat;
+    bit kind;
+    logic [3:0] poison;
+    logic [31:0] mask;
+    logic [255:0] data;
+    longint due;
+  } dat_msg_t;
+  typedef struct {
+    bit op;
+    logic [7:0] tracker;
+    logic [41:0] la;
+    longint due;
+  } snoop_msg_t;
+  typedef struct {
+    logic [7:0] tag;
+    logic [41:0] la;
+    longint due;
+  } mem_read_t;
+  typedef struct {
+    logic [7:0] tag;
+    longint due;
+    bit error;
+  } mem_write_t;
