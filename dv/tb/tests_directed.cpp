@@ -188,9 +188,18 @@ TB_TEST(snoop_data) {
   env.Host(0).settings.snoop_data_keep = 1.0;
   bool ok = Do(env, 0, dmsc::kReadOwn, la) && StoreRandom(env, 0, la);
   ok = ok && Do(env, 1, dmsc::kReadShared, la);
-  ok = ok && Expect(log.Count(0, dmsc::kSnpData) == 1, "owner got %zu SnpData", log.Count(0, dmsc::kSnpData));
-  ok = ok && Expect(env.Host(0).State(la) == LineState::kSC && env.Host(1).State(la) == LineState::kSC,
-                    "SnpData did not leave two sharers");
+  if (env.config.FullMap() || env.config.pointers >= 2) {
+    ok = ok && Expect(log.Count(0, dmsc::kSnpData) == 1, "owner got %zu SnpData", log.Count(0, dmsc::kSnpData));
+    ok = ok && Expect(env.Host(0).State(la) == LineState::kSC && env.Host(1).State(la) == LineState::kSC,
+                      "SnpData did not leave two sharers");
+  } else {
+    // With one pointer the owner and the reader do not both fit, so the owner is invalidated.
+    ok = ok && Expect(log.Count(0, dmsc::kSnpInv) == 1 && log.Count(0, dmsc::kSnpData) == 0,
+                      "owner got %zu SnpInv and %zu SnpData", log.Count(0, dmsc::kSnpInv),
+                      log.Count(0, dmsc::kSnpData));
+    ok = ok && Expect(env.Host(0).State(la) == LineState::kI && env.Host(1).State(la) == LineState::kSC,
+                      "SnpInv did not leave the reader as the only sharer");
+  }
 
   // Dirty data forwarded by SnpData must now be in the cache
   env.Host(0).Drop(la);
