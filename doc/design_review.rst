@@ -183,7 +183,7 @@ Findings
    * - C-8
      - On the 64-host build every request tracker holds a miss to slow memory while WriteBacks and snoop data arrive. When the fills return, the line buffer takes a memory fill it has no space for, and its checker stops the run.
      - high
-     - Not fixed. Seen before the latest line buffer changes on main were merged, so it must be checked again on them.
+     - No fix made for it. It was seen before the fill path changes of the line buffer, and ``trackers_full_writebacks`` passes on the wide build since those changes, so the case is covered but not explained.
      - top-level test ``trackers_full_writebacks`` on the wide build
    * - V-1
      - Host A receives a ReadOwn's data and stores into the line, then stops before its CompAck. The removal completes the ReadOwn as acknowledged without naming A, so the line keeps the value A was sent and A's stores are lost without poison, unlike a dirty line that A had acknowledged.
@@ -245,3 +245,8 @@ Findings
      - medium
      - None yet. The eviction allocation does not carry the victim's state to the tracker.
      - not covered, listed in the known issues
+   * - I-1
+     - Host A sends a ReadShared and a ReadOwn just before it is removed. Their read data is held in the slice through the whole removal and leaves only when A is enabled again, so the rejoined host receives data for requests it never sent.
+     - high
+     - None yet. The case passed with the maintenance engine alone and fails since it met the send path admission, the fill and egress bypasses and the new-request stage, and the cause is not yet found.
+     - top-level test ``host_removal``, listed in the known issues

@@ -35,7 +35,7 @@ The large build has 16 hosts, 8 slices of 4 MiB and 8 memory ports. The small bu
 make lint elab test
 ```
 
-A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice. `make model` model-checks the coherence protocol. `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`.
+A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice. `make model` model-checks the coherence protocol. `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`. `make soak` runs the random tests on many seeds and longer runs outside CI (`SOAK_SEEDS`, `SOAK_SCALE` and `SOAK_BUILDS` set its size).
 
 The checker lint of a build with a top-level harness reads the log of that harness's verilation, so `make lint` also verilates the harnesses and `make test` then only compiles them. Unit test models are kept in `build/unit` and rebuilt only when what they read changes. Where ccache is installed, every model compiles through it, with its cache in `build/ccache`, and `.ci/run` installs it.
 
@@ -45,13 +45,15 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Read hit latency, unloaded, first data beat | 16 cycles or fewer | 11 cycles on the small build since a line that finds the host port's line queue empty skips it, 12 on the other builds before that change | `make test-one TEST=small/hit_latency` |
-| Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 68.8% with silent drops (missed) with per-host admission in the slice send path, measured before the latency changes below, 39.5% with a CleanEvict on every drop before the admission change | `make test-one TEST=large/bandwidth` |
-| Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds | `make test` |
-| All hosts request ownership of one line | each done within hosts x 40 cycles | met with all hosts on every build (83 of 160 cycles on the small build, 1719 of 2560 with 64 hosts, and 455 of 640 on the large build before the latency changes). With two hosts when the first request misses, 80 of 80 cycles on the small, full-map, one-slice and 64-host builds, not rerun on the large and sixteen-slice builds | `make test-one TEST=small/ownership_contention`, and `fullmap/`, `oneslice/` and `wide/` in place of `small/` |
-| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -199 ps before buffering repair (missed), 3.2 million cells | `make synth` |
+| Read hit latency, unloaded, first data beat | 16 cycles or fewer | 11 cycles on every build | `make test` (`hit_latency`) |
+| Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 69.6% with silent drops (missed), 39.5% with a CleanEvict on every drop | `make test` (`large/bandwidth`) |
+| Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
+| All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
+| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -420 ps before buffering repair (missed), on the design before the send path and latency changes | `make synth` |
 | Routed small build, DRC, setup and hold at both corners | clean | not run | `make pnr` |
-| Planted faults killed | 30, at most 2 waived | 26 killed, 2 waived, 2 surviving (listed) | `make mutants` |
+| Planted faults killed | 30, at most 2 waived | not rerun on this design (the last run killed 26, waived 2 and left 2 survivors, which directed tests now kill) | `make mutants` |
+
+The figures come from one run of `.ci/run` with seed 1 on an eight-core machine. That run took 200 minutes of processor time for lint, elaboration and tests, so a two-core machine needs well over an hour and a half for them.
 
 ## Known issues
 
