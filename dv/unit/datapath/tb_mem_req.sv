@@ -528,16 +528,113 @@ module tb;
     accepted_writes[la] = count(la, accepted_writes) + 1;
   endtask
 
-  task automatic step(input bit traffic);
+  // CYCLE MODEL
+  // Every cycle of the test runs through this one process, so the model is expanded once
+  // in the generated code. The sequence below hands it a step through the request count
+  // and the step options, and waits until it has checked that cycle's transfers.
+  int steps_requested = 0;
+  int steps_done = 0;
+  bit step_traffic;
+  bit step_count_parked;
+  bit step_reset_release;  // the first cycle after a reset in traffic
+  bit step_release_hold;  // free the held address and make every write due
+  bit step_expect_response;
+  bit step_drop_hold;
+  bit step_inject_miss;
+  bit step_inject_victim;
+  bit step_late_victim;  // a victim after the checks, checked again a step later
+  int step_inject_tracker;
+  bit [41:0] step_inject_la;
+
+  task automatic model_cycle();
     @(negedge clk);
     cycle++;
-    check_errors();
-    apply_response();
-    drive_memory();
-    drive_slice(traffic);
+    if (step_reset_release) begin
+      rst = 1'b0;
+      clear_for_reset();
+      s_mwr_valid  = 1'b0;
+      miss_percent = 100;
+      drive_slice(1'b1);
+      if (!victim_available) $fatal(1, "no victim entry after reset");
+      if (!victim_reserve) begin
+        victim_reserve = 1'b1;
+        tokens++;
+      end
+      if (!s_miss_valid) $fatal(1, "no miss after reset");
+    end else begin
+      check_errors();
+      apply_response();
+      if (step_release_hold) begin
+        hold_la_valid = 1'b0;
+        foreach (memory_writes[entry]) memory_writes[entry].due = cycle;
+      end
+      drive_memory();
+      drive_slice(step_traffic);
+      if (step_expect_response && !s_mwr_valid) $fatal(1, "race: response not sent");
+      if (step_inject_miss) begin
+        s_miss_valid = 1'b1;
+        s_miss_tracker = TRACKER_W'(step_inject_tracker);
+        s_miss_la = step_inject_la;
+        tracker_busy[step_inject_tracker] = 1'b1;
+        tracker_issued[step_inject_tracker] = 1'b0;
+        tracker_returned[step_inject_tracker] = 1'b0;
+        tracker_la[step_inject_tracker] = step_inject_la;
+        tracker_needed[step_inject_tracker] = count(step_inject_la, accepted_writes);
+      end
+      if (step_inject_victim) drive_victim(step_inject_la);
+      if (step_drop_hold) hold_la_valid = 1'b0;
+    end
     #1;
-    if (dut.u_read_issue.candidate_park) parked_reads++;
+    if (step_count_parked && dut.u_read_issue.candidate_park) parked_reads++;
     check_transfers();
+
+    if (step_late_victim) begin
+      victim_reserve = 1'b0;
+      drive_victim(step_inject_la);
+      #1;
+      check_transfers();
+    end
+  endtask
+
+  initial begin
+    forever begin
+      wait (steps_requested != steps_done);
+      model_cycle();
+      steps_done++;
+    end
+  end
+
+  task automatic clear_step_options();
+    step_count_parked = 1'b0;
+    step_reset_release = 1'b0;
+    step_release_hold = 1'b0;
+    step_expect_response = 1'b0;
+    step_drop_hold = 1'b0;
+    step_inject_miss = 1'b0;
+    step_inject_victim = 1'b0;
+    step_late_victim = 1'b0;
+  endtask
+
+  task automatic run_step();
+    steps_requested++;
+    wait (steps_done == steps_requested);
+  endtask
+
+  task automatic step(input bit traffic);
+    clear_step_options();
+    step_traffic = traffic;
+    step_count_parked = 1'b1;
+    run_step();
+  endtask
+
+  // A step whose victim is driven after the transfers of its cycle were checked.
+  task automatic step_then_victim(input bit [41:0] la);
+    clear_step_options();
+    step_traffic = 1'b0;
+    step_count_parked = 1'b1;
+    step_late_victim = 1'b1;
+    step_inject_la = la;
+    run_step();
   endtask
 
   // WRITE RESPONSE RACE
@@ -560,43 +657,22 @@ module tb;
       victim_reserve = 1'b1;
       tokens++;
     end
-    step(1'b0);
-    drive_victim(la);
-    #1;
-    check_transfers();
+    step_then_victim(la);
     for (int wait_cycle = 0; wait_cycle < 20; wait_cycle++) step(1'b0);
     if (memory_writes.size() != 1) $fatal(1, "race: first write not at memory");
 
     for (int race_cycle = -4; race_cycle < 40; race_cycle++) begin
-      @(negedge clk);
-      cycle++;
-      check_errors();
-      apply_response();
-      if (race_cycle == 0) begin
-        hold_la_valid = 1'b0;
-        foreach (memory_writes[entry]) memory_writes[entry].due = cycle;
-      end
-      drive_memory();
-      drive_slice(1'b0);
-      if (race_cycle == 0 && !s_mwr_valid) $fatal(1, "race: response not sent");
-      if (race_cycle == offset) begin
-        if (read_case) begin
-          s_miss_valid = 1'b1;
-          s_miss_tracker = '0;
-          s_miss_la = la;
-          tracker_busy[0] = 1'b1;
-          tracker_issued[0] = 1'b0;
-          tracker_returned[0] = 1'b0;
-          tracker_la[0] = la;
-          tracker_needed[0] = count(la, accepted_writes);
-        end else begin
-          drive_victim(la);
-        end
-      end
-      #1;
+      clear_step_options();
+      step_traffic = 1'b0;
+      step_release_hold = race_cycle == 0;
+      step_expect_response = race_cycle == 0;
+      step_inject_miss = race_cycle == offset && read_case;
+      step_inject_victim = race_cycle == offset && !read_case;
+      step_inject_tracker = 0;
+      step_inject_la = la;
+      run_step();
       if (read_case && m_mrd_valid && m_mrd_ready && m_mrd_la == la) issue = race_cycle;
       if (!read_case && m_mwr_valid && m_mwr_ready && m_mwr_la == la) issue = race_cycle;
-      check_transfers();
     end
     if (issue < 0 || issue > (offset > 0 ? offset : 0) + 10) begin
       $fatal(1, "race %s offset %0d: issued at %0d", read_case ? "read" : "write", offset, issue);
@@ -675,21 +751,9 @@ module tb;
         @(negedge clk);
         cycle++;
         rst = 1'b1;
-        @(negedge clk);
-        cycle++;
-        rst = 1'b0;
-        clear_for_reset();
-        s_mwr_valid  = 1'b0;
-        miss_percent = 100;
-        drive_slice(1'b1);
-        if (!victim_available) $fatal(1, "no victim entry after reset");
-        if (!victim_reserve) begin
-          victim_reserve = 1'b1;
-          tokens++;
-        end
-        if (!s_miss_valid) $fatal(1, "no miss after reset");
-        #1;
-        check_transfers();
+        clear_step_options();
+        step_reset_release = 1'b1;
+        run_step();
         continue;
       end
 
@@ -727,39 +791,23 @@ module tb;
       victim_reserve = 1'b1;
       tokens++;
       #1;
-      step(1'b0);
-      victim_reserve = 1'b0;
-      drive_victim(blocked_la);
-      #1;
-      check_transfers();
+      step_then_victim(blocked_la);
       for (int wait_cycle = 0; wait_cycle < 20; wait_cycle++) step(1'b0);
       if (memory_writes.size() != 1) $fatal(1, "held write not at memory");
       blocked_issue = -1;
       other_issue   = -1;
       for (int wait_cycle = 0; wait_cycle < 60; wait_cycle++) begin
-        @(negedge clk);
-        cycle++;
-        check_errors();
-        apply_response();
-        drive_memory();
-        drive_slice(1'b0);
-        if (wait_cycle == 0 || wait_cycle == 1) begin
-          s_miss_valid = 1'b1;
-          s_miss_tracker = TRACKER_W'(wait_cycle);
-          s_miss_la = (wait_cycle == 0) ? blocked_la : other_la;
-          tracker_busy[wait_cycle] = 1'b1;
-          tracker_issued[wait_cycle] = 1'b0;
-          tracker_returned[wait_cycle] = 1'b0;
-          tracker_la[wait_cycle] = s_miss_la;
-          tracker_needed[wait_cycle] = count(s_miss_la, accepted_writes);
-        end
-        if (wait_cycle == 40) hold_la_valid = 1'b0;
-        #1;
+        clear_step_options();
+        step_traffic = 1'b0;
+        step_inject_miss = wait_cycle == 0 || wait_cycle == 1;
+        step_inject_tracker = wait_cycle;
+        step_inject_la = (wait_cycle == 0) ? blocked_la : other_la;
+        step_drop_hold = wait_cycle == 40;
+        run_step();
         if (m_mrd_valid && m_mrd_ready) begin
           if (m_mrd_la == blocked_la) blocked_issue = wait_cycle;
           if (m_mrd_la == other_la) other_issue = wait_cycle;
         end
-        check_transfers();
       end
       spend_tokens = 1'b1;
       if (other_issue < 0 || other_issue > 10) $fatal(1, "read behind a blocked read stalled");
