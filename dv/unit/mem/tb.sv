@@ -39,7 +39,9 @@ module tb #(
     end
   endgenerate
 
+  // The test clears done at time zero, where its random start value could end the run.
   initial begin
+    @(posedge clk);
     wait (done);
     $display("PASS mem");
     $finish;

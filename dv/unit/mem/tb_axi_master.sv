@@ -546,6 +546,7 @@ module tb_axi_master #(
   endtask
 
   initial begin
+    done = 1'b0;
     rst = 1'b1;
     running = 1'b0;
     random_seed();

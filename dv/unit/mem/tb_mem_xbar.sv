@@ -497,6 +497,7 @@ module tb_mem_xbar #(
   endtask
 
   initial begin
+    done = 1'b0;
     rst = 1'b1;
     running = 1'b0;
     random_seed();
