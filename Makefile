@@ -134,12 +134,14 @@ UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/unit/%/result)
 SIM_CONFIG := rtl/simulation.vlt
 SIM_GROUPS ?= 2
 SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique \
-  --output-groups $(SIM_GROUPS)
+  --unroll-count 4 --output-groups $(SIM_GROUPS)
 SIM_LISTS := $(wildcard $(RTL_LISTS)) $(CHECKER_LISTS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED)
 
 # Unit tests run for seconds, so their models are built for a short compile,
-# in a few large files because the tests already build side by side.
+# in a few large files because the tests already build side by side. Loops of
+# more than four passes are kept rolled, which halves the C++ of the slice and
+# crossbar models while the slice test runs about as fast.
 SIM_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # The model folder is kept between runs. Verilator skips a verilation whose
