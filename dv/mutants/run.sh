@@ -41,7 +41,7 @@ run_one() {
     return
   fi
 
-  timeout "$((2 * time_limit))" make -C "$dir/tree" --no-print-directory test-one TEST="$test" SIM_GROUPS=0 \
+  timeout "$((2 * time_limit))" make -C "$dir/tree" --no-print-directory test-one TEST="$test" \
     TEST_TIMEOUT="$time_limit" > "$dir/test.log" 2>&1 && status=0 || status=$?
   if (( status == 0 )); then
     echo "survived" > "$dir/outcome"
@@ -71,19 +71,21 @@ fi
 
 # COMPILER CACHE
 # Every copy compiles through the tree's own cache, so a mutant recompiles only
-# the files that its changed line reaches. Unit models are written one file per
-# module here (SIM_GROUPS=0), because a change in a grouped file misses the
-# cache for the whole group.
+# the files that its changed line reaches. The copies build their models with
+# the same options as make test, so the files that a fault leaves unchanged are
+# found in the cache that make test or the baseline filled.
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 
 # BASELINE
-# Each named test first runs unchanged in this tree, reusing the models that an
-# earlier make test built. Unit tests have a folder each and run side by side.
-# Top-level tests share their harness folders, so they run one after another.
+# Each named test first runs unchanged in this tree. A unit model that an
+# earlier make test built is current, so the simulator skips its verilation and
+# nothing is compiled again before the test runs. Unit tests have a folder each
+# and run side by side. Top-level tests share their harness folders, so they run
+# one after another.
 cut -f 9 "$out/rows.tsv" | grep -vx -- - | sort -u > "$out/tests.txt"
 export time_limit
 baseline() {
-  timeout "$((2 * time_limit))" make --no-print-directory -s test-one TEST="$1" SIM_GROUPS=0 \
+  timeout "$((2 * time_limit))" make --no-print-directory -s test-one TEST="$1" \
     TEST_TIMEOUT="$time_limit" 2> /dev/null
 }
 export -f baseline
