@@ -132,15 +132,12 @@ UNIT_TESTS := $(sort $(patsubst dv/unit/%,%,$(patsubst %/tb,%,$(UNIT_LISTS:.f=))
 unit_list = $(firstword $(wildcard dv/unit/$(1)/tb.f dv/unit/$(1).f))
 UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/unit/%/result)
 SIM_CONFIG := rtl/simulation.vlt
-SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique \
-  --unroll-count 4
+SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique
 SIM_LISTS := $(wildcard $(RTL_LISTS)) $(CHECKER_LISTS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED)
 
 # Unit tests run for seconds, so their models are built for a short compile,
-# in a few large files because the tests already build side by side. Loops of
-# more than four passes are kept rolled, which halves the C++ of the slice and
-# crossbar models while the slice test runs about as fast.
+# in a few large files because the tests already build side by side.
 SIM_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 SIM_GROUPS ?= 2
 
