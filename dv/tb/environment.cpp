@@ -273,6 +273,7 @@ void Environment::Step() {
   context_->timeInc(1);
   ++cycle_;
   scoreboard.ownership.EndCycle();
+  scoreboard.model.EndCycle();
   if (!in_reset_) directory_check.Cycle(cycle_, scoreboard.ownership);
   if ((cycle_ & 255) == 0) {
     for (auto& host : hosts_) host->CheckProgress(watchdog_bound);

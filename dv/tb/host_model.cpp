@@ -34,7 +34,10 @@ void HostModel::Reset() {
   lines_.clear();
   buffers_.clear();
   blocking_.clear();
-  for (Request& request : requests_) request = Request();
+  for (Request& request : requests_) {
+    if (request.window != 0) scoreboard_.model.CloseWindow(request.window);
+    request = Request();
+  }
   outstanding_ = 0;
   request_queue_.clear();
   snoops_.clear();
@@ -244,6 +247,8 @@ void HostModel::Retire(Request& request) {
   uint32_t rid = static_cast<uint32_t>(&request - requests_.data());
   auto blocking = blocking_.find(request.la);
   if (blocking != blocking_.end() && blocking->second == rid) blocking_.erase(blocking);
+  if (request.window != 0) scoreboard_.model.CloseWindow(request.window);
+  request.window = 0;
   request.active = false;
   --outstanding_;
   if (!request.illegal) {
@@ -300,6 +305,7 @@ void HostModel::Drive(uint64_t cycle, HostDrive* drive) {
     --ingress_credits_[0];
     request.sent = true;
     request.send_cycle = cycle;
+    if (request.op == dmsc::kReadOnce && !request.illegal) request.window = scoreboard_.model.OpenWindow(request.la);
     drive->req_valid = true;
     drive->req.op = request.opcode;
     drive->req.rid = static_cast<uint32_t>(&request - requests_.data());
@@ -565,8 +571,10 @@ void HostModel::ObserveData(const DatOutMsg& msg) {
   request.received.poison = static_cast<uint8_t>((request.received.poison & ~(0xfu << (4 * msg.beat))) |
                                                  (msg.poison << (4 * msg.beat)));
 
+  // A ReadOnce is checked whole against its read window when its last beat arrives.
   std::string difference;
-  if (!scoreboard_.model.Compare(la, request.expected, static_cast<int>(msg.beat), msg.data, msg.poison,
+  if (request.op != dmsc::kReadOnce &&
+      !scoreboard_.model.Compare(la, request.expected, static_cast<int>(msg.beat), msg.data, msg.poison,
                                  &difference)) {
     TB_ERROR("host %d: %s rid %u returned stale or wrong data, %s; order %s", index_, ReqOpName(request.op), msg.rid,
              difference.c_str(), scoreboard_.model.History(la, 8).c_str());
@@ -579,6 +587,11 @@ void HostModel::CompleteRead(Request& request) {
   uint64_t la = request.la;
   uint32_t rid = static_cast<uint32_t>(&request - requests_.data());
   if (request.op == dmsc::kReadOnce) {
+    std::string difference;
+    if (!scoreboard_.model.MatchesWindow(request.window, request.received, &difference)) {
+      TB_ERROR("host %d: ReadOnce rid %u returned stale or wrong data, %s; order %s", index_, rid,
+               difference.c_str(), scoreboard_.model.History(la, 8).c_str());
+    }
     Retire(request);
     return;
   }

@@ -155,6 +155,7 @@ class HostModel {
     uint8_t write_bytes[64];
     uint64_t write_mask = 0;
     int write_beats_left = 0;
+    uint64_t window = 0;  // ReadOnce values from acceptance on
   };
   struct PendingSnoop {
     SnpMsg msg;

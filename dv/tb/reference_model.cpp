@@ -18,6 +18,19 @@ ReferenceModel::Entry& ReferenceModel::Find(uint64_t line_address) {
 
 const LineValue& ReferenceModel::Value(uint64_t line_address) { return Find(line_address).value; }
 
+void ReferenceModel::Changed(uint64_t line_address) {
+  Entry& entry = Find(line_address);
+  for (uint64_t id : entry.windows) {
+    Window& window = windows_.at(id);
+    if (window.sealed) {
+      window.values.push_back(entry.value);
+    } else {
+      window.values.assign(1, entry.value);
+    }
+  }
+  if (on_change) on_change(line_address, entry.value);
+}
+
 void ReferenceModel::Order(uint64_t line_address, int host, uint32_t op, const char* event, uint64_t cycle) {
   Entry& entry = Find(line_address);
   if (entry.order.size() >= 64) entry.order.erase(entry.order.begin(), entry.order.begin() + 32);
@@ -87,11 +100,71 @@ std::string ReferenceModel::History(uint64_t line_address, int depth) const {
 }
 
 void ReferenceModel::Resynchronize(const std::function<LineValue(uint64_t)>& memory_read) {
+  windows_.clear();
+  unsealed_.clear();
   for (auto& line : lines_) {
     line.second.value = memory_read(line.first);
     line.second.order.clear();
+    line.second.windows.clear();
     Changed(line.first);
   }
+}
+
+// READ WINDOWS
+uint64_t ReferenceModel::OpenWindow(uint64_t line_address) {
+  Entry& entry = Find(line_address);
+  uint64_t id = next_window_++;
+  windows_[id] = Window{line_address, false, {entry.value}};
+  entry.windows.push_back(id);
+  unsealed_.push_back(id);
+  return id;
+}
+
+void ReferenceModel::CloseWindow(uint64_t id) {
+  auto found = windows_.find(id);
+  if (found == windows_.end()) return;
+  std::vector<uint64_t>& list = Find(found->second.line_address).windows;
+  list.erase(std::remove(list.begin(), list.end(), id), list.end());
+  windows_.erase(found);
+}
+
+void ReferenceModel::EndCycle() {
+  for (uint64_t id : unsealed_) {
+    auto found = windows_.find(id);
+    if (found != windows_.end()) found->second.sealed = true;
+  }
+  unsealed_.clear();
+}
+
+bool ReferenceModel::MatchesWindow(uint64_t id, const LineValue& seen, std::string* difference) const {
+  auto found = windows_.find(id);
+  if (found == windows_.end()) {
+    if (difference) *difference = "no read window open";
+    return false;
+  }
+  const std::vector<LineValue>& values = found->second.values;
+  for (const LineValue& value : values) {
+    bool match = true;
+    for (int beat = 0; beat < 2 && match; ++beat) {
+      match = Compare(found->second.line_address, value, beat, seen.bytes + 32 * beat, (seen.poison >> (4 * beat)) & 0xf,
+                      nullptr);
+    }
+    if (match) return true;
+  }
+  if (difference) {
+    char text[128];
+    std::snprintf(text, sizeof text, "line %" PRIx64 ": seen poison %02x data ", found->second.line_address,
+                  seen.poison);
+    *difference = text + HexBytes(seen.bytes, 16) + "..., expected one of " + std::to_string(values.size()) +
+                  " values from acceptance on, the first poison ";
+    std::snprintf(text, sizeof text, "%02x data ", values.front().poison);
+    *difference += text + HexBytes(values.front().bytes, 16) + "...";
+    if (values.size() > 1) {
+      std::snprintf(text, sizeof text, ", the last poison %02x data ", values.back().poison);
+      *difference += text + HexBytes(values.back().bytes, 16) + "...";
+    }
+  }
+  return false;
 }
 
 // OWNERSHIP

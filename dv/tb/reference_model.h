@@ -38,6 +38,15 @@ class ReferenceModel {
   // After a reset the cache is empty and every line holds what memory holds.
   void Resynchronize(const std::function<LineValue(uint64_t)>& memory_read);
 
+  // A read window collects every value a line takes from a request's acceptance on.
+  // Its first value is the line's value at the end of the cycle the window was opened,
+  // because a request is accepted at that cycle's clock edge.
+  uint64_t OpenWindow(uint64_t line_address);
+  void CloseWindow(uint64_t window);
+  void EndCycle();
+  bool MatchesWindow(uint64_t window, const LineValue& seen, std::string* difference) const;
+  size_t OpenWindows() const { return windows_.size(); }
+
   // Called after every change of a line's value, for checks that need its history.
   std::function<void(uint64_t line_address, const LineValue& value)> on_change;
 
@@ -45,14 +54,21 @@ class ReferenceModel {
   struct Entry {
     LineValue value;
     std::vector<OrderedRequest> order;
+    std::vector<uint64_t> windows;
+  };
+  struct Window {
+    uint64_t line_address;
+    bool sealed;
+    std::vector<LineValue> values;
   };
   Entry& Find(uint64_t line_address);
-  void Changed(uint64_t line_address) {
-    if (on_change) on_change(line_address, Find(line_address).value);
-  }
+  void Changed(uint64_t line_address);
 
   uint64_t memory_seed_;
   std::unordered_map<uint64_t, Entry> lines_;
+  std::unordered_map<uint64_t, Window> windows_;
+  std::vector<uint64_t> unsealed_;
+  uint64_t next_window_ = 1;
 };
 
 // Who may hold each line, checked at the end of every cycle.

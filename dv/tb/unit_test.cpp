@@ -155,6 +155,77 @@ void TestHost() {
   Check(Raises([&]() { starved.ObserveSnoop(snoop); }), "snoop without credit detected");
 }
 
+// A ReadOnce may return any value the line held from its acceptance to its last beat.
+void TestReadOnceWindow() {
+  tb::BuildConfig config;
+  tb::Scoreboard scoreboard(config, 6);
+  tb::HostModel host(0, config, scoreboard, 14);
+  host.Reset();
+  host.Start(0);
+  uint64_t cycle = 0;
+  tb::HostDrive drive;
+  for (int i = 0; i < 8; ++i) host.ObserveCredits(true, true, true);
+  for (int i = 0; i < 10; ++i) host.Drive(cycle++, &drive);
+
+  const uint64_t la = 0x700;
+  auto write = [&](uint8_t fill) {
+    uint8_t bytes[64];
+    std::memset(bytes, fill, 64);
+    scoreboard.model.WriteMasked(la, bytes, ~uint64_t{0}, 0);
+    return scoreboard.model.Value(la);
+  };
+  auto send = [&]() {
+    int rid = host.Issue(dmsc::kReadOnce, la);
+    host.Drive(cycle++, &drive);
+    Check(drive.req_valid && drive.req.op == dmsc::kReadOnce, "ReadOnce sent");
+    return rid;
+  };
+  auto deliver = [&](int rid, uint32_t beat, const tb::LineValue& value) {
+    tb::DatOutMsg data;
+    data.rid = static_cast<uint32_t>(rid);
+    data.home = 0x140;
+    data.beat = beat;
+    data.state = dmsc::kGrantI;
+    data.poison = (value.poison >> (4 * beat)) & 0xf;
+    std::memcpy(data.data, value.bytes + 32 * beat, 32);
+    return Raises([&]() { host.ObserveData(data); });
+  };
+
+  // A write seen in the cycle of acceptance was ordered before the ReadOnce
+  tb::LineValue before = scoreboard.model.Value(la);
+  int rid = send();
+  tb::LineValue accepted = write(0x11);
+  scoreboard.model.EndCycle();
+  write(0x22);
+  Check(!deliver(rid, 0, before) && deliver(rid, 1, before), "value from before acceptance rejected");
+  rid = send();
+  write(0x33);
+  scoreboard.model.EndCycle();
+  Check(!deliver(rid, 0, accepted) && deliver(rid, 1, accepted), "value two writes back rejected");
+
+  // Any value from acceptance to the last beat, taken whole
+  rid = send();
+  scoreboard.model.EndCycle();
+  tb::LineValue held = scoreboard.model.Value(la);
+  write(0x44);
+  Check(!deliver(rid, 0, held) && !deliver(rid, 1, held), "value at acceptance accepted");
+  rid = send();
+  scoreboard.model.EndCycle();
+  write(0x55);
+  tb::LineValue last = write(0x66);
+  Check(!deliver(rid, 0, last) && !deliver(rid, 1, last), "value of the last write accepted");
+  rid = send();
+  scoreboard.model.EndCycle();
+  tb::LineValue first = write(0x77);
+  tb::LineValue second = write(0x88);
+  Check(!deliver(rid, 0, first) && deliver(rid, 1, second), "beats of two values rejected");
+  rid = send();
+  scoreboard.model.EndCycle();
+  tb::LineValue poisoned = scoreboard.model.Value(la);
+  poisoned.poison = 0x10;
+  Check(!deliver(rid, 0, poisoned) && deliver(rid, 1, poisoned), "poison that no write carried rejected");
+  Check(scoreboard.model.OpenWindows() == 0, "every window closed");
+}
 
 // A host that stops with lines, a CompAck, snoop data and write data still owed.
 void TestDeparture() {
@@ -241,6 +312,7 @@ int main() {
   TestMemoryStore();
   TestOwnership();
   TestHost();
+  TestReadOnceWindow();
   TestDeparture();
   std::printf("%s tb_unit\n", failures == 0 ? "RESULT PASS" : "RESULT FAIL");
   return failures == 0 ? 0 : 1;
