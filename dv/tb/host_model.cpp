@@ -34,6 +34,7 @@ void HostModel::Reset() {
   lines_.clear();
   buffers_.clear();
   blocking_.clear();
+  dropped_owned_.clear();
   for (Request& request : requests_) {
     if (request.window != 0) scoreboard_.model.CloseWindow(request.window);
     request = Request();
@@ -93,6 +94,16 @@ LineState HostModel::State(uint64_t la) const {
 bool HostModel::HasOutstandingRead(uint64_t la) const {
   auto blocking = blocking_.find(la);
   return blocking != blocking_.end() && IsRead(requests_[blocking->second].op);
+}
+
+// No CleanEvict or WriteNoSnoop whose outcome at a fence would depend on where it waits.
+bool HostModel::Settled() const {
+  for (const Request& request : requests_) {
+    if (!request.active || request.illegal) continue;
+    if (request.op == dmsc::kCleanEvict) return false;
+    if (request.op == dmsc::kWriteNoSnoop && !request.responded) return false;
+  }
+  return true;
 }
 
 bool HostModel::CanIssue(uint32_t op, uint64_t la) const {
@@ -224,6 +235,7 @@ bool HostModel::Drop(uint64_t la) {
   if (line == lines_.end()) return false;
   if (line->second.state == LineState::kUD) return false;
   auto before = Holding(la);
+  if (line->second.state == LineState::kUC) dropped_owned_.insert(la);
   lines_.erase(line);
   Reconcile(la, before);
   ++stats.silent_drops;
@@ -321,9 +333,14 @@ void HostModel::Drive(uint64_t cycle, HostDrive* drive) {
       --ingress_credits_[1];
       drive->rsp_valid = true;
       drive->rsp = response.msg;
+      // The home stops naming a silent dropper as owner once its SnpResp or a new CompAck arrives.
       if (response.msg.op == dmsc::kCompAck) {
+        dropped_owned_.erase(requests_[response.rid].la);
         Retire(requests_[response.rid]);
-      } else if (response.snoop_data) {
+      } else {
+        dropped_owned_.erase(response.la);
+      }
+      if (response.snoop_data) {
         QueueBeats(response.msg.home, dmsc::kKindSnoop, response.value, ~uint64_t{0}, -1);
         data_[data_.size() - 1].la = data_[data_.size() - 2].la = response.la;
       }
@@ -661,8 +678,12 @@ Departure HostModel::Depart() {
 
   // Unique lines, except those whose ReadOwn still owes its CompAck, which the home
   // completes without naming this host, so the line keeps the value the host was sent.
+  // A line this host dropped silently in UC still names it as owner, whatever it asked since.
+  owned.insert(dropped_owned_.begin(), dropped_owned_.end());
+  departure.dropped.assign(dropped_owned_.begin(), dropped_owned_.end());
   for (const auto& line : lines_) {
     if (line.second.state != LineState::kUC && line.second.state != LineState::kUD) continue;
+    if (dropped_owned_.count(line.first) != 0) continue;
     auto blocking = blocking_.find(line.first);
     if (blocking != blocking_.end() && requests_[blocking->second].op == dmsc::kReadOwn) {
       departure.restored.push_back({line.first, requests_[blocking->second].expected});

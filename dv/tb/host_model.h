@@ -6,6 +6,7 @@
 #include <deque>
 #include <functional>
 #include <queue>
+#include <set>
 #include <unordered_map>
 #include <vector>
 
@@ -54,6 +55,7 @@ struct Departure {
   std::vector<std::pair<uint64_t, LineValue>> restored;      // ReadOwn granted, CompAck never sent
   std::vector<uint64_t> pending_writes;                      // WriteNoSnoop sent and not yet granted
   std::vector<uint64_t> unsettled;                           // outcome depends on where the request was
+  std::vector<uint64_t> dropped;                             // owned lines dropped silently in UC
   uint64_t cycle = 0;
 };
 
@@ -86,6 +88,7 @@ class HostModel {
   bool Busy(uint64_t la) const { return blocking_.count(la) != 0; }
   bool WritebackPending(uint64_t la) const { return buffers_.count(la) != 0; }
   bool HasOutstandingRead(uint64_t la) const;
+  bool Settled() const;
   int Outstanding() const { return outstanding_; }
   int Unsent() const { return static_cast<int>(request_queue_.size()); }
   bool Idle() const;
@@ -201,6 +204,7 @@ class HostModel {
   std::unordered_map<uint64_t, Line> lines_;
   std::unordered_map<uint64_t, Writeback> buffers_;
   std::unordered_map<uint64_t, uint32_t> blocking_;
+  std::set<uint64_t> dropped_owned_;  // dropped silently in UC, still the named owner
   std::array<Request, 256> requests_;
   int outstanding_ = 0;
   uint32_t next_rid_ = 0;

@@ -45,7 +45,7 @@ TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
 TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED)
 
 # Maintenance tests run on every build.
-TB_MAINTENANCE := flush_range invalidate_range host_removal scrub random_maint maint_reset
+TB_MAINTENANCE := flush_range invalidate_range host_removal scrub random_maint random_removal maint_reset
 $(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += $(TB_MAINTENANCE)))
 
 # A case file names its build on a config line; any runs on the small and large builds.

@@ -129,7 +129,8 @@ TB_TEST(host_removal) {
   // What the home will find, as the specification's removal table gives it
   std::vector<uint64_t> poisoned = {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write,
                                     queued_write, dropped_unique, last_write_back};
-  for (uint64_t la : {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write, last_write_back}) {
+  for (uint64_t la : {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write, dropped_unique,
+                      last_write_back}) {
     ok = ok && Expect(Contains(departure.owned, la), "host model does not count line %" PRIx64 " as owned", la);
   }
   ok = ok && Expect(departure.restored.size() == 1 && departure.restored[0].first == owed_ack,
@@ -139,7 +140,6 @@ TB_TEST(host_removal) {
   ok = ok && Expect(departure.unsettled.empty(), "host left %zu lines whose outcome is open", departure.unsettled.size());
   ApplyDeparture(env, removed, departure);
   env.scoreboard.model.PoisonAll(queued_write);
-  env.scoreboard.model.PoisonAll(dropped_unique);
 
   // Requests of the other hosts on the same lines across the fence, one cycle apart
   std::vector<uint64_t> targets = {dirty, clean_unique, shared, dropped_unique, late_read};
@@ -234,6 +234,93 @@ TB_TEST(host_removal) {
   TB_INFO("reads checked %" PRIu64 ", requests completed %" PRIu64, env.scoreboard.reads_checked,
           env.scoreboard.completed);
   return ok && env.Quiesce(20000);
+}
+
+// HOST REMOVAL IN THE RANDOM SUITE
+// Hosts leave at random points of random traffic, late snoops and silent drops
+// included, and come back. Lines a removed host owned must read poisoned and every
+// other line its last write.
+TB_TEST(random_removal) {
+  env.watchdog_bound = 30000;
+  if (!BringUp(env)) return false;
+  Random chooser(env.options.seed * 13 + 5);
+  env.SetBackpressure(chooser);
+  TrafficSettings settings;
+  settings.pool = MakePool(env, chooser, 64, 1);
+  settings.issue_rate = 0.2;
+  settings.evict_rate = 0.05;
+  RandomTraffic traffic(env, settings, env.options.seed + 31);
+  MaintenanceDriver maint(env);
+  traffic.Install();
+  const int rounds = env.config.hosts >= 16 ? 2 : 3;
+  const uint64_t walk_limit = 8 * static_cast<uint64_t>(env.config.dir_sets) + 40000;
+  size_t owned = 0;
+  size_t dropped = 0;
+  size_t restored = 0;
+  bool ok = true;
+  for (int round = 0; round < rounds && ok; ++round) {
+    env.Run(1000 + chooser.Below(1500));
+    int removed = static_cast<int>(chooser.Below(static_cast<uint64_t>(env.Hosts())));
+    HostModel& gone = env.Host(removed);
+    HostSettings saved = gone.settings;
+
+    // A CleanEvict or WriteNoSnoop at the fence is dropped or served depending on where
+    // it waits, so the leaving host lets its own settle and keeps sending the rest.
+    traffic.settings.settling_host = removed;
+    ok = env.RunUntil([&gone]() { return gone.Settled(); }, 20000, "CleanEvicts and WriteNoSnoops to settle");
+
+    // Often the host also stops answering, so that it owes snoops, data and CompAcks.
+    if (chooser.Chance(0.5)) {
+      gone.settings.snoop_delay_min = gone.settings.snoop_delay_max = kForever;
+      gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
+      gone.settings.snoop_data_delay_min = gone.settings.snoop_data_delay_max = kForever;
+    }
+    env.Run(chooser.Below(300));
+    Departure departure = gone.Depart();
+    ok = ok && Expect(departure.unsettled.empty() && departure.pending_writes.empty(),
+                      "host %d left %zu CleanEvicts and %zu WriteNoSnoops unsettled", removed,
+                      departure.unsettled.size(), departure.pending_writes.size());
+    ApplyDeparture(env, removed, departure);
+    owned += departure.owned.size();
+    dropped += departure.dropped.size();
+    restored += departure.restored.size();
+    TB_INFO("host %d removed holding %zu owned lines (%zu dropped silently) and %zu unacknowledged ReadOwns",
+            removed, departure.owned.size(), departure.dropped.size(), departure.restored.size());
+
+    // The fence reaches the port in the cycle after the engine takes the command.
+    env.Run(static_cast<uint64_t>(chooser.Range(0, 6)));
+    ok = ok && maint.Start(DMSC_MAINT_OP_REMOVE_HOST, removed);
+    gone.Fence(maint.start_cycle + 2);
+    ok = ok && maint.WaitDone(walk_limit, "host removal");
+    ok = ok && Expect(!(maint.last_status & DMSC_MAINT_STATUS_WRITE_ERROR), "removal reported a write error");
+
+    // Back in service with its traffic
+    bool enabled = false;
+    ok = ok && env.ApbWrite(removed < 32 ? DMSC_HOST_ENABLE_LO : DMSC_HOST_ENABLE_HI, 0xffffffffu);
+    gone.Rejoin(env.Cycle());
+    gone.settings = saved;
+    traffic.settings.settling_host = -1;
+    ok = ok && HostEnabled(env, removed, &enabled) && Expect(enabled, "HOST_ENABLE of host %d not set again", removed);
+    ok = ok && env.RunUntil([&gone]() { return gone.CreditsFull(); }, 200, "initial credits of the re-enabled host");
+  }
+  env.Run(1000);
+  env.before_cycle = nullptr;
+  ok = ok && env.Quiesce(60000);
+
+  // Every line read once more, and removal logs nothing
+  std::vector<int> everyone;
+  for (int host = 0; host < env.Hosts(); ++host) everyone.push_back(host);
+  for (size_t i = 0; i < settings.pool.size() && ok; ++i) ok = ReadOnceBy(env, everyone, i, settings.pool[i]);
+  uint32_t corrected = 0;
+  uint32_t uncorrected = 0;
+  uint32_t other = 0;
+  ok = ok && ReadErrorCounts(env, &corrected, &uncorrected, &other);
+  ok = ok && Expect(corrected + uncorrected + other == 0, "removal logged errors: %u %u %u", corrected, uncorrected,
+                    other);
+  TB_INFO("removals %d, owned lines poisoned %zu (%zu dropped silently), unacknowledged ReadOwns %zu, reads checked %"
+          PRIu64, rounds, owned, dropped, restored, env.scoreboard.reads_checked);
+  ok = ok && Expect(owned > 0, "no removed host owned a line");
+  return ok && env.Quiesce(20000) && Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
 }
 
 }  // namespace tb

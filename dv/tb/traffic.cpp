@@ -13,25 +13,27 @@ void RandomTraffic::Install() {
 
 void RandomTraffic::Tick() {
   if (settings.hosts.empty()) {
-    for (int index = 0; index < environment_.Hosts(); ++index) TickHost(environment_.Host(index));
+    for (int index = 0; index < environment_.Hosts(); ++index) TickHost(index);
   } else {
-    for (int index : settings.hosts) TickHost(environment_.Host(index));
+    for (int index : settings.hosts) TickHost(index);
   }
 }
 
-void RandomTraffic::Evict(HostModel& host, uint64_t la) {
+void RandomTraffic::Evict(HostModel& host, uint64_t la, bool settling) {
   LineState state = host.State(la);
   if (host.Busy(la) || state == LineState::kI) return;
   if (state == LineState::kUD) {
     host.Issue(dmsc::kWriteBack, la);
-  } else if (random_.Chance(settings.clean_evict_share)) {
+  } else if (random_.Chance(settings.clean_evict_share) && !settling) {
     host.Issue(dmsc::kCleanEvict, la);
   } else {
     host.Drop(la);
   }
 }
 
-void RandomTraffic::TickHost(HostModel& host) {
+void RandomTraffic::TickHost(int index) {
+  HostModel& host = environment_.Host(index);
+  bool settling = index == settings.settling_host;
   if (!host.Started() || settings.pool.empty()) return;
 
   // Stores into unique lines
@@ -50,7 +52,7 @@ void RandomTraffic::TickHost(HostModel& host) {
   bool over = static_cast<int>(host.HeldCount()) > settings.capacity;
   if ((over || random_.Chance(settings.evict_rate)) && host.HeldCount() > 0) {
     std::vector<uint64_t> held = host.HeldLines();
-    Evict(host, held[random_.Below(held.size())]);
+    Evict(host, held[random_.Below(held.size())], settling);
   }
 
   // New requests
@@ -69,6 +71,7 @@ void RandomTraffic::TickHost(HostModel& host) {
   // A ReadOnce behind the host's own ReadOwn of the line is left to its directed test,
   // since the specification does not yet say whether the home snoops its requester then.
   if (op == dmsc::kReadOnce && host.HasOutstandingRead(la)) return;
+  if (op == dmsc::kWriteNoSnoop && settling) return;
   if (host.CanIssue(op, la)) {
     host.Issue(op, la);
   } else if (host.State(la) == LineState::kUD && random_.Chance(0.3)) {

@@ -20,6 +20,7 @@ struct TrafficSettings {
   int capacity = 24;
   int max_outstanding = 12;
   std::vector<int> hosts;  // empty for every host
+  int settling_host = -1;  // sends no CleanEvict or WriteNoSnoop
 };
 
 // Random requests, stores and evictions for each host, within its obligations.
@@ -31,8 +32,8 @@ class RandomTraffic {
   TrafficSettings settings;
 
  private:
-  void TickHost(HostModel& host);
-  void Evict(HostModel& host, uint64_t la);
+  void TickHost(int index);
+  void Evict(HostModel& host, uint64_t la, bool settling);
 
   Environment& environment_;
   Random random_;

@@ -260,6 +260,22 @@ void TestDeparture() {
   own(0x20);
   host.Store(0x20, bytes);
   own(0x50);
+
+  // Silent drops in UC: one still named as owner, one answered a snoop since
+  own(0x60);
+  own(0x70);
+  Check(host.Drop(0x60) && host.Drop(0x70), "clean unique lines dropped");
+  tb::SnpMsg probe;
+  probe.op = dmsc::kSnpData;
+  probe.home = 0x202;
+  probe.la = 0x70;
+  host.ObserveSnoop(probe);
+  bool answered = false;
+  for (int i = 0; i < 4; ++i) {
+    step();
+    answered = answered || (drive.rsp_valid && drive.rsp.op == dmsc::kSnpResp && drive.rsp.home == 0x202);
+  }
+  Check(answered, "snoop of a dropped line answered");
   host.settings.ack_delay_min = host.settings.ack_delay_max = 1000;
   own(0x30);
   host.Store(0x30, bytes);
@@ -286,7 +302,7 @@ void TestDeparture() {
   host.ObserveSnoop(snoop);
 
   tb::Departure departure = host.Depart();
-  Check(departure.owned == std::vector<uint64_t>({0x10, 0x20, 0x40, 0x50}), "owned lines of a departed host");
+  Check(departure.owned == std::vector<uint64_t>({0x10, 0x20, 0x40, 0x50, 0x60}), "owned lines of a departed host");
   Check(departure.restored.size() == 1 && departure.restored[0].first == 0x30 &&
             departure.restored[0].second == tb::InitialLine(4, 0x30),
         "ReadOwn owing its CompAck restored to the value sent");
