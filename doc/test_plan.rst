@@ -66,8 +66,11 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
   * ``host_removal`` stops a host that holds dirty and clean unique lines, owes snoop responses as owner and as sharer, owes a CompAck, has promised snoop data, holds granted writes without data and has a WriteNoSnoop waiting in the slice, while other hosts have requests chained on those lines and send more in every cycle around the fence. Owned lines must read poisoned, the others their last write, and every request of the other hosts must complete. The host is then enabled again and runs traffic.
   * ``scrub`` injects single and double bit errors into directory entries and checks the correction, the snoops, the counts, the error records and the interrupts, on command and by the interval.
   * ``random_maint`` mixes flush, invalidate, scrub and release commands into random traffic and checks, at the end of each range command, memory against the values each line held since the command, and every host copy against its grant time.
+  * ``random_removal`` removes a random host two or three times under random traffic and enables it again after each removal. The leaving host keeps sending reads and WriteBacks, drops lines silently, and often stops answering snoops, data and CompAcks some cycles before the fence. Its CleanEvicts and WriteNoSnoops are let settle first, because their outcome depends on whether the fence finds them in the port. Lines the host owned, including those it dropped silently in UC and is still named owner of, must read poisoned, and every other line its last write.
   * ``maint_reset`` resets the block part way through a walk and checks that a request sent in the cycle after the first credit pulse completes, that the maintenance registers read their reset values, and that the next command runs.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
+
+A ReadOnce carries no acknowledgement, so the next request to its line can be answered before its data arrives. The host model checks it against every value the line takes from the end of the cycle in which the ReadOnce is accepted to the arrival of its last beat, and both beats must come from one of those values.
 
 Every top-level test checks the directory invariant on every cycle. Each host that a host model may hold a line in must be covered by the line's directory entry or by a busy tracker on the line, unless the entry is in broadcast mode. The view of the directory comes from a bound monitor. A test that moved data fails when the view saw no entry, so the check cannot pass by not running.
 
