@@ -559,7 +559,7 @@ Within a slice, the cache set is ``la`` modulo ``CACHE_SETS`` and the directory 
 Memory ports
 ------------
 
-Each memory port is an AXI4 master with 8-bit IDs. Every transfer is one 512-bit beat (``len`` 0, ``size`` 6, ``burst`` INCR) at a line-aligned address. Reads and writes return out of order across IDs. Write strobes are all ones except for a WriteNoSnoop written around the cache. ``wuser`` carries the poison bit of each word and ``ruser`` returns it. At most one write per line is outstanding at a time, and no read of a line is issued while a write of it is outstanding.
+Each memory port is an AXI4 master with 8-bit IDs. Every transfer is one 512-bit beat (``len`` 0, ``size`` 6, ``burst`` INCR) at a line-aligned address. Reads and writes return out of order across IDs. A port has at most ``AXI_READS`` (128) reads and ``AXI_WRITES`` (128) writes outstanding, and a read or write beyond that waits for a response on its port. Write strobes are all ones except for a WriteNoSnoop written around the cache. ``wuser`` carries the poison bit of each word and ``ruser`` returns it. At most one write per line is outstanding at a time, and no read of a line is issued while a write of it is outstanding.
 
 Maintenance
 -----------

@@ -452,13 +452,23 @@ TB_TEST(trackers_full_writebacks) {
     env.Port(port).settings.latency = 1500;
     env.Port(port).settings.jitter = 300;
   }
+  // A memory port has at most AXI_READS reads outstanding, so no port is given more
+  // misses than that. Otherwise the port, not the trackers, would bound the reads in flight.
   std::vector<std::vector<uint64_t>> misses(static_cast<size_t>(slices));
+  std::vector<int> port_load(static_cast<size_t>(env.Ports()));
   int total = 0;
+  if (!Expect(slices * (request_trackers + 8) <= env.Ports() * env.config.axi_reads,
+              "%d misses do not fit in the memory ports' %d reads", slices * (request_trackers + 8),
+              env.Ports() * env.config.axi_reads)) {
+    return false;
+  }
   while (total < slices * (request_trackers + 8)) {
     uint64_t la = FreshLine(env);
     auto& list = misses[static_cast<size_t>(env.SliceOf(la))];
-    if (static_cast<int>(list.size()) >= request_trackers + 8) continue;
+    int& load = port_load[static_cast<size_t>(env.PortOf(la))];
+    if (static_cast<int>(list.size()) >= request_trackers + 8 || load >= env.config.axi_reads) continue;
     list.push_back(la);
+    ++load;
     ++total;
   }
   int next_host = 0;
@@ -474,13 +484,18 @@ TB_TEST(trackers_full_writebacks) {
   uint64_t writebacks = 0;
   uint64_t steals = 0;
   size_t peak_reads = 0;
+  std::vector<size_t> port_peaks(static_cast<size_t>(env.Ports()));
   int peak_accepted = 0;
   std::vector<uint64_t> cancels(static_cast<size_t>(hosts));
   for (int host = 0; host < hosts; ++host) cancels[host] = env.Host(host).stats.cancels;
   Random random(env.options.seed + 41);
   env.before_cycle = [&]() {
     size_t reads = 0;
-    for (int port = 0; port < env.Ports(); ++port) reads += env.Port(port).ReadsInFlight();
+    for (int port = 0; port < env.Ports(); ++port) {
+      size_t port_reads = env.Port(port).ReadsInFlight();
+      port_peaks[port] = std::max(port_peaks[port], port_reads);
+      reads += port_reads;
+    }
     peak_reads = std::max(peak_reads, reads);
     int accepted = 0;
     for (int host = 0; host < hosts; ++host) accepted += env.Host(host).Outstanding() - env.Host(host).Unsent();
@@ -522,9 +537,18 @@ TB_TEST(trackers_full_writebacks) {
   TB_INFO("request trackers %d, peak accepted %d, peak memory reads %zu, WriteBacks %" PRIu64
           " (cancelled %" PRIu64 "), snoop steals %" PRIu64,
           pool, peak_accepted, peak_reads, writebacks, cancelled, steals);
+  std::string peaks;
+  for (int port = 0; port < env.Ports(); ++port) {
+    peaks += " " + std::to_string(port_peaks[port]) + "/" + std::to_string(port_load[port]);
+  }
+  TB_INFO("peak memory reads per port, of the misses sent to it:%s", peaks.c_str());
   ok = ok && Expect(peak_reads >= static_cast<size_t>(pool),
                     "at most %zu memory reads in flight, fewer than the %d request trackers", peak_reads, pool);
   ok = ok && Expect(writebacks > static_cast<uint64_t>(hosts) && steals > 0, "too little writeback traffic");
+  for (int port = 0; port < env.Ports(); ++port) {
+    ok = ok && Expect(port_peaks[port] <= static_cast<size_t>(env.config.axi_reads),
+                      "memory port %d had %zu reads outstanding, more than AXI_READS", port, port_peaks[port]);
+  }
 
   // Every written line reads back
   for (int port = 0; port < env.Ports(); ++port) env.Port(port).settings = MemorySettings();
