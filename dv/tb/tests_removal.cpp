@@ -257,10 +257,25 @@ TB_TEST(random_removal) {
   size_t owned = 0;
   size_t dropped = 0;
   size_t restored = 0;
+  int removals = 0;
   bool ok = true;
   for (int round = 0; round < rounds && ok; ++round) {
+    // The host holding the most unique lines leaves, the first of a tie from a random start.
     env.Run(1000 + chooser.Below(1500));
     int removed = static_cast<int>(chooser.Below(static_cast<uint64_t>(env.Hosts())));
+    size_t most = 0;
+    for (int offset = 0; offset < env.Hosts(); ++offset) {
+      int host = (removed + offset) % env.Hosts();
+      size_t unique = 0;
+      for (uint64_t la : env.Host(host).HeldLines()) {
+        LineState state = env.Host(host).State(la);
+        unique += state == LineState::kUC || state == LineState::kUD;
+      }
+      if (unique > most) {
+        most = unique;
+        removed = host;
+      }
+    }
     HostModel& gone = env.Host(removed);
     HostSettings saved = gone.settings;
 
@@ -293,6 +308,7 @@ TB_TEST(random_removal) {
     gone.Fence(maint.start_cycle + 2);
     ok = ok && maint.WaitDone(walk_limit, "host removal");
     ok = ok && Expect(!(maint.last_status & DMSC_MAINT_STATUS_WRITE_ERROR), "removal reported a write error");
+    if (ok) ++removals;
 
     // Back in service with its traffic
     bool enabled = false;
@@ -318,7 +334,7 @@ TB_TEST(random_removal) {
   ok = ok && Expect(corrected + uncorrected + other == 0, "removal logged errors: %u %u %u", corrected, uncorrected,
                     other);
   TB_INFO("removals %d, owned lines poisoned %zu (%zu dropped silently), unacknowledged ReadOwns %zu, reads checked %"
-          PRIu64, rounds, owned, dropped, restored, env.scoreboard.reads_checked);
+          PRIu64, removals, owned, dropped, restored, env.scoreboard.reads_checked);
   ok = ok && Expect(owned > 0, "no removed host owned a line");
   return ok && env.Quiesce(20000) && Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
 }
