@@ -104,7 +104,7 @@ Cover points
      - ``dirty_single_bit_read``
    * - single-bit errors in an address tag and a tag state, double-bit state errors on clean and dirty lines, and a fatal address tag error
      - ``tag_bit_errors``
-   * - every request tracker of every slice busy on misses to slow memory while WriteBacks and snoop data arrive
+   * - every request tracker of every slice busy on misses to slow memory while WriteBacks and snoop data arrive, with no memory port given more misses than it may have reads outstanding, and no port past that limit
      - ``trackers_full_writebacks``
    * - a request sent in the first cycle allowed after reset, and after a reset in mid-traffic
      - ``first_cycle_after_reset``
