@@ -246,7 +246,7 @@ TB_TEST(random_removal) {
   Random chooser(env.options.seed * 13 + 5);
   env.SetBackpressure(chooser);
   TrafficSettings settings;
-  settings.pool = MakePool(env, chooser, std::max(64, 8 * env.Hosts()), 1);
+  settings.pool = MakePool(env, chooser, std::min(128, std::max(64, 8 * env.Hosts())), 1);
   settings.issue_rate = 0.2;
   settings.evict_rate = 0.05;
   RandomTraffic traffic(env, settings, env.options.seed + 31);
