@@ -132,21 +132,15 @@ UNIT_TESTS := $(sort $(patsubst dv/unit/%,%,$(patsubst %/tb,%,$(UNIT_LISTS:.f=))
 unit_list = $(firstword $(wildcard dv/unit/$(1)/tb.f dv/unit/$(1).f))
 UNIT_RESULTS := $(UNIT_TESTS:%=$(BUILD)/unit/%/result)
 SIM_CONFIG := rtl/simulation.vlt
-SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique
+SIM_GROUPS ?= 2
+SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-initial unique \
+  --output-groups $(SIM_GROUPS)
 SIM_LISTS := $(wildcard $(RTL_LISTS)) $(CHECKER_LISTS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED)
 
 # Unit tests run for seconds, so their models are built for a short compile,
 # in a few large files because the tests already build side by side.
 SIM_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-SIM_GROUPS ?= 2
-
-# A test that the mutant table names is written one file per module instead,
-# because a planted fault then recompiles only the files that it reaches, and
-# the mutant run's baseline takes the model that make test built as it is.
-MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_TESTS := $(shell awk -F '\t' '!/^\#/ && $$1 != "id" { print $$9 }' $(MUTANT_TABLE) 2> /dev/null)
-unit_groups = $(if $(filter $(1),$(MUTANT_TESTS)),0,$(SIM_GROUPS))
 
 # The model folder is kept between runs. Verilator skips a verilation whose
 # inputs and options are unchanged, and the model's make then compiles nothing,
@@ -156,8 +150,7 @@ $(BUILD)/unit/%/result: FORCE
 	@rm -f $(@D)/*.log $@ && mkdir -p $(@D)
 	@if ! awk "$$flatten" $(SIM_LISTS) $(call unit_list,$*) > $(@D)/files.f.new 2> $(@D)/build.log \
 	  || ! { cmp -s $(@D)/files.f.new $(@D)/files.f && rm $(@D)/files.f.new || mv $(@D)/files.f.new $(@D)/files.f; } \
-	  || ! $(VERILATOR) $(SIM_FLAGS) --output-groups $(call unit_groups,$*) --top-module tb +incdir+rtl \
-	    $(WAIVERS) $(SIM_CONFIG) -f $(@D)/files.f \
+	  || ! $(VERILATOR) $(SIM_FLAGS) --top-module tb +incdir+rtl $(WAIVERS) $(SIM_CONFIG) -f $(@D)/files.f \
 	    -MAKEFLAGS "$(SIM_MAKE_FLAGS)" -Mdir $(@D)/obj -o sim >> $(@D)/build.log 2>&1; then \
 	  echo "FAIL $* build error, see $(@D)/build.log"; \
 	else \

@@ -70,10 +70,10 @@ if [[ ! -s $out/rows.tsv ]]; then
 fi
 
 # COMPILER CACHE
-# Every copy compiles through the tree's own cache, so a mutant recompiles only
-# the files that its changed line reaches. The copies build their models with
-# the same options as make test, so the files that a fault leaves unchanged are
-# found in the cache that make test or the baseline filled.
+# Every copy compiles through the tree's own cache and builds its model with the
+# same options as make test, so a mutant recompiles only the files that its
+# changed line reaches. A fault that changes a model header changes the
+# precompiled header too, and then every file of the model is compiled again.
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 
 # BASELINE
