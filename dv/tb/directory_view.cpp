@@ -19,6 +19,25 @@ void DirectoryView::reset() {
   trackers_.clear();
   entry_lines_.clear();
   tracker_lines_.clear();
+  changed_.clear();
+  changed_overflow_ = true;
+}
+
+void DirectoryView::Changed(uint64_t la) {
+  if (changed_overflow_) return;
+  if (changed_.size() >= kChangedLimit) {
+    changed_.clear();
+    changed_overflow_ = true;
+    return;
+  }
+  changed_.push_back(la);
+}
+
+void DirectoryView::TakeChanged(std::vector<uint64_t>* lines, bool* overflow) {
+  lines->swap(changed_);
+  changed_.clear();
+  *overflow = changed_overflow_;
+  changed_overflow_ = false;
 }
 
 int DirectoryView::Instance(const char* where) {
@@ -42,22 +61,34 @@ void DirectoryView::WriteEntry(const char* where, int set, int way, uint64_t la,
   ++reports_;
   uint64_t key = Key(Instance(where), set, way);
   Entry& entry = entries_[key];
-  if (entry.state != dmsc::kDirI) Unlink(entry_lines_, entry.la, key);
+  if (entry.state != dmsc::kDirI) {
+    Unlink(entry_lines_, entry.la, key);
+    Changed(entry.la);
+  }
   entry.la = la;
   entry.state = state;
   entry.holders = holders;
-  if (state != dmsc::kDirI) entry_lines_[la].push_back(key);
+  if (state != dmsc::kDirI) {
+    entry_lines_[la].push_back(key);
+    Changed(la);
+  }
 }
 
 void DirectoryView::Cover(const char* where, int tracker, bool busy, uint64_t la, uint64_t hosts) {
   ++reports_;
   uint64_t key = Key(Instance(where), tracker, 0);
   Tracker& entry = trackers_[key];
-  if (entry.busy && entry.hosts != 0) Unlink(tracker_lines_, entry.la, key);
+  if (entry.busy && entry.hosts != 0) {
+    Unlink(tracker_lines_, entry.la, key);
+    Changed(entry.la);
+  }
   entry.busy = busy;
   entry.la = la;
   entry.hosts = hosts;
-  if (busy && hosts != 0) tracker_lines_[la].push_back(key);
+  if (busy && hosts != 0) {
+    tracker_lines_[la].push_back(key);
+    Changed(la);
+  }
 }
 
 uint64_t DirectoryView::named(uint64_t la) const {

@@ -28,6 +28,10 @@ class DirectoryView {
   uint64_t covered(uint64_t la) const;
   std::string Describe(uint64_t la) const;
 
+  // Lines whose entries or covering trackers changed since the last call. Overflow means
+  // the list was dropped to bound its size, so every line must be taken as changed.
+  void TakeChanged(std::vector<uint64_t>* lines, bool* overflow);
+
   void WriteEntry(const char* where, int set, int way, uint64_t la, int state, uint64_t holders);
   void Cover(const char* where, int tracker, bool busy, uint64_t la, uint64_t hosts);
 
@@ -49,6 +53,7 @@ class DirectoryView {
   }
   template <typename Map>
   static void Unlink(Map& lines, uint64_t la, uint64_t key);
+  void Changed(uint64_t la);
 
   std::unordered_map<std::string, int> instances_;
   std::unordered_map<uint64_t, Entry> entries_;
@@ -57,6 +62,9 @@ class DirectoryView {
   std::unordered_map<uint64_t, std::vector<uint64_t>> entry_lines_;
   std::unordered_map<uint64_t, std::vector<uint64_t>> tracker_lines_;
   uint64_t reports_ = 0;
+  static constexpr size_t kChangedLimit = 1 << 20;
+  std::vector<uint64_t> changed_;
+  bool changed_overflow_ = false;
 };
 
 // The one view that the monitors of the design under test report to.

@@ -99,11 +99,14 @@ void OwnershipChecker::Update(uint64_t line_address, int host, bool held_before,
                               bool held_after, bool writable_after) {
   if (held_before == held_after && writable_before == writable_after) return;
   Holding& holding = lines_[line_address];
+  bool was_held = !holding.holders.empty();
   auto drop = [host](std::vector<int>& list) { list.erase(std::remove(list.begin(), list.end(), host), list.end()); };
   if (held_before) drop(holding.holders);
   if (writable_before) drop(holding.writers);
   if (held_after) holding.holders.push_back(host);
   if (writable_after) holding.writers.push_back(host);
+  if (was_held && holding.holders.empty()) --held_lines_;
+  if (!was_held && !holding.holders.empty()) ++held_lines_;
   touched_.push_back(line_address);
 }
 
@@ -120,12 +123,15 @@ void OwnershipChecker::EndCycle() {
     if (on_checked) on_checked(line_address, holding.holders);
     if (holding.holders.empty() && holding.writers.empty()) lines_.erase(found);
   }
+  checked_.swap(touched_);
   touched_.clear();
 }
 
 void OwnershipChecker::Clear() {
   lines_.clear();
   touched_.clear();
+  checked_.clear();
+  held_lines_ = 0;
 }
 
 std::string OwnershipChecker::Holders(uint64_t line_address) const {

@@ -75,6 +75,15 @@ class OwnershipChecker {
     return found == lines_.end() ? 0 : found->second.holders.size();
   }
 
+  const std::vector<int>* HoldersOf(uint64_t line_address) const {
+    auto found = lines_.find(line_address);
+    return found == lines_.end() ? nullptr : &found->second.holders;
+  }
+
+  // Lines with at least one holder, and the lines the last EndCycle checked
+  size_t HeldLines() const { return held_lines_; }
+  const std::vector<uint64_t>& Checked() const { return checked_; }
+
  private:
   struct Holding {
     std::vector<int> holders;
@@ -82,6 +91,8 @@ class OwnershipChecker {
   };
   std::unordered_map<uint64_t, Holding> lines_;
   std::vector<uint64_t> touched_;
+  std::vector<uint64_t> checked_;
+  size_t held_lines_ = 0;
 };
 
 }  // namespace tb
