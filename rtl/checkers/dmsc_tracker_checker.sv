@@ -41,41 +41,99 @@ module dmsc_tracker_checker #(
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
 
   // CHAIN SHAPE
-  // Pairwise checks over all entries, for simulation only.
-  logic two_heads;
-  logic two_tails;
-  logic shared_predecessor;
-  logic orphan;
+  // Two entries in one set that share a key are found through an open-addressed table per
+  // set, so each entry is compared only with the few that hash to its slot. Comparing every
+  // pair of entries took most of a top-level run's time.
+  localparam TABLE_W = TRACKER_W + 1;
+  localparam TABLE = 1 << TABLE_W;
+
+  logic                       two_heads;
+  logic                       two_tails;
+  logic                       shared_predecessor;
+  logic                       orphan;
+
+  logic [          TABLE-1:0] head_used;
+  logic [          TABLE-1:0] tail_used;
+  logic [TABLE*TRACKER_W-1:0] head_entry;
+  logic [TABLE*TRACKER_W-1:0] tail_entry;
+  logic [          TABLE-1:0] predecessor_seen;
+
+  function automatic logic [TABLE_W-1:0] slot_of(logic [LA_W-1:0] line);
+    logic [TABLE_W-1:0] slot;
+    slot = '0;
+    for (int bit_index = 0; bit_index < LA_W; bit_index += TABLE_W) begin
+      slot ^= TABLE_W'(line >> bit_index);
+    end
+    return slot;
+  endfunction
 
   always_comb begin
     two_heads = 1'b0;
     two_tails = 1'b0;
     shared_predecessor = 1'b0;
     orphan = 1'b0;
+    head_used = '0;
+    tail_used = '0;
+    head_entry = '0;
+    tail_entry = '0;
+    predecessor_seen = '0;
     for (int first = 0; first < TRACKERS; first++) begin
       int prev;
+      logic [TABLE_W-1:0] key;
+      logic [LA_W-1:0] line;
+      logic [TABLE_W-1:0] slot;
       prev = int'(prev_index[first*TRACKER_W+:TRACKER_W]);
+      key  = {wait_reserve[first], prev_index[first*TRACKER_W+:TRACKER_W]};
+      line = la[first*LA_W+:LA_W];
+      slot = slot_of(line);
       // A request waiting for a deferred eviction to reserve a way names that eviction
       // tracker, which is ordered on another line and still holds the way.
       if (waiting[first] && !wait_reserve[first] &&
-          (!valid[prev] || !chained[prev] || prev == first ||
-           la[prev*LA_W+:LA_W] != la[first*LA_W+:LA_W])) begin
+          (!valid[prev] || !chained[prev] || prev == first || la[prev*LA_W+:LA_W] != line)) begin
         orphan = 1'b1;
       end
       if (waiting[first] && wait_reserve[first] &&
           (!valid[prev] || !hold_valid[prev] || prev < REQUEST_POOL)) begin
         orphan = 1'b1;
       end
-      for (int second = first + 1; second < TRACKERS; second++) begin
-        if (la[first*LA_W+:LA_W] == la[second*LA_W+:LA_W]) begin
-          if (valid[first] && valid[second] && chained[first] && chained[second] &&
-              !waiting[first] && !waiting[second])
+
+      // Heads on one line
+      if (valid[first] && chained[first] && !waiting[first]) begin
+        for (int probe = 0; probe < TABLE; probe++) begin
+          if (!head_used[slot]) begin
+            head_used[slot] = 1'b1;
+            head_entry[int'(slot)*TRACKER_W+:TRACKER_W] = TRACKER_W'(first);
+            break;
+          end
+          if (la[int'(head_entry[int'(slot)*TRACKER_W+:TRACKER_W])*LA_W+:LA_W] == line) begin
             two_heads = 1'b1;
-          if (valid[first] && valid[second] && tail[first] && tail[second]) two_tails = 1'b1;
+            break;
+          end
+          slot = slot + 1'b1;
         end
-        if (waiting[first] && waiting[second] && (wait_reserve[first] == wait_reserve[second]) &&
-            prev_index[first*TRACKER_W+:TRACKER_W] == prev_index[second*TRACKER_W+:TRACKER_W])
-          shared_predecessor = 1'b1;
+      end
+
+      // Tails on one line
+      if (valid[first] && tail[first]) begin
+        slot = slot_of(line);
+        for (int probe = 0; probe < TABLE; probe++) begin
+          if (!tail_used[slot]) begin
+            tail_used[slot] = 1'b1;
+            tail_entry[int'(slot)*TRACKER_W+:TRACKER_W] = TRACKER_W'(first);
+            break;
+          end
+          if (la[int'(tail_entry[int'(slot)*TRACKER_W+:TRACKER_W])*LA_W+:LA_W] == line) begin
+            two_tails = 1'b1;
+            break;
+          end
+          slot = slot + 1'b1;
+        end
+      end
+
+      // Waiters on one predecessor
+      if (waiting[first]) begin
+        if (predecessor_seen[key]) shared_predecessor = 1'b1;
+        predecessor_seen[key] = 1'b1;
       end
     end
   end
