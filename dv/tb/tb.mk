@@ -3,7 +3,13 @@ VERILATOR ?= verilator
 BUILD ?= build
 NPROC ?= $(shell nproc)
 TEST_SEED ?= 1
-TB_TIMEOUT ?= 400
+
+# A hung design fails on the host models' cycle watchdog and the tests' wait limits, so this
+# wall-clock limit only stops a harness that no longer advances the clock. It is about six
+# times the 412 s of processor time that the longest run, large/random_maint, took in make
+# test-one while the tracker checker still compared every pair of trackers, so a run on a
+# loaded two-core machine stays well inside it.
+TB_TIMEOUT ?= 2400
 TB_BUILD_JOBS ?= $(NPROC)
 TB_COVERAGE ?=
 
