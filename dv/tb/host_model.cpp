@@ -34,7 +34,11 @@ void HostModel::Reset() {
   lines_.clear();
   buffers_.clear();
   blocking_.clear();
-  for (Request& request : requests_) request = Request();
+  dropped_owned_.clear();
+  for (Request& request : requests_) {
+    if (request.window != 0) scoreboard_.model.CloseWindow(request.window);
+    request = Request();
+  }
   outstanding_ = 0;
   request_queue_.clear();
   snoops_.clear();
@@ -90,6 +94,16 @@ LineState HostModel::State(uint64_t la) const {
 bool HostModel::HasOutstandingRead(uint64_t la) const {
   auto blocking = blocking_.find(la);
   return blocking != blocking_.end() && IsRead(requests_[blocking->second].op);
+}
+
+// No CleanEvict or WriteNoSnoop whose outcome at a fence would depend on where it waits.
+bool HostModel::Settled() const {
+  for (const Request& request : requests_) {
+    if (!request.active || request.illegal) continue;
+    if (request.op == dmsc::kCleanEvict) return false;
+    if (request.op == dmsc::kWriteNoSnoop && !request.responded) return false;
+  }
+  return true;
 }
 
 bool HostModel::CanIssue(uint32_t op, uint64_t la) const {
@@ -221,6 +235,7 @@ bool HostModel::Drop(uint64_t la) {
   if (line == lines_.end()) return false;
   if (line->second.state == LineState::kUD) return false;
   auto before = Holding(la);
+  if (line->second.state == LineState::kUC) dropped_owned_.insert(la);
   lines_.erase(line);
   Reconcile(la, before);
   ++stats.silent_drops;
@@ -244,6 +259,8 @@ void HostModel::Retire(Request& request) {
   uint32_t rid = static_cast<uint32_t>(&request - requests_.data());
   auto blocking = blocking_.find(request.la);
   if (blocking != blocking_.end() && blocking->second == rid) blocking_.erase(blocking);
+  if (request.window != 0) scoreboard_.model.CloseWindow(request.window);
+  request.window = 0;
   request.active = false;
   --outstanding_;
   if (!request.illegal) {
@@ -300,6 +317,7 @@ void HostModel::Drive(uint64_t cycle, HostDrive* drive) {
     --ingress_credits_[0];
     request.sent = true;
     request.send_cycle = cycle;
+    if (request.op == dmsc::kReadOnce && !request.illegal) request.window = scoreboard_.model.OpenWindow(request.la);
     drive->req_valid = true;
     drive->req.op = request.opcode;
     drive->req.rid = static_cast<uint32_t>(&request - requests_.data());
@@ -315,9 +333,14 @@ void HostModel::Drive(uint64_t cycle, HostDrive* drive) {
       --ingress_credits_[1];
       drive->rsp_valid = true;
       drive->rsp = response.msg;
+      // The home stops naming a silent dropper as owner once its SnpResp or a new CompAck arrives.
       if (response.msg.op == dmsc::kCompAck) {
+        dropped_owned_.erase(requests_[response.rid].la);
         Retire(requests_[response.rid]);
-      } else if (response.snoop_data) {
+      } else {
+        dropped_owned_.erase(response.la);
+      }
+      if (response.snoop_data) {
         QueueBeats(response.msg.home, dmsc::kKindSnoop, response.value, ~uint64_t{0}, -1);
         data_[data_.size() - 1].la = data_[data_.size() - 2].la = response.la;
       }
@@ -565,8 +588,10 @@ void HostModel::ObserveData(const DatOutMsg& msg) {
   request.received.poison = static_cast<uint8_t>((request.received.poison & ~(0xfu << (4 * msg.beat))) |
                                                  (msg.poison << (4 * msg.beat)));
 
+  // A ReadOnce is checked whole against its read window when its last beat arrives.
   std::string difference;
-  if (!scoreboard_.model.Compare(la, request.expected, static_cast<int>(msg.beat), msg.data, msg.poison,
+  if (request.op != dmsc::kReadOnce &&
+      !scoreboard_.model.Compare(la, request.expected, static_cast<int>(msg.beat), msg.data, msg.poison,
                                  &difference)) {
     TB_ERROR("host %d: %s rid %u returned stale or wrong data, %s; order %s", index_, ReqOpName(request.op), msg.rid,
              difference.c_str(), scoreboard_.model.History(la, 8).c_str());
@@ -579,6 +604,11 @@ void HostModel::CompleteRead(Request& request) {
   uint64_t la = request.la;
   uint32_t rid = static_cast<uint32_t>(&request - requests_.data());
   if (request.op == dmsc::kReadOnce) {
+    std::string difference;
+    if (!scoreboard_.model.MatchesWindow(request.window, request.received, &difference)) {
+      TB_ERROR("host %d: ReadOnce rid %u returned stale or wrong data, %s; order %s", index_, rid,
+               difference.c_str(), scoreboard_.model.History(la, 8).c_str());
+    }
     Retire(request);
     return;
   }
@@ -648,8 +678,12 @@ Departure HostModel::Depart() {
 
   // Unique lines, except those whose ReadOwn still owes its CompAck, which the home
   // completes without naming this host, so the line keeps the value the host was sent.
+  // A line this host dropped silently in UC still names it as owner, whatever it asked since.
+  owned.insert(dropped_owned_.begin(), dropped_owned_.end());
+  departure.dropped.assign(dropped_owned_.begin(), dropped_owned_.end());
   for (const auto& line : lines_) {
     if (line.second.state != LineState::kUC && line.second.state != LineState::kUD) continue;
+    if (dropped_owned_.count(line.first) != 0) continue;
     auto blocking = blocking_.find(line.first);
     if (blocking != blocking_.end() && requests_[blocking->second].op == dmsc::kReadOwn) {
       departure.restored.push_back({line.first, requests_[blocking->second].expected});
