@@ -160,6 +160,8 @@ There are two kinds of pass.
 * A first pass runs the request's coherence action: lookup, directory update, snoop plan, cache allocation on a read miss or a granted WriteBack, and the miss request.
 * An update pass writes the tracker's line buffer into the cache. It is taken for dirty snoop data (full line), for WriteNoSnoop data (merged under the byte mask) and for a WriteBack whose first pass found every way pending. A hit reads the old line at P5 and the merged line goes to the bank write queue at P6. A miss allocates a way for a full line, or writes a merged line around the cache to memory.
 
+Two update passes take nothing from the line buffer. A refetch pass drops a clean line whose data is uncorrectable, and a rewrite pass writes a line back after its read found a data error (see Errors).
+
 Fill data and WriteBack data whose way was allocated or hit in the first pass go to the data array through the bank write queues without a pass. The way stays pending until the tracker completes, which is after every bank write it made.
 
 Directory
@@ -181,7 +183,9 @@ Errors
 
 A nonzero syndrome in any tag entry, or in a directory entry during a first pass, makes the pass write the corrected set and replay. A tag whose address code is uncorrectable is dropped and reported as fatal. A tag whose state code is uncorrectable is written back as dirty and dropped, one such way per pass. A directory entry whose state code is uncorrectable is handled by the request that hits it: every enabled host gets SnpInv, the entry is written as I, and the request runs its first pass again once the snoops are answered. A directory entry that no request hits keeps its stored bits and is treated as a broadcast entry when it is chosen as a victim.
 
-Data words of a dirty line with an uncorrectable error are returned and written with their poison bit set. A read that finds an uncorrectable word in a clean line drops the data at P6 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory.
+Data words of a dirty line with an uncorrectable error are returned with their poison bit set. At P6 a read that finds a correctable word, or an uncorrectable word in a dirty line, marks its tracker for a rewrite pass, unless dirty snoop data has already replaced the line. The rewrite pass is an update pass. On a hit it marks the way pending and reads the line again at P5, and at P6 the corrected line, with the poison of every uncorrectable word, goes to the update bank write queue with no byte from the line buffer. The line state is not changed, and a line that has left the cache since the read needs nothing. The read's data is sent as usual, and the tracker completes after the bank write, so the line's next request finds the corrected word. The rewrite pass reports no error, because the read has logged what it writes back. A clean line that has gained an uncorrectable word since the read is not written, and the next read refetches it.
+
+A read that finds an uncorrectable word in a clean line drops the data at P6 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory.
 
 The input ``release_failed`` clears the failed-write table and its overflow flag in one cycle. The maintenance engine drives it in the cycle after the release command starts and reports the command done in the same cycle.
 

@@ -182,6 +182,7 @@ module dmsc_slice #(
   wire [   DWAY_W-1:0] cont_record_way;
   wire                 cont_merge;
   wire                 cont_refetch;
+  wire                 cont_rewrite;
   wire                 cont_probe;
   wire [    HOSTS-1:0] cont_live;
   wire                 cont_poison;
@@ -303,6 +304,7 @@ module dmsc_slice #(
   wire [               TRACKER_W-1:0] p6_done_tracker;
   wire                                p6_data_valid;
   wire                                p6_refetch;
+  wire                                p6_rewrite;
   wire                                p6_bypass;
   wire [                  LINE_W-1:0] p6_data;
   wire [                   WORDS-1:0] p6_poison;
@@ -500,6 +502,7 @@ module dmsc_slice #(
       .m_cont_record_way   (cont_record_way),
       .m_cont_merge        (cont_merge),
       .m_cont_refetch      (cont_refetch),
+      .m_cont_rewrite      (cont_rewrite),
       .m_cont_probe        (cont_probe),
       .m_cont_poison       (cont_poison),
       .m_cont_forget       (cont_forget),
@@ -552,6 +555,7 @@ module dmsc_slice #(
       .p6_done_tracker     (p6_done_tracker),
       .p6_data_valid       (p6_data_valid),
       .p6_refetch          (p6_refetch),
+      .p6_rewrite          (p6_rewrite),
       .bypass_sent         (bypass_sent),
       .fill_sent           (fill_sent),
       .send_data_ready     (send_data_ready),
@@ -609,6 +613,7 @@ module dmsc_slice #(
       .s_cont_record_way    (cont_record_way),
       .s_cont_merge         (cont_merge),
       .s_cont_refetch       (cont_refetch),
+      .s_cont_rewrite       (cont_rewrite),
       .s_cont_probe         (cont_probe),
       .s_cont_poison        (cont_poison),
       .s_cont_forget        (cont_forget),
@@ -712,6 +717,7 @@ module dmsc_slice #(
       .p6_done_tracker      (p6_done_tracker),
       .p6_data_valid        (p6_data_valid),
       .p6_refetch           (p6_refetch),
+      .p6_rewrite           (p6_rewrite),
       .p6_bypass            (p6_bypass),
       .p6_data              (p6_data),
       .p6_poison            (p6_poison),

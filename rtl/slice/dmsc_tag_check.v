@@ -31,6 +31,7 @@ module dmsc_tag_check #(
     input [                 $clog2(DIR_WAYS)-1:0] p1_record_way,
     input                                         p1_merge,
     input                                         p1_refetch,
+    input                                         p1_rewrite,
     input                                         p1_probe,
     input [                            HOSTS-1:0] p1_live,
     input                                         p1_evict_claim,
@@ -169,6 +170,7 @@ module dmsc_tag_check #(
     output                          p4_ctx_update,
     output                          p4_ctx_around,
     output                          p4_ctx_merge,
+    output                          p4_ctx_rewrite,
     output                          p4_ctx_dirty,
     output                          p4_bypass_ok,
     output                          p4_hit_event,
@@ -215,6 +217,7 @@ module dmsc_tag_check #(
   reg [   DWAY_W-1:0] p2_record_way_reg;
   reg                 p2_merge_reg;
   reg                 p2_refetch_reg;
+  reg                 p2_rewrite_reg;
   reg                 p2_probe_reg;
   reg [    HOSTS-1:0] p2_live_reg;
   reg                 p2_evict_claim_reg;
@@ -236,6 +239,7 @@ module dmsc_tag_check #(
   reg [   DWAY_W-1:0] p3_record_way_reg;
   reg                 p3_merge_reg;
   reg                 p3_refetch_reg;
+  reg                 p3_rewrite_reg;
   reg                 p3_probe_reg;
   reg [    HOSTS-1:0] p3_live_reg;
   reg                 p3_evict_claim_reg;
@@ -273,6 +277,7 @@ module dmsc_tag_check #(
       p2_record_way_reg   <= p1_record_way;
       p2_merge_reg        <= p1_merge;
       p2_refetch_reg      <= p1_refetch;
+      p2_rewrite_reg      <= p1_rewrite;
       p2_probe_reg        <= p1_probe;
       p2_live_reg         <= p1_live;
       p2_evict_claim_reg  <= p1_evict_claim;
@@ -341,6 +346,7 @@ module dmsc_tag_check #(
       p3_record_way_reg             <= p2_record_way_reg;
       p3_merge_reg                  <= p2_merge_reg;
       p3_refetch_reg                <= p2_refetch_reg;
+      p3_rewrite_reg                <= p2_rewrite_reg;
       p3_probe_reg                  <= p2_probe_reg;
       p3_live_reg                   <= p2_live_reg;
       p3_evict_claim_reg            <= p2_evict_claim_reg;
@@ -498,6 +504,7 @@ module dmsc_tag_check #(
       .op_record_way         (p3_record_way_reg),
       .merge                 (p3_merge_reg),
       .refetch               (p3_refetch_reg),
+      .rewrite               (p3_rewrite_reg),
       .probe                 (p3_probe_reg),
       .live                  (p3_live_reg),
       .host_enable           (host_enable),
@@ -757,6 +764,7 @@ module dmsc_tag_check #(
   reg                           p4_ctx_update_reg;
   reg                           p4_ctx_around_reg;
   reg                           p4_ctx_merge_reg;
+  reg                           p4_ctx_rewrite_reg;
   reg                           p4_ctx_dirty_reg;
   reg                           p4_bypass_ok_reg;
   reg                           p4_hit_event_reg;
@@ -837,6 +845,7 @@ module dmsc_tag_check #(
       p4_ctx_update_reg      <= ctx_update;
       p4_ctx_around_reg      <= ctx_around;
       p4_ctx_merge_reg       <= p3_merge_reg;
+      p4_ctx_rewrite_reg     <= p3_rewrite_reg;
       p4_ctx_dirty_reg       <= ctx_dirty;
       p4_bypass_ok_reg       <= bypass_ok;
       p4_hit_event_reg       <= hit_event;
@@ -947,6 +956,7 @@ module dmsc_tag_check #(
   assign p4_ctx_update      = p4_ctx_update_reg;
   assign p4_ctx_around      = p4_ctx_around_reg;
   assign p4_ctx_merge       = p4_ctx_merge_reg;
+  assign p4_ctx_rewrite     = p4_ctx_rewrite_reg;
   assign p4_ctx_dirty       = p4_ctx_dirty_reg;
   assign p4_bypass_ok       = p4_bypass_ok_reg;
   assign p4_hit_event       = p4_hit_event_reg;

@@ -40,6 +40,7 @@ module dmsc_tag_data #(
     input                          p4_ctx_update,
     input                          p4_ctx_around,
     input                          p4_ctx_merge,
+    input                          p4_ctx_rewrite,
     input                          p4_ctx_dirty,
     input                          p4_bypass_ok,
     input                          p4_hit_event,
@@ -105,6 +106,7 @@ module dmsc_tag_data #(
     output [  $clog2(TRACKERS)-1:0] p6_done_tracker,
     output                          p6_data_valid,
     output                          p6_refetch,
+    output                          p6_rewrite,
     output                          p6_bypass,
     output [      `DMSC_LINE_W-1:0] p6_data,
     output [  `DMSC_LINE_WORDS-1:0] p6_poison,
@@ -242,6 +244,7 @@ module dmsc_tag_data #(
   reg [     LA_W-1:0] p5_victim_la_reg;
   reg                 p5_around_reg;
   reg                 p5_merge_reg;
+  reg                 p5_rewrite_reg;
   reg                 p5_dirty_reg;
   reg                 p5_bypass_ok_reg;
   reg                 p5_scan_reg;
@@ -255,6 +258,7 @@ module dmsc_tag_data #(
   reg [     LA_W-1:0] p6_victim_la_reg;
   reg                 p6_around_reg;
   reg                 p6_merge_reg;
+  reg                 p6_rewrite_reg;
   reg                 p6_dirty_reg;
   reg                 p6_bypass_ok_reg;
   reg                 p6_scan_reg;
@@ -285,6 +289,7 @@ module dmsc_tag_data #(
       p5_victim_la_reg <= p4_ctx_victim_la;
       p5_around_reg    <= p4_ctx_around;
       p5_merge_reg     <= p4_ctx_merge;
+      p5_rewrite_reg   <= p4_ctx_rewrite;
       p5_dirty_reg     <= p4_ctx_dirty;
       p5_bypass_ok_reg <= p4_bypass_ok;
       p5_scan_reg      <= p4_scan;
@@ -300,6 +305,7 @@ module dmsc_tag_data #(
       p6_victim_la_reg <= p5_victim_la_reg;
       p6_around_reg    <= p5_around_reg;
       p6_merge_reg     <= p5_merge_reg;
+      p6_rewrite_reg   <= p5_rewrite_reg;
       p6_dirty_reg     <= p5_dirty_reg;
       p6_bypass_ok_reg <= p5_bypass_ok_reg;
       p6_scan_reg      <= p5_scan_reg;
@@ -313,9 +319,11 @@ module dmsc_tag_data #(
   assign lb_read_index = p5_tracker_reg;
 
   // P6 MERGE
-  // A word's poison is replaced only when the write covers all eight bytes of it.
+  // A word's poison is replaced only when the write covers all eight bytes of it. A rewrite
+  // takes no byte from the line buffer.
   wire [WORDS-1:0] array_poison = s_rd_poison | s_rd_double;
-  wire [MASK_W-1:0] merge_mask = p6_merge_reg ? lb_read_mask : {MASK_W{1'b1}};
+  wire [MASK_W-1:0] merge_mask = p6_rewrite_reg ? {MASK_W{1'b0}} :
+      p6_merge_reg ? lb_read_mask : {MASK_W{1'b1}};
   reg [LINE_W-1:0] merged_data;
   reg [WORDS-1:0] merged_poison;
   integer byte_index;
@@ -338,13 +346,18 @@ module dmsc_tag_data #(
 
   // P6 RESULTS
   // A read that finds a double-bit error on a clean line drops the data, and its tracker
-  // takes a refetch pass that invalidates the way and reads the line from memory.
+  // takes a refetch pass that invalidates the way and reads the line from memory. Any other
+  // data error on a read makes the tracker take a rewrite pass, which writes the corrected
+  // words, and the poison of a dirty line, back into the cache.
   wire refetch_now = p6_valid_reg & p6_read_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
+  wire rewrite_now = p6_valid_reg & p6_read_reg & s_rd_valid & ((|s_rd_single) | (|s_rd_double)) &
+      ~refetch_now;
 
   assign p6_done_valid = p6_valid_reg & ~p6_scan_reg;
   assign p6_done_tracker = p6_tracker_reg;
   assign p6_data_valid = p6_valid_reg & p6_read_reg & ~refetch_now;
   assign p6_refetch = refetch_now;
+  assign p6_rewrite = rewrite_now;
   assign p6_bypass = p6_bypass_ok_reg & ~refetch_now;
   assign p6_data = s_rd_data;
   // A read of a line whose write to memory failed returns every word poisoned.
@@ -356,7 +369,11 @@ module dmsc_tag_data #(
   assign m_victim_strb = p6_around_reg ? lb_read_mask : {MASK_W{1'b1}};
   assign m_victim_poison = p6_around_reg ? lb_read_poison : array_poison;
 
-  assign m_bwq_valid = p6_valid_reg & p6_update_reg;
+  // A clean line that has gained a double-bit error since its read is left for the next read
+  // to refetch, since writing it would turn the error into poison.
+  wire rewrite_skip = p6_rewrite_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
+
+  assign m_bwq_valid = p6_valid_reg & p6_update_reg & ~rewrite_skip;
   assign m_bwq_set = p6_la_reg[CSET_W-1:0];
   assign m_bwq_way = p6_way_reg;
   assign m_bwq_tag = p6_tracker_reg;
@@ -370,17 +387,18 @@ module dmsc_tag_data #(
   assign event_evict = p4_valid & p4_evict_event;
 
   // ERRORS
-  // P6 data errors are reported ahead of P4 tag errors, which are rarer.
+  // P6 data errors are reported ahead of P4 tag errors, which are rarer. A rewrite reports
+  // nothing, because the read before it has logged the errors that it writes back.
   wire data_read_used = p6_valid_reg & s_rd_valid &
       (p6_read_reg | p6_victim_reg | (p6_update_reg & p6_merge_reg));
   wire data_double = data_read_used & (|s_rd_double);
   wire data_single = data_read_used & (|s_rd_single);
   wire tag_error = p4_valid & (p4_ecc_type != 4'd0);
   wire [LA_W-1:0] data_la = p6_victim_reg ? p6_victim_la_reg : p6_la_reg;
+  wire data_dirty = p6_dirty_reg | p6_victim_reg | p6_update_reg;
 
   assign error_valid = data_double | data_single | tag_error;
-  assign error_type = data_double ? ((p6_dirty_reg | p6_victim_reg | p6_update_reg) ?
-                                     ERROR_DATA_DIRTY : ERROR_DATA_CLEAN) :
+  assign error_type = data_double ? (data_dirty ? ERROR_DATA_DIRTY : ERROR_DATA_CLEAN) :
       data_single ? ERROR_DATA_CORRECTED : p4_ecc_type;
   assign error_la = (data_double | data_single) ? data_la : p4_la;
   assign error_syndrome = (data_double | data_single) ? s_rd_syndrome : p4_syndrome;

@@ -22,6 +22,7 @@ module dmsc_tag_decide #(
     input [                 $clog2(DIR_WAYS)-1:0] op_record_way,
     input                                         merge,
     input                                         refetch,
+    input                                         rewrite,
     input                                         probe,
     input [                            HOSTS-1:0] live,
     input [                            HOSTS-1:0] host_enable,
@@ -558,7 +559,7 @@ module dmsc_tag_decide #(
         rsp_op    = `DMSC_RSPO_ERROR;
       end
 
-    end else if (!first_pass && (refetch || probe)) begin
+    end else if (!first_pass && (refetch || rewrite || probe)) begin
       // CLEAN LINE REFETCH
       // The way is invalidated and the line is read from memory into the line buffer only.
       if (refetch) begin
@@ -567,6 +568,15 @@ module dmsc_tag_decide #(
           cache_write = 1'b1;
           cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
         end
+      end
+      // CORRECTED LINE REWRITE
+      // The line is read again at P5 and written back at P6 with its state unchanged. A line
+      // that has left the cache since the read needs nothing.
+      if (rewrite && hit_found) begin
+        cmd_valid     = 1'b1;
+        ctx_update    = 1'b1;
+        pending_valid = 1'b1;
+        pending_way   = hit_way;
       end
       // PROBE RESULT
       // Live named hosts and the requester go back as pointers, or the entry goes to broadcast.

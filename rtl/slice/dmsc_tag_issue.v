@@ -30,6 +30,7 @@ module dmsc_tag_issue #(
     input  [                 $clog2(DIR_WAYS)-1:0] s_cont_record_way,
     input                                          s_cont_merge,
     input                                          s_cont_refetch,
+    input                                          s_cont_rewrite,
     input                                          s_cont_probe,
     input                                          s_cont_poison,
     input                                          s_cont_forget,
@@ -89,6 +90,7 @@ module dmsc_tag_issue #(
     output [                 $clog2(DIR_WAYS)-1:0] p1_record_way,
     output                                         p1_merge,
     output                                         p1_refetch,
+    output                                         p1_rewrite,
     output                                         p1_probe,
     output [                            HOSTS-1:0] p1_live,
     output                                         p1_evict_claim,
@@ -137,6 +139,7 @@ module dmsc_tag_issue #(
   reg  [   DWAY_W-1:0] p1_record_way_reg;
   reg                  p1_merge_reg;
   reg                  p1_refetch_reg;
+  reg                  p1_rewrite_reg;
   reg                  p1_probe_reg;
   reg  [    HOSTS-1:0] p1_live_reg;
   reg                  p1_evict_claim_reg;
@@ -311,6 +314,7 @@ module dmsc_tag_issue #(
         p1_record_way_reg <= s_cont_record_way;
         p1_merge_reg <= s_cont_merge;
         p1_refetch_reg <= s_cont_refetch;
+        p1_rewrite_reg <= s_cont_rewrite;
         p1_probe_reg <= s_cont_probe;
         p1_live_reg <= s_cont_live;
         p1_evict_claim_reg  <= (s_cont_kind == KIND_FIRST) & ~s_cont_evict & ~cont_maint &
@@ -335,6 +339,7 @@ module dmsc_tag_issue #(
         p1_record_way_reg   <= {DWAY_W{1'b0}};
         p1_merge_reg        <= 1'b0;
         p1_refetch_reg      <= 1'b0;
+        p1_rewrite_reg      <= 1'b0;
         p1_probe_reg        <= 1'b0;
         p1_live_reg         <= {HOSTS{1'b0}};
         p1_evict_claim_reg  <= 1'b0;
@@ -350,6 +355,7 @@ module dmsc_tag_issue #(
         p1_record_way_reg   <= {DWAY_W{1'b0}};
         p1_merge_reg        <= 1'b0;
         p1_refetch_reg      <= 1'b0;
+        p1_rewrite_reg      <= 1'b0;
         p1_probe_reg        <= 1'b0;
         p1_live_reg         <= {HOSTS{1'b0}};
         p1_evict_claim_reg  <= 1'b1;
@@ -373,6 +379,7 @@ module dmsc_tag_issue #(
   assign p1_record_way   = p1_record_way_reg;
   assign p1_merge        = p1_merge_reg;
   assign p1_refetch      = p1_refetch_reg;
+  assign p1_rewrite      = p1_rewrite_reg;
   assign p1_probe        = p1_probe_reg;
   assign p1_live         = p1_live_reg;
   assign p1_evict_claim  = p1_evict_claim_reg;

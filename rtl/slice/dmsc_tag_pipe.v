@@ -34,6 +34,7 @@ module dmsc_tag_pipe #(
     input [$clog2(DIR_WAYS)-1:0] s_cont_record_way,
     input s_cont_merge,
     input s_cont_refetch,
+    input s_cont_rewrite,
     input s_cont_probe,
     input s_cont_poison,
     input s_cont_forget,
@@ -163,6 +164,7 @@ module dmsc_tag_pipe #(
     output [  $clog2(TRACKERS)-1:0] p6_done_tracker,
     output                          p6_data_valid,
     output                          p6_refetch,
+    output                          p6_rewrite,
     output                          p6_bypass,
     output [      `DMSC_LINE_W-1:0] p6_data,
     output [  `DMSC_LINE_WORDS-1:0] p6_poison,
@@ -217,6 +219,7 @@ module dmsc_tag_pipe #(
   wire [             DWAY_W-1:0] p1_record_way;
   wire                           p1_merge;
   wire                           p1_refetch;
+  wire                           p1_rewrite;
   wire                           p1_probe;
   wire [              HOSTS-1:0] p1_live;
   wire                           p1_evict_claim;
@@ -274,6 +277,7 @@ module dmsc_tag_pipe #(
   wire                           p4_ctx_update;
   wire                           p4_ctx_around;
   wire                           p4_ctx_merge;
+  wire                           p4_ctx_rewrite;
   wire                           p4_ctx_dirty;
   wire                           p4_bypass_ok;
   wire                           p4_hit_event;
@@ -338,6 +342,7 @@ module dmsc_tag_pipe #(
       .s_cont_record_way  (s_cont_record_way),
       .s_cont_merge       (s_cont_merge),
       .s_cont_refetch     (s_cont_refetch),
+      .s_cont_rewrite     (s_cont_rewrite),
       .s_cont_probe       (s_cont_probe),
       .s_cont_poison      (s_cont_poison),
       .s_cont_forget      (s_cont_forget),
@@ -387,6 +392,7 @@ module dmsc_tag_pipe #(
       .p1_record_way      (p1_record_way),
       .p1_merge           (p1_merge),
       .p1_refetch         (p1_refetch),
+      .p1_rewrite         (p1_rewrite),
       .p1_probe           (p1_probe),
       .p1_live            (p1_live),
       .p1_evict_claim     (p1_evict_claim),
@@ -474,6 +480,7 @@ module dmsc_tag_pipe #(
       .p1_record_way             (p1_record_way),
       .p1_merge                  (p1_merge),
       .p1_refetch                (p1_refetch),
+      .p1_rewrite                (p1_rewrite),
       .p1_probe                  (p1_probe),
       .p1_live                   (p1_live),
       .p1_evict_claim            (p1_evict_claim),
@@ -594,6 +601,7 @@ module dmsc_tag_pipe #(
       .p4_ctx_update             (p4_ctx_update),
       .p4_ctx_around             (p4_ctx_around),
       .p4_ctx_merge              (p4_ctx_merge),
+      .p4_ctx_rewrite            (p4_ctx_rewrite),
       .p4_ctx_dirty              (p4_ctx_dirty),
       .p4_bypass_ok              (p4_bypass_ok),
       .p4_hit_event              (p4_hit_event),
@@ -644,6 +652,7 @@ module dmsc_tag_pipe #(
       .p4_ctx_update        (p4_ctx_update),
       .p4_ctx_around        (p4_ctx_around),
       .p4_ctx_merge         (p4_ctx_merge),
+      .p4_ctx_rewrite       (p4_ctx_rewrite),
       .p4_ctx_dirty         (p4_ctx_dirty),
       .p4_bypass_ok         (p4_bypass_ok),
       .p4_hit_event         (p4_hit_event),
@@ -695,6 +704,7 @@ module dmsc_tag_pipe #(
       .p6_done_tracker      (p6_done_tracker),
       .p6_data_valid        (p6_data_valid),
       .p6_refetch           (p6_refetch),
+      .p6_rewrite           (p6_rewrite),
       .p6_bypass            (p6_bypass),
       .p6_data              (p6_data),
       .p6_poison            (p6_poison),

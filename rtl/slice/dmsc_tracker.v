@@ -99,6 +99,7 @@ module dmsc_tracker #(
     output [                 $clog2(DIR_WAYS)-1:0] m_cont_record_way,
     output                                         m_cont_merge,
     output                                         m_cont_refetch,
+    output                                         m_cont_rewrite,
     output                                         m_cont_probe,
     output                                         m_cont_poison,
     output                                         m_cont_forget,
@@ -159,6 +160,7 @@ module dmsc_tracker #(
     input [$clog2(TRACKERS)-1:0] p6_done_tracker,
     input                        p6_data_valid,
     input                        p6_refetch,
+    input                        p6_rewrite,
     input                        bypass_sent,
     input                        fill_sent,
 
@@ -221,6 +223,7 @@ module dmsc_tracker #(
   wire [TRACKERS-1:0] ready_update;
   wire [TRACKERS-1:0] merge;
   wire [TRACKERS-1:0] refetch;
+  wire [TRACKERS-1:0] rewrite;
   wire [TRACKERS-1:0] probe;
   wire [TRACKERS-1:0] poison;
   wire [TRACKERS-1:0] forget;
@@ -348,6 +351,7 @@ module dmsc_tracker #(
       record_way[cand_reg*DWAY_W+:DWAY_W];
   assign m_cont_merge = merge[cand_reg];
   assign m_cont_refetch = refetch[cand_reg];
+  assign m_cont_rewrite = rewrite[cand_reg];
   assign m_cont_probe = probe[cand_reg];
   assign m_cont_poison = poison[cand_reg];
   assign m_cont_forget = forget[cand_reg];
@@ -538,6 +542,7 @@ module dmsc_tracker #(
           .p6_done(p6_done_valid & (p6_done_tracker == ID)),
           .p6_data(p6_data_valid & (p6_done_tracker == ID)),
           .p6_refetch(p6_refetch & (p6_done_tracker == ID)),
+          .p6_rewrite(p6_rewrite & (p6_done_tracker == ID)),
           .bypass_sent((bypass_sent & (p6_done_tracker == ID)) | (fill_sent & (fill_index == ID))),
           .wake(wake_here),
           .wake_record_valid(wait_reserve[index] ? reserve_here : record_valid[record_source]),
@@ -585,6 +590,7 @@ module dmsc_tracker #(
           .ready_update(ready_update[index]),
           .merge(merge[index]),
           .refetch(refetch[index]),
+          .rewrite(rewrite[index]),
           .probe(probe[index]),
           .poison(poison[index]),
           .forget(forget[index]),

@@ -58,6 +58,7 @@ module dmsc_tracker_entry #(
     input                          p6_done,
     input                          p6_data,
     input                          p6_refetch,
+    input                          p6_rewrite,
     input                          bypass_sent,
 
     // WAKE
@@ -104,6 +105,7 @@ module dmsc_tracker_entry #(
     output                                         ready_update,
     output                                         merge,
     output                                         refetch,
+    output                                         rewrite,
     output                                         probe,
     output                                         poison,
     output                                         forget,
@@ -174,6 +176,7 @@ module dmsc_tracker_entry #(
   reg update_reg;
   reg merge_reg;
   reg refetch_reg;  // clean line with a data error, read again from memory
+  reg rewrite_reg;  // corrected or poisoned line, written back to its way
   reg probe_reg;  // overflow probe out, its result pass still to come
   reg [HOSTS-1:0] live_reg;  // probed hosts that answered shared
   reg poison_reg;  // the line lost its dirty data to a removed host
@@ -266,6 +269,7 @@ module dmsc_tracker_entry #(
       update_reg        <= 1'b0;
       merge_reg         <= 1'b0;
       refetch_reg       <= 1'b0;
+      rewrite_reg       <= 1'b0;
       probe_reg         <= 1'b0;
       poison_reg        <= 1'b0;
       forget_reg        <= 1'b0;
@@ -308,6 +312,7 @@ module dmsc_tracker_entry #(
         update_reg        <= 1'b0;
         merge_reg         <= 1'b0;
         refetch_reg       <= 1'b0;
+        rewrite_reg       <= 1'b0;
         probe_reg         <= 1'b0;
         poison_reg        <= 1'b0;
         forget_reg        <= 1'b0;
@@ -370,6 +375,7 @@ module dmsc_tracker_entry #(
           if (dec_kind == KIND_UPDATE) begin
             update_reg  <= dec_replay;
             refetch_reg <= refetch_reg & dec_replay;
+            rewrite_reg <= rewrite_reg & dec_replay;
             probe_reg   <= probe_reg & dec_replay;
           end else begin
             first_reg <= dec_replay | dec_rerun;
@@ -421,6 +427,10 @@ module dmsc_tracker_entry #(
           refetch_reg <= 1'b1;
           update_reg  <= 1'b1;
         end
+        if (p6_rewrite && !dirty_reg && !poison_reg) begin
+          rewrite_reg <= 1'b1;
+          update_reg  <= 1'b1;
+        end
         if (bypass_sent) begin
           read_reg         <= 1'b0;
           data_leaving_reg <= 1'b1;
@@ -446,6 +456,7 @@ module dmsc_tracker_entry #(
           update_reg      <= 1'b1;
           merge_reg       <= 1'b0;
           refetch_reg     <= 1'b0;
+          rewrite_reg     <= 1'b0;
         end
 
         // WRITE DATA
@@ -498,9 +509,10 @@ module dmsc_tracker_entry #(
           snoop_beats_reg <= 2'b00;
         end
         if (poison_now) begin
-          poison_reg <= 1'b1;
-          update_reg <= 1'b1;
-          merge_reg  <= 1'b0;
+          poison_reg  <= 1'b1;
+          update_reg  <= 1'b1;
+          merge_reg   <= 1'b0;
+          rewrite_reg <= 1'b0;
         end
       end
     end
@@ -543,6 +555,7 @@ module dmsc_tracker_entry #(
   assign prev_index        = prev_reg;
   assign merge             = merge_reg;
   assign refetch           = refetch_reg;
+  assign rewrite           = rewrite_reg;
   assign probe             = probe_reg;
   assign poison            = poison_reg;
   assign forget            = forget_reg;
