@@ -343,7 +343,7 @@ The log keeps a record of the first error since it was last cleared, a record of
      - protocol
      - ``ERR_COUNT_OTHER``
 
-A slice also reports a failed memory read or write that it waited on, as type 8 or 9. The log drops those reports, so every memory error is logged and counted once, from its memory port. A slice reporting type 0 or 11 to 15 is logged as it is and counted as other. An empty record reads as zero.
+Memory errors are reported by the memory ports only, so each is logged and counted once. A slice reports at most one error per cycle, taking a data error found by one pass ahead of a tag or directory error found by another and any of those ahead of a protocol error. A slice reporting type 0, 8, 9 or 11 to 15 is logged as it is and counted as other. An empty record reads as zero.
 
 Each record holds an info word, a line address and a syndrome. What the fields hold depends on the source.
 
@@ -381,6 +381,26 @@ Each record holds an info word, a line address and a syndrome. What the fields h
      - 0xFFFF
      - 0
      - 0, 0
+
+The syndrome of a tag, directory or data record is that of the SECDED code that found the error, zero-extended to 8 bits: the check bits read XOR the check bits computed from the data read. A code over k data bits is a Hsiao code with r + 1 check bits, where r is the smallest value with 2^r >= k + r + 1. Check bit j has the column with only bit j set, and data bit i has the i-th column of odd weight 3 or more, taken in order of weight and then of value. A single flipped bit therefore gives its own column as the syndrome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - data bits, from bit 0
+   * - tag address
+     - line address bits above the cache set
+   * - tag state
+     - the 2-bit line state
+   * - directory tag
+     - line address bits above the directory set
+   * - directory payload
+     - the 2-bit state, then the pointers
+   * - data word
+     - the 64 data bits, then the poison bit
+
+A tag or directory record carries the syndrome of the lowest cache way with an error, or of the lowest directory way when no cache way has one, with the syndromes of the entry's two codes ORed. A data record carries the syndrome of the lowest word with an error.
 
 Errors that a directory scrub finds are reported by the slice like errors found by a request, with the set and way of the entry. A type 5 record from a scrub carries the entry's line address and the syndrome of its state code, and a type 2 record the syndrome of the code that was corrected. A memory write error during a flush or invalidate is logged as type 9 like any other. Poisoning a line for a removed host is not logged.
 

@@ -119,21 +119,6 @@ module dmsc_error_log #(
   // Sources are ordered slices, memory ports (read then write per port), hosts, then the
   // register interface. The lowest active source of a cycle is its first error.
 
-  // SLICE REPORTS TAKEN
-  // A failed memory read or write is reported by its memory port, with the line address, and
-  // again by the slice that waited on it. The slice's report is dropped so that the error is
-  // logged and counted once.
-  reg [SLICES-1:0] slice_taken;
-  integer taken_slice;
-
-  always @* begin
-    for (taken_slice = 0; taken_slice < SLICES; taken_slice = taken_slice + 1) begin
-      slice_taken[taken_slice] = slice_error_valid[taken_slice] &
-          (slice_error_type[taken_slice*4+:4] != TYPE_MEMORY_READ) &
-          (slice_error_type[taken_slice*4+:4] != TYPE_MEMORY_WRITE);
-    end
-  end
-
   // SLICES
   wire [SLICE_INDEX_W-1:0] slice_low;
   wire [SLICE_INDEX_W-1:0] slice_high_reversed;
@@ -148,7 +133,7 @@ module dmsc_error_log #(
   dmsc_priority_encode #(
       .N(SLICES)
   ) u_slice_low (
-      .request(slice_taken),
+      .request(slice_error_valid),
       .index  (slice_low),
       .found  (slice_any)
   );
@@ -156,7 +141,7 @@ module dmsc_error_log #(
   dmsc_priority_encode #(
       .N(SLICES)
   ) u_slice_high (
-      .request(reverse_slices(slice_taken)),
+      .request(reverse_slices(slice_error_valid)),
       .index  (slice_high_reversed),
       .found  (slice_any_reversed)
   );
@@ -277,14 +262,14 @@ module dmsc_error_log #(
 
   always @* begin
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
-      slice_corrected[slice] = slice_taken[slice] &
+      slice_corrected[slice] = slice_error_valid[slice] &
           (slice_error_type[slice*4+:4] != 4'd0) &
           (slice_error_type[slice*4+:4] <= TYPE_DATA_CORRECTED);
-      slice_fatal[slice] = slice_taken[slice] & (slice_error_type[slice*4+:4] == TYPE_TAG_ADDRESS);
-      slice_uncorrectable[slice] = slice_taken[slice] &
+      slice_fatal[slice] = slice_error_valid[slice] & (slice_error_type[slice*4+:4] == TYPE_TAG_ADDRESS);
+      slice_uncorrectable[slice] = slice_error_valid[slice] &
           (slice_error_type[slice*4+:4] > TYPE_TAG_ADDRESS) &
           (slice_error_type[slice*4+:4] <= TYPE_DATA_DIRTY);
-      slice_protocol[slice] = slice_taken[slice] & (slice_error_type[slice*4+:4] == TYPE_PROTOCOL);
+      slice_protocol[slice] = slice_error_valid[slice] & (slice_error_type[slice*4+:4] == TYPE_PROTOCOL);
     end
   end
 
@@ -331,7 +316,7 @@ module dmsc_error_log #(
       register_error_reg <= reg_error;
       corrected_reg <= slice_corrected;
       severe_reg <= slice_fatal | slice_uncorrectable;
-      slice_other_reg <= slice_taken & ~slice_corrected & ~slice_fatal & ~slice_uncorrectable;
+      slice_other_reg <= slice_error_valid & ~slice_corrected & ~slice_fatal & ~slice_uncorrectable;
       mem_sources_reg <= mem_sources;
       host_sources_reg <= host_error_valid;
       fatal_reg <= |slice_fatal;

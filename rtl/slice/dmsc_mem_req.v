@@ -69,11 +69,6 @@ module dmsc_mem_req #(
     // FAILED-WRITE RELEASE
     input release_all,
 
-    // ERRORS
-    output                  error_read,
-    output                  error_write,
-    output [`DMSC_LA_W-1:0] error_la,
-
     // WRITES OUTSTANDING, FOR MAINTENANCE DRAINS
     output [WRITE_TABLE-1:0] write_busy,
 
@@ -391,32 +386,5 @@ module dmsc_mem_req #(
   assign m_fill_tracker = fill_out[FILL_W-1-:TRACKER_W];
   assign m_fill_poison  = fill_out[LINE_W+:WORDS];
   assign m_fill_data    = fill_out[LINE_W-1:0];
-
-  // ERROR REPORT
-  reg            error_read_reg;
-  reg            error_write_reg;
-  reg [LA_W-1:0] error_la_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      error_read_reg  <= 1'b0;
-      error_write_reg <= 1'b0;
-    end else begin
-      error_read_reg  <= f1_move & f1_error_reg;
-      error_write_reg <= write_failed;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (write_failed) begin
-      error_la_reg <= free_la;
-    end else if (f1_move && f1_error_reg) begin
-      error_la_reg <= fill_la;
-    end
-  end
-
-  assign error_read  = error_read_reg;
-  assign error_write = error_write_reg;
-  assign error_la    = error_la_reg;
 
 endmodule

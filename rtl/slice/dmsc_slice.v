@@ -159,8 +159,6 @@ module dmsc_slice #(
   localparam DATA_BANKS = (CACHE_SETS >= 8) ? 8 : CACHE_SETS;
   localparam UPDATE_SLOTS = 8;
   localparam BWQ_COUNT_W = $clog2(UPDATE_SLOTS + 1);
-  localparam [3:0] ERROR_MEMORY_READ = 4'd8;
-  localparam [3:0] ERROR_MEMORY_WRITE = 4'd9;
   localparam [3:0] ERROR_PROTOCOL = 4'd10;
 
   // PIPE SOURCES
@@ -388,9 +386,6 @@ module dmsc_slice #(
   wire [                         3:0] pipe_error_way;
   wire                                protocol_error;
   wire [                    LA_W-1:0] protocol_error_la;
-  wire                                memory_error_read;
-  wire                                memory_error_write;
-  wire [                    LA_W-1:0] memory_error_la;
 
   // MAINTENANCE WALKER
   dmsc_maint_walker #(
@@ -987,26 +982,20 @@ module dmsc_slice #(
       .s_mwr_tag       (s_mwr_tag),
       .s_mwr_error     (s_mwr_error),
       .release_all     (release_failed),
-      .error_read      (memory_error_read),
-      .error_write     (memory_error_write),
-      .error_la        (memory_error_la),
       .write_busy      (write_busy),
       .hit_la          (p1_la),
       .hit_failed      (p1_failed)
   );
 
   // ERROR REPORT
-  // One report per cycle: memory errors first, then pipeline errors, then protocol errors.
-  wire memory_error = memory_error_read | memory_error_write;
-
-  assign error_valid = memory_error | pipe_error_valid | protocol_error;
-  assign error_type = memory_error ? (memory_error_read ? ERROR_MEMORY_READ : ERROR_MEMORY_WRITE) :
-      pipe_error_valid ? pipe_error_type : ERROR_PROTOCOL;
-  assign error_la = memory_error ? memory_error_la : pipe_error_valid ? pipe_error_la :
-      protocol_error_la;
-  assign error_syndrome = (pipe_error_valid & ~memory_error) ? pipe_error_syndrome : 8'd0;
-  assign error_set = (pipe_error_valid & ~memory_error) ? pipe_error_set : 16'd0;
-  assign error_way = (pipe_error_valid & ~memory_error) ? pipe_error_way : 4'd0;
+  // Pipeline errors go ahead of protocol errors. Memory errors are logged from the memory
+  // ports, which hold their line addresses.
+  assign error_valid = pipe_error_valid | protocol_error;
+  assign error_type = pipe_error_valid ? pipe_error_type : ERROR_PROTOCOL;
+  assign error_la = pipe_error_valid ? pipe_error_la : protocol_error_la;
+  assign error_syndrome = pipe_error_valid ? pipe_error_syndrome : 8'd0;
+  assign error_set = pipe_error_valid ? pipe_error_set : 16'd0;
+  assign error_way = pipe_error_valid ? pipe_error_way : 4'd0;
 
   // A read whose owner was removed before sending its data leaves with every word poisoned.
   assign m_dat_poison = send_poison | {WORDS{tracker_poison[m_dat_tracker[TRACKER_W-1:0]]}};

@@ -56,9 +56,6 @@ module tb;
   logic [          7:0] s_mwr_tag;
   logic                 s_mwr_error;
   logic                 release_all;
-  logic                 error_read;
-  logic                 error_write;
-  logic [         41:0] error_la;
   logic [WRITE_TABLE-1:0] write_busy;
   // Hits are not part of this test, so the hit lookup is left idle.
   logic hit_failed;
@@ -108,9 +105,6 @@ module tb;
       .s_mwr_tag       (s_mwr_tag),
       .s_mwr_error     (s_mwr_error),
       .release_all     (release_all),
-      .error_read      (error_read),
-      .error_write     (error_write),
-      .error_la        (error_la),
       .write_busy      (write_busy),
       .hit_la          (42'd0),
       .hit_failed      (hit_failed)
@@ -166,10 +160,6 @@ module tb;
   bit [7:0] tracker_poison[TRACKERS];
   bit tracker_error[TRACKERS];
   bit tracker_overflow[TRACKERS];
-
-  // ERROR LOG
-  bit [41:0] expected_write_error[$];
-  bit [41:0] expected_read_error[$];
 
   int cycle;
   int tokens;
@@ -258,8 +248,6 @@ module tb;
     failed_overflow = 1'b0;
     response_valid  = 1'b0;
     for (int tracker = 0; tracker < TRACKERS; tracker++) tracker_busy[tracker] = 1'b0;
-    expected_write_error.delete();
-    expected_read_error.delete();
     tokens = 0;
     r_active = 1'b0;
     s_mrd_valid = 1'b0;
@@ -320,10 +308,7 @@ module tb;
       tracker_poison[tracker]   = s_mrd_poison;
       tracker_error[tracker]    = s_mrd_error;
       tracker_overflow[tracker] = failed_overflow;
-      if (s_mrd_error) begin
-        expected_read_error.push_back(tracker_la[tracker]);
-        read_errors++;
-      end
+      if (s_mrd_error) read_errors++;
       r_active = 1'b0;
     end
 
@@ -361,18 +346,6 @@ module tb;
     end
   endtask
 
-  task automatic check_errors();
-    if (error_read && error_write) $fatal(1, "read and write errors in one cycle");
-    if (error_write) begin
-      if (expected_write_error.size() == 0) $fatal(1, "unexpected write error");
-      if (error_la != expected_write_error.pop_front()) $fatal(1, "write error address");
-    end
-    if (error_read) begin
-      if (expected_read_error.size() == 0) $fatal(1, "unexpected read error");
-      if (error_la != expected_read_error.pop_front()) $fatal(1, "read error address");
-    end
-  endtask
-
   // MEMORY SIDE
   task automatic drive_memory();
     int pick;
@@ -403,7 +376,6 @@ module tb;
             memory_poison[write.la][word] = write.payload.poison[word];
         end
       end else begin
-        expected_write_error.push_back(write.la);
         write_errors++;
       end
       completed_writes[write.la] = count(write.la, completed_writes) + 1;
@@ -531,7 +503,6 @@ module tb;
   task automatic step(input bit traffic);
     @(negedge clk);
     cycle++;
-    check_errors();
     apply_response();
     drive_memory();
     drive_slice(traffic);
@@ -570,8 +541,7 @@ module tb;
     for (int race_cycle = -4; race_cycle < 40; race_cycle++) begin
       @(negedge clk);
       cycle++;
-      check_errors();
-      apply_response();
+        apply_response();
       if (race_cycle == 0) begin
         hold_la_valid = 1'b0;
         foreach (memory_writes[entry]) memory_writes[entry].due = cycle;
@@ -701,9 +671,6 @@ module tb;
     for (int drain = 0; drain < 2000 && !all_idle(); drain++) step(1'b0);
     repeat (4) step(1'b0);
     if (!all_idle()) $fatal(1, "traffic not drained");
-    if (expected_write_error.size() != 0 || expected_read_error.size() != 0) begin
-      $fatal(1, "error pulses missing");
-    end
     if (!victim_available || int'(dut.victim_credit_reg) != VICTIM_LINES ||
         int'(dut.table_credit_reg) != WRITE_TABLE) begin
       $fatal(1, "reservations not returned");
@@ -739,8 +706,7 @@ module tb;
       for (int wait_cycle = 0; wait_cycle < 60; wait_cycle++) begin
         @(negedge clk);
         cycle++;
-        check_errors();
-        apply_response();
+            apply_response();
         drive_memory();
         drive_slice(1'b0);
         if (wait_cycle == 0 || wait_cycle == 1) begin

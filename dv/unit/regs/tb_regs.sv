@@ -372,8 +372,9 @@ module tb_regs #(
       error_syndrome[slice*8+:8] = 8'(random_word());
       error_set[slice*16+:16] = 16'(random_word());
       error_way[slice*4+:4] = 4'(random_word());
-      // A slice's memory error is logged from its memory port only.
-      if (error_valid[slice] && kind != 4'd8 && kind != 4'd9) begin
+      // Every slice report is logged as it is. Memory errors come from the memory ports, so a
+      // slice report of type 8 or 9 counts as other and raises no memory cause.
+      if (error_valid[slice]) begin
         driven.records.push_back(
             '{{error_set[slice*16+:16], 4'd0, error_way[slice*4+:4], 4'(slice), kind},
             error_la[slice*LA_W+:LA_W], error_syndrome[slice*8+:8]});

@@ -34,7 +34,32 @@ module tb;
       DPAYLOAD_W
   );
   localparam BANK_W = $clog2(TAG_BANKS);
+  localparam CTAG_CHECK_W = dmsc_secded_check_width(CTAG_W);
+  localparam STATE_CHECK_W = dmsc_secded_check_width(2);
   logic [3:0] expected_errors[$];
+  int expected_syndromes[$];  // -1 where the record's syndrome is not checked
+
+  task automatic expect_error(logic [3:0] record_type, int syndrome);
+    expected_errors.push_back(record_type);
+    expected_syndromes.push_back(syndrome);
+  endtask
+
+  // Syndrome of a flip in data bit i of a code with check_w check bits: column i of the Hsiao
+  // matrix, whose data columns take the odd weights from 3 upward, in ascending value within
+  // a weight. A flip in check bit j gives 1 << j.
+  function automatic int hsiao_column(int check_w, int data_bit);
+    int rank;
+    rank = 0;
+    for (int weight = 3; weight <= check_w; weight += 2) begin
+      for (int value = 1; value < (1 << check_w); value++) begin
+        if ($countones(value) == weight) begin
+          if (rank == data_bit) return value;
+          rank++;
+        end
+      end
+    end
+    return -1;
+  endfunction
 
   // Flips bits of the cache way that holds a line; returns 0 when the line is not cached.
   function automatic bit flip_cache(int line, int first_bit, int second_bit);
@@ -144,31 +169,36 @@ module tb;
     return -1;
   endfunction
 
-  // Flips two data bits of word 0 of a cached line; returns 0 when the line is not cached.
+  // Flips one or two bits of word 0 of a cached line (data bits 0 to 63); returns 0 when the
+  // line is not cached.
   localparam DATA_BANKS = (CACHE_SETS >= 8) ? 8 : CACHE_SETS;
   localparam DATA_BANK_W = $clog2(DATA_BANKS);
-  function automatic bit flip_data(int line);
+  function automatic bit flip_data(int line, int first_bit, int second_bit);
     logic [41:0] la;
     int way;
     int set;
     int bank;
     int address;
+    logic [63:0] flip;
     la  = la_of(line);
     way = cache_way_of(line);
     if (way < 0) return 0;
     set = int'(la % CACHE_SETS);
     bank = set % DATA_BANKS;
     address = ((set >> DATA_BANK_W) * CACHE_WAYS) + way;
+    flip = '0;
+    flip[first_bit] = 1'b1;
+    if (second_bit >= 0) flip[second_bit] = 1'b1;
     case (bank)
-      0: dut.u_data_array.g_bank[0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
-      1: dut.u_data_array.g_bank[DATA_BANKS>1?1 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
-      2: dut.u_data_array.g_bank[DATA_BANKS>2?2 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
-      3: dut.u_data_array.g_bank[DATA_BANKS>3?3 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
-      4: dut.u_data_array.g_bank[DATA_BANKS>4?4 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
-      5: dut.u_data_array.g_bank[DATA_BANKS>5?5 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
-      6: dut.u_data_array.g_bank[DATA_BANKS>6?6 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      0: dut.u_data_array.g_bank[0].u_ram.g_flop.memory[address][63:0] ^= flip;
+      1: dut.u_data_array.g_bank[DATA_BANKS>1?1 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
+      2: dut.u_data_array.g_bank[DATA_BANKS>2?2 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
+      3: dut.u_data_array.g_bank[DATA_BANKS>3?3 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
+      4: dut.u_data_array.g_bank[DATA_BANKS>4?4 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
+      5: dut.u_data_array.g_bank[DATA_BANKS>5?5 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
+      6: dut.u_data_array.g_bank[DATA_BANKS>6?6 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
       default:
-      dut.u_data_array.g_bank[DATA_BANKS>7?7 : 0].u_ram.g_flop.memory[address][1:0] ^= 2'b11;
+      dut.u_data_array.g_bank[DATA_BANKS>7?7 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
     endcase
     return 1;
   endfunction
@@ -580,9 +610,14 @@ module tb;
       if (dut.dec_valid && dut.dec_reserve) count_reserves++;
       if (dut.dec_valid && dut.dec_probe) count_probes++;
       if (error_valid && expected_errors.size() > 0 && error_type == expected_errors[0]) begin
-        $display("error report type %0d la %h set %0d way %0d, as expected", error_type, error_la,
-                 error_set, error_way);
+        $display("error report type %0d la %h set %0d way %0d syndrome %h, as expected",
+                 error_type, error_la, error_set, error_way, error_syndrome);
+        if (expected_syndromes[0] >= 0 && int'(error_syndrome) != expected_syndromes[0]) begin
+          fail($sformatf("error report type %0d with syndrome %h, expected %h", error_type,
+                         error_syndrome, expected_syndromes[0]));
+        end
         void'(expected_errors.pop_front());
+        void'(expected_syndromes.pop_front());
       end else if (error_valid) begin
         fail($sformatf(
              "error report type %0d la %h (ack %0d h%0d t%0d, snprsp %0d h%0d t%0d d%0d, beat head %0d ok %0d h%0d t%0d kind %0d)",
@@ -785,6 +820,16 @@ module tb;
     drain(2000);
   endtask
 
+  // Host 0 owns the line, stores into it and writes it back, so the cache holds it dirty.
+  task automatic dirty_in_cache(int line);
+    single(0, line, OP_RO);
+    host_state[0][line] = ST_I;
+    writeback_held[0][line] = 1;
+    writeback_data[0][line] = random_line();
+    writeback_poison[0][line] = 8'd0;
+    single(0, line, OP_WB);
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) random_state = 32'(seed) ^ 32'h9e37_79b9;
@@ -843,12 +888,17 @@ module tb;
     if (errors == 0) $display("directed flows done");
 
     // ERROR INJECTION
-    // A corrected tag, a lost tag state on a dirty line, a dropped address tag on a clean
+    // Corrected tags, a lost tag state on a dirty line, a dropped address tag on a clean
     // line and a lost directory state on a shared line, each followed by a checked read.
+    // A corrected tag is logged with the syndrome of the flipped bit.
     single(0, 5, OP_RS);
     if (!flip_cache(5, 3, -1)) fail("line 5 not cached for the tag test");
-    expected_errors.push_back(4'd1);
+    expect_error(4'd1, hsiao_column(CTAG_CHECK_W, 3));
     single(1 % HOSTS, 5, OP_RS);
+    single(1 % HOSTS, 8, OP_ONCE);
+    if (!flip_cache(8, CTAG_W + CTAG_CHECK_W + 2 + 1, -1)) fail("line 8 not cached for the tag test");
+    expect_error(4'd1, 2);
+    single(2 % HOSTS, 8, OP_ONCE);
     single(2 % HOSTS, 6, OP_RO);
     host_state[2%HOSTS][6] = ST_UD;
     host_data[2%HOSTS][6] = random_line();
@@ -867,11 +917,11 @@ module tb;
         )) begin
       fail("line 6 not cached for the state test");
     end
-    expected_errors.push_back(4'd5);
+    expect_error(4'd5, -1);
     single(3 % HOSTS, 6, OP_ONCE);
     single(0, 7, OP_ONCE);
     if (!flip_cache(7, 0, 1)) fail("line 7 not cached for the address test");
-    expected_errors.push_back(4'd4);
+    expect_error(4'd4, -1);
     single(1 % HOSTS, 7, OP_ONCE);
     single(0, 9, OP_RS);
     single(1 % HOSTS, 9, OP_RS);
@@ -885,7 +935,7 @@ module tb;
         )) begin
       fail("line 9 has no directory entry for the state test");
     end
-    expected_errors.push_back(4'd5);
+    expect_error(4'd5, -1);
     single(2 % HOSTS, 9, OP_RO);
     for (int host = 0; host < HOSTS; host++) begin
       if (host != 2 % HOSTS && host_state[host][9] != ST_I) begin
@@ -895,18 +945,34 @@ module tb;
     // A double-bit data error on a clean line: the way is dropped and the read is served
     // from memory without poison.
     single(0, 11, OP_ONCE);
-    if (!flip_data(11)) fail("line 11 not cached for the clean data test");
-    expected_errors.push_back(4'd6);
+    if (!flip_data(11, 0, 1)) fail("line 11 not cached for the clean data test");
+    expect_error(4'd6, -1);
     reads_before = count_memory_reads;
     single(1 % HOSTS, 11, OP_RS);
     if (count_memory_reads != reads_before + 1)
       fail("clean line with a data error was not read from memory");
     if (cache_way_of(11) >= 0) fail("clean line with a data error is still cached");
     single(2 % HOSTS, 11, OP_ONCE);
+    // A corrected word of a dirty line is written back, so the next read finds no error. A
+    // double-bit error in a dirty line leaves the word poisoned in the cache, so the next
+    // read returns the poison and finds no error either.
+    dirty_in_cache(10);
+    if (!flip_data(10, 17, -1)) fail("line 10 not cached for the corrected data test");
+    expect_error(4'd3, -1);
+    single(1 % HOSTS, 10, OP_RS);
+    single(2 % HOSTS, 10, OP_ONCE);
+    dirty_in_cache(13);
+    if (!flip_data(13, 4, 40)) fail("line 13 not cached for the dirty data test");
+    expect_error(4'd7, -1);
+    model_poison[13][0] = 1'b1;
+    model_data[13][4] = ~model_data[13][4];
+    model_data[13][40] = ~model_data[13][40];
+    single(1 % HOSTS, 13, OP_RS);
+    single(2 % HOSTS, 13, OP_ONCE);
     // A failed write around the cache, then a release of the failed writes: the next read
-    // of the line from memory has no poison beyond the write's own.
+    // of the line from memory has no poison beyond the write's own. The memory port logs
+    // the failure, so the slice reports nothing.
     fail_write_line = 12;
-    expected_errors.push_back(4'd9);
     single(0, 12, OP_WNS);
     wait_cycles(100);
     fail_write_line = -1;
