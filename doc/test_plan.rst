@@ -31,7 +31,7 @@ Unit tests
      - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
    * - ``slice``, ``slice/wide``, ``slice/manyslice``, ``slice/oddways``
      - whole slice
-     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs, the full directory set, the overflow probe. ``slice/oddways`` has 12 cache ways and 6 directory ways
+     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, the full directory set, the overflow probe. ``slice/oddways`` has 12 cache ways and 6 directory ways
    * - ``slice/directed``, ``slice/directed/small``, ``slice/directed/oddways``
      - whole slice
      - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
@@ -97,9 +97,9 @@ Cover points
      - ``dirty_double_bit_read``
    * - a double-bit error in a clean word, served from memory without poison
      - ``dirty_double_bit_read``
-   * - a single-bit error in a data word, corrected and counted once
+   * - a single-bit error in a data word, corrected, written back and counted once, logged with the syndrome of the flipped bit
      - ``dirty_single_bit_read``
-   * - single-bit errors in an address tag and a tag state, double-bit state errors on clean and dirty lines, and a fatal address tag error
+   * - single-bit errors in an address tag and a tag state, logged with the syndrome of the flipped bit, double-bit state errors on clean and dirty lines, and a fatal address tag error
      - ``tag_bit_errors``
    * - every request tracker of every slice busy on misses to slow memory while WriteBacks and snoop data arrive
      - ``trackers_full_writebacks``

@@ -1,3 +1,4 @@
+#include <bitset>
 #include <cinttypes>
 
 #include "fault_inject.h"
@@ -88,6 +89,32 @@ int WriteMasked(Environment& env, int host, uint64_t la, uint64_t mask) {
   return rid;
 }
 
+// SECDED syndromes as the specification defines them. A code over k data bits has r Hamming
+// bits, the least with 2^r >= k + r + 1, and a parity bit. Check bit j has the column 1 << j,
+// and data bit i the i-th column of odd weight 3 or more, by weight and then by value.
+int CheckWidth(int data_bits) {
+  int hamming = 1;
+  while ((1 << hamming) < data_bits + hamming + 1) ++hamming;
+  return hamming + 1;
+}
+
+uint32_t DataColumn(int check_bits, int data_bit) {
+  int rank = 0;
+  for (int weight = 3; weight <= check_bits; weight += 2) {
+    for (uint32_t value = 1; value < (1u << check_bits); ++value) {
+      if (static_cast<int>(std::bitset<32>(value).count()) != weight) continue;
+      if (rank++ == data_bit) return value;
+    }
+  }
+  return 0;
+}
+
+int Log2(int value) {
+  int bits = 0;
+  while ((1 << bits) < value) ++bits;
+  return bits;
+}
+
 // A line written by one host and written back, so the cache holds it dirty.
 bool DirtyInCache(Environment& env, int host, uint64_t la) {
   return Do(env, host, dmsc::kReadOwn, la) && StoreRandom(env, host, la) && Do(env, host, dmsc::kWriteBack, la) &&
@@ -162,6 +189,9 @@ TB_TEST(dirty_single_bit_read) {
   ok = ok && ReadErrors(env, &log);
   if (!ok) return false;
   ok = CheckRecord(log, kDataCorrected, la, "single-bit error in a dirty word");
+  ok = Expect(log.syndrome == DataColumn(CheckWidth(65), 17), "single-bit data error logged with syndrome 0x%x",
+              log.syndrome) &&
+       ok;
   ok = Expect(log.corrected == 1, "ERR_COUNT_CORRECTED is %u after one single-bit error", log.corrected) && ok;
   ok = Expect(log.uncorrected == 0, "ERR_COUNT_UNCORRECTED is %u after a single-bit error", log.uncorrected) && ok;
   ok = Expect(log.irq & kIrqCorrected, "IRQ_STATUS 0x%x lacks the corrected bit", log.irq) && ok;
@@ -182,15 +212,21 @@ TB_TEST(tag_bit_errors) {
   ErrorLog log;
   bool ok = true;
 
-  // Single-bit errors in either code are corrected in place
+  // Single-bit errors in either code are corrected in place. Bit 2 is a data bit of the
+  // address code and the first check bit of the state code, whose data is the 2-bit state.
+  const int address_bits = dmsc::kLineAddrWidth - Log2(env.config.cache_sets);
   for (tag_field part : {tag_field::address, tag_field::state}) {
     const char* name = part == tag_field::address ? "address tag" : "tag state";
+    const uint32_t syndrome = part == tag_field::address ? DataColumn(CheckWidth(address_bits), 2) : 1u;
     uint64_t la = FreshLine(env);
     ok = ok && DirtyInCache(env, writer, la) && ClearErrors(env);
     ok = ok && Expect(faults.flip_tag(la, part, 2, -1), "no tag entry for line %" PRIx64, la);
     ok = ok && Do(env, reader, dmsc::kReadOnce, la) && Do(env, writer, dmsc::kReadOnce, la) && ReadErrors(env, &log);
     if (!ok) return false;
     ok = Expect(log.Type() == kTagCorrected, "single-bit %s error logged as type %u", name, log.Type());
+    ok = Expect(log.syndrome == syndrome, "single-bit %s error logged with syndrome 0x%x, expected 0x%x", name,
+                log.syndrome, syndrome) &&
+         ok;
     ok = Expect(log.corrected == 1, "ERR_COUNT_CORRECTED is %u after a single-bit %s error and two reads",
                 log.corrected, name) &&
          ok;
