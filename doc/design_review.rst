@@ -145,6 +145,11 @@ Findings
      - none (test fault)
      - The test's model now follows the documented rules. The design was unchanged.
      - the directory unit test in all five variants
+   * - T-6
+     - A tag error record carries the syndrome of another way's entry, which is zero when the set holds an error-free way (mutant m38). No test compared a logged syndrome with the bits it flipped, and the specification did not define the syndrome.
+     - low
+     - None needed in the design. The interface specification now defines each code and the syndrome a record carries, and the tests compute the expected syndrome from that definition.
+     - the corrected tag cases of the slice unit test (address and state codes), which kill m38, and the top-level test ``tag_bit_errors``
    * - C-1
      - A directory eviction chooses X while X's owner sends a WriteBack of it. If the home took both the SnpInv answer from the writeback buffer and the WriteBack data, or neither, X would be written twice or lost.
      - high
@@ -158,7 +163,7 @@ Findings
    * - C-3
      - A double-bit error in a dirty data word is returned as data, or its poison is dropped by a later read. A single-bit error is counted again on every read because the corrected word is not written back. A tag error is handled other than the specification says.
      - high
-     - The double-bit cases in dirty and clean words and every tag case behave as specified on the small build. A corrected data word is not written back (C-7).
+     - The double-bit cases in dirty and clean words and every tag case behave as specified on the small build. A corrected data word was not written back, which C-7 fixed.
      - top-level tests ``dirty_double_bit_read``, ``dirty_single_bit_read`` and ``tag_bit_errors``
    * - C-4
      - Every request tracker waits on slow memory while WriteBacks and snoop data arrive. If write data or snoop data needed a free tracker, the slice would deadlock.
@@ -178,13 +183,18 @@ Findings
    * - C-7
      - A single-bit error in a dirty data word is corrected in the data returned, but the corrected word is not written back. A second read of the line counts a second corrected error, and a later second flip in the word would be uncorrectable.
      - low
-     - Not fixed. The corrected word should be written back, as the interface specification says of every single-bit error.
-     - top-level test ``dirty_single_bit_read``
+     - A read that finds a data error marks its tracker for a rewrite pass, an update pass that reads the line again and writes it back to its way through the update bank write queue with its state unchanged. The tracker completes after the bank write, so the line's next request finds the corrected word. The error-free read path is unchanged.
+     - top-level test ``dirty_single_bit_read``, and the corrected data case of the slice unit test, whose second read must report no error
    * - C-8
      - On the 64-host build every request tracker holds a miss to slow memory while WriteBacks and snoop data arrive. When the fills return, the line buffer takes a memory fill it has no space for, and its checker stops the run.
      - high
      - No fix made for it. It was seen before the fill path changes of the line buffer, and ``trackers_full_writebacks`` passes on the wide build since those changes, so the case is covered but not explained.
      - top-level test ``trackers_full_writebacks`` on the wide build
+   * - C-9
+     - A double-bit error in a dirty data word is returned poisoned, but the poison is not written into the cache as the interface specification says. Every later read finds the error again and logs another uncorrectable error, which also sets the log overflow condition (reasoned from the source while fixing C-7).
+     - low
+     - The rewrite pass of C-7 also writes the words of a dirty line with a double-bit error back with their poison bit set, so the error is logged once.
+     - the dirty data case of the slice unit test, whose second read must return the poison and report no error, and the top-level test ``dirty_double_bit_read``
    * - V-1
      - Host A receives a ReadOwn's data and stores into the line, then stops before its CompAck. The removal completes the ReadOwn as acknowledged without naming A, so the line keeps the value A was sent and A's stores are lost without poison, unlike a dirty line that A had acknowledged.
      - medium
