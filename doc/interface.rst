@@ -542,7 +542,7 @@ Each 64-bit word carries a poison bit from the host data channel through the cac
      - as in the obligations table
      - 10
 
-The tracker of a read that finds a data error writes the line back into the cache before the next request to the line is served. Corrected words are written corrected, and words of a dirty line with a double-bit error are written poisoned. A later request does not find the error again, so each data error is logged and counted once.
+A read that finds a single-bit data error, or a double-bit error in a dirty line, has the line written back into the cache before the next request to the line is served. Corrected words are written corrected, and words with a double-bit error are written poisoned. A later request does not find the error again, so each such error is logged and counted once.
 
 A slice keeps up to ``FAILED_TABLE`` (16) failed write addresses. When more writes fail, the slice sets a sticky flag and every later read it serves from memory returns every word poisoned, until software releases the failed addresses.
 
