@@ -70,6 +70,11 @@ module dmsc_host_port_checker #(
     input                   m_snprsp_removed,
     input                   snoop_owed,
 
+    // LINE QUEUE
+    input line_head_valid,
+    input line_head_ready,
+    input beat_reg,
+
     input       error_valid,
     input [3:0] error_cause
 );
@@ -214,6 +219,11 @@ module dmsc_host_port_checker #(
 
   a_fenced_silent :
   assert property (@(posedge clk) disable iff (rst) fence |-> !snoop_sent);
+
+  // Lines already queued for the host are dropped one every two cycles.
+  a_fenced_line_drop :
+  assert property (@(posedge clk) disable iff (rst) fence && line_head_valid && beat_reg |->
+      line_head_ready);
 
   // DATA BEATS
   // Beat 1 follows beat 0 of the same line with no other data message between them.

@@ -633,7 +633,9 @@ module dmsc_host_port #(
   localparam LINE_POISON_LSB = LINE_STATE_LSB + `DMSC_STATE_W;
   localparam LINE_DATA_LSB = LINE_POISON_LSB + `DMSC_LINE_WORDS;
 
-  assign line_head_ready = line_head_valid & line_credit_available & beat_reg;
+  // A fenced port pops every line it drops. A line left queued would hold the slices' reads
+  // for this host until it is enabled again, and then reach a host that never asked for it.
+  assign line_head_ready = line_head_valid & (line_credit_available | fence) & beat_reg;
 
   always @* begin
     beat_msg = {`DMSC_DATO_W{1'b0}};
