@@ -49,6 +49,7 @@ HOSTS
     output                        evict_valid,
     output [$clog2(DIR_WAYS)-1:0] evict_way,
     output [           HOSTS-1:0] evict_targets,
+    output                        evict_owner,
     output                        evict_broadcast
 );
 
@@ -403,6 +404,7 @@ HOSTS
   assign evict_valid = allocate_needed & ~use_record & pick_found & victim_live;
   assign evict_way = victim_index;
   assign evict_targets = victim_broadcast ? host_enable : expand(victim_pointers);
+  assign evict_owner = ~victim_error & (victim_state == `DMSC_DIR_EXCLUSIVE);
   assign evict_broadcast = victim_broadcast;
 
 endmodule

@@ -255,6 +255,7 @@ module dmsc_slice #(
   wire [               TRACKER_W-1:0] evict_alloc_index;
   wire [                    LA_W-1:0] evict_alloc_la;
   wire [                   HOSTS-1:0] evict_alloc_targets;
+  wire                                evict_alloc_owner;
   wire                                evict_alloc_defer;
   wire [                  DWAY_W-1:0] evict_alloc_way;
   wire [          EVICT_TRACKERS-1:0] evict_free;
@@ -545,6 +546,7 @@ module dmsc_slice #(
       .evict_alloc_index   (evict_alloc_index),
       .evict_alloc_la      (evict_alloc_la),
       .evict_alloc_targets (evict_alloc_targets),
+      .evict_alloc_owner   (evict_alloc_owner),
       .evict_alloc_defer   (evict_alloc_defer),
       .evict_alloc_way     (evict_alloc_way),
       .evict_free          (evict_free),
@@ -680,6 +682,7 @@ module dmsc_slice #(
       .evict_alloc_index    (evict_alloc_index),
       .evict_alloc_la       (evict_alloc_la),
       .evict_alloc_targets  (evict_alloc_targets),
+      .evict_alloc_owner    (evict_alloc_owner),
       .evict_alloc_defer    (evict_alloc_defer),
       .evict_alloc_way      (evict_alloc_way),
       .m_job_valid          (job_valid),

@@ -160,6 +160,7 @@ module dmsc_tag_check #(
     output                          p4_op_evict,
     output [        `DMSC_LA_W-1:0] p4_evict_la,
     output [             HOSTS-1:0] p4_evict_targets,
+    output                          p4_evict_owner,
     output                          p4_evict_broadcast,
     output                          p4_cmd_valid,
     output [$clog2(CACHE_WAYS)-1:0] p4_cmd_way,
@@ -407,6 +408,7 @@ module dmsc_tag_check #(
   wire [             DWAY_W-1:0] reserve_way;
   wire [               LA_W-1:0] evict_la;
   wire [              HOSTS-1:0] evict_targets;
+  wire                           evict_owner;
   wire                           evict_broadcast;
   wire                           cache_write;
   wire [CACHE_WAYS*LSTATE_W-1:0] cache_state_row;
@@ -553,6 +555,7 @@ module dmsc_tag_check #(
       .reserve_way           (reserve_way),
       .evict_la              (evict_la),
       .evict_targets         (evict_targets),
+      .evict_owner           (evict_owner),
       .evict_broadcast       (evict_broadcast),
       .cache_write           (base_cache_write),
       .cache_state_row       (base_cache_state_row),
@@ -748,6 +751,7 @@ module dmsc_tag_check #(
   reg                           p4_op_evict_reg;
   reg [               LA_W-1:0] p4_evict_la_reg;
   reg [              HOSTS-1:0] p4_evict_targets_reg;
+  reg                           p4_evict_owner_reg;
   reg                           p4_evict_broadcast_reg;
   reg                           p4_cmd_valid_reg;
   reg [             CWAY_W-1:0] p4_cmd_way_reg;
@@ -828,6 +832,7 @@ module dmsc_tag_check #(
       p4_op_evict_reg        <= p3_evict_reg;
       p4_evict_la_reg        <= evict_la;
       p4_evict_targets_reg   <= evict_targets;
+      p4_evict_owner_reg     <= evict_owner;
       p4_evict_broadcast_reg <= evict_broadcast;
       p4_cmd_valid_reg       <= cmd_valid;
       p4_cmd_way_reg         <= cmd_way;
@@ -938,6 +943,7 @@ module dmsc_tag_check #(
   assign p4_op_evict        = p4_op_evict_reg;
   assign p4_evict_la        = p4_evict_la_reg;
   assign p4_evict_targets   = p4_evict_targets_reg;
+  assign p4_evict_owner     = p4_evict_owner_reg;
   assign p4_evict_broadcast = p4_evict_broadcast_reg;
   assign p4_cmd_valid       = p4_cmd_valid_reg;
   assign p4_cmd_way         = p4_cmd_way_reg;

@@ -31,6 +31,7 @@ module dmsc_tag_data #(
     input                          p4_op_evict,
     input [        `DMSC_LA_W-1:0] p4_evict_la,
     input [             HOSTS-1:0] p4_evict_targets,
+    input                          p4_evict_owner,
     input                          p4_evict_broadcast,
     input                          p4_cmd_valid,
     input [$clog2(CACHE_WAYS)-1:0] p4_cmd_way,
@@ -63,6 +64,7 @@ module dmsc_tag_data #(
     output [$clog2(TRACKERS)-1:0] evict_alloc_index,
     output [      `DMSC_LA_W-1:0] evict_alloc_la,
     output [           HOSTS-1:0] evict_alloc_targets,
+    output                        evict_alloc_owner,
     output                        evict_alloc_defer,
     output [$clog2(DIR_WAYS)-1:0] evict_alloc_way,
 
@@ -208,6 +210,7 @@ module dmsc_tag_data #(
   assign evict_alloc_index = evict_index;
   assign evict_alloc_la = p4_evict_la;
   assign evict_alloc_targets = p4_evict_targets;
+  assign evict_alloc_owner = p4_evict_owner;
   assign evict_alloc_defer = p4_evict_defer;
   assign evict_alloc_way = p4_evict_way;
 

@@ -82,6 +82,7 @@ module dmsc_tag_decide #(
     output     [      `DMSC_LA_W-1:0] evict_la,
     output     [$clog2(DIR_WAYS)-1:0] evict_way,
     output     [           HOSTS-1:0] evict_targets,
+    output                            evict_owner,
     output                            evict_broadcast,
 
     // DEFERRED EVICTION
@@ -232,6 +233,7 @@ module dmsc_tag_decide #(
   wire dir_evict_valid;
   wire [DWAY_W-1:0] dir_evict_way;
   wire [HOSTS-1:0] dir_evict_targets;
+  wire dir_evict_owner;
   wire dir_evict_broadcast;
 
   dmsc_directory #(
@@ -267,6 +269,7 @@ module dmsc_tag_decide #(
       .evict_valid    (dir_evict_valid),
       .evict_way      (dir_evict_way),
       .evict_targets  (dir_evict_targets),
+      .evict_owner    (dir_evict_owner),
       .evict_broadcast(dir_evict_broadcast)
   );
 
@@ -628,6 +631,7 @@ module dmsc_tag_decide #(
   assign evict_way = evict_defer ? defer_way : dir_evict_way;
   assign evict_la = {dir_tag[evict_way*DTAG_W+:DTAG_W], dir_set};
   assign evict_targets = evict_defer ? {HOSTS{1'b0}} : dir_evict_targets;
+  assign evict_owner = dir_evict_owner & ~evict_defer;
   assign evict_broadcast = dir_evict_broadcast & ~evict_defer;
   assign reserve_way = op_record_way;
 

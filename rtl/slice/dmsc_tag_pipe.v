@@ -121,6 +121,7 @@ module dmsc_tag_pipe #(
     output [$clog2(TRACKERS)-1:0] evict_alloc_index,
     output [      `DMSC_LA_W-1:0] evict_alloc_la,
     output [           HOSTS-1:0] evict_alloc_targets,
+    output                        evict_alloc_owner,
     output                        evict_alloc_defer,
     output [$clog2(DIR_WAYS)-1:0] evict_alloc_way,
 
@@ -265,6 +266,7 @@ module dmsc_tag_pipe #(
   wire                           p4_op_evict;
   wire [               LA_W-1:0] p4_evict_la;
   wire [              HOSTS-1:0] p4_evict_targets;
+  wire                           p4_evict_owner;
   wire                           p4_evict_broadcast;
   wire                           p4_cmd_valid;
   wire [             CWAY_W-1:0] p4_cmd_way;
@@ -585,6 +587,7 @@ module dmsc_tag_pipe #(
       .p4_op_evict               (p4_op_evict),
       .p4_evict_la               (p4_evict_la),
       .p4_evict_targets          (p4_evict_targets),
+      .p4_evict_owner            (p4_evict_owner),
       .p4_evict_broadcast        (p4_evict_broadcast),
       .p4_cmd_valid              (p4_cmd_valid),
       .p4_cmd_way                (p4_cmd_way),
@@ -635,6 +638,7 @@ module dmsc_tag_pipe #(
       .p4_op_evict          (p4_op_evict),
       .p4_evict_la          (p4_evict_la),
       .p4_evict_targets     (p4_evict_targets),
+      .p4_evict_owner       (p4_evict_owner),
       .p4_evict_broadcast   (p4_evict_broadcast),
       .p4_cmd_valid         (p4_cmd_valid),
       .p4_cmd_way           (p4_cmd_way),
@@ -663,6 +667,7 @@ module dmsc_tag_pipe #(
       .evict_alloc_index    (evict_alloc_index),
       .evict_alloc_la       (evict_alloc_la),
       .evict_alloc_targets  (evict_alloc_targets),
+      .evict_alloc_owner    (evict_alloc_owner),
       .evict_alloc_defer    (evict_alloc_defer),
       .evict_alloc_way      (evict_alloc_way),
       .m_job_valid          (m_job_valid),

@@ -150,6 +150,7 @@ module dmsc_tracker #(
     input  [  $clog2(TRACKERS)-1:0] evict_alloc_index,
     input  [        `DMSC_LA_W-1:0] evict_alloc_la,
     input  [             HOSTS-1:0] evict_alloc_targets,
+    input                           evict_alloc_owner,
     input                           evict_alloc_defer,
     input  [  $clog2(DIR_WAYS)-1:0] evict_alloc_way,
     output [    EVICT_TRACKERS-1:0] evict_free,
@@ -508,6 +509,7 @@ module dmsc_tracker #(
           .alloc_rid(s_req_rid),
           .alloc_la(IS_EVICT ? evict_alloc_la : IS_MAINT ? maint_alloc_la : s_req_la),
           .alloc_targets(evict_alloc_targets),
+          .alloc_owner(evict_alloc_owner),
           .issue((m_new_ready & (new_head == ID)) | (m_cont_ready & (cand_reg == ID)) |
                  (maint_issue & (maint_issue_tracker == ID))),
           .order(order_here),

@@ -18,6 +18,7 @@ module dmsc_tracker_entry #(
     input [                      `DMSC_RID_W-1:0] alloc_rid,
     input [                       `DMSC_LA_W-1:0] alloc_la,
     input [                            HOSTS-1:0] alloc_targets,
+    input                                         alloc_owner,
     input                                         alloc_defer,
     input                                         alloc_wait,
     input                                         alloc_handoff,
@@ -311,7 +312,7 @@ module dmsc_tracker_entry #(
         probe_reg         <= 1'b0;
         poison_reg        <= 1'b0;
         forget_reg        <= 1'b0;
-        owner_reg         <= 1'b0;
+        owner_reg         <= DEFERRABLE & ~defer_alloc & alloc_owner;
         targets_reg       <= ((EVICT != 0) && !defer_alloc) ? alloc_targets : {HOSTS{1'b0}};
         snoop_data_reg    <= 1'b0;
         snoop_beats_reg   <= 2'b00;

@@ -68,6 +68,7 @@ module tb;
   logic                         evict_valid;
   logic [            WAY_W-1:0] evict_way;
   logic [            HOSTS-1:0] evict_targets;
+  logic                         evict_owner;
   logic                         evict_broadcast;
 
   dmsc_directory #(
@@ -103,6 +104,7 @@ module tb;
       .evict_valid    (evict_valid),
       .evict_way      (evict_way),
       .evict_targets  (evict_targets),
+      .evict_owner    (evict_owner),
       .evict_broadcast(evict_broadcast)
   );
 
@@ -127,6 +129,7 @@ module tb;
   bit                 expect_evict_valid;
   int                 expect_evict_way;
   logic [  HOSTS-1:0] expect_evict_targets;
+  bit                 expect_evict_owner;
   bit                 expect_evict_broadcast;
   bit                 check_record;
   bit                 check_owner;
@@ -273,6 +276,7 @@ module tb;
         expect_evict_valid = 1'b1;
         expect_evict_way = way;
         expect_evict_targets = way_targets(way);
+        expect_evict_owner = victim_class(way) == 2;
         expect_evict_broadcast = victim_class(way) == 3;
       end
     end
@@ -303,6 +307,7 @@ module tb;
     expect_evict_valid = 1'b0;
     expect_evict_way = 0;
     expect_evict_targets = '0;
+    expect_evict_owner = 1'b0;
     expect_evict_broadcast = 1'b0;
     check_record = op_first;
     check_owner = op_first && !op_evict;
@@ -594,6 +599,8 @@ module tb;
         (evict_targets != expect_evict_targets || evict_broadcast != expect_evict_broadcast))
       mismatch("evict_targets", $sformatf("evict_targets %h broadcast %0d, expected %h %0d", evict_targets,
                          evict_broadcast, expect_evict_targets, expect_evict_broadcast));
+    if (evict_valid && expect_evict_valid && evict_owner != expect_evict_owner)
+      mismatch("evict_owner", $sformatf("evict_owner %0d, expected %0d", evict_owner, expect_evict_owner));
   endfunction
 
   // One checking process, so the model and checks are built once.
@@ -976,7 +983,7 @@ module tb;
     rotate = WAY_W'(1);
     request(READ_SHARED, R);
     run();
-    require(expect_evict_way == DIR_WAYS - 1, "the shared way");
+    require(expect_evict_way == DIR_WAYS - 1 && !expect_evict_owner, "the shared way");
 
     start("victim_exclusive_past_broadcast");
     fill_worst();
@@ -984,7 +991,7 @@ module tb;
     rotate = WAY_W'(1);
     request(READ_SHARED, R);
     run();
-    require(expect_evict_way == DIR_WAYS - 1, "the exclusive way");
+    require(expect_evict_way == DIR_WAYS - 1 && expect_evict_owner, "the exclusive way, as owner");
 
     start("victim_broadcast_or_lost_by_rotation");
     fill_worst();

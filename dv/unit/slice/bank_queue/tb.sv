@@ -155,6 +155,7 @@ module tb;
       .evict_alloc_index    (),
       .evict_alloc_la       (),
       .evict_alloc_targets  (),
+      .evict_alloc_owner    (),
       .evict_alloc_defer    (),
       .evict_alloc_way      (),
       .m_job_valid          (),
