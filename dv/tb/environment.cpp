@@ -55,6 +55,16 @@ std::vector<uint64_t> Environment::SameCacheSet(uint64_t la, int count) const {
   return lines;
 }
 
+std::vector<uint64_t> Environment::SameDirectorySet(uint64_t la, int count) const {
+  std::vector<uint64_t> lines;
+  int slice = SliceOf(la);
+  for (uint64_t k = 1; static_cast<int>(lines.size()) < count && k < (1u << 20); ++k) {
+    uint64_t candidate = la + k * static_cast<uint64_t>(config.dir_sets);
+    if (SliceOf(candidate) == slice) lines.push_back(candidate);
+  }
+  return lines;
+}
+
 // SETTINGS
 void Environment::SetBackpressure(Random& chooser) {
   for (auto& host : hosts_) {

@@ -67,6 +67,10 @@ TB_TEST(host_removal) {
   const uint64_t last_write_back = base + 13;
   const uint64_t late_read = base + 14;
   const uint64_t late_own = base + 15;
+  // Every way of one directory set, and a line that evicts one of them
+  std::vector<uint64_t> victims = env.SameDirectorySet(base + 16, env.config.dir_ways + 1);
+  const uint64_t evicting = victims.back();
+  victims.pop_back();
 
   // Holdings of the host to be removed
   bool ok = Do(env, removed, dmsc::kReadOwn, dirty) && StoreRandom(env, removed, dirty);
@@ -80,6 +84,7 @@ TB_TEST(host_removal) {
   ok = ok && Do(env, a, dmsc::kReadOwn, queued_write) && StoreRandom(env, a, queued_write);
   ok = ok && Do(env, removed, dmsc::kReadOwn, dropped_unique) && Expect(gone.Drop(dropped_unique), "could not drop");
   ok = ok && Do(env, removed, dmsc::kReadOwn, last_write_back) && StoreRandom(env, removed, last_write_back);
+  for (uint64_t la : victims) ok = ok && Do(env, removed, dmsc::kReadOwn, la) && StoreRandom(env, removed, la);
   if (!(ok && env.Quiesce(5000))) return false;
 
   // Snoop data promised and never sent: the SnpResp goes out, its beats do not
@@ -117,7 +122,17 @@ TB_TEST(host_removal) {
   waiting.push_back({a, Request(env, a, dmsc::kReadOwn, owed_sharer)});
   waiting.push_back({a, Request(env, a, dmsc::kReadShared, owed_owner)});
   waiting.push_back({b, Request(env, b, dmsc::kReadOnce, owed_owner)});
+
+  // A directory eviction whose SnpInv to the owner is still unanswered at the fence. Its
+  // tracker is busy at fence time, so the walk cannot reach the line first.
+  bool back_invalidated = false;
+  gone.on_snoop = [&](int, const SnpMsg& msg) {
+    back_invalidated = back_invalidated || (msg.op == dmsc::kSnpInv && Contains(victims, msg.la));
+  };
+  waiting.push_back({a, Request(env, a, dmsc::kReadShared, evicting)});
   env.Run(100);
+  ok = ok && env.RunUntil([&]() { return back_invalidated; }, 5000, "back-invalidation of an owned line");
+  gone.on_snoop = nullptr;
 
   // The last requests leave the host as it stops
   Request(env, removed, dmsc::kWriteBack, last_write_back);
@@ -129,7 +144,11 @@ TB_TEST(host_removal) {
   // What the home will find, as the specification's removal table gives it
   std::vector<uint64_t> poisoned = {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write,
                                     queued_write, dropped_unique, last_write_back};
-  for (uint64_t la : {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write, last_write_back}) {
+  std::vector<uint64_t> owned = {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write,
+                                 last_write_back};
+  owned.insert(owned.end(), victims.begin(), victims.end());
+  poisoned.insert(poisoned.end(), victims.begin(), victims.end());
+  for (uint64_t la : owned) {
     ok = ok && Expect(Contains(departure.owned, la), "host model does not count line %" PRIx64 " as owned", la);
   }
   ok = ok && Expect(departure.restored.size() == 1 && departure.restored[0].first == owed_ack,
