@@ -82,12 +82,14 @@ The send scheduler reads a line from the buffer for a host only while that host'
 * a fill whose tracker waits for nothing else goes to the output queue in the cycle it is written to the buffer,
 * a line read while the output queue is empty is offered to the crossbar in the cycle it is read, and queued only if the crossbar refuses it.
 
+A fenced port has no egress credit but still empties its line queue, one line every two cycles, and drops the lines. Its space therefore stays open during a removal, the slices go on sending the removed host's read data, and no line is left queued when the host is enabled again.
+
 Directory
 ---------
 
 An entry is I, shared with pointers, shared in broadcast mode, or exclusive with one owner. With ``POINTERS`` at or above ``HOSTS`` the pointer field is a sharer vector and broadcast never occurs.
 
-Entries are allocated by ReadShared and ReadOwn. Each chain head whose line has an entry records that entry's set and way and passes the record to its successor when it completes. A head keeps its record until it completes, also when its own pass freed the entry, so the way cannot pass to another line while the head still works on it. When a set is full, the pipeline picks a victim among the ways that no tracker records, preferring invalid, then pointer-mode shared, then exclusive, then broadcast entries, with a rotating tie-break. An eviction tracker takes the victim's hosts and back-invalidates them, and the way goes to the request at once. If every way is recorded, the eviction tracker joins the tail of the chosen way's chain, and when it reaches the head it takes the hosts, reserves the way for the waiting request and wakes it.
+Entries are allocated by ReadShared and ReadOwn. Each chain head whose line has an entry records that entry's set and way and passes the record to its successor when it completes. A head keeps its record until it completes, also when its own pass freed the entry, so the way cannot pass to another line while the head still works on it. When a set is full, the pipeline picks a victim among the ways that no tracker records, preferring invalid, then pointer-mode shared, then exclusive, then broadcast entries, with a rotating tie-break. An eviction tracker takes the victim's hosts and back-invalidates them, and the way goes to the request at once. The tracker also notes whether the victim was exclusive, so that a removed answer from its owner poisons the line. If every way is recorded, the eviction tracker joins the tail of the chosen way's chain, and when it reaches the head it takes the hosts, reserves the way for the waiting request and wakes it.
 
 The pipeline model found one more case here. A way chosen for an eviction that joins a chain could be freed by a WriteBack ahead of it in that chain and taken by another line, and the eviction tracker, reaching the head, would then overwrite that line's entry. A way chosen this way is therefore held for the victim line until the eviction tracker reaches the head, and only a request for the victim line may allocate it meanwhile. The eviction tracker evicts whatever entry the victim line then holds in the way, reserves it for the waiting request, and the woken request records it from that edge on. A tracker that receives the completion hand-off also receives the completing tracker's recorded way, and a tracker with a cache fill completes only after the bank write queue has written the fill.
 

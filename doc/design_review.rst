@@ -243,10 +243,10 @@ Findings
    * - MT-7
      - A directory eviction back-invalidates a removed host that owned the victim line, and the port answers removed. The eviction tracker does not know the host was owner, so the line keeps its old data without poison.
      - medium
-     - None yet. The eviction allocation does not carry the victim's state to the tracker.
-     - not covered, listed in the known issues
+     - The directory marks an exclusive victim, and the eviction allocation carries the mark to its tracker, so a removed answer from the victim's owner poisons the line.
+     - top-level test ``host_removal`` (an eviction of an owned line whose SnpInv is owed at the fence), and the directory unit test
    * - I-1
      - Host A sends a ReadShared and a ReadOwn just before it is removed. Their read data is held in the slice through the whole removal and leaves only when A is enabled again, so the rejoined host receives data for requests it never sent.
      - high
-     - None yet. The case passed with the maintenance engine alone and fails since it met the send path admission, the fill and egress bypasses and the new-request stage, and the cause is not yet found.
-     - top-level test ``host_removal``, listed in the known issues
+     - The host port's line queue let a line go only with an egress credit, which a fenced port never holds, so the lines it was to drop stayed queued, kept the slices from reading further lines for the host and left after re-enable. A fenced port now drops a queued line every two cycles.
+     - top-level test ``host_removal`` on every build, and checker ``a_fenced_line_drop``
