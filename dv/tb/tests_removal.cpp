@@ -96,6 +96,18 @@ TB_TEST(host_removal) {
   // From here on the host answers nothing, sends no data and owes its CompAcks.
   gone.settings.snoop_delay_min = gone.settings.snoop_delay_max = kForever;
   gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
+
+  // A directory eviction whose SnpInv to the owner is still unanswered at the fence. Its
+  // tracker is busy at fence time, so the walk cannot reach the line first. The read that
+  // evicts completes at once, before the later steps fill the smallest tracker pool.
+  bool back_invalidated = false;
+  gone.on_snoop = [&](int, const SnpMsg& msg) {
+    back_invalidated = back_invalidated || (msg.op == dmsc::kSnpInv && Contains(victims, msg.la));
+  };
+  ok = ok && Do(env, a, dmsc::kReadShared, evicting);
+  ok = ok && env.RunUntil([&]() { return back_invalidated; }, 5000, "back-invalidation of an owned line");
+  gone.on_snoop = nullptr;
+
   int write_back = Request(env, removed, dmsc::kWriteBack, owed_write_back);
   ok = ok && WaitResponse(env, removed, write_back, "WriteGrant of the WriteBack");
   uint8_t bytes[64];
@@ -122,17 +134,7 @@ TB_TEST(host_removal) {
   waiting.push_back({a, Request(env, a, dmsc::kReadOwn, owed_sharer)});
   waiting.push_back({a, Request(env, a, dmsc::kReadShared, owed_owner)});
   waiting.push_back({b, Request(env, b, dmsc::kReadOnce, owed_owner)});
-
-  // A directory eviction whose SnpInv to the owner is still unanswered at the fence. Its
-  // tracker is busy at fence time, so the walk cannot reach the line first.
-  bool back_invalidated = false;
-  gone.on_snoop = [&](int, const SnpMsg& msg) {
-    back_invalidated = back_invalidated || (msg.op == dmsc::kSnpInv && Contains(victims, msg.la));
-  };
-  waiting.push_back({a, Request(env, a, dmsc::kReadShared, evicting)});
   env.Run(100);
-  ok = ok && env.RunUntil([&]() { return back_invalidated; }, 5000, "back-invalidation of an owned line");
-  gone.on_snoop = nullptr;
 
   // The last requests leave the host as it stops
   Request(env, removed, dmsc::kWriteBack, last_write_back);
