@@ -226,12 +226,13 @@ module dmsc_host_port_checker #(
       line_head_ready);
 
   // DATA BEATS
-  // Beat 1 follows beat 0 of the same line with no other data message between them.
+  // Beat 1 follows beat 0 of the same line with no other data message between them. A fence
+  // may cut a line after its beat 0, and the host's next line starts afresh.
   logic                                   beat_open;
   logic [`DMSC_RID_W+`DMSC_HOME_ID_W-1:0] beat_tag;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || fence) begin
       beat_open <= 1'b0;
     end else if (m_dat_valid) begin
       beat_open <= !m_dat_msg[`DMSC_DATO_BEAT_BIT];
