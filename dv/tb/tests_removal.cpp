@@ -67,6 +67,10 @@ TB_TEST(host_removal) {
   const uint64_t last_write_back = base + 13;
   const uint64_t late_read = base + 14;
   const uint64_t late_own = base + 15;
+  // Every way of one directory set, and a line that evicts one of them
+  std::vector<uint64_t> victims = env.SameDirectorySet(base + 16, env.config.dir_ways + 1);
+  const uint64_t evicting = victims.back();
+  victims.pop_back();
 
   // Holdings of the host to be removed
   bool ok = Do(env, removed, dmsc::kReadOwn, dirty) && StoreRandom(env, removed, dirty);
@@ -80,6 +84,7 @@ TB_TEST(host_removal) {
   ok = ok && Do(env, a, dmsc::kReadOwn, queued_write) && StoreRandom(env, a, queued_write);
   ok = ok && Do(env, removed, dmsc::kReadOwn, dropped_unique) && Expect(gone.Drop(dropped_unique), "could not drop");
   ok = ok && Do(env, removed, dmsc::kReadOwn, last_write_back) && StoreRandom(env, removed, last_write_back);
+  for (uint64_t la : victims) ok = ok && Do(env, removed, dmsc::kReadOwn, la) && StoreRandom(env, removed, la);
   if (!(ok && env.Quiesce(5000))) return false;
 
   // Snoop data promised and never sent: the SnpResp goes out, its beats do not
@@ -91,6 +96,18 @@ TB_TEST(host_removal) {
   // From here on the host answers nothing, sends no data and owes its CompAcks.
   gone.settings.snoop_delay_min = gone.settings.snoop_delay_max = kForever;
   gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
+
+  // A directory eviction whose SnpInv to the owner is still unanswered at the fence. Its
+  // tracker is busy at fence time, so the walk cannot reach the line first. The read that
+  // evicts completes at once, before the later steps fill the smallest tracker pool.
+  bool back_invalidated = false;
+  gone.on_snoop = [&](int, const SnpMsg& msg) {
+    back_invalidated = back_invalidated || (msg.op == dmsc::kSnpInv && Contains(victims, msg.la));
+  };
+  ok = ok && Do(env, a, dmsc::kReadShared, evicting);
+  ok = ok && env.RunUntil([&]() { return back_invalidated; }, 5000, "back-invalidation of an owned line");
+  gone.on_snoop = nullptr;
+
   int write_back = Request(env, removed, dmsc::kWriteBack, owed_write_back);
   ok = ok && WaitResponse(env, removed, write_back, "WriteGrant of the WriteBack");
   uint8_t bytes[64];
@@ -129,8 +146,11 @@ TB_TEST(host_removal) {
   // What the home will find, as the specification's removal table gives it
   std::vector<uint64_t> poisoned = {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write,
                                     queued_write, dropped_unique, last_write_back};
-  for (uint64_t la : {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write, dropped_unique,
-                      last_write_back}) {
+  std::vector<uint64_t> owned = {dirty,      clean_unique,   owed_owner,     owed_snoop_data, owed_write_back,
+                                 owed_write, dropped_unique, last_write_back};
+  owned.insert(owned.end(), victims.begin(), victims.end());
+  poisoned.insert(poisoned.end(), victims.begin(), victims.end());
+  for (uint64_t la : owned) {
     ok = ok && Expect(Contains(departure.owned, la), "host model does not count line %" PRIx64 " as owned", la);
   }
   ok = ok && Expect(departure.restored.size() == 1 && departure.restored[0].first == owed_ack,
