@@ -175,6 +175,7 @@ module dmsc_tag_check #(
     output                          p4_miss_event,
     output                          p4_evict_event,
     output [                   3:0] p4_ecc_type,
+    output                          p4_ecc_directory,
     output [                   3:0] p4_ecc_way,
     output [                   7:0] p4_syndrome,
     output                          p4_scan,
@@ -432,6 +433,7 @@ module dmsc_tag_check #(
   wire                           miss_event;
   wire                           evict_event;
   wire [                    3:0] ecc_type;
+  wire                           ecc_directory;
   wire [                    3:0] ecc_way;
 
   // Decision of the request pass, before the maintenance decision takes over.
@@ -474,6 +476,8 @@ module dmsc_tag_check #(
   wire                           base_miss_event;
   wire                           base_evict_event;
   wire [                    3:0] base_ecc_type;
+  wire                           base_ecc_directory;
+  wire [                    3:0] base_ecc_way;
   wire                           base_way_reserve;
   wire                           p3_owner;
   wire                           p3_poison;
@@ -578,7 +582,8 @@ module dmsc_tag_check #(
       .miss_event            (base_miss_event),
       .evict_event           (base_evict_event),
       .ecc_type              (base_ecc_type),
-      .ecc_way               (ecc_way)
+      .ecc_directory         (base_ecc_directory),
+      .ecc_way               (base_ecc_way)
   );
 
   dmsc_tag_decide_maint #(
@@ -655,6 +660,8 @@ module dmsc_tag_check #(
       .base_miss_event      (base_miss_event),
       .base_evict_event     (base_evict_event),
       .base_ecc_type        (base_ecc_type),
+      .base_ecc_directory   (base_ecc_directory),
+      .base_ecc_way         (base_ecc_way),
       .base_reserve         (base_way_reserve),
       .replay               (replay),
       .rerun                (rerun),
@@ -695,6 +702,8 @@ module dmsc_tag_check #(
       .miss_event           (miss_event),
       .evict_event          (evict_event),
       .ecc_type             (ecc_type),
+      .ecc_directory        (ecc_directory),
+      .ecc_way              (ecc_way),
       .reserve              (way_reserve),
       .poison               (p3_poison),
       .owner                (p3_owner),
@@ -763,6 +772,7 @@ module dmsc_tag_check #(
   reg                           p4_miss_event_reg;
   reg                           p4_evict_event_reg;
   reg [                    3:0] p4_ecc_type_reg;
+  reg                           p4_ecc_directory_reg;
   reg [                    3:0] p4_ecc_way_reg;
   reg [                    7:0] p4_syndrome_reg;
   reg                           p4_scan_reg;
@@ -843,6 +853,7 @@ module dmsc_tag_check #(
       p4_miss_event_reg      <= miss_event;
       p4_evict_event_reg     <= evict_event;
       p4_ecc_type_reg        <= ecc_type;
+      p4_ecc_directory_reg   <= ecc_directory;
       p4_ecc_way_reg         <= ecc_way;
       p4_syndrome_reg        <= p3_syndrome_reg;
       p4_scan_reg            <= p3_scan_reg;
@@ -953,6 +964,7 @@ module dmsc_tag_check #(
   assign p4_miss_event      = p4_miss_event_reg;
   assign p4_evict_event     = p4_evict_event_reg;
   assign p4_ecc_type        = p4_ecc_type_reg;
+  assign p4_ecc_directory   = p4_ecc_directory_reg;
   assign p4_ecc_way         = p4_ecc_way_reg;
   assign p4_syndrome        = p4_syndrome_reg;
   assign p4_scan            = p4_scan_reg;

@@ -6,6 +6,7 @@ module dmsc_tag_data #(
     parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
     parameter TRACKERS       = `DMSC_CFG_TRACKERS,
     parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
     parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS
@@ -20,6 +21,7 @@ module dmsc_tag_data #(
     input [  $clog2(TRACKERS)-1:0] p4_tracker,
     input [        `DMSC_LA_W-1:0] p4_la,
     input [$clog2(CACHE_SETS)-1:0] p4_cache_set,
+    input [  $clog2(DIR_SETS)-1:0] p4_dir_set,
     input                          p4_replay,
     input [             HOSTS-1:0] p4_targets,
     input                          p4_snoop_data,
@@ -46,6 +48,7 @@ module dmsc_tag_data #(
     input                          p4_miss_event,
     input                          p4_evict_event,
     input [                   3:0] p4_ecc_type,
+    input                          p4_ecc_directory,
     input [                   3:0] p4_ecc_way,
     input [                   7:0] p4_syndrome,
     input                          p4_scan,
@@ -136,6 +139,7 @@ module dmsc_tag_data #(
   localparam TRACKER_W = $clog2(TRACKERS);
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
   localparam CSET_W = $clog2(CACHE_SETS);
+  localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
   localparam LA_W = `DMSC_LA_W;
   localparam LINE_W = `DMSC_LINE_W;
@@ -156,6 +160,15 @@ module dmsc_tag_data #(
     begin
       wide = {16'd0, set};
       set_field = wide[15:0];
+    end
+  endfunction
+
+  function [15:0] dir_set_field;
+    input [DSET_W-1:0] set;
+    reg [DSET_W+15:0] wide;
+    begin
+      wide = {16'd0, set};
+      dir_set_field = wide[15:0];
     end
   endfunction
 
@@ -384,8 +397,11 @@ module dmsc_tag_data #(
       data_single ? ERROR_DATA_CORRECTED : p4_ecc_type;
   assign error_la = (data_double | data_single) ? data_la : p4_la;
   assign error_syndrome = (data_double | data_single) ? s_rd_syndrome : p4_syndrome;
+  // A directory error names the entry by its directory set.
   assign error_set = (data_double | data_single) ? set_field(
       p6_la_reg[CSET_W-1:0]
+  ) : p4_ecc_directory ? dir_set_field(
+      p4_dir_set
   ) : set_field(
       p4_cache_set
   );

@@ -118,6 +118,7 @@ module dmsc_tag_decide #(
     output reg       miss_event,
     output reg       evict_event,
     output reg [3:0] ecc_type,
+    output reg       ecc_directory,  // the logged error is in a directory entry
     output reg [3:0] ecc_way
 );
 
@@ -149,6 +150,15 @@ module dmsc_tag_decide #(
       log_way = wide[3:0];
     end
   endfunction
+
+  function [3:0] log_dir_way;
+    input [DWAY_W-1:0] way_index;
+    reg [DWAY_W+3:0] wide;
+    begin
+      wide        = {4'd0, way_index};
+      log_dir_way = wide[3:0];
+    end
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [CSET_W-1:0] cache_set = la[CSET_W-1:0];
@@ -175,6 +185,50 @@ module dmsc_tag_decide #(
   wire ecc_cache = (|cache_fix) | (|cache_tag_double) | bad_state_found;
   wire ecc_dir = first_pass & ((|dir_fix) | (|dir_tag_double));
   wire ecc_replay = ecc_cache | ecc_dir;
+
+  // ERROR RECORD WAY
+  // A pass logs one error. A dropped address tag comes first, then a cache state error, then
+  // a corrected cache entry, then a corrected directory entry.
+  wire dir_fatal = ecc_dir & (|dir_tag_double);
+  wire log_dir = ~(|cache_tag_double) & (dir_fatal | ~ecc_cache);
+  wire [CACHE_WAYS-1:0] cache_logged = (|cache_tag_double) ? cache_tag_double :
+      bad_state_found ? cache_state_bad : cache_fix;
+  wire [DIR_WAYS-1:0] dir_logged = dir_fatal ? dir_tag_double : dir_fix;
+  wire [DIR_WAYS-1:0] dir_lost = dir_match & dir_state_double;
+  wire [CWAY_W-1:0] cache_logged_way;
+  wire [DWAY_W-1:0] dir_logged_way;
+  wire [DWAY_W-1:0] dir_lost_way;
+  // Each encoder is read only in a branch where its request has a bit set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cache_logged_found;
+  wire dir_logged_found;
+  wire dir_lost_found;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dmsc_priority_encode #(
+      .N(CACHE_WAYS)
+  ) u_cache_logged_encode (
+      .request(cache_logged),
+      .index  (cache_logged_way),
+      .found  (cache_logged_found)
+  );
+
+  dmsc_priority_encode #(
+      .N(DIR_WAYS)
+  ) u_dir_logged_encode (
+      .request(dir_logged),
+      .index  (dir_logged_way),
+      .found  (dir_logged_found)
+  );
+
+  // The directory reads the first matching way, so a lost state it acts on is the lowest one.
+  dmsc_priority_encode #(
+      .N(DIR_WAYS)
+  ) u_dir_lost_encode (
+      .request(dir_lost),
+      .index  (dir_lost_way),
+      .found  (dir_lost_found)
+  );
 
   // P3 CACHE LOOKUP
   wire [CWAY_W-1:0] hit_way;
@@ -386,6 +440,7 @@ module dmsc_tag_decide #(
     miss_event       = 1'b0;
     evict_event      = 1'b0;
     ecc_type         = 4'd0;
+    ecc_directory    = 1'b0;
     ecc_way          = 4'd0;
 
     if (ecc_replay) begin
@@ -429,7 +484,8 @@ module dmsc_tag_decide #(
       ecc_type = (|cache_tag_double) | (ecc_dir & (|dir_tag_double)) ?
           ERROR_TAG_FATAL : bad_state_found ? ERROR_STATE : (|cache_fix) ? ERROR_TAG_CORRECTED :
           ERROR_DIR_CORRECTED;
-      ecc_way = log_way(bad_state_way);
+      ecc_directory = log_dir;
+      ecc_way = log_dir ? log_dir_way(dir_logged_way) : log_way(cache_logged_way);
     end else if (first_pass && evict) begin
       // DEFERRED EVICTION
       // The eviction tracker reached the head of the victim line's chain. It evicts the
@@ -456,6 +512,8 @@ module dmsc_tag_decide #(
       record_valid  = dir_record_valid;
       record_way    = dir_record_way;
       ecc_type      = ERROR_STATE;
+      ecc_directory = 1'b1;
+      ecc_way       = log_dir_way(dir_lost_way);
     end else if (first_pass && !evict && dir_no_way && defer_found) begin
       // Every directory way is recorded. An eviction tracker joins the chosen way's chain,
       // and the request waits for it to reserve the way.

@@ -87,6 +87,8 @@ module dmsc_tag_decide_maint #(
     input                                                  base_miss_event,
     input                                                  base_evict_event,
     input [                                           3:0] base_ecc_type,
+    input                                                  base_ecc_directory,
+    input [                                           3:0] base_ecc_way,
 
     // DECISION
     output reg                                                  replay,
@@ -131,6 +133,8 @@ module dmsc_tag_decide_maint #(
     output reg                                                  miss_event,
     output reg                                                  evict_event,
     output reg [                                           3:0] ecc_type,
+    output reg                                                  ecc_directory,
+    output reg [                                           3:0] ecc_way,
 
     // SCAN RESULT
     output                            scan_retry,
@@ -153,6 +157,17 @@ module dmsc_tag_decide_maint #(
   localparam SLOTS = VECTOR_MODE ? 1 : POINTERS;
   localparam PAD_W = POINTER_W + HOSTS;
   localparam [3:0] ERROR_STATE = 4'd5;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [3:0] log_dir_way;
+    input [DWAY_W-1:0] way_index;
+    reg [DWAY_W+3:0] wide;
+    begin
+      wide        = {4'd0, way_index};
+      log_dir_way = wide[3:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // POINTER FIELD
   function [HOSTS-1:0] host_bit;
@@ -357,6 +372,8 @@ module dmsc_tag_decide_maint #(
     miss_event       = base_miss_event;
     evict_event      = base_evict_event;
     ecc_type         = base_ecc_type;
+    ecc_directory    = base_ecc_directory;
+    ecc_way          = base_ecc_way;
 
     if (requester_removed) begin
       dir_row_write = 1'b0;
@@ -405,6 +422,8 @@ module dmsc_tag_decide_maint #(
       miss_event       = 1'b0;
       evict_event      = 1'b0;
       ecc_type         = 4'd0;
+      ecc_directory    = 1'b0;
+      ecc_way          = 4'd0;
 
       if (forget) begin
         // REQUESTER FORGOTTEN
@@ -447,6 +466,8 @@ module dmsc_tag_decide_maint #(
         dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
         dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
         ecc_type = ERROR_STATE;
+        ecc_directory = 1'b1;
+        ecc_way = log_dir_way(entry_way);
       end else if (!scan && op_flush && entry_exclusive) begin
         // FLUSH ENTRY
         // The owner is downgraded and stays named as a sharer whatever it answers.

@@ -280,6 +280,7 @@ module dmsc_tag_pipe #(
   wire                           p4_miss_event;
   wire                           p4_evict_event;
   wire [                    3:0] p4_ecc_type;
+  wire                           p4_ecc_directory;
   wire [                    3:0] p4_ecc_way;
   wire [                    7:0] p4_syndrome;
 
@@ -600,6 +601,7 @@ module dmsc_tag_pipe #(
       .p4_miss_event             (p4_miss_event),
       .p4_evict_event            (p4_evict_event),
       .p4_ecc_type               (p4_ecc_type),
+      .p4_ecc_directory          (p4_ecc_directory),
       .p4_ecc_way                (p4_ecc_way),
       .p4_syndrome               (p4_syndrome),
       .p4_scan                   (p4_scan),
@@ -613,6 +615,7 @@ module dmsc_tag_pipe #(
       .CACHE_WAYS    (CACHE_WAYS),
       .CACHE_SETS    (CACHE_SETS),
       .DIR_WAYS      (DIR_WAYS),
+      .DIR_SETS      (DIR_SETS),
       .TRACKERS      (TRACKERS),
       .EVICT_TRACKERS(EVICT_TRACKERS),
       .MAINT_TRACKERS(MAINT_TRACKERS)
@@ -624,6 +627,7 @@ module dmsc_tag_pipe #(
       .p4_tracker           (p4_tracker),
       .p4_la                (p4_la),
       .p4_cache_set         (write_cache_set),
+      .p4_dir_set           (write_dir_set),
       .p4_replay            (p4_replay),
       .p4_targets           (p4_targets),
       .p4_snoop_data        (p4_snoop_data),
@@ -650,6 +654,7 @@ module dmsc_tag_pipe #(
       .p4_miss_event        (p4_miss_event),
       .p4_evict_event       (p4_evict_event),
       .p4_ecc_type          (p4_ecc_type),
+      .p4_ecc_directory     (p4_ecc_directory),
       .p4_ecc_way           (p4_ecc_way),
       .p4_syndrome          (p4_syndrome),
       .p4_scan              (p4_scan),
