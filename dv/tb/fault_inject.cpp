@@ -146,6 +146,18 @@ int FaultInjector::CacheWay(uint64_t la) {
   return way;
 }
 
+int FaultInjector::DirWay(uint64_t la) {
+  int set = static_cast<int>(la % static_cast<uint64_t>(config_.dir_sets));
+  std::string ram = SlicePath(la) + ".u_tag_pipe.u_arrays.g_bank[" + std::to_string(set % config_.tag_banks) +
+                       "].u_dir_ram";
+  int way = -1;
+  int state_lsb = dir_.tag_bits + dir_.tag_check;
+  if (!FindEntry(ram, set / config_.tag_banks, dir_, config_.dir_ways, state_lsb, la >> dir_.set_bits, &way)) {
+    return -1;
+  }
+  return way;
+}
+
 bool FaultInjector::flip_data(uint64_t la, int word, int bit_a, int bit_b) {
   if (word < 0 || word >= dmsc::kLineWords) return false;
   int way = CacheWay(la);
@@ -168,13 +180,12 @@ bool FaultInjector::flip_tag(uint64_t la, tag_field field, int bit_a, int bit_b)
 }
 
 bool FaultInjector::flip_directory(uint64_t la, dir_field field, int bit_a, int bit_b) {
+  int way = DirWay(la);
+  if (way < 0) return false;
   int set = static_cast<int>(la % static_cast<uint64_t>(config_.dir_sets));
   std::string ram = SlicePath(la) + ".u_tag_pipe.u_arrays.g_bank[" + std::to_string(set % config_.tag_banks) +
                        "].u_dir_ram";
   int row = set / config_.tag_banks;
-  int way = -1;
-  int state_lsb = dir_.tag_bits + dir_.tag_check;
-  if (!FindEntry(ram, row, dir_, config_.dir_ways, state_lsb, la >> dir_.set_bits, &way)) return false;
   int offset = way * dir_.entry_bits + (field == dir_field::address ? 0 : dir_.tag_bits + dir_.tag_check);
   return Flip(ram, row, offset, bit_a, bit_b, DirFieldWidth(field));
 }

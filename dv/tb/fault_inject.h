@@ -35,6 +35,8 @@ class FaultInjector {
 
   // Cache way that holds the line, or -1.
   int CacheWay(uint64_t la);
+  // Directory way that holds the line's live entry, or -1.
+  int DirWay(uint64_t la);
   // Width of a field's code word, data and check bits.
   int TagFieldWidth(tag_field field) const;
   int DirFieldWidth(dir_field field) const;

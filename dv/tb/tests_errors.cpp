@@ -40,6 +40,7 @@ struct ErrorLog {
 
   uint32_t Type() const { return info & 0xf; }
   uint32_t Source() const { return (info >> 4) & 0xf; }
+  uint32_t Way() const { return (info >> 8) & 0xf; }
   uint32_t Set() const { return info >> 16; }
 };
 
@@ -222,6 +223,7 @@ TB_TEST(tag_bit_errors) {
   // A double-bit address error drops the entry and is fatal; the clean line comes from memory
   uint64_t la = FreshLine(env);
   ok = ok && CleanInCache(env, writer, la) && ClearErrors(env);
+  int way = faults.CacheWay(la);
   ok = ok && Expect(faults.flip_tag(la, tag_field::address, 0, 9), "no tag entry for line %" PRIx64, la);
   ok = ok && Do(env, reader, dmsc::kReadShared, la) && ReadErrors(env, &log);
   if (!ok) return false;
@@ -231,6 +233,8 @@ TB_TEST(tag_bit_errors) {
        ok;
   ok = Expect(log.Set() == env.CacheSet(la), "fatal tag error logged at set %u, line in set %" PRIu64, log.Set(),
               env.CacheSet(la)) &&
+       ok;
+  ok = Expect(static_cast<int>(log.Way()) == way, "fatal tag error logged at way %u, line in way %d", log.Way(), way) &&
        ok;
   ok = Expect(log.irq & kIrqFatal, "IRQ_STATUS 0x%x lacks the fatal bit", log.irq) && ok;
   ok = ok && Do(env, writer, dmsc::kReadOnce, la);
