@@ -185,6 +185,16 @@ Findings
      - high
      - No fix made for it. It was seen before the fill path changes of the line buffer, and ``trackers_full_writebacks`` passes on the wide build since those changes, so the case is covered but not explained.
      - top-level test ``trackers_full_writebacks`` on the wide build
+   * - C-9
+     - A scrub drops a directory entry whose address tag has a double-bit error, without a snoop, as specified. The host holding the line keeps a copy that no entry names, and the testbench's per-cycle directory invariant reports it on every build.
+     - low
+     - No design change. The fatal interrupt tells software that the line's coherence is lost. The scrub test lets the host's clean copy go before that scrub, which the home cannot see, so the invariant keeps checking every other line.
+     - top-level test ``scrub`` on every build
+   * - C-10
+     - A double-bit error in a cache address tag, or a corrected tag, is logged with the way of the tag state error encoder, which is the set's last way when no state error is present, and not with the way that failed.
+     - low
+     - The record names the failing cache way: the dropped tag first, then a lost state, then the corrected entry.
+     - top-level test ``tag_bit_errors``, which expects the way of the fatal tag record
    * - V-1
      - Host A receives a ReadOwn's data and stores into the line, then stops before its CompAck. The removal completes the ReadOwn as acknowledged without naming A, so the line keeps the value A was sent and A's stores are lost without poison, unlike a dirty line that A had acknowledged.
      - medium
@@ -206,10 +216,10 @@ Findings
      - Each maintenance operation takes its place in the line's order like a request, and the cache walk waits for the trackers busy at the end of the directory walk.
      - top-level test ``random_maint`` on every build
    * - V-5
-     - A scrub finds a double-bit error in a directory entry's state. The error record (type 5) carries the line's cache set instead of the entry's directory set, so software looks for the entry in the wrong set. Single-bit records from the same scrub carry the directory set.
+     - A scrub finds a double-bit error in a directory entry's state. The error record (type 5) carries the line's cache set instead of the entry's directory set, so software looks for the entry in the wrong set. Every directory record, single-bit ones included, also takes its way from the cache side of the pass, which on the large build is way 15 of a set with 8 directory ways.
      - low
-     - None yet. The record of a directory error found by a scrub must carry the set and way of the entry.
-     - top-level test ``scrub``, on the small build with the maintenance engine
+     - The P3 decision marks an error as a directory error and names the entry's directory way, and the flag is carried through the P4 registers to the error report, which then gives the directory set. This holds for errors found by requests, by scans and by the scrub's action on a lost entry.
+     - top-level test ``scrub`` on every build, which expects the exact directory set and way of each record
    * - MT-1
      - A flush writes dirty line X to memory and keeps it clean in the cache, and the write gets an error response. X goes into the failed-write table, but a later read hits the clean copy and returns it without poison.
      - high

@@ -542,6 +542,8 @@ Each 64-bit word carries a poison bit from the host data channel through the cac
      - as in the obligations table
      - 10
 
+A record of an error in a directory entry carries the entry's directory set and way. A record of an error in a tag or a data word carries the cache set and way.
+
 A slice keeps up to ``FAILED_TABLE`` (16) failed write addresses. When more writes fail, the slice sets a sticky flag and every later read it serves from memory returns every word poisoned, until software releases the failed addresses.
 
 Address hashes
