@@ -64,7 +64,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
   * ``flush_range`` flushes lines in every host and cache state, then checks that memory holds the last write of each line, that no host keeps a line in UC or UD, and that a second flush writes nothing. It also starts a flush while a directory eviction's dirty data is still on its way, and meets a memory write error that ``MAINT_STATUS`` and the error log must report.
   * ``invalidate_range`` checks the exact outcome with no other traffic (no copy left, memory current, a miss on every later read, no hit or miss counted, one eviction per cached line). It then runs an invalidate under heavy traffic into full directory sets and checks that it ends within a bound derived in the test from the set counts.
   * ``host_removal`` stops a host that holds dirty and clean unique lines, owes snoop responses as owner and as sharer, owes a CompAck, has promised snoop data, holds granted writes without data and has a WriteNoSnoop waiting in the slice, while other hosts have requests chained on those lines and send more in every cycle around the fence. Owned lines must read poisoned, the others their last write, and every request of the other hosts must complete. The host is then enabled again and runs traffic.
-  * ``scrub`` injects single and double bit errors into directory entries and checks the correction, the snoops, the counts, the error records and the interrupts, on command and by the interval.
+  * ``scrub`` injects single and double bit errors into directory entries and checks the correction, the snoops, the counts, the interrupts and the error records, down to the directory set and way of each entry, on command and by the interval. A host lets its clean copy go before the scrub that drops an entry with a double-bit tag error, because that drop leaves the copy named nowhere.
   * ``random_maint`` mixes flush, invalidate, scrub and release commands into random traffic and checks, at the end of each range command, memory against the values each line held since the command, and every host copy against its grant time.
   * ``maint_reset`` resets the block part way through a walk and checks that a request sent in the cycle after the first credit pulse completes, that the maintenance registers read their reset values, and that the next command runs.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
