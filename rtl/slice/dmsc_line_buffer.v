@@ -204,7 +204,10 @@ module dmsc_line_buffer #(
       {dat_poison, dat_mask, dat_data};
 
   // READ PORT
-  wire feed_go = feed_request & ~p5_read & fill_queue_ready & ~(fill_wins & fill_cache);
+  // A feed pushes in the cycle after its grant, while the queue's ready still shows the slot
+  // that push takes, so no feed is granted in the cycle of the previous feed's push.
+  wire feed_go = feed_request & ~p5_read & fill_queue_ready & ~feed_data_reg &
+      ~(fill_wins & fill_cache);
   wire send_go = send_request & ~p5_read & ~feed_go;
   wire read_enable = p5_read | feed_go | send_go;
   wire [TRACKER_W-1:0] read_index = p5_read ? p5_index : feed_go ? feed_index : send_index;
