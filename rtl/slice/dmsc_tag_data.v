@@ -394,8 +394,18 @@ module dmsc_tag_data #(
   assign m_bwq_way = p6_way_reg;
   assign m_bwq_tag = p6_tracker_reg;
   assign m_bwq_data = merged_data;
-  // A line whose dirty data was lost to a removed host is written with every word poisoned.
-  assign m_bwq_poison = p6_poison_reg ? {WORDS{1'b1}} : merged_poison;
+  // A line whose dirty data was lost to a removed host is written with every word poisoned,
+  // except the words that a later write on the same tracker covers in full.
+  reg [WORDS-1:0] lost_poison;
+
+  always @* begin
+    for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
+      lost_poison[word_index] = ~(p6_merge_reg & (&merge_mask[word_index*8+:8])) |
+          lb_read_poison[word_index];
+    end
+  end
+
+  assign m_bwq_poison = p6_poison_reg ? lost_poison : merged_poison;
 
   // EVENTS
   assign event_hit = p4_valid & p4_hit_event;

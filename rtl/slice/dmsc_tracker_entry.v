@@ -509,12 +509,13 @@ module dmsc_tracker_entry #(
           snoop_data_reg  <= 1'b0;
           snoop_beats_reg <= 2'b00;
         end
+        // Write data that has arrived stays merged over the poisoned line.
         if (poison_now) begin
           poison_reg  <= 1'b1;
           update_reg  <= 1'b1;
-          merge_reg   <= 1'b0;
           rewrite_reg <= 1'b0;
         end
+        if (close_write) merge_reg <= 1'b0;
       end
     end
   end
