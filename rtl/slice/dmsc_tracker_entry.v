@@ -183,6 +183,7 @@ module dmsc_tracker_entry #(
   reg poison_reg;  // the line lost its dirty data to a removed host
   reg forget_reg;  // a removed requester's CompAck never came, so its entry is undone
   reg owner_reg;  // the snoop targets hold the line exclusive
+  reg named_owner_reg;  // the requester was already the exclusive owner
 
   // SNOOPS
   reg [HOSTS-1:0] targets_reg;
@@ -250,8 +251,10 @@ module dmsc_tracker_entry #(
   // line poisoned by an update pass.
   wire close_write = close_host & write_reg;
   wire close_snoop_data = close_data & snoop_data_reg & ~snoop_beats_done;
+  wire close_owned = close_host & ack_reg & named_owner_reg;
   wire poison_now = (dec & ~dec_replay & dec_poison) |
-      (snoop_response & snoop_bit & snoop_removed & owner_reg) | close_write | close_snoop_data;
+      (snoop_response & snoop_bit & snoop_removed & owner_reg) | close_write | close_snoop_data |
+      close_owned;
 
   // CONTROL STATE
   always @(posedge clk) begin
@@ -275,6 +278,7 @@ module dmsc_tracker_entry #(
       poison_reg        <= 1'b0;
       forget_reg        <= 1'b0;
       owner_reg         <= 1'b0;
+      named_owner_reg   <= 1'b0;
       targets_reg       <= {HOSTS{1'b0}};
       snoop_data_reg    <= 1'b0;
       snoop_beats_reg   <= 2'b00;
@@ -318,6 +322,7 @@ module dmsc_tracker_entry #(
         poison_reg        <= 1'b0;
         forget_reg        <= 1'b0;
         owner_reg         <= DEFERRABLE & ~defer_alloc & alloc_owner;
+        named_owner_reg   <= 1'b0;
         targets_reg       <= ((EVICT != 0) && !defer_alloc) ? alloc_targets : {HOSTS{1'b0}};
         snoop_data_reg    <= 1'b0;
         snoop_beats_reg   <= 2'b00;
@@ -381,6 +386,10 @@ module dmsc_tracker_entry #(
           end else begin
             first_reg <= dec_replay | dec_rerun;
             if (!dec_replay) forget_reg <= 1'b0;
+            // An exclusive entry with nobody to snoop names the requester as its owner.
+            if (!dec_replay && !forget_reg) begin
+              named_owner_reg <= dec_owner & (dec_snoop_targets == {HOSTS{1'b0}});
+            end
           end
           if (!dec_replay) begin
             if (dec_snoop_targets != {HOSTS{1'b0}}) begin
@@ -498,11 +507,15 @@ module dmsc_tracker_entry #(
 
         // WAITS ON A REMOVED HOST
         // A CompAck that never comes is taken as given, and a pass takes the requester out
-        // of the entry again, so the request ends without a directory change.
+        // of the entry again, so the request ends without a directory change. A requester
+        // that owned the line before its request is poisoned here instead, because its
+        // ReadShared has already turned the entry to shared, where the walk would not poison.
         if (close_host && ack_reg) begin
-          ack_reg    <= 1'b0;
-          forget_reg <= 1'b1;
-          first_reg  <= 1'b1;
+          ack_reg <= 1'b0;
+          if (!named_owner_reg) begin
+            forget_reg <= 1'b1;
+            first_reg  <= 1'b1;
+          end
         end
         if (close_write) write_reg <= 1'b0;
         if (close_snoop_data) begin
