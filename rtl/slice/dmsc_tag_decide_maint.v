@@ -328,6 +328,7 @@ module dmsc_tag_decide_maint #(
 
   // A request from a removed host completes without changing the directory.
   wire requester_removed = request & ~ecc_replay & ~host_enable[requester];
+  reg entry_cleared;  // this pass turns the entry to I
 
   always @* begin
     // PASS THROUGH
@@ -349,6 +350,7 @@ module dmsc_tag_decide_maint #(
     probe_start      = base_probe_start;
     reserve          = base_reserve;
     poison           = 1'b0;
+    entry_cleared    = 1'b0;
     cache_write      = base_cache_write;
     cache_state_row  = base_cache_state_row;
     cache_tag_row    = base_cache_tag_row;
@@ -432,6 +434,7 @@ module dmsc_tag_decide_maint #(
           dir_row_write = 1'b1;
           dir_keep[entry_way] = 1'b0;
           if (entry_exclusive || (expand(requester_without) == {HOSTS{1'b0}})) begin
+            entry_cleared = 1'b1;
             dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
             dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
           end else begin
@@ -461,6 +464,7 @@ module dmsc_tag_decide_maint #(
         // Every enabled host is invalidated and the entry goes to I.
         targets = host_enable;
         broadcast = 1'b1;
+        entry_cleared = 1'b1;
         dir_row_write = 1'b1;
         dir_keep[entry_way] = 1'b0;
         dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
@@ -482,6 +486,7 @@ module dmsc_tag_decide_maint #(
         // INVALIDATE ENTRY
         targets = entry_broadcast ? host_enable : entry_holders;
         broadcast = entry_broadcast;
+        entry_cleared = 1'b1;
         dir_row_write = 1'b1;
         dir_keep[entry_way] = 1'b0;
         dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
@@ -492,6 +497,7 @@ module dmsc_tag_decide_maint #(
         dir_row_write = 1'b1;
         dir_keep[entry_way] = 1'b0;
         if (entry_exclusive || (expand(entry_without) == {HOSTS{1'b0}})) begin
+          entry_cleared = 1'b1;
           dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
           dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
         end else begin
@@ -500,6 +506,15 @@ module dmsc_tag_decide_maint #(
           record_way = entry_way;
         end
         poison = entry_exclusive;
+      end
+
+      // RECORD OF A LIVE ENTRY
+      // A line pass that leaves its entry live keeps it recorded until the tracker ends,
+      // because a directory eviction of an unrecorded way would start a second chain on
+      // the line.
+      if (!scan && entry_found && !entry_lost && entry_live && !entry_cleared) begin
+        record_valid = 1'b1;
+        record_way   = entry_way;
       end
     end
   end
