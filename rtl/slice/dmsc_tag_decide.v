@@ -328,6 +328,9 @@ module dmsc_tag_decide #(
       .evict_broadcast(dir_evict_broadcast)
   );
 
+  // A removed requester's request leaves the directory unchanged, so it needs no way. Its
+  // deferred eviction would be dropped, and the request would wait for it forever.
+  wire dir_full = dir_no_way & host_enable[host];
 
   // P3 DEFERRED EVICTION
   wire              defer_found;
@@ -518,14 +521,14 @@ module dmsc_tag_decide #(
       ecc_type      = ERROR_STATE;
       ecc_directory = 1'b1;
       ecc_way       = log_dir_way(dir_lost_way);
-    end else if (first_pass && !evict && dir_no_way && defer_found) begin
+    end else if (first_pass && !evict && dir_full && defer_found) begin
       // Every directory way is recorded. An eviction tracker joins the chosen way's chain,
       // and the request waits for it to reserve the way.
       rerun       = 1'b1;
       defer       = 1'b1;
       evict_alloc = 1'b1;
       evict_defer = 1'b1;
-    end else if (first_pass && !evict && dir_no_way) begin
+    end else if (first_pass && !evict && dir_full) begin
       // Every recorded way is already held by a deferred eviction. The pass is repeated.
       replay = 1'b1;
     end else if (first_pass && !evict) begin
