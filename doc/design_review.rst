@@ -265,6 +265,26 @@ Findings
      - medium
      - The directory marks an exclusive victim, and the eviction allocation carries the mark to its tracker, so a removed answer from the victim's owner poisons the line.
      - top-level test ``host_removal`` (an eviction of an owned line whose SnpInv is owed at the fence), and the directory unit test
+   * - MT-8
+     - Host A owns X and is removed. B's WriteNoSnoop of X snoops A, the port answers removed, and the tracker poisons X. B's write data then arrives, but its update pass writes every word poisoned again, so the words B wrote read poisoned, even under a full mask.
+     - high
+     - The tracker's update pass starts from an all-poisoned line and takes the host's poison for every word that the write mask covers in full. A removed owner's answer no longer drops the write's merge.
+     - top-level test ``random_removal`` (small, seeds 1, 3, 4 and 7)
+   * - MT-9
+     - Host A drops X silently in UC, so the directory still names it owner, and sends a ReadShared for X, which turns the entry to shared. A is removed before its CompAck. The forget pass takes A out of the entry, and the walk finds nothing to poison, so later reads return X clean.
+     - medium
+     - A request's first decision records that its requester was the exclusive owner. Such a request is not forgotten at the fence, and its tracker poisons the line by an update pass.
+     - top-level test ``random_removal`` (small, seed 5)
+   * - MT-10
+     - A maintenance line pass, or the forget pass of a removed requester, leaves X's directory entry live without a record. Another request in the set picks that way as its directory victim, and the eviction tracker starts a second chain on X while the first tracker is still on it.
+     - high
+     - A line pass that leaves its entry live records the way, as a request's first pass does, so victim choice skips it until the tracker ends.
+     - checker ``a_one_head_per_line``, in top-level test ``random_removal`` (small, seed 11)
+   * - MT-11
+     - Host A's request reaches its first pass after A is removed, in a directory set whose ways are all recorded. The pass asks for a deferred eviction, which the removal suppresses, so the request waits for a reserved way forever, the line's later requests hang behind it, and the removal never ends.
+     - high
+     - A removed requester's request leaves the directory unchanged, so the full-set check applies only to enabled requesters and the request completes without a way.
+     - top-level test ``random_removal`` on the manyslice and fullmap builds, seed 1 (not yet rerun)
    * - I-1
      - Host A sends a ReadShared and a ReadOwn just before it is removed. Their read data is held in the slice through the whole removal and leaves only when A is enabled again, so the rejoined host receives data for requests it never sent.
      - high
