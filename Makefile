@@ -138,11 +138,9 @@ SIM_FLAGS := --binary --assert --timing -Wall --quiet --x-assign unique --x-init
 SIM_LISTS := $(wildcard $(RTL_LISTS)) $(CHECKER_LISTS)
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED)
 
-# Unit tests run for seconds, so their models are built unoptimized, in a few
-# large files because the tests already build side by side. The slice test
-# builds in 113 instead of 157 processor seconds this way and runs 15 seconds
-# longer. The runtime library keeps -O1, because the compiler cache holds it.
-SIM_MAKE_FLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Unit tests run for seconds, so their models are built for a short compile,
+# in a few large files because the tests already build side by side.
+SIM_MAKE_FLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # The model folder is kept between runs. Verilator skips a verilation whose
 # inputs and options are unchanged, and the model's make then compiles nothing,
