@@ -11,6 +11,13 @@ TEST_SEED ?= 1
 # loaded two-core machine stays well inside it.
 TB_TIMEOUT ?= 2400
 TB_BUILD_JOBS ?= $(NPROC)
+
+# Under a parallel make the runs and the harness compiles take their slots from
+# the caller's job server, so make test stays within its job count. Six harness
+# builds of eight compile jobs each once ran out of memory.
+TB_IN_JOBSERVER = $(findstring jobserver,$(MAKEFLAGS))
+TB_JOBS_FLAG = $(if $(TB_IN_JOBSERVER),,-j$(NPROC))
+TB_BUILD_JOBS_FLAG = $(if $(TB_IN_JOBSERVER),,-j$(TB_BUILD_JOBS))
 TB_COVERAGE ?=
 
 TB_DIR := dv/tb
@@ -84,7 +91,7 @@ tb-force:
 
 test-top:
 	@mkdir -p $(TB_OUT)
-	@$(MAKE) --no-print-directory -k -j$(NPROC) tb-results > $(TB_OUT)/make.log 2>&1 || true
+	@$(MAKE) --no-print-directory -k $(TB_JOBS_FLAG) tb-results > $(TB_OUT)/make.log 2>&1 || true
 	@for result in $(TB_RESULTS); do \
 	  cat $$result 2> /dev/null || echo "FAIL $$result missing"; \
 	done | tee $(TB_OUT)/summary.txt
@@ -121,7 +128,7 @@ $(TB_OUT)/$(1)/verilate.status: $(TB_RTL_FILES) $(TB_OUT)/$(1)/dmsc_config_gen.h
 # The harness alone recompiles when only the testbench changes.
 $(TB_OUT)/$(1)/build.status: $(TB_OUT)/$(1)/verilate.status $(TB_SOURCES) $(TB_HEADERS)
 	@if grep -qx ok $$< && $(MAKE) --no-print-directory -C $(TB_OUT)/$(1)/obj -f Vdmsc_top.mk \
-	    -j$(TB_BUILD_JOBS) $(TB_MODEL_OPT) --eval='$(TB_HARNESS_OBJECTS): override OPT_FAST = -O2' \
+	    $$(TB_BUILD_JOBS_FLAG) $(TB_MODEL_OPT) --eval='$(TB_HARNESS_OBJECTS): override OPT_FAST = -O2' \
 	    dmsc_tb > $(TB_OUT)/$(1)/build.log 2>&1; \
 	then echo ok > $$@; else echo error > $$@; fi
 endef
