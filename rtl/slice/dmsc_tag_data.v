@@ -390,10 +390,10 @@ module dmsc_tag_data #(
   wire rewrite_skip = p6_rewrite_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
 
   assign m_bwq_valid = p6_valid_reg & p6_update_reg & ~rewrite_skip;
-  assign m_bwq_set = p6_la_reg[CSET_W-1:0];
-  assign m_bwq_way = p6_way_reg;
-  assign m_bwq_tag = p6_tracker_reg;
-  assign m_bwq_data = merged_data;
+  assign m_bwq_set   = p6_la_reg[CSET_W-1:0];
+  assign m_bwq_way   = p6_way_reg;
+  assign m_bwq_tag   = p6_tracker_reg;
+  assign m_bwq_data  = merged_data;
   // A line whose dirty data was lost to a removed host is written with every word poisoned,
   // except the words that a later write on the same tracker covers in full.
   reg [WORDS-1:0] lost_poison;

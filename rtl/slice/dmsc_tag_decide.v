@@ -330,7 +330,7 @@ module dmsc_tag_decide #(
 
   // A removed requester's request leaves the directory unchanged, so it needs no way. Its
   // deferred eviction would be dropped, and the request would wait for it forever.
-  wire dir_full = dir_no_way & host_enable[host];
+  wire              dir_full = dir_no_way & host_enable[host];
 
   // P3 DEFERRED EVICTION
   wire              defer_found;

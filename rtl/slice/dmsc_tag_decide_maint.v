@@ -328,7 +328,7 @@ module dmsc_tag_decide_maint #(
 
   // A request from a removed host completes without changing the directory.
   wire requester_removed = request & ~ecc_replay & ~host_enable[requester];
-  reg entry_cleared;  // this pass turns the entry to I
+  reg  entry_cleared;  // this pass turns the entry to I
 
   always @* begin
     // PASS THROUGH
