@@ -270,3 +270,8 @@ Findings
      - high
      - The host port's line queue let a line go only with an egress credit, which a fenced port never holds, so the lines it was to drop stayed queued, kept the slices from reading further lines for the host and left after re-enable. A fenced port now drops a queued line every two cycles.
      - top-level test ``host_removal`` on every build, and checker ``a_fenced_line_drop``
+   * - C-12
+     - Two line buffer feeds are granted in back-to-back cycles. The second grant sees the fill queue's ready from before the first feed's push, so its push finds the queue full, and the line buffer checker's fill-space assertion stops the run. It was seen on the wide build in ``trackers_full_writebacks`` with lines interleaved one at a time over the slices, a hash not yet merged.
+     - high
+     - No feed is granted in the cycle of the previous feed's push.
+     - the line buffer checker in every top-level test; no test on the shipped hash reaches the case
