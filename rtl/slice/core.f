@@ -7,6 +7,7 @@ rtl/slice/dmsc_tag_decide_maint.v
 rtl/slice/dmsc_tag_arrays.v
 rtl/slice/dmsc_tag_issue.v
 rtl/slice/dmsc_tag_check.v
+rtl/slice/dmsc_tag_commit.v
 rtl/slice/dmsc_tag_data.v
 rtl/slice/dmsc_tag_pipe.v
 rtl/slice/dmsc_tracker_entry.v

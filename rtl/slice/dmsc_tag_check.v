@@ -1,4 +1,4 @@
-// Tag pipeline P1 to P3: array read and compare, ordering, the P3 decision and its P4 registers.
+// Tag pipeline P1 to P3: array read and compare, ordering and the P3 decision.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tag_check #(
@@ -96,94 +96,79 @@ module dmsc_tag_check #(
     output                        order_join,
     output [$clog2(TRACKERS)-1:0] order_predecessor,
 
-    // DECISION AT P4
-    output                          dec_valid,
-    output [  $clog2(TRACKERS)-1:0] dec_tracker,
-    output                          dec_kind,
-    output                          dec_replay,
-    output                          dec_rerun,
-    output [             HOSTS-1:0] dec_snoop_targets,
-    output                          dec_fill,
-    output                          dec_read_data,
-    output [     `DMSC_STATE_W-1:0] dec_grant,
-    output                          dec_rsp_valid,
-    output [   `DMSC_RSPO_OP_W-1:0] dec_rsp_op,
-    output                          dec_rsp_after,
-    output                          dec_write_data,
-    output                          dec_write_feed,
-    output                          dec_write_merge,
-    output                          dec_ack,
-    output                          dec_record_valid,
-    output [  $clog2(DIR_WAYS)-1:0] dec_record_way,
-    output                          dec_pending_valid,
-    output [$clog2(CACHE_WAYS)-1:0] dec_pending_way,
-    output                          dec_defer,
-    output                          dec_probe,
-    output                          dec_reserve,
-    output [  $clog2(DIR_WAYS)-1:0] dec_reserve_way,
-    output                          dec_owner,
-    output                          dec_poison,
+    // P3 CONTEXT
+    output                        p3_live,
+    output [$clog2(TRACKERS)-1:0] p3_tracker,
+    output [      `DMSC_LA_W-1:0] p3_la,
+    output                        p3_op_evict,
+    output                        p3_merge,
+    output                        p3_rewrite,
+    output                        p3_scan,
+    output                        p3_poison,
+    output                        p3_failed,
+    output [                 7:0] p3_syndrome,
 
-    // SCAN RESULTS
-    output                                                                         m_scan_valid,
-    output                                                                         m_scan_retry,
-    output [((CACHE_SETS > DIR_SETS) ? $clog2(CACHE_SETS) : $clog2(DIR_SETS))-1:0] m_scan_set,
-    output [                ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)-1:0] m_scan_ways,
-    output [     ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)*`DMSC_LA_W-1:0] m_scan_la,
-
-    // ARRAY WRITE AT P4
-    output                                                  write_cache,
-    output                                                  write_dir,
-    output [                        $clog2(CACHE_SETS)-1:0] write_cache_set,
-    output [                          $clog2(DIR_SETS)-1:0] write_dir_set,
-    output [                                CACHE_WAYS-1:0] write_cache_keep,
-    output [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] write_cache_state,
-    output [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] write_cache_tag,
-    output [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] write_rrpv,
-    output [                                  DIR_WAYS-1:0] write_dir_keep,
-    output [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] write_dir_state,
-    output [                        DIR_WAYS*POINTER_W-1:0] write_dir_pointers,
-    output [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] write_dir_tag,
-
-    // P4 OPERATION
-    output                          p4_valid,
-    output                          p4_evict_claim,
-    output [  $clog2(TRACKERS)-1:0] p4_tracker,
-    output [        `DMSC_LA_W-1:0] p4_la,
-    output                          p4_replay,
-    output [             HOSTS-1:0] p4_targets,
-    output                          p4_snoop_data,
-    output                          p4_broadcast,
-    output                          p4_fill,
-    output                          p4_evict_alloc,
-    output                          p4_evict_defer,
-    output [  $clog2(DIR_WAYS)-1:0] p4_evict_way,
-    output                          p4_op_evict,
-    output [        `DMSC_LA_W-1:0] p4_evict_la,
-    output [             HOSTS-1:0] p4_evict_targets,
-    output                          p4_evict_owner,
-    output                          p4_evict_broadcast,
-    output                          p4_cmd_valid,
-    output [$clog2(CACHE_WAYS)-1:0] p4_cmd_way,
-    output                          p4_ctx_read,
-    output                          p4_ctx_victim,
-    output [        `DMSC_LA_W-1:0] p4_ctx_victim_la,
-    output                          p4_ctx_update,
-    output                          p4_ctx_around,
-    output                          p4_ctx_merge,
-    output                          p4_ctx_rewrite,
-    output                          p4_ctx_dirty,
-    output                          p4_bypass_ok,
-    output                          p4_hit_event,
-    output                          p4_miss_event,
-    output                          p4_evict_event,
-    output [                   3:0] p4_ecc_type,
-    output                          p4_ecc_directory,
-    output [                   3:0] p4_ecc_way,
-    output [                   7:0] p4_syndrome,
-    output                          p4_scan,
-    output                          p4_poison,
-    output                          p4_failed
+    // P3 DECISION
+    output                                                                    p3_replay,
+    output                                                                    p3_rerun,
+    output [                                                       HOSTS-1:0] p3_targets,
+    output                                                                    p3_snoop_data,
+    output                                                                    p3_broadcast,
+    output                                                                    p3_fill,
+    output                                                                    p3_read_data,
+    output [                                               `DMSC_STATE_W-1:0] p3_grant,
+    output                                                                    p3_rsp_valid,
+    output [                                             `DMSC_RSPO_OP_W-1:0] p3_rsp_op,
+    output                                                                    p3_rsp_after,
+    output                                                                    p3_write_data,
+    output                                                                    p3_write_feed,
+    output                                                                    p3_write_merge,
+    output                                                                    p3_ack,
+    output                                                                    p3_record_valid,
+    output [                                            $clog2(DIR_WAYS)-1:0] p3_record_way,
+    output                                                                    p3_pending_valid,
+    output [                                          $clog2(CACHE_WAYS)-1:0] p3_pending_way,
+    output                                                                    p3_evict_alloc,
+    output                                                                    p3_evict_defer,
+    output [                                            $clog2(DIR_WAYS)-1:0] p3_evict_way,
+    output                                                                    p3_defer,
+    output                                                                    p3_probe_start,
+    output                                                                    p3_reserve,
+    output [                                            $clog2(DIR_WAYS)-1:0] p3_reserve_way,
+    output [                                                  `DMSC_LA_W-1:0] p3_evict_la,
+    output [                                                       HOSTS-1:0] p3_evict_targets,
+    output                                                                    p3_evict_owner,
+    output                                                                    p3_evict_broadcast,
+    output                                                                    p3_cache_write,
+    output [                               CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] p3_cache_state_row,
+    output [                  CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] p3_cache_tag_row,
+    output [                                                  CACHE_WAYS-1:0] p3_cache_keep,
+    output [                                     CACHE_WAYS*`DMSC_RRPV_W-1:0] p3_rrpv_row,
+    output                                                                    p3_dir_row_write,
+    output [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_dir_state_row,
+    output [                                          DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row,
+    output [                      DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] p3_dir_tag_row,
+    output [                                                    DIR_WAYS-1:0] p3_dir_keep,
+    output                                                                    p3_cmd_valid,
+    output [                                          $clog2(CACHE_WAYS)-1:0] p3_cmd_way,
+    output                                                                    p3_ctx_read,
+    output                                                                    p3_ctx_victim,
+    output [                                                  `DMSC_LA_W-1:0] p3_ctx_victim_la,
+    output                                                                    p3_ctx_update,
+    output                                                                    p3_ctx_around,
+    output                                                                    p3_ctx_dirty,
+    output                                                                    p3_bypass_ok,
+    output                                                                    p3_hit_event,
+    output                                                                    p3_miss_event,
+    output                                                                    p3_evict_event,
+    output [                                                             3:0] p3_ecc_type,
+    output                                                                    p3_ecc_directory,
+    output [                                                             3:0] p3_ecc_way,
+    output                                                                    p3_owner,
+    output                                                                    p3_dec_poison,
+    output                                                                    p3_scan_retry,
+    output [           ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)-1:0] p3_scan_ways,
+    output [((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)*`DMSC_LA_W-1:0] p3_scan_la
 );
 
   // WIDTHS
@@ -201,8 +186,6 @@ module dmsc_tag_check #(
   localparam DSTATE_W = `DMSC_DIR_STATE_W;
   localparam RRPV_W = `DMSC_RRPV_W;
   localparam KIND_FIRST_PASS = 1'b0;
-  localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
-  localparam SCAN_SET_W = (CACHE_SETS > DIR_SETS) ? CSET_W : DSET_W;
 
   localparam [DWAY_W-1:0] LAST_DIR_WAY = DIR_WAYS[DWAY_W-1:0] - 1'b1;
 
@@ -250,9 +233,6 @@ module dmsc_tag_check #(
   reg                 p3_scan_reg;
   reg                 p3_poison_reg;
   reg                 p3_failed_reg;
-
-  reg                 p4_valid_reg;
-  reg                 p4_evict_claim_reg;
 
   assign p3_cache_set = p3_la_reg[CSET_W-1:0];
   assign p3_dir_set   = p3_la_reg[DSET_W-1:0];
@@ -385,65 +365,6 @@ module dmsc_tag_check #(
   end
 
   // P3 DECISION
-  wire                           p3_live = p3_valid_reg & ~p3_killed_reg;
-  reg  [             DWAY_W-1:0] rotate_reg;
-  wire                           replay;
-  wire                           rerun;
-  wire [              HOSTS-1:0] targets;
-  wire                           snoop_data;
-  wire                           broadcast;
-  wire                           fill;
-  wire                           read_data;
-  wire [      `DMSC_STATE_W-1:0] grant;
-  wire                           rsp_valid;
-  wire [    `DMSC_RSPO_OP_W-1:0] rsp_op;
-  wire                           rsp_after;
-  wire                           write_data;
-  wire                           write_feed;
-  wire                           write_merge;
-  wire                           ack;
-  wire                           record_valid;
-  wire [             DWAY_W-1:0] record_way;
-  wire                           pending_valid;
-  wire [             CWAY_W-1:0] pending_way;
-  wire                           evict_alloc;
-  wire                           evict_defer;
-  wire [             DWAY_W-1:0] evict_way;
-  wire                           defer;
-  wire                           probe_start;
-  wire                           way_reserve;
-  wire [             DWAY_W-1:0] reserve_way;
-  wire [               LA_W-1:0] evict_la;
-  wire [              HOSTS-1:0] evict_targets;
-  wire                           evict_owner;
-  wire                           evict_broadcast;
-  wire                           cache_write;
-  wire [CACHE_WAYS*LSTATE_W-1:0] cache_state_row;
-  wire [  CACHE_WAYS*CTAG_W-1:0] cache_tag_row;
-  wire [         CACHE_WAYS-1:0] cache_keep;
-  wire [  CACHE_WAYS*RRPV_W-1:0] rrpv_row;
-  wire                           dir_row_write;
-  wire [  DIR_WAYS*DSTATE_W-1:0] dir_state_row;
-  wire [ DIR_WAYS*POINTER_W-1:0] dir_pointers_row;
-  wire [    DIR_WAYS*DTAG_W-1:0] dir_tag_row;
-  wire [           DIR_WAYS-1:0] dir_keep;
-  wire                           cmd_valid;
-  wire [             CWAY_W-1:0] cmd_way;
-  wire                           ctx_read;
-  wire                           ctx_victim;
-  wire [               LA_W-1:0] ctx_victim_la;
-  wire                           ctx_update;
-  wire                           ctx_around;
-  wire                           ctx_dirty;
-  wire                           bypass_ok;
-  wire                           uses_victim;
-  wire                           hit_event;
-  wire                           miss_event;
-  wire                           evict_event;
-  wire [                    3:0] ecc_type;
-  wire                           ecc_directory;
-  wire [                    3:0] ecc_way;
-
   // Decision of the request pass, before the maintenance decision takes over.
   wire                           base_replay;
   wire                           base_rerun;
@@ -487,11 +408,10 @@ module dmsc_tag_check #(
   wire                           base_ecc_directory;
   wire [                    3:0] base_ecc_way;
   wire                           base_way_reserve;
-  wire                           p3_owner;
-  wire                           p3_poison;
-  wire                           scan_retry;
-  wire [          SCAN_WAYS-1:0] scan_ways;
-  wire [     SCAN_WAYS*LA_W-1:0] scan_la;
+  wire                           uses_victim;
+  reg  [             DWAY_W-1:0] rotate_reg;
+
+  assign p3_live = p3_valid_reg & ~p3_killed_reg;
 
   dmsc_tag_decide #(
       .HOSTS     (HOSTS),
@@ -545,29 +465,29 @@ module dmsc_tag_check #(
       .broadcast             (base_broadcast),
       .fill                  (base_fill),
       .read_data             (base_read_data),
-      .grant                 (grant),
+      .grant                 (p3_grant),
       .rsp_valid             (base_rsp_valid),
-      .rsp_op                (rsp_op),
-      .rsp_after             (rsp_after),
+      .rsp_op                (p3_rsp_op),
+      .rsp_after             (p3_rsp_after),
       .write_data            (base_write_data),
-      .write_feed            (write_feed),
-      .write_merge           (write_merge),
+      .write_feed            (p3_write_feed),
+      .write_merge           (p3_write_merge),
       .ack                   (base_ack),
       .record_valid          (base_record_valid),
       .record_way            (base_record_way),
       .pending_valid         (base_pending_valid),
-      .pending_way           (pending_way),
+      .pending_way           (p3_pending_way),
       .evict_alloc           (base_evict_alloc),
-      .evict_defer           (evict_defer),
-      .evict_way             (evict_way),
+      .evict_defer           (p3_evict_defer),
+      .evict_way             (p3_evict_way),
       .defer                 (base_defer),
       .probe_start           (base_probe_start),
       .reserve               (base_way_reserve),
-      .reserve_way           (reserve_way),
-      .evict_la              (evict_la),
-      .evict_targets         (evict_targets),
-      .evict_owner           (evict_owner),
-      .evict_broadcast       (evict_broadcast),
+      .reserve_way           (p3_reserve_way),
+      .evict_la              (p3_evict_la),
+      .evict_targets         (p3_evict_targets),
+      .evict_owner           (p3_evict_owner),
+      .evict_broadcast       (p3_evict_broadcast),
       .cache_write           (base_cache_write),
       .cache_state_row       (base_cache_state_row),
       .cache_tag_row         (base_cache_tag_row),
@@ -585,7 +505,7 @@ module dmsc_tag_check #(
       .ctx_victim_la         (base_ctx_victim_la),
       .ctx_update            (base_ctx_update),
       .ctx_around            (base_ctx_around),
-      .ctx_dirty             (ctx_dirty),
+      .ctx_dirty             (p3_ctx_dirty),
       .bypass_ok             (base_bypass_ok),
       .uses_victim           (base_uses_victim),
       .hit_event             (base_hit_event),
@@ -673,60 +593,60 @@ module dmsc_tag_check #(
       .base_ecc_directory   (base_ecc_directory),
       .base_ecc_way         (base_ecc_way),
       .base_reserve         (base_way_reserve),
-      .replay               (replay),
-      .rerun                (rerun),
-      .targets              (targets),
-      .snoop_data           (snoop_data),
-      .broadcast            (broadcast),
-      .fill                 (fill),
-      .read_data            (read_data),
-      .write_data           (write_data),
-      .rsp_valid            (rsp_valid),
-      .ack                  (ack),
-      .record_valid         (record_valid),
-      .record_way           (record_way),
-      .pending_valid        (pending_valid),
-      .evict_alloc          (evict_alloc),
-      .defer                (defer),
-      .probe_start          (probe_start),
-      .cache_write          (cache_write),
-      .cache_state_row      (cache_state_row),
-      .cache_tag_row        (cache_tag_row),
-      .cache_keep           (cache_keep),
-      .rrpv_row             (rrpv_row),
-      .dir_row_write        (dir_row_write),
-      .dir_state_row        (dir_state_row),
-      .dir_pointers_row     (dir_pointers_row),
-      .dir_tag_row          (dir_tag_row),
-      .dir_keep             (dir_keep),
-      .cmd_valid            (cmd_valid),
-      .cmd_way              (cmd_way),
-      .ctx_read             (ctx_read),
-      .ctx_victim           (ctx_victim),
-      .ctx_victim_la        (ctx_victim_la),
-      .ctx_update           (ctx_update),
-      .ctx_around           (ctx_around),
-      .bypass_ok            (bypass_ok),
+      .replay               (p3_replay),
+      .rerun                (p3_rerun),
+      .targets              (p3_targets),
+      .snoop_data           (p3_snoop_data),
+      .broadcast            (p3_broadcast),
+      .fill                 (p3_fill),
+      .read_data            (p3_read_data),
+      .write_data           (p3_write_data),
+      .rsp_valid            (p3_rsp_valid),
+      .ack                  (p3_ack),
+      .record_valid         (p3_record_valid),
+      .record_way           (p3_record_way),
+      .pending_valid        (p3_pending_valid),
+      .evict_alloc          (p3_evict_alloc),
+      .defer                (p3_defer),
+      .probe_start          (p3_probe_start),
+      .cache_write          (p3_cache_write),
+      .cache_state_row      (p3_cache_state_row),
+      .cache_tag_row        (p3_cache_tag_row),
+      .cache_keep           (p3_cache_keep),
+      .rrpv_row             (p3_rrpv_row),
+      .dir_row_write        (p3_dir_row_write),
+      .dir_state_row        (p3_dir_state_row),
+      .dir_pointers_row     (p3_dir_pointers_row),
+      .dir_tag_row          (p3_dir_tag_row),
+      .dir_keep             (p3_dir_keep),
+      .cmd_valid            (p3_cmd_valid),
+      .cmd_way              (p3_cmd_way),
+      .ctx_read             (p3_ctx_read),
+      .ctx_victim           (p3_ctx_victim),
+      .ctx_victim_la        (p3_ctx_victim_la),
+      .ctx_update           (p3_ctx_update),
+      .ctx_around           (p3_ctx_around),
+      .bypass_ok            (p3_bypass_ok),
       .uses_victim          (uses_victim),
-      .hit_event            (hit_event),
-      .miss_event           (miss_event),
-      .evict_event          (evict_event),
-      .ecc_type             (ecc_type),
-      .ecc_directory        (ecc_directory),
-      .ecc_way              (ecc_way),
-      .reserve              (way_reserve),
-      .poison               (p3_poison),
+      .hit_event            (p3_hit_event),
+      .miss_event           (p3_miss_event),
+      .evict_event          (p3_evict_event),
+      .ecc_type             (p3_ecc_type),
+      .ecc_directory        (p3_ecc_directory),
+      .ecc_way              (p3_ecc_way),
+      .reserve              (p3_reserve),
+      .poison               (p3_dec_poison),
       .owner                (p3_owner),
-      .scan_retry           (scan_retry),
-      .scan_ways            (scan_ways),
-      .scan_la              (scan_la)
+      .scan_retry           (p3_scan_retry),
+      .scan_ways            (p3_scan_ways),
+      .scan_la              (p3_scan_la)
   );
 
   // The victim search starts one way further after each directory eviction.
   always @(posedge clk) begin
     if (rst) begin
       rotate_reg <= {DWAY_W{1'b0}};
-    end else if (p3_live && evict_alloc) begin
+    end else if (p3_live && p3_evict_alloc) begin
       rotate_reg <= (rotate_reg == LAST_DIR_WAY) ? {DWAY_W{1'b0}} : rotate_reg + 1'b1;
     end
   end
@@ -734,266 +654,22 @@ module dmsc_tag_check #(
   // VICTIM TOKEN RELEASE
   assign token_release = p3_valid_reg & (p3_killed_reg | ~uses_victim);
 
-  // P3 TO P4
-  reg                           p4_kind_reg;
-  reg [          TRACKER_W-1:0] p4_tracker_reg;
-  reg [               LA_W-1:0] p4_la_reg;
-  reg                           p4_replay_reg;
-  reg                           p4_rerun_reg;
-  reg [              HOSTS-1:0] p4_targets_reg;
-  reg                           p4_snoop_data_reg;
-  reg                           p4_broadcast_reg;
-  reg                           p4_fill_reg;
-  reg                           p4_read_data_reg;
-  reg [      `DMSC_STATE_W-1:0] p4_grant_reg;
-  reg                           p4_rsp_valid_reg;
-  reg [    `DMSC_RSPO_OP_W-1:0] p4_rsp_op_reg;
-  reg                           p4_rsp_after_reg;
-  reg                           p4_write_data_reg;
-  reg                           p4_write_feed_reg;
-  reg                           p4_write_merge_reg;
-  reg                           p4_ack_reg;
-  reg                           p4_record_valid_reg;
-  reg [             DWAY_W-1:0] p4_record_way_reg;
-  reg                           p4_pending_valid_reg;
-  reg [             CWAY_W-1:0] p4_pending_way_reg;
-  reg                           p4_evict_alloc_reg;
-  reg                           p4_evict_defer_reg;
-  reg [             DWAY_W-1:0] p4_evict_way_reg;
-  reg                           p4_defer_reg;
-  reg                           p4_probe_reg;
-  reg                           p4_reserve_reg;
-  reg [             DWAY_W-1:0] p4_reserve_way_reg;
-  reg                           p4_op_evict_reg;
-  reg [               LA_W-1:0] p4_evict_la_reg;
-  reg [              HOSTS-1:0] p4_evict_targets_reg;
-  reg                           p4_evict_owner_reg;
-  reg                           p4_evict_broadcast_reg;
-  reg                           p4_cmd_valid_reg;
-  reg [             CWAY_W-1:0] p4_cmd_way_reg;
-  reg                           p4_ctx_read_reg;
-  reg                           p4_ctx_victim_reg;
-  reg [               LA_W-1:0] p4_ctx_victim_la_reg;
-  reg                           p4_ctx_update_reg;
-  reg                           p4_ctx_around_reg;
-  reg                           p4_ctx_merge_reg;
-  reg                           p4_ctx_rewrite_reg;
-  reg                           p4_ctx_dirty_reg;
-  reg                           p4_bypass_ok_reg;
-  reg                           p4_hit_event_reg;
-  reg                           p4_miss_event_reg;
-  reg                           p4_evict_event_reg;
-  reg [                    3:0] p4_ecc_type_reg;
-  reg                           p4_ecc_directory_reg;
-  reg [                    3:0] p4_ecc_way_reg;
-  reg [                    7:0] p4_syndrome_reg;
-  reg                           p4_scan_reg;
-  reg                           p4_scan_retry_reg;
-  reg [          SCAN_WAYS-1:0] p4_scan_ways_reg;
-  reg [     SCAN_WAYS*LA_W-1:0] p4_scan_la_reg;
-  reg                           p4_owner_reg;
-  reg                           p4_dec_poison_reg;
-  reg                           p4_poison_reg;
-  reg                           p4_failed_reg;
-  reg                           p4_write_cache_reg;
-  reg                           p4_write_dir_reg;
-  reg [             CSET_W-1:0] p4_cache_set_reg;
-  reg [             DSET_W-1:0] p4_dir_set_reg;
-  reg [         CACHE_WAYS-1:0] p4_cache_keep_reg;
-  reg [CACHE_WAYS*LSTATE_W-1:0] p4_cache_state_reg;
-  reg [  CACHE_WAYS*CTAG_W-1:0] p4_cache_tag_reg;
-  reg [  CACHE_WAYS*RRPV_W-1:0] p4_rrpv_reg;
-  reg [           DIR_WAYS-1:0] p4_dir_keep_reg;
-  reg [  DIR_WAYS*DSTATE_W-1:0] p4_dir_state_reg;
-  reg [ DIR_WAYS*POINTER_W-1:0] p4_dir_pointers_reg;
-  reg [    DIR_WAYS*DTAG_W-1:0] p4_dir_tag_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      p4_valid_reg <= 1'b0;
-    end else begin
-      p4_valid_reg <= p3_live;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p3_live) begin
-      p4_kind_reg            <= p3_kind_reg;
-      p4_tracker_reg         <= p3_tracker_reg;
-      p4_la_reg              <= p3_la_reg;
-      p4_replay_reg          <= replay;
-      p4_rerun_reg           <= rerun;
-      p4_targets_reg         <= targets;
-      p4_snoop_data_reg      <= snoop_data;
-      p4_broadcast_reg       <= broadcast;
-      p4_fill_reg            <= fill;
-      p4_read_data_reg       <= read_data;
-      p4_grant_reg           <= grant;
-      p4_rsp_valid_reg       <= rsp_valid;
-      p4_rsp_op_reg          <= rsp_op;
-      p4_rsp_after_reg       <= rsp_after;
-      p4_write_data_reg      <= write_data;
-      p4_write_feed_reg      <= write_feed;
-      p4_write_merge_reg     <= write_merge;
-      p4_ack_reg             <= ack;
-      p4_record_valid_reg    <= record_valid;
-      p4_record_way_reg      <= record_way;
-      p4_pending_valid_reg   <= pending_valid;
-      p4_pending_way_reg     <= pending_way;
-      p4_evict_alloc_reg     <= evict_alloc;
-      p4_evict_defer_reg     <= evict_defer;
-      p4_evict_way_reg       <= evict_way;
-      p4_defer_reg           <= defer;
-      p4_probe_reg           <= probe_start;
-      p4_reserve_reg         <= way_reserve;
-      p4_reserve_way_reg     <= reserve_way;
-      p4_op_evict_reg        <= p3_evict_reg;
-      p4_evict_la_reg        <= evict_la;
-      p4_evict_targets_reg   <= evict_targets;
-      p4_evict_owner_reg     <= evict_owner;
-      p4_evict_broadcast_reg <= evict_broadcast;
-      p4_cmd_valid_reg       <= cmd_valid;
-      p4_cmd_way_reg         <= cmd_way;
-      p4_ctx_read_reg        <= ctx_read;
-      p4_ctx_victim_reg      <= ctx_victim;
-      p4_ctx_victim_la_reg   <= ctx_victim_la;
-      p4_ctx_update_reg      <= ctx_update;
-      p4_ctx_around_reg      <= ctx_around;
-      p4_ctx_merge_reg       <= p3_merge_reg;
-      p4_ctx_rewrite_reg     <= p3_rewrite_reg;
-      p4_ctx_dirty_reg       <= ctx_dirty;
-      p4_bypass_ok_reg       <= bypass_ok;
-      p4_hit_event_reg       <= hit_event;
-      p4_miss_event_reg      <= miss_event;
-      p4_evict_event_reg     <= evict_event;
-      p4_ecc_type_reg        <= ecc_type;
-      p4_ecc_directory_reg   <= ecc_directory;
-      p4_ecc_way_reg         <= ecc_way;
-      p4_syndrome_reg        <= p3_syndrome_reg;
-      p4_scan_reg            <= p3_scan_reg;
-      p4_scan_retry_reg      <= scan_retry;
-      p4_scan_ways_reg       <= scan_ways;
-      p4_scan_la_reg         <= scan_la;
-      p4_owner_reg           <= p3_owner;
-      p4_dec_poison_reg      <= p3_poison;
-      p4_poison_reg          <= p3_poison_reg;
-      p4_failed_reg          <= p3_failed_reg;
-      p4_write_cache_reg     <= cache_write;
-      p4_write_dir_reg       <= dir_row_write;
-      p4_cache_set_reg       <= p3_cache_set;
-      p4_dir_set_reg         <= p3_dir_set;
-      p4_cache_keep_reg      <= cache_keep;
-      p4_cache_state_reg     <= cache_state_row;
-      p4_cache_tag_reg       <= cache_tag_row;
-      p4_rrpv_reg            <= rrpv_row;
-      p4_dir_keep_reg        <= dir_keep;
-      p4_dir_state_reg       <= dir_state_row;
-      p4_dir_pointers_reg    <= dir_pointers_row;
-      p4_dir_tag_reg         <= dir_tag_row;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p3_valid_reg) begin
-      p4_evict_claim_reg <= p3_evict_claim_reg;
-    end
-  end
-
-  // P4 DECISION
-  // A scan belongs to no tracker, so its result goes to the walker only.
-  assign dec_valid          = p4_valid_reg & ~p4_scan_reg;
-  assign dec_tracker        = p4_tracker_reg;
-  assign dec_kind           = p4_kind_reg;
-  assign dec_replay         = p4_replay_reg;
-  assign dec_rerun          = p4_rerun_reg;
-  assign dec_defer          = p4_defer_reg & ~p4_replay_reg;
-  assign dec_probe          = p4_probe_reg & ~p4_replay_reg;
-  assign dec_reserve        = p4_reserve_reg & ~p4_replay_reg;
-  assign dec_reserve_way    = p4_reserve_way_reg;
-  assign dec_snoop_targets  = p4_targets_reg;
-  assign dec_fill           = p4_fill_reg;
-  assign dec_read_data      = p4_read_data_reg;
-  assign dec_grant          = p4_grant_reg;
-  assign dec_rsp_valid      = p4_rsp_valid_reg;
-  assign dec_rsp_op         = p4_rsp_op_reg;
-  assign dec_rsp_after      = p4_rsp_after_reg;
-  assign dec_write_data     = p4_write_data_reg;
-  assign dec_write_feed     = p4_write_feed_reg;
-  assign dec_write_merge    = p4_write_merge_reg;
-  assign dec_ack            = p4_ack_reg;
-  assign dec_record_valid   = p4_record_valid_reg;
-  assign dec_record_way     = p4_record_way_reg;
-  assign dec_pending_valid  = p4_pending_valid_reg;
-  assign dec_pending_way    = p4_pending_way_reg;
-
-  // P4 ARRAY WRITE
-  assign write_cache        = p4_valid_reg & p4_write_cache_reg;
-  assign write_dir          = p4_valid_reg & p4_write_dir_reg;
-  assign write_cache_set    = p4_cache_set_reg;
-  assign write_dir_set      = p4_dir_set_reg;
-  assign write_cache_keep   = p4_cache_keep_reg;
-  assign write_cache_state  = p4_cache_state_reg;
-  assign write_cache_tag    = p4_cache_tag_reg;
-  assign write_rrpv         = p4_rrpv_reg;
-  assign write_dir_keep     = p4_dir_keep_reg;
-  assign write_dir_state    = p4_dir_state_reg;
-  assign write_dir_pointers = p4_dir_pointers_reg;
-  assign write_dir_tag      = p4_dir_tag_reg;
-
   // STAGE OUTPUTS
-  assign p2_valid           = p2_valid_reg;
-  assign p2_la              = p2_la_reg;
-  assign p2_kind            = p2_kind_reg;
-  assign p2_evict_claim     = p2_evict_claim_reg;
-  assign p3_valid           = p3_valid_reg;
-  assign p3_kind            = p3_kind_reg;
-  assign p3_evict_claim     = p3_evict_claim_reg;
-  assign p4_valid           = p4_valid_reg;
-  assign p4_evict_claim     = p4_evict_claim_reg;
-  assign p4_tracker         = p4_tracker_reg;
-  assign p4_la              = p4_la_reg;
-  assign p4_replay          = p4_replay_reg;
-  assign p4_targets         = p4_targets_reg;
-  assign p4_snoop_data      = p4_snoop_data_reg;
-  assign p4_broadcast       = p4_broadcast_reg;
-  assign p4_fill            = p4_fill_reg;
-  assign p4_evict_alloc     = p4_evict_alloc_reg;
-  assign p4_evict_defer     = p4_evict_defer_reg;
-  assign p4_evict_way       = p4_evict_way_reg;
-  assign p4_op_evict        = p4_op_evict_reg;
-  assign p4_evict_la        = p4_evict_la_reg;
-  assign p4_evict_targets   = p4_evict_targets_reg;
-  assign p4_evict_owner     = p4_evict_owner_reg;
-  assign p4_evict_broadcast = p4_evict_broadcast_reg;
-  assign p4_cmd_valid       = p4_cmd_valid_reg;
-  assign p4_cmd_way         = p4_cmd_way_reg;
-  assign p4_ctx_read        = p4_ctx_read_reg;
-  assign p4_ctx_victim      = p4_ctx_victim_reg;
-  assign p4_ctx_victim_la   = p4_ctx_victim_la_reg;
-  assign p4_ctx_update      = p4_ctx_update_reg;
-  assign p4_ctx_around      = p4_ctx_around_reg;
-  assign p4_ctx_merge       = p4_ctx_merge_reg;
-  assign p4_ctx_rewrite     = p4_ctx_rewrite_reg;
-  assign p4_ctx_dirty       = p4_ctx_dirty_reg;
-  assign p4_bypass_ok       = p4_bypass_ok_reg;
-  assign p4_hit_event       = p4_hit_event_reg;
-  assign p4_miss_event      = p4_miss_event_reg;
-  assign p4_evict_event     = p4_evict_event_reg;
-  assign p4_ecc_type        = p4_ecc_type_reg;
-  assign p4_ecc_directory   = p4_ecc_directory_reg;
-  assign p4_ecc_way         = p4_ecc_way_reg;
-  assign p4_syndrome        = p4_syndrome_reg;
-  assign p4_scan            = p4_scan_reg;
-  assign p4_poison          = p4_poison_reg;
-  assign p4_failed          = p4_failed_reg;
-
-  // MAINTENANCE RESULTS
-  assign dec_owner          = p4_owner_reg;
-  assign dec_poison         = p4_dec_poison_reg & ~p4_replay_reg;
-  assign m_scan_valid       = p4_valid_reg & p4_scan_reg;
-  assign m_scan_retry       = p4_scan_retry_reg;
-  assign m_scan_set         = p4_la_reg[SCAN_SET_W-1:0];
-  assign m_scan_ways        = p4_scan_ways_reg;
-  assign m_scan_la          = p4_scan_la_reg;
+  assign p2_valid = p2_valid_reg;
+  assign p2_la = p2_la_reg;
+  assign p2_kind = p2_kind_reg;
+  assign p2_evict_claim = p2_evict_claim_reg;
+  assign p3_valid = p3_valid_reg;
+  assign p3_kind = p3_kind_reg;
+  assign p3_evict_claim = p3_evict_claim_reg;
+  assign p3_tracker = p3_tracker_reg;
+  assign p3_la = p3_la_reg;
+  assign p3_op_evict = p3_evict_reg;
+  assign p3_merge = p3_merge_reg;
+  assign p3_rewrite = p3_rewrite_reg;
+  assign p3_scan = p3_scan_reg;
+  assign p3_poison = p3_poison_reg;
+  assign p3_failed = p3_failed_reg;
+  assign p3_syndrome = p3_syndrome_reg;
 
 endmodule

@@ -208,6 +208,7 @@ module dmsc_tag_pipe #(
   localparam LSTATE_W = `DMSC_LINE_STATE_W;
   localparam DSTATE_W = `DMSC_DIR_STATE_W;
   localparam RRPV_W = `DMSC_RRPV_W;
+  localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
 
   // STAGE NETS
   wire                           p1_kind;
@@ -289,6 +290,76 @@ module dmsc_tag_pipe #(
   wire                           p4_ecc_directory;
   wire [                    3:0] p4_ecc_way;
   wire [                    7:0] p4_syndrome;
+  wire                           p3_live;
+  wire [          TRACKER_W-1:0] p3_tracker;
+  wire [               LA_W-1:0] p3_la;
+  wire                           p3_op_evict;
+  wire                           p3_merge;
+  wire                           p3_rewrite;
+  wire                           p3_scan;
+  wire                           p3_poison;
+  wire                           p3_failed;
+  wire [                    7:0] p3_syndrome;
+  wire                           p3_replay;
+  wire                           p3_rerun;
+  wire [              HOSTS-1:0] p3_targets;
+  wire                           p3_snoop_data;
+  wire                           p3_broadcast;
+  wire                           p3_fill;
+  wire                           p3_read_data;
+  wire [      `DMSC_STATE_W-1:0] p3_grant;
+  wire                           p3_rsp_valid;
+  wire [    `DMSC_RSPO_OP_W-1:0] p3_rsp_op;
+  wire                           p3_rsp_after;
+  wire                           p3_write_data;
+  wire                           p3_write_feed;
+  wire                           p3_write_merge;
+  wire                           p3_ack;
+  wire                           p3_record_valid;
+  wire [             DWAY_W-1:0] p3_record_way;
+  wire                           p3_pending_valid;
+  wire [             CWAY_W-1:0] p3_pending_way;
+  wire                           p3_evict_alloc;
+  wire                           p3_evict_defer;
+  wire [             DWAY_W-1:0] p3_evict_way;
+  wire                           p3_defer;
+  wire                           p3_probe_start;
+  wire                           p3_reserve;
+  wire [             DWAY_W-1:0] p3_reserve_way;
+  wire [               LA_W-1:0] p3_evict_la;
+  wire [              HOSTS-1:0] p3_evict_targets;
+  wire                           p3_evict_owner;
+  wire                           p3_evict_broadcast;
+  wire                           p3_cache_write;
+  wire [CACHE_WAYS*LSTATE_W-1:0] p3_cache_state_row;
+  wire [  CACHE_WAYS*CTAG_W-1:0] p3_cache_tag_row;
+  wire [         CACHE_WAYS-1:0] p3_cache_keep;
+  wire [  CACHE_WAYS*RRPV_W-1:0] p3_rrpv_row;
+  wire                           p3_dir_row_write;
+  wire [  DIR_WAYS*DSTATE_W-1:0] p3_dir_state_row;
+  wire [ DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row;
+  wire [    DIR_WAYS*DTAG_W-1:0] p3_dir_tag_row;
+  wire [           DIR_WAYS-1:0] p3_dir_keep;
+  wire                           p3_cmd_valid;
+  wire [             CWAY_W-1:0] p3_cmd_way;
+  wire                           p3_ctx_read;
+  wire                           p3_ctx_victim;
+  wire [               LA_W-1:0] p3_ctx_victim_la;
+  wire                           p3_ctx_update;
+  wire                           p3_ctx_around;
+  wire                           p3_ctx_dirty;
+  wire                           p3_bypass_ok;
+  wire                           p3_hit_event;
+  wire                           p3_miss_event;
+  wire                           p3_evict_event;
+  wire [                    3:0] p3_ecc_type;
+  wire                           p3_ecc_directory;
+  wire [                    3:0] p3_ecc_way;
+  wire                           p3_owner;
+  wire                           p3_dec_poison;
+  wire                           p3_scan_retry;
+  wire [          SCAN_WAYS-1:0] p3_scan_ways;
+  wire [     SCAN_WAYS*LA_W-1:0] p3_scan_la;
 
   wire                           p5_valid;
   wire                           p5_update;
@@ -537,87 +608,246 @@ module dmsc_tag_pipe #(
       .order_tracker             (order_tracker),
       .order_join                (order_join),
       .order_predecessor         (order_predecessor),
-      .dec_valid                 (dec_valid),
-      .dec_tracker               (dec_tracker),
-      .dec_kind                  (dec_kind),
-      .dec_replay                (dec_replay),
-      .dec_rerun                 (dec_rerun),
-      .dec_snoop_targets         (dec_snoop_targets),
-      .dec_fill                  (dec_fill),
-      .dec_read_data             (dec_read_data),
-      .dec_grant                 (dec_grant),
-      .dec_rsp_valid             (dec_rsp_valid),
-      .dec_rsp_op                (dec_rsp_op),
-      .dec_rsp_after             (dec_rsp_after),
-      .dec_write_data            (dec_write_data),
-      .dec_write_feed            (dec_write_feed),
-      .dec_write_merge           (dec_write_merge),
-      .dec_ack                   (dec_ack),
-      .dec_record_valid          (dec_record_valid),
-      .dec_record_way            (dec_record_way),
-      .dec_pending_valid         (dec_pending_valid),
-      .dec_pending_way           (dec_pending_way),
-      .dec_defer                 (dec_defer),
-      .dec_probe                 (dec_probe),
-      .dec_reserve               (dec_reserve),
-      .dec_reserve_way           (dec_reserve_way),
-      .dec_owner                 (dec_owner),
-      .dec_poison                (dec_poison),
-      .m_scan_valid              (m_scan_valid),
-      .m_scan_retry              (m_scan_retry),
-      .m_scan_set                (m_scan_set),
-      .m_scan_ways               (m_scan_ways),
-      .m_scan_la                 (m_scan_la),
-      .write_cache               (write_cache),
-      .write_dir                 (write_dir),
-      .write_cache_set           (write_cache_set),
-      .write_dir_set             (write_dir_set),
-      .write_cache_keep          (write_cache_keep),
-      .write_cache_state         (write_cache_state),
-      .write_cache_tag           (write_cache_tag),
-      .write_rrpv                (write_rrpv),
-      .write_dir_keep            (write_dir_keep),
-      .write_dir_state           (write_dir_state),
-      .write_dir_pointers        (write_dir_pointers),
-      .write_dir_tag             (write_dir_tag),
-      .p4_valid                  (p4_valid),
-      .p4_evict_claim            (p4_evict_claim),
-      .p4_tracker                (p4_tracker),
-      .p4_la                     (p4_la),
-      .p4_replay                 (p4_replay),
-      .p4_targets                (p4_targets),
-      .p4_snoop_data             (p4_snoop_data),
-      .p4_broadcast              (p4_broadcast),
-      .p4_fill                   (p4_fill),
-      .p4_evict_alloc            (p4_evict_alloc),
-      .p4_evict_defer            (p4_evict_defer),
-      .p4_evict_way              (p4_evict_way),
-      .p4_op_evict               (p4_op_evict),
-      .p4_evict_la               (p4_evict_la),
-      .p4_evict_targets          (p4_evict_targets),
-      .p4_evict_owner            (p4_evict_owner),
-      .p4_evict_broadcast        (p4_evict_broadcast),
-      .p4_cmd_valid              (p4_cmd_valid),
-      .p4_cmd_way                (p4_cmd_way),
-      .p4_ctx_read               (p4_ctx_read),
-      .p4_ctx_victim             (p4_ctx_victim),
-      .p4_ctx_victim_la          (p4_ctx_victim_la),
-      .p4_ctx_update             (p4_ctx_update),
-      .p4_ctx_around             (p4_ctx_around),
-      .p4_ctx_merge              (p4_ctx_merge),
-      .p4_ctx_rewrite            (p4_ctx_rewrite),
-      .p4_ctx_dirty              (p4_ctx_dirty),
-      .p4_bypass_ok              (p4_bypass_ok),
-      .p4_hit_event              (p4_hit_event),
-      .p4_miss_event             (p4_miss_event),
-      .p4_evict_event            (p4_evict_event),
-      .p4_ecc_type               (p4_ecc_type),
-      .p4_ecc_directory          (p4_ecc_directory),
-      .p4_ecc_way                (p4_ecc_way),
-      .p4_syndrome               (p4_syndrome),
-      .p4_scan                   (p4_scan),
-      .p4_poison                 (p4_poison),
-      .p4_failed                 (p4_failed)
+      .p3_live                   (p3_live),
+      .p3_tracker                (p3_tracker),
+      .p3_la                     (p3_la),
+      .p3_op_evict               (p3_op_evict),
+      .p3_merge                  (p3_merge),
+      .p3_rewrite                (p3_rewrite),
+      .p3_scan                   (p3_scan),
+      .p3_poison                 (p3_poison),
+      .p3_failed                 (p3_failed),
+      .p3_syndrome               (p3_syndrome),
+      .p3_replay                 (p3_replay),
+      .p3_rerun                  (p3_rerun),
+      .p3_targets                (p3_targets),
+      .p3_snoop_data             (p3_snoop_data),
+      .p3_broadcast              (p3_broadcast),
+      .p3_fill                   (p3_fill),
+      .p3_read_data              (p3_read_data),
+      .p3_grant                  (p3_grant),
+      .p3_rsp_valid              (p3_rsp_valid),
+      .p3_rsp_op                 (p3_rsp_op),
+      .p3_rsp_after              (p3_rsp_after),
+      .p3_write_data             (p3_write_data),
+      .p3_write_feed             (p3_write_feed),
+      .p3_write_merge            (p3_write_merge),
+      .p3_ack                    (p3_ack),
+      .p3_record_valid           (p3_record_valid),
+      .p3_record_way             (p3_record_way),
+      .p3_pending_valid          (p3_pending_valid),
+      .p3_pending_way            (p3_pending_way),
+      .p3_evict_alloc            (p3_evict_alloc),
+      .p3_evict_defer            (p3_evict_defer),
+      .p3_evict_way              (p3_evict_way),
+      .p3_defer                  (p3_defer),
+      .p3_probe_start            (p3_probe_start),
+      .p3_reserve                (p3_reserve),
+      .p3_reserve_way            (p3_reserve_way),
+      .p3_evict_la               (p3_evict_la),
+      .p3_evict_targets          (p3_evict_targets),
+      .p3_evict_owner            (p3_evict_owner),
+      .p3_evict_broadcast        (p3_evict_broadcast),
+      .p3_cache_write            (p3_cache_write),
+      .p3_cache_state_row        (p3_cache_state_row),
+      .p3_cache_tag_row          (p3_cache_tag_row),
+      .p3_cache_keep             (p3_cache_keep),
+      .p3_rrpv_row               (p3_rrpv_row),
+      .p3_dir_row_write          (p3_dir_row_write),
+      .p3_dir_state_row          (p3_dir_state_row),
+      .p3_dir_pointers_row       (p3_dir_pointers_row),
+      .p3_dir_tag_row            (p3_dir_tag_row),
+      .p3_dir_keep               (p3_dir_keep),
+      .p3_cmd_valid              (p3_cmd_valid),
+      .p3_cmd_way                (p3_cmd_way),
+      .p3_ctx_read               (p3_ctx_read),
+      .p3_ctx_victim             (p3_ctx_victim),
+      .p3_ctx_victim_la          (p3_ctx_victim_la),
+      .p3_ctx_update             (p3_ctx_update),
+      .p3_ctx_around             (p3_ctx_around),
+      .p3_ctx_dirty              (p3_ctx_dirty),
+      .p3_bypass_ok              (p3_bypass_ok),
+      .p3_hit_event              (p3_hit_event),
+      .p3_miss_event             (p3_miss_event),
+      .p3_evict_event            (p3_evict_event),
+      .p3_ecc_type               (p3_ecc_type),
+      .p3_ecc_directory          (p3_ecc_directory),
+      .p3_ecc_way                (p3_ecc_way),
+      .p3_owner                  (p3_owner),
+      .p3_dec_poison             (p3_dec_poison),
+      .p3_scan_retry             (p3_scan_retry),
+      .p3_scan_ways              (p3_scan_ways),
+      .p3_scan_la                (p3_scan_la)
+  );
+
+  // P4 DECISION AND ARRAY WRITE
+  dmsc_tag_commit #(
+      .HOSTS     (HOSTS),
+      .POINTERS  (POINTERS),
+      .CACHE_WAYS(CACHE_WAYS),
+      .CACHE_SETS(CACHE_SETS),
+      .DIR_WAYS  (DIR_WAYS),
+      .DIR_SETS  (DIR_SETS),
+      .TRACKERS  (TRACKERS)
+  ) u_commit (
+      .clk                (clk),
+      .rst                (rst),
+      .p3_valid           (p3_valid),
+      .p3_live            (p3_live),
+      .p3_kind            (p3_kind),
+      .p3_evict_claim     (p3_evict_claim),
+      .p3_tracker         (p3_tracker),
+      .p3_la              (p3_la),
+      .p3_cache_set       (p3_cache_set),
+      .p3_dir_set         (p3_dir_set),
+      .p3_op_evict        (p3_op_evict),
+      .p3_merge           (p3_merge),
+      .p3_rewrite         (p3_rewrite),
+      .p3_scan            (p3_scan),
+      .p3_poison          (p3_poison),
+      .p3_failed          (p3_failed),
+      .p3_syndrome        (p3_syndrome),
+      .p3_replay          (p3_replay),
+      .p3_rerun           (p3_rerun),
+      .p3_targets         (p3_targets),
+      .p3_snoop_data      (p3_snoop_data),
+      .p3_broadcast       (p3_broadcast),
+      .p3_fill            (p3_fill),
+      .p3_read_data       (p3_read_data),
+      .p3_grant           (p3_grant),
+      .p3_rsp_valid       (p3_rsp_valid),
+      .p3_rsp_op          (p3_rsp_op),
+      .p3_rsp_after       (p3_rsp_after),
+      .p3_write_data      (p3_write_data),
+      .p3_write_feed      (p3_write_feed),
+      .p3_write_merge     (p3_write_merge),
+      .p3_ack             (p3_ack),
+      .p3_record_valid    (p3_record_valid),
+      .p3_record_way      (p3_record_way),
+      .p3_pending_valid   (p3_pending_valid),
+      .p3_pending_way     (p3_pending_way),
+      .p3_evict_alloc     (p3_evict_alloc),
+      .p3_evict_defer     (p3_evict_defer),
+      .p3_evict_way       (p3_evict_way),
+      .p3_defer           (p3_defer),
+      .p3_probe_start     (p3_probe_start),
+      .p3_reserve         (p3_reserve),
+      .p3_reserve_way     (p3_reserve_way),
+      .p3_evict_la        (p3_evict_la),
+      .p3_evict_targets   (p3_evict_targets),
+      .p3_evict_owner     (p3_evict_owner),
+      .p3_evict_broadcast (p3_evict_broadcast),
+      .p3_cache_write     (p3_cache_write),
+      .p3_cache_state_row (p3_cache_state_row),
+      .p3_cache_tag_row   (p3_cache_tag_row),
+      .p3_cache_keep      (p3_cache_keep),
+      .p3_rrpv_row        (p3_rrpv_row),
+      .p3_dir_row_write   (p3_dir_row_write),
+      .p3_dir_state_row   (p3_dir_state_row),
+      .p3_dir_pointers_row(p3_dir_pointers_row),
+      .p3_dir_tag_row     (p3_dir_tag_row),
+      .p3_dir_keep        (p3_dir_keep),
+      .p3_cmd_valid       (p3_cmd_valid),
+      .p3_cmd_way         (p3_cmd_way),
+      .p3_ctx_read        (p3_ctx_read),
+      .p3_ctx_victim      (p3_ctx_victim),
+      .p3_ctx_victim_la   (p3_ctx_victim_la),
+      .p3_ctx_update      (p3_ctx_update),
+      .p3_ctx_around      (p3_ctx_around),
+      .p3_ctx_dirty       (p3_ctx_dirty),
+      .p3_bypass_ok       (p3_bypass_ok),
+      .p3_hit_event       (p3_hit_event),
+      .p3_miss_event      (p3_miss_event),
+      .p3_evict_event     (p3_evict_event),
+      .p3_ecc_type        (p3_ecc_type),
+      .p3_ecc_directory   (p3_ecc_directory),
+      .p3_ecc_way         (p3_ecc_way),
+      .p3_owner           (p3_owner),
+      .p3_dec_poison      (p3_dec_poison),
+      .p3_scan_retry      (p3_scan_retry),
+      .p3_scan_ways       (p3_scan_ways),
+      .p3_scan_la         (p3_scan_la),
+      .dec_valid          (dec_valid),
+      .dec_tracker        (dec_tracker),
+      .dec_kind           (dec_kind),
+      .dec_replay         (dec_replay),
+      .dec_rerun          (dec_rerun),
+      .dec_snoop_targets  (dec_snoop_targets),
+      .dec_fill           (dec_fill),
+      .dec_read_data      (dec_read_data),
+      .dec_grant          (dec_grant),
+      .dec_rsp_valid      (dec_rsp_valid),
+      .dec_rsp_op         (dec_rsp_op),
+      .dec_rsp_after      (dec_rsp_after),
+      .dec_write_data     (dec_write_data),
+      .dec_write_feed     (dec_write_feed),
+      .dec_write_merge    (dec_write_merge),
+      .dec_ack            (dec_ack),
+      .dec_record_valid   (dec_record_valid),
+      .dec_record_way     (dec_record_way),
+      .dec_pending_valid  (dec_pending_valid),
+      .dec_pending_way    (dec_pending_way),
+      .dec_defer          (dec_defer),
+      .dec_probe          (dec_probe),
+      .dec_reserve        (dec_reserve),
+      .dec_reserve_way    (dec_reserve_way),
+      .dec_owner          (dec_owner),
+      .dec_poison         (dec_poison),
+      .m_scan_valid       (m_scan_valid),
+      .m_scan_retry       (m_scan_retry),
+      .m_scan_set         (m_scan_set),
+      .m_scan_ways        (m_scan_ways),
+      .m_scan_la          (m_scan_la),
+      .write_cache        (write_cache),
+      .write_dir          (write_dir),
+      .write_cache_set    (write_cache_set),
+      .write_dir_set      (write_dir_set),
+      .write_cache_keep   (write_cache_keep),
+      .write_cache_state  (write_cache_state),
+      .write_cache_tag    (write_cache_tag),
+      .write_rrpv         (write_rrpv),
+      .write_dir_keep     (write_dir_keep),
+      .write_dir_state    (write_dir_state),
+      .write_dir_pointers (write_dir_pointers),
+      .write_dir_tag      (write_dir_tag),
+      .p4_valid           (p4_valid),
+      .p4_evict_claim     (p4_evict_claim),
+      .p4_tracker         (p4_tracker),
+      .p4_la              (p4_la),
+      .p4_replay          (p4_replay),
+      .p4_targets         (p4_targets),
+      .p4_snoop_data      (p4_snoop_data),
+      .p4_broadcast       (p4_broadcast),
+      .p4_fill            (p4_fill),
+      .p4_evict_alloc     (p4_evict_alloc),
+      .p4_evict_defer     (p4_evict_defer),
+      .p4_evict_way       (p4_evict_way),
+      .p4_op_evict        (p4_op_evict),
+      .p4_evict_la        (p4_evict_la),
+      .p4_evict_targets   (p4_evict_targets),
+      .p4_evict_owner     (p4_evict_owner),
+      .p4_evict_broadcast (p4_evict_broadcast),
+      .p4_cmd_valid       (p4_cmd_valid),
+      .p4_cmd_way         (p4_cmd_way),
+      .p4_ctx_read        (p4_ctx_read),
+      .p4_ctx_victim      (p4_ctx_victim),
+      .p4_ctx_victim_la   (p4_ctx_victim_la),
+      .p4_ctx_update      (p4_ctx_update),
+      .p4_ctx_around      (p4_ctx_around),
+      .p4_ctx_merge       (p4_ctx_merge),
+      .p4_ctx_rewrite     (p4_ctx_rewrite),
+      .p4_ctx_dirty       (p4_ctx_dirty),
+      .p4_bypass_ok       (p4_bypass_ok),
+      .p4_hit_event       (p4_hit_event),
+      .p4_miss_event      (p4_miss_event),
+      .p4_evict_event     (p4_evict_event),
+      .p4_ecc_type        (p4_ecc_type),
+      .p4_ecc_directory   (p4_ecc_directory),
+      .p4_ecc_way         (p4_ecc_way),
+      .p4_syndrome        (p4_syndrome),
+      .p4_scan            (p4_scan),
+      .p4_poison          (p4_poison),
+      .p4_failed          (p4_failed)
   );
 
   // P4 TO P6 DATA STAGE
