@@ -136,6 +136,14 @@
 `define DMSC_APB_ADDR_W 12
 `define DMSC_APB_DATA_W 32
 
+// ERROR REPORTS
+// A slice reports on three channels in one cycle, in log order: the P6 data error, the P4
+// tag or directory error and the protocol error.
+`define DMSC_ERROR_CHANNELS 3
+`define DMSC_ERROR_DATA 0
+`define DMSC_ERROR_TAG 1
+`define DMSC_ERROR_PROTOCOL 2
+
 // HASHES
 // Slice and memory port both take (fold * count) >> 16 on different folds.
 `define DMSC_FOLD_W 16

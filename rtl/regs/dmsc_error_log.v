@@ -10,13 +10,13 @@ module dmsc_error_log #(
     input rst,
     input clear,
 
-    // SLICE ERRORS
-    input [           SLICES-1:0] slice_error_valid,
-    input [         SLICES*4-1:0] slice_error_type,
-    input [SLICES*`DMSC_LA_W-1:0] slice_error_la,
-    input [         SLICES*8-1:0] slice_error_syndrome,
-    input [        SLICES*16-1:0] slice_error_set,
-    input [         SLICES*4-1:0] slice_error_way,
+    // SLICE ERRORS, ONE REPORT PER CHANNEL
+    input [           SLICES*`DMSC_ERROR_CHANNELS-1:0] slice_error_valid,
+    input [         SLICES*`DMSC_ERROR_CHANNELS*4-1:0] slice_error_type,
+    input [SLICES*`DMSC_ERROR_CHANNELS*`DMSC_LA_W-1:0] slice_error_la,
+    input [         SLICES*`DMSC_ERROR_CHANNELS*8-1:0] slice_error_syndrome,
+    input [        SLICES*`DMSC_ERROR_CHANNELS*16-1:0] slice_error_set,
+    input [         SLICES*`DMSC_ERROR_CHANNELS*4-1:0] slice_error_way,
 
     // MEMORY PORT ERRORS
     input [           MEM_PORTS-1:0] mem_error_read,
@@ -62,8 +62,10 @@ module dmsc_error_log #(
 
   // RECORD FIELDS
   localparam RECORD_W = 4 + 4 + 4 + 16 + `DMSC_LA_W + 8;
+  localparam CHANNELS = `DMSC_ERROR_CHANNELS;
+  localparam SLICE_SOURCES = SLICES * CHANNELS;
   localparam MEM_SOURCES = 2 * MEM_PORTS;
-  localparam SLICE_INDEX_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+  localparam SLICE_INDEX_W = $clog2(SLICE_SOURCES);
   localparam MEM_INDEX_W = (MEM_SOURCES > 1) ? $clog2(MEM_SOURCES) : 1;
   localparam HOST_INDEX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam [15:0] REGISTER_SOURCE = 16'hFFFF;  // set field of a register interface error
@@ -80,13 +82,13 @@ module dmsc_error_log #(
     end
   endfunction
 
-  function [SLICES-1:0] reverse_slices;
-    input [SLICES-1:0] value;
+  function [SLICE_SOURCES-1:0] reverse_slices;
+    input [SLICE_SOURCES-1:0] value;
     integer bit_index;
     begin
-      reverse_slices = {SLICES{1'b0}};
-      for (bit_index = 0; bit_index < SLICES; bit_index = bit_index + 1) begin
-        reverse_slices[bit_index] = value[SLICES-1-bit_index];
+      reverse_slices = {SLICE_SOURCES{1'b0}};
+      for (bit_index = 0; bit_index < SLICE_SOURCES; bit_index = bit_index + 1) begin
+        reverse_slices[bit_index] = value[SLICE_SOURCES-1-bit_index];
       end
     end
   endfunction
@@ -116,22 +118,24 @@ module dmsc_error_log #(
   // ===========================================================================================
   // STAGE 1, FIRST AND LAST OF EACH SOURCE GROUP
   // ===========================================================================================
-  // Sources are ordered slices, memory ports (read then write per port), hosts, then the
-  // register interface. The lowest active source of a cycle is its first error.
+  // Sources are ordered slice channels (slice by slice, data then tag then protocol), memory
+  // ports (read then write per port), hosts, then the register interface. The lowest active
+  // source of a cycle is its first error.
 
   // SLICES
   wire [SLICE_INDEX_W-1:0] slice_low;
   wire [SLICE_INDEX_W-1:0] slice_high_reversed;
-  wire [SLICE_INDEX_W-1:0] slice_high = SLICES[SLICE_INDEX_W-1:0] - 1'b1 - slice_high_reversed;
-  wire                     slice_any;
+  wire [SLICE_INDEX_W-1:0] slice_high = SLICE_SOURCES[SLICE_INDEX_W-1:0] - 1'b1 -
+      slice_high_reversed;
+  wire slice_any;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     slice_any_reversed;
-  wire                     mem_any_reversed;
-  wire                     host_any_reversed;
+  wire slice_any_reversed;
+  wire mem_any_reversed;
+  wire host_any_reversed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   dmsc_priority_encode #(
-      .N(SLICES)
+      .N(SLICE_SOURCES)
   ) u_slice_low (
       .request(slice_error_valid),
       .index  (slice_low),
@@ -139,34 +143,30 @@ module dmsc_error_log #(
   );
 
   dmsc_priority_encode #(
-      .N(SLICES)
+      .N(SLICE_SOURCES)
   ) u_slice_high (
       .request(reverse_slices(slice_error_valid)),
       .index  (slice_high_reversed),
       .found  (slice_any_reversed)
   );
 
-  function [RECORD_W-1:0] slice_record;
-    input [SLICE_INDEX_W-1:0] source_slice;
-    input [SLICES*4-1:0] types;
-    input [SLICES*4-1:0] ways;
-    input [SLICES*16-1:0] sets;
-    input [SLICES*`DMSC_LA_W-1:0] addresses;
-    input [SLICES*8-1:0] syndromes;
-    reg [3:0] source;
-    begin
-      source = 4'd0;
-      source[SLICE_INDEX_W-1:0] = source_slice;
-      slice_record = record(
-          types[source_slice*4+:4],
-          source,
-          ways[source_slice*4+:4],
-          sets[source_slice*16+:16],
-          addresses[source_slice*`DMSC_LA_W+:`DMSC_LA_W],
-          syndromes[source_slice*8+:8]
+  // The source field of a channel's record is its slice number, fixed at elaboration.
+  wire [SLICE_SOURCES*RECORD_W-1:0] slice_records;
+
+  genvar channel;
+  generate
+    for (channel = 0; channel < SLICE_SOURCES; channel = channel + 1) begin : g_slice_record
+      localparam [3:0] SOURCE = channel / CHANNELS;
+      assign slice_records[channel*RECORD_W+:RECORD_W] = record(
+          slice_error_type[channel*4+:4],
+          SOURCE,
+          slice_error_way[channel*4+:4],
+          slice_error_set[channel*16+:16],
+          slice_error_la[channel*`DMSC_LA_W+:`DMSC_LA_W],
+          slice_error_syndrome[channel*8+:8]
       );
     end
-  endfunction
+  endgenerate
 
   // MEMORY PORTS
   reg [MEM_SOURCES-1:0] mem_sources;
@@ -261,15 +261,15 @@ module dmsc_error_log #(
     end
   endfunction
 
-  // CLASSES PER SLICE
-  reg [SLICES-1:0] slice_corrected;
-  reg [SLICES-1:0] slice_fatal;
-  reg [SLICES-1:0] slice_uncorrectable;
-  reg [SLICES-1:0] slice_protocol;
+  // CLASSES PER SLICE CHANNEL
+  reg [SLICE_SOURCES-1:0] slice_corrected;
+  reg [SLICE_SOURCES-1:0] slice_fatal;
+  reg [SLICE_SOURCES-1:0] slice_uncorrectable;
+  reg [SLICE_SOURCES-1:0] slice_protocol;
   integer slice;
 
   always @* begin
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+    for (slice = 0; slice < SLICE_SOURCES; slice = slice + 1) begin
       slice_corrected[slice] = slice_error_valid[slice] &
           (slice_error_type[slice*4+:4] != 4'd0) &
           (slice_error_type[slice*4+:4] <= TYPE_DATA_CORRECTED);
@@ -292,9 +292,9 @@ module dmsc_error_log #(
   reg mem_any_reg;
   reg host_any_reg;
   reg register_error_reg;
-  reg [SLICES-1:0] corrected_reg;
-  reg [SLICES-1:0] severe_reg;  // fatal or uncorrectable
-  reg [SLICES-1:0] slice_other_reg;
+  reg [SLICE_SOURCES-1:0] corrected_reg;
+  reg [SLICE_SOURCES-1:0] severe_reg;  // fatal or uncorrectable
+  reg [SLICE_SOURCES-1:0] slice_other_reg;
   reg [MEM_SOURCES-1:0] mem_sources_reg;
   reg [HOSTS-1:0] host_sources_reg;
   reg fatal_reg;
@@ -308,9 +308,9 @@ module dmsc_error_log #(
       mem_any_reg        <= 1'b0;
       host_any_reg       <= 1'b0;
       register_error_reg <= 1'b0;
-      corrected_reg      <= {SLICES{1'b0}};
-      severe_reg         <= {SLICES{1'b0}};
-      slice_other_reg    <= {SLICES{1'b0}};
+      corrected_reg      <= {SLICE_SOURCES{1'b0}};
+      severe_reg         <= {SLICE_SOURCES{1'b0}};
+      slice_other_reg    <= {SLICE_SOURCES{1'b0}};
       mem_sources_reg    <= {MEM_SOURCES{1'b0}};
       host_sources_reg   <= {HOSTS{1'b0}};
       fatal_reg          <= 1'b0;
@@ -335,22 +335,8 @@ module dmsc_error_log #(
   end
 
   always @(posedge clk) begin
-    slice_first_reg <= slice_record(
-        slice_low,
-        slice_error_type,
-        slice_error_way,
-        slice_error_set,
-        slice_error_la,
-        slice_error_syndrome
-    );
-    slice_last_reg <= slice_record(
-        slice_high,
-        slice_error_type,
-        slice_error_way,
-        slice_error_set,
-        slice_error_la,
-        slice_error_syndrome
-    );
+    slice_first_reg <= slice_records[slice_low*RECORD_W+:RECORD_W];
+    slice_last_reg <= slice_records[slice_high*RECORD_W+:RECORD_W];
     mem_first_reg <= mem_record(mem_low, mem_error_la);
     mem_last_reg <= mem_record(mem_high, mem_error_la);
     host_first_reg <= host_record(host_low, host_error_la, host_error_cause);
@@ -412,15 +398,15 @@ module dmsc_error_log #(
   assign overflow = overflow_reg;
 
   // STAGE 2 COUNT SUMS
-  localparam SLICE_COUNT_W = $clog2(SLICES + 1);
-  localparam OTHER_COUNT_W = $clog2(SLICES + MEM_SOURCES + HOSTS + 2);
+  localparam SLICE_COUNT_W = $clog2(SLICE_SOURCES + 1);
+  localparam OTHER_COUNT_W = $clog2(SLICE_SOURCES + MEM_SOURCES + HOSTS + 2);
 
   wire [SLICE_COUNT_W-1:0] corrected_sum;
   wire [SLICE_COUNT_W-1:0] severe_sum;
   wire [OTHER_COUNT_W-1:0] other_sum;
 
   dmsc_sum_tree #(
-      .COUNT  (SLICES),
+      .COUNT  (SLICE_SOURCES),
       .INPUT_W(1),
       .SUM_W  (SLICE_COUNT_W)
   ) u_corrected_sum (
@@ -429,7 +415,7 @@ module dmsc_error_log #(
   );
 
   dmsc_sum_tree #(
-      .COUNT  (SLICES),
+      .COUNT  (SLICE_SOURCES),
       .INPUT_W(1),
       .SUM_W  (SLICE_COUNT_W)
   ) u_severe_sum (
@@ -438,7 +424,7 @@ module dmsc_error_log #(
   );
 
   dmsc_sum_tree #(
-      .COUNT  (SLICES + MEM_SOURCES + HOSTS + 1),
+      .COUNT  (SLICE_SOURCES + MEM_SOURCES + HOSTS + 1),
       .INPUT_W(1),
       .SUM_W  (OTHER_COUNT_W)
   ) u_other_sum (

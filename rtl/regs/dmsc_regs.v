@@ -60,13 +60,13 @@ module dmsc_regs #(
     input [                                      SLICES-1:0] event_evict,
     input [                                      SLICES-1:0] event_poison_read,
 
-    // SLICE ERRORS
-    input [           SLICES-1:0] error_valid,
-    input [         SLICES*4-1:0] error_type,
-    input [SLICES*`DMSC_LA_W-1:0] error_la,
-    input [         SLICES*8-1:0] error_syndrome,
-    input [        SLICES*16-1:0] error_set,
-    input [         SLICES*4-1:0] error_way,
+    // SLICE ERRORS, ONE REPORT PER CHANNEL
+    input [           SLICES*`DMSC_ERROR_CHANNELS-1:0] error_valid,
+    input [         SLICES*`DMSC_ERROR_CHANNELS*4-1:0] error_type,
+    input [SLICES*`DMSC_ERROR_CHANNELS*`DMSC_LA_W-1:0] error_la,
+    input [         SLICES*`DMSC_ERROR_CHANNELS*8-1:0] error_syndrome,
+    input [        SLICES*`DMSC_ERROR_CHANNELS*16-1:0] error_set,
+    input [         SLICES*`DMSC_ERROR_CHANNELS*4-1:0] error_way,
 
     // MEMORY PORT ERRORS
     input [           MEM_PORTS-1:0] mem_error_read,

@@ -137,13 +137,13 @@ module dmsc_slice #(
     output                                       event_evict,
     output                                       event_poison_read,
 
-    // ERRORS
-    output        error_valid,
-    output [ 3:0] error_type,
-    output [41:0] error_la,
-    output [ 7:0] error_syndrome,
-    output [15:0] error_set,
-    output [ 3:0] error_way
+    // ERRORS, ONE REPORT PER CHANNEL
+    output [   `DMSC_ERROR_CHANNELS-1:0] error_valid,
+    output [ `DMSC_ERROR_CHANNELS*4-1:0] error_type,
+    output [`DMSC_ERROR_CHANNELS*42-1:0] error_la,
+    output [ `DMSC_ERROR_CHANNELS*8-1:0] error_syndrome,
+    output [`DMSC_ERROR_CHANNELS*16-1:0] error_set,
+    output [ `DMSC_ERROR_CHANNELS*4-1:0] error_way
 );
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
@@ -378,13 +378,13 @@ module dmsc_slice #(
   wire [         TRACKERS*CWAY_W-1:0] tracker_way;
   wire [         TRACKERS*CSET_W-1:0] tracker_set;
 
-  // ERRORS
-  wire                                pipe_error_valid;
-  wire [                         3:0] pipe_error_type;
-  wire [                        41:0] pipe_error_la;
-  wire [                         7:0] pipe_error_syndrome;
-  wire [                        15:0] pipe_error_set;
-  wire [                         3:0] pipe_error_way;
+  // ERRORS, DATA AND TAG CHANNELS
+  wire [                         1:0] pipe_error_valid;
+  wire [                         7:0] pipe_error_type;
+  wire [                        83:0] pipe_error_la;
+  wire [                        15:0] pipe_error_syndrome;
+  wire [                        31:0] pipe_error_set;
+  wire [                         7:0] pipe_error_way;
   wire                                protocol_error;
   wire [                    LA_W-1:0] protocol_error_la;
 
@@ -991,14 +991,15 @@ module dmsc_slice #(
   );
 
   // ERROR REPORT
-  // Pipeline errors go ahead of protocol errors. Memory errors are logged from the memory
-  // ports, which hold their line addresses.
-  assign error_valid = pipe_error_valid | protocol_error;
-  assign error_type = pipe_error_valid ? pipe_error_type : ERROR_PROTOCOL;
-  assign error_la = pipe_error_valid ? pipe_error_la : protocol_error_la;
-  assign error_syndrome = pipe_error_valid ? pipe_error_syndrome : 8'd0;
-  assign error_set = pipe_error_valid ? pipe_error_set : 16'd0;
-  assign error_way = pipe_error_valid ? pipe_error_way : 4'd0;
+  // The pipeline's data and tag channels and the protocol channel report side by side, so
+  // no error waits for another. Memory errors are logged from the memory ports, which hold
+  // their line addresses.
+  assign error_valid = {protocol_error, pipe_error_valid};
+  assign error_type = {ERROR_PROTOCOL, pipe_error_type};
+  assign error_la = {protocol_error_la, pipe_error_la};
+  assign error_syndrome = {8'd0, pipe_error_syndrome};
+  assign error_set = {16'd0, pipe_error_set};
+  assign error_way = {4'd0, pipe_error_way};
 
   // A read whose owner was removed before sending its data leaves with every word poisoned.
   assign m_dat_poison = send_poison | {WORDS{tracker_poison[m_dat_tracker[TRACKER_W-1:0]]}};

@@ -131,12 +131,18 @@ module dmsc_tag_data #(
     output        event_hit,
     output        event_miss,
     output        event_evict,
-    output        error_valid,
-    output [ 3:0] error_type,
-    output [41:0] error_la,
-    output [ 7:0] error_syndrome,
-    output [15:0] error_set,
-    output [ 3:0] error_way
+    output        data_error_valid,
+    output [ 3:0] data_error_type,
+    output [41:0] data_error_la,
+    output [ 7:0] data_error_syndrome,
+    output [15:0] data_error_set,
+    output [ 3:0] data_error_way,
+    output        tag_error_valid,
+    output [ 3:0] tag_error_type,
+    output [41:0] tag_error_la,
+    output [ 7:0] tag_error_syndrome,
+    output [15:0] tag_error_set,
+    output [ 3:0] tag_error_way
 );
 
   // WIDTHS
@@ -412,32 +418,31 @@ module dmsc_tag_data #(
   assign event_miss = p4_valid & p4_miss_event;
   assign event_evict = p4_valid & p4_evict_event;
 
-  // ERRORS
-  // P6 data errors are reported ahead of P4 tag errors, which are rarer. A rewrite reports
-  // nothing, because the read before it has logged the errors that it writes back.
+  // DATA ERROR CHANNEL
+  // A rewrite reports nothing, because the read before it has logged the errors that it
+  // writes back.
   wire data_read_used = p6_valid_reg & s_rd_valid &
       (p6_read_reg | p6_victim_reg | (p6_update_reg & p6_merge_reg));
   wire data_double = data_read_used & (|s_rd_double);
   wire data_single = data_read_used & (|s_rd_single);
-  wire tag_error = p4_valid & (p4_ecc_type != 4'd0);
-  wire [LA_W-1:0] data_la = p6_victim_reg ? p6_victim_la_reg : p6_la_reg;
   wire data_dirty = p6_dirty_reg | p6_victim_reg | p6_update_reg;
 
-  assign error_valid = data_double | data_single | tag_error;
-  assign error_type = data_double ? (data_dirty ? ERROR_DATA_DIRTY : ERROR_DATA_CLEAN) :
-      data_single ? ERROR_DATA_CORRECTED : p4_ecc_type;
-  assign error_la = (data_double | data_single) ? data_la : p4_la;
-  assign error_syndrome = (data_double | data_single) ? s_rd_syndrome : p4_syndrome;
-  // A directory error names the entry by its directory set.
-  assign error_set = (data_double | data_single) ? set_field(
-      p6_la_reg[CSET_W-1:0]
-  ) : p4_ecc_directory ? dir_set_field(
-      p4_dir_set
-  ) : set_field(
-      p4_cache_set
-  );
-  assign error_way = (data_double | data_single) ? way_field(p6_way_reg) : p4_ecc_way;
+  assign data_error_valid = data_double | data_single;
+  assign data_error_type = data_double ? (data_dirty ? ERROR_DATA_DIRTY : ERROR_DATA_CLEAN) :
+      ERROR_DATA_CORRECTED;
+  assign data_error_la = p6_victim_reg ? p6_victim_la_reg : p6_la_reg;
+  assign data_error_syndrome = s_rd_syndrome;
+  assign data_error_set = set_field(p6_la_reg[CSET_W-1:0]);
+  assign data_error_way = way_field(p6_way_reg);
 
+  // TAG AND DIRECTORY ERROR CHANNEL
+  // A directory error names the entry by its directory set.
+  assign tag_error_valid = p4_valid & (p4_ecc_type != 4'd0);
+  assign tag_error_type = p4_ecc_type;
+  assign tag_error_la = p4_la;
+  assign tag_error_syndrome = p4_syndrome;
+  assign tag_error_set = p4_ecc_directory ? dir_set_field(p4_dir_set) : set_field(p4_cache_set);
+  assign tag_error_way = p4_ecc_way;
 
   assign p5_valid = p5_valid_reg;
   assign p5_update = p5_update_reg;

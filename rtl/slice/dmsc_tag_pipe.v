@@ -185,12 +185,13 @@ module dmsc_tag_pipe #(
     output        event_hit,
     output        event_miss,
     output        event_evict,
-    output        error_valid,
-    output [ 3:0] error_type,
-    output [41:0] error_la,
-    output [ 7:0] error_syndrome,
-    output [15:0] error_set,
-    output [ 3:0] error_way
+    // Channel 0 is the P6 data error and channel 1 the P4 tag or directory error.
+    output [ 1:0] error_valid,
+    output [ 7:0] error_type,
+    output [83:0] error_la,
+    output [15:0] error_syndrome,
+    output [31:0] error_set,
+    output [ 7:0] error_way
 );
 
   // WIDTHS
@@ -962,12 +963,18 @@ module dmsc_tag_pipe #(
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_evict          (event_evict),
-      .error_valid          (error_valid),
-      .error_type           (error_type),
-      .error_la             (error_la),
-      .error_syndrome       (error_syndrome),
-      .error_set            (error_set),
-      .error_way            (error_way)
+      .data_error_valid     (error_valid[0]),
+      .data_error_type      (error_type[3:0]),
+      .data_error_la        (error_la[41:0]),
+      .data_error_syndrome  (error_syndrome[7:0]),
+      .data_error_set       (error_set[15:0]),
+      .data_error_way       (error_way[3:0]),
+      .tag_error_valid      (error_valid[1]),
+      .tag_error_type       (error_type[7:4]),
+      .tag_error_la         (error_la[83:42]),
+      .tag_error_syndrome   (error_syndrome[15:8]),
+      .tag_error_set        (error_set[31:16]),
+      .tag_error_way        (error_way[7:4])
   );
 
 endmodule

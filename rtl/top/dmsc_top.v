@@ -117,6 +117,8 @@ module dmsc_top #(
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam EVENT_COUNT_W = HOST_W + 1;
+  localparam CHANNELS = `DMSC_ERROR_CHANNELS;  // error reports per slice
+  localparam SLICE_ERRORS = SLICES * CHANNELS;
 
   // SLICE STATUS AND CONFIGURATION
   wire [                     SLICES-1:0] slice_init_done;
@@ -264,12 +266,12 @@ module dmsc_top #(
   wire [       SLICES*EVENT_COUNT_W-1:0] event_back_invalidate;
   wire [                     SLICES-1:0] event_evict;
   wire [                     SLICES-1:0] event_poison_read;
-  wire [                     SLICES-1:0] slice_error_valid;
-  wire [                   SLICES*4-1:0] slice_error_type;
-  wire [          SLICES*`DMSC_LA_W-1:0] slice_error_la;
-  wire [                   SLICES*8-1:0] slice_error_syndrome;
-  wire [                  SLICES*16-1:0] slice_error_set;
-  wire [                   SLICES*4-1:0] slice_error_way;
+  wire [               SLICE_ERRORS-1:0] slice_error_valid;
+  wire [             SLICE_ERRORS*4-1:0] slice_error_type;
+  wire [    SLICE_ERRORS*`DMSC_LA_W-1:0] slice_error_la;
+  wire [             SLICE_ERRORS*8-1:0] slice_error_syndrome;
+  wire [            SLICE_ERRORS*16-1:0] slice_error_set;
+  wire [             SLICE_ERRORS*4-1:0] slice_error_way;
   wire [                      HOSTS-1:0] host_error_valid;
   wire [                    HOSTS*4-1:0] host_error_cause;
   wire [           HOSTS*`DMSC_LA_W-1:0] host_error_la;
@@ -643,12 +645,12 @@ module dmsc_top #(
           .event_back_invalidate(event_back_invalidate[slice*EVENT_COUNT_W+:EVENT_COUNT_W]),
           .event_evict          (event_evict[slice]),
           .event_poison_read    (event_poison_read[slice]),
-          .error_valid          (slice_error_valid[slice]),
-          .error_type           (slice_error_type[slice*4+:4]),
-          .error_la             (slice_error_la[slice*`DMSC_LA_W+:`DMSC_LA_W]),
-          .error_syndrome       (slice_error_syndrome[slice*8+:8]),
-          .error_set            (slice_error_set[slice*16+:16]),
-          .error_way            (slice_error_way[slice*4+:4])
+          .error_valid          (slice_error_valid[slice*CHANNELS+:CHANNELS]),
+          .error_type           (slice_error_type[slice*CHANNELS*4+:CHANNELS*4]),
+          .error_la             (slice_error_la[slice*CHANNELS*42+:CHANNELS*42]),
+          .error_syndrome       (slice_error_syndrome[slice*CHANNELS*8+:CHANNELS*8]),
+          .error_set            (slice_error_set[slice*CHANNELS*16+:CHANNELS*16]),
+          .error_way            (slice_error_way[slice*CHANNELS*4+:CHANNELS*4])
       );
 
       // Each slice fills in its own index as the slice field of the home ID.

@@ -60,12 +60,15 @@ module tb_regs #(
   logic [     SLICES*CW-1:0] event_back_invalidate;
   logic [        SLICES-1:0] event_evict;
   logic [        SLICES-1:0] event_poison_read;
-  logic [        SLICES-1:0] error_valid;
-  logic [      SLICES*4-1:0] error_type;
-  logic [   SLICES*LA_W-1:0] error_la;
-  logic [      SLICES*8-1:0] error_syndrome;
-  logic [     SLICES*16-1:0] error_set;
-  logic [      SLICES*4-1:0] error_way;
+  // Every slice reports on three channels: data, tag or directory, and protocol.
+  localparam CHANNELS = 3;
+  localparam SOURCES = SLICES * CHANNELS;
+  logic [           SOURCES-1:0] error_valid;
+  logic [         SOURCES*4-1:0] error_type;
+  logic [      SOURCES*LA_W-1:0] error_la;
+  logic [         SOURCES*8-1:0] error_syndrome;
+  logic [        SOURCES*16-1:0] error_set;
+  logic [         SOURCES*4-1:0] error_way;
   logic [     MEM_PORTS-1:0] mem_error_read;
   logic [     MEM_PORTS-1:0] mem_error_write;
   logic [MEM_PORTS*LA_W-1:0] mem_error_la;
@@ -355,6 +358,14 @@ module tb_regs #(
     return {10'(random_word()), random_word()};
   endfunction
 
+  // Slice reports of the next cycle in place of random ones.
+  typedef struct {
+    int slice;
+    int channel;
+    logic [3:0] kind;
+  } directed_source_t;
+  directed_source_t directed_sources[$];
+
   // Drives the error and event inputs of one cycle and records them in slice order.
   task automatic drive_sources();
     driven.records.delete();
@@ -364,34 +375,50 @@ module tb_regs #(
     driven.severe = 0;
     driven.causes = '0;
     for (int slice = 0; slice < SLICES; slice++) begin
-      logic [3:0] kind;
-      error_valid[slice] = random_chance(error_percent);
-      kind = random_chance(90) ? 4'(1 + random_below(10)) : 4'(random_word());
-      error_type[slice*4+:4] = kind;
-      error_la[slice*LA_W+:LA_W] = random_la();
-      error_syndrome[slice*8+:8] = 8'(random_word());
-      error_set[slice*16+:16] = 16'(random_word());
-      error_way[slice*4+:4] = 4'(random_word());
-      // Every slice report is logged as it is. Memory errors come from the memory ports, so a
-      // slice report of type 8 or 9 counts as other and raises no memory cause.
-      if (error_valid[slice]) begin
-        driven.records.push_back(
-            '{{error_set[slice*16+:16], 4'd0, error_way[slice*4+:4], 4'(slice), kind},
-            error_la[slice*LA_W+:LA_W], error_syndrome[slice*8+:8]});
-        if (kind >= 1 && kind <= 3) begin
-          driven.corrected++;
-          driven.causes[0] = 1;
-        end else if (kind >= 4 && kind <= 7) begin
-          driven.uncorrected++;
-          driven.severe++;
-          if (kind == 4) driven.causes[2] = 1;
-          else driven.causes[1] = 1;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        int source;
+        logic [3:0] kind;
+        source = slice * CHANNELS + channel;
+        kind = random_chance(90) ? 4'(1 + random_below(10)) : 4'(random_word());
+        if (directed_sources.size() > 0) begin
+          error_valid[source] = 1'b0;
+          foreach (directed_sources[index]) begin
+            if (directed_sources[index].slice == slice && directed_sources[index].channel == channel)
+            begin
+              error_valid[source] = 1'b1;
+              kind = directed_sources[index].kind;
+            end
+          end
         end else begin
-          driven.other++;
-          if (kind == 10) driven.causes[4] = 1;
+          error_valid[source] = random_chance(error_percent);
+        end
+        error_type[source*4+:4] = kind;
+        error_la[source*LA_W+:LA_W] = random_la();
+        error_syndrome[source*8+:8] = 8'(random_word());
+        error_set[source*16+:16] = 16'(random_word());
+        error_way[source*4+:4] = 4'(random_word());
+        // Every slice report is logged as it is. Memory errors come from the memory ports, so
+        // a slice report of type 8 or 9 counts as other and raises no memory cause.
+        if (error_valid[source]) begin
+          driven.records.push_back(
+              '{{error_set[source*16+:16], 4'd0, error_way[source*4+:4], 4'(slice), kind},
+              error_la[source*LA_W+:LA_W], error_syndrome[source*8+:8]});
+          if (kind >= 1 && kind <= 3) begin
+            driven.corrected++;
+            driven.causes[0] = 1;
+          end else if (kind >= 4 && kind <= 7) begin
+            driven.uncorrected++;
+            driven.severe++;
+            if (kind == 4) driven.causes[2] = 1;
+            else driven.causes[1] = 1;
+          end else begin
+            driven.other++;
+            if (kind == 10) driven.causes[4] = 1;
+          end
         end
       end
     end
+    directed_sources.delete();
     for (int port = 0; port < MEM_PORTS; port++) begin
       mem_error_read[port] = random_chance(error_percent / 2);
       mem_error_write[port] = random_chance(error_percent / 2);
@@ -490,6 +517,7 @@ module tb_regs #(
   bit expected_mapped;
   int reads_checked;
   int writes_done;
+  int forced_read = -1;  // address of a read to start next, or -1
 
   function automatic logic [11:0] random_address();
     int choice = random_below(100);
@@ -503,6 +531,14 @@ module tb_regs #(
     if (apb_phase == 1) begin
       penable   = 1'b1;
       apb_phase = 2;
+    end else if (forced_read >= 0) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = 12'(forced_read);
+      pstrb = 4'h0;
+      apb_phase = 1;
+      forced_read = -1;
     end else if ((apb_phase == 2 || apb_phase == 0) && random_chance(access_percent)) begin
       psel = 1'b1;
       penable = 1'b0;
@@ -693,6 +729,66 @@ module tb_regs #(
     model_reset();
   endtask
 
+  record_t first_expected;
+  record_t last_expected;
+
+  // Reads one register through the checked APB master and returns the value.
+  task automatic read_register(logic [11:0] address, output logic [31:0] value);
+    forced_read = int'(address);
+    step(0);
+    step(0);
+    value = prdata;
+  endtask
+
+  task automatic check_register(logic [11:0] address, logic [31:0] expected);
+    logic [31:0] value;
+    read_register(address, value);
+    if (value !== expected) begin
+      $fatal(1, "tb_regs: directed read %h at %h, expected %h", value, address, expected);
+    end
+  endtask
+
+  // ERRORS OF SEVERAL CHANNELS IN ONE CYCLE
+  // Slice 0 reports a corrected data word, a dropped tag and a protocol error in one cycle,
+  // and the last slice an uncorrectable dirty word in the same cycle. Slice 0 then reports a
+  // clean data error and a lost tag state together. Every one is counted, the records are
+  // the first and the last in slice and channel order, and overflow is set.
+  task automatic directed_channels();
+    int severe;
+    reset_dut(2);
+    error_percent = 0;
+    event_percent = 0;
+    repeat (3) step(0);
+    directed_sources.push_back('{0, 0, 4'd3});
+    directed_sources.push_back('{0, 1, 4'd4});
+    directed_sources.push_back('{0, 2, 4'd10});
+    if (SLICES > 1) directed_sources.push_back('{SLICES - 1, 0, 4'd7});
+    step(0);
+    first_expected = driven.records[0];
+    directed_sources.push_back('{0, 0, 4'd6});
+    directed_sources.push_back('{0, 1, 4'd5});
+    step(0);
+    last_expected = driven.records[1];
+    repeat (4) step(0);
+    severe = (SLICES > 1) ? 4 : 3;
+    check_register(12'h080, 32'd1);
+    check_register(12'h084, 32'(severe));
+    check_register(12'h088, 32'd1);
+    check_register(12'h060, first_expected.info);
+    check_register(12'h064, first_expected.la[31:0]);
+    check_register(12'h06C, {24'd0, first_expected.syndrome});
+    check_register(12'h070, last_expected.info);
+    check_register(12'h074, last_expected.la[31:0]);
+    check_register(12'h07C, {24'd0, last_expected.syndrome});
+    if (first_expected.info[3:0] != 4'd3 || last_expected.info[3:0] != 4'd5)
+      $fatal(1, "tb_regs: directed records out of order");
+    // corrected, uncorrectable, fatal, protocol and overflow
+    check_register(12'h050, 32'h57);
+    $display("tb_regs: errors of several channels in one cycle counted and recorded");
+    error_percent = 5;
+    event_percent = 50;
+  endtask
+
   initial begin
     random_seed();
     cycle = 0;
@@ -731,6 +827,7 @@ module tb_regs #(
     cycle++;
     step(100);
     if (prdata != 32'h444D5343) $fatal(1, "tb_regs: ID read after reset");
+    directed_channels();
 
     while (cycle < CYCLES) begin
       if (cycle % 1000 == 0) begin

@@ -147,12 +147,14 @@
   wire [EVENT_W-1:0] event_back_invalidate;
   wire event_evict;
   wire event_poison_read;
-  wire error_valid;
-  wire [3:0] error_type;
-  wire [41:0] error_la;
-  wire [7:0] error_syndrome;
-  wire [15:0] error_set;
-  wire [3:0] error_way;
+  // Error channels: 0 data, 1 tag or directory, 2 protocol.
+  localparam ERROR_CHANNELS = 3;
+  wire [ERROR_CHANNELS-1:0] error_valid;
+  wire [ERROR_CHANNELS*4-1:0] error_type;
+  wire [ERROR_CHANNELS*42-1:0] error_la;
+  wire [ERROR_CHANNELS*8-1:0] error_syndrome;
+  wire [ERROR_CHANNELS*16-1:0] error_set;
+  wire [ERROR_CHANNELS*4-1:0] error_way;
 
   dmsc_slice #(
       .SLICE_INDEX(0)

@@ -38,10 +38,60 @@ module tb;
   localparam STATE_CHECK_W = dmsc_secded_check_width(2);
   logic [3:0] expected_errors[$];
   int expected_syndromes[$];  // -1 where the record's syndrome is not checked
+  int expected_ways[$];  // -1 where the record's way is not checked
 
   task automatic expect_error(logic [3:0] record_type, int syndrome);
     expected_errors.push_back(record_type);
     expected_syndromes.push_back(syndrome);
+    expected_ways.push_back(-1);
+  endtask
+
+  int count_reports[16];  // reports per record type
+  int count_shared_cycles = 0;  // cycles with reports on two or more channels
+  int count_data_tag_cycles = 0;
+  int count_protocol_pipe_cycles = 0;
+  int bogus_acks = 0;  // CompAcks still to send to a tracker that waits for none
+  int bogus_acks_sent = 0;
+  int bogus_reports = 0;
+
+  // Matches a report against the first expected record of its type and syndrome.
+  task automatic take_error_report(int channel);
+    logic [3:0] report_type;
+    logic [41:0] report_la;
+    logic [7:0] report_syndrome;
+    logic [3:0] report_way;
+    report_type = error_type[channel*4+:4];
+    report_la = error_la[channel*42+:42];
+    report_syndrome = error_syndrome[channel*8+:8];
+    report_way = error_way[channel*4+:4];
+    count_reports[report_type]++;
+    if (channel != 2 && report_type == 4'd10) fail("protocol error on a pipeline channel");
+    if (channel == 2 && report_type != 4'd10) fail("pipeline error on the protocol channel");
+    if (report_type == 4'd10) begin
+      bogus_reports++;
+      if (bogus_reports > bogus_acks_sent) begin
+        fail($sformatf("protocol error la %h (ack %0d h%0d t%0d, snprsp %0d h%0d t%0d d%0d)",
+                       report_la, s_ack_valid, s_ack_host, s_ack_tracker, s_snprsp_valid,
+                       s_snprsp_host, s_snprsp_tracker, s_snprsp_data));
+      end
+      return;
+    end
+    for (int index = 0; index < expected_errors.size(); index++) begin
+      if (expected_errors[index] == report_type &&
+          (expected_syndromes[index] < 0 || int'(report_syndrome) == expected_syndromes[index]) &&
+          (expected_ways[index] < 0 || int'(report_way) == expected_ways[index])) begin
+        $display("error report channel %0d type %0d la %h set %0d way %0d syndrome %h, as expected",
+                 channel, report_type, report_la, error_set[channel*16+:16], report_way,
+                 report_syndrome);
+        expected_errors.delete(index);
+        expected_syndromes.delete(index);
+        expected_ways.delete(index);
+        return;
+      end
+    end
+    fail($sformatf("error report channel %0d type %0d la %h set %0d way %0d syndrome %h",
+                   channel, report_type, report_la, error_set[channel*16+:16], report_way,
+                   report_syndrome));
   endtask
 
   // Syndrome of a flip in data bit i of a code with check_w check bits: column i of the Hsiao
@@ -169,17 +219,23 @@ module tb;
     return -1;
   endfunction
 
-  // Flips one or two bits of word 0 of a cached line (data bits 0 to 63); returns 0 when the
-  // line is not cached.
+  // Flips one or two bits of a stored word of a cached line (data bits 0 to 63); returns 0
+  // when the line is not cached. A stored word is 65 code bits and 8 check bits.
   localparam DATA_BANKS = (CACHE_SETS >= 8) ? 8 : CACHE_SETS;
   localparam DATA_BANK_W = $clog2(DATA_BANKS);
+  localparam STORE_WORD_W = 73;
+  localparam [7:0] BOGUS_TRACKER = 8'hFF;  // above every tracker count, so never awaited
   function automatic bit flip_data(int line, int first_bit, int second_bit);
+    return flip_data_word(line, 0, first_bit, second_bit);
+  endfunction
+
+  function automatic bit flip_data_word(int line, int word, int first_bit, int second_bit);
     logic [41:0] la;
     int way;
     int set;
     int bank;
     int address;
-    logic [63:0] flip;
+    logic [8*STORE_WORD_W-1:0] flip;
     la  = la_of(line);
     way = cache_way_of(line);
     if (way < 0) return 0;
@@ -187,18 +243,18 @@ module tb;
     bank = set % DATA_BANKS;
     address = ((set >> DATA_BANK_W) * CACHE_WAYS) + way;
     flip = '0;
-    flip[first_bit] = 1'b1;
-    if (second_bit >= 0) flip[second_bit] = 1'b1;
+    flip[word*STORE_WORD_W+first_bit] = 1'b1;
+    if (second_bit >= 0) flip[word*STORE_WORD_W+second_bit] = 1'b1;
     case (bank)
-      0: dut.u_data_array.g_bank[0].u_ram.g_flop.memory[address][63:0] ^= flip;
-      1: dut.u_data_array.g_bank[DATA_BANKS>1?1 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
-      2: dut.u_data_array.g_bank[DATA_BANKS>2?2 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
-      3: dut.u_data_array.g_bank[DATA_BANKS>3?3 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
-      4: dut.u_data_array.g_bank[DATA_BANKS>4?4 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
-      5: dut.u_data_array.g_bank[DATA_BANKS>5?5 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
-      6: dut.u_data_array.g_bank[DATA_BANKS>6?6 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
+      0: dut.u_data_array.g_bank[0].u_ram.g_flop.memory[address] ^= flip;
+      1: dut.u_data_array.g_bank[DATA_BANKS>1?1 : 0].u_ram.g_flop.memory[address] ^= flip;
+      2: dut.u_data_array.g_bank[DATA_BANKS>2?2 : 0].u_ram.g_flop.memory[address] ^= flip;
+      3: dut.u_data_array.g_bank[DATA_BANKS>3?3 : 0].u_ram.g_flop.memory[address] ^= flip;
+      4: dut.u_data_array.g_bank[DATA_BANKS>4?4 : 0].u_ram.g_flop.memory[address] ^= flip;
+      5: dut.u_data_array.g_bank[DATA_BANKS>5?5 : 0].u_ram.g_flop.memory[address] ^= flip;
+      6: dut.u_data_array.g_bank[DATA_BANKS>6?6 : 0].u_ram.g_flop.memory[address] ^= flip;
       default:
-      dut.u_data_array.g_bank[DATA_BANKS>7?7 : 0].u_ram.g_flop.memory[address][63:0] ^= flip;
+      dut.u_data_array.g_bank[DATA_BANKS>7?7 : 0].u_ram.g_flop.memory[address] ^= flip;
     endcase
     return 1;
   endfunction
@@ -545,7 +601,9 @@ module tb;
         void'(req_queue.pop_front());
       end
       // A host may start its next request to a line once its CompAck has left.
-      if (s_ack_valid) begin
+      if (s_ack_valid && s_ack_tracker == BOGUS_TRACKER) begin
+        bogus_acks_sent++;
+      end else if (s_ack_valid) begin
         busy[int'(ack_queue[0].host)][ack_queue[0].line] = 0;
         void'(ack_queue.pop_front());
       end
@@ -613,33 +671,14 @@ module tb;
       if (dut.dec_valid && dut.dec_defer) count_defers++;
       if (dut.dec_valid && dut.dec_reserve) count_reserves++;
       if (dut.dec_valid && dut.dec_probe) count_probes++;
-      if (error_valid && expected_errors.size() > 0 && error_type == expected_errors[0]) begin
-        $display("error report type %0d la %h set %0d way %0d syndrome %h, as expected",
-                 error_type, error_la, error_set, error_way, error_syndrome);
-        if (expected_syndromes[0] >= 0 && int'(error_syndrome) != expected_syndromes[0]) begin
-          fail($sformatf("error report type %0d with syndrome %h, expected %h", error_type,
-                         error_syndrome, expected_syndromes[0]));
-        end
-        void'(expected_errors.pop_front());
-        void'(expected_syndromes.pop_front());
-      end else if (error_valid) begin
-        fail($sformatf(
-             "error report type %0d la %h (ack %0d h%0d t%0d, snprsp %0d h%0d t%0d d%0d, beat head %0d ok %0d h%0d t%0d kind %0d)",
-             error_type,
-             error_la,
-             s_ack_valid,
-             s_ack_host,
-             s_ack_tracker,
-             s_snprsp_valid,
-             s_snprsp_host,
-             s_snprsp_tracker,
-             s_snprsp_data,
-             dut.u_line_buffer.beat_head_valid,
-             dut.beat_head_ok,
-             dut.u_line_buffer.beat_head_host,
-             dut.u_line_buffer.beat_head_tracker,
-             dut.u_line_buffer.beat_head_kind
-             ));
+      // ERROR REPORTS
+      // Reports of one cycle may come in any order against the expected list, since the
+      // channels run side by side.
+      if ($countones(error_valid) > 1) count_shared_cycles++;
+      if (error_valid[0] && error_valid[1]) count_data_tag_cycles++;
+      if (error_valid[2] && (error_valid[0] || error_valid[1])) count_protocol_pipe_cycles++;
+      for (int channel = 0; channel < ERROR_CHANNELS; channel++) begin
+        if (error_valid[channel]) take_error_report(channel);
       end
 
       // HOST ACTIVITY
@@ -703,10 +742,17 @@ module tb;
       s_req_rid  <= req_queue[0].rid;
       s_req_la   <= req_queue[0].la;
     end
-    s_ack_valid <= !rst && ack_queue.size() > 0 && ack_queue[0].due <= cycle;
-    if (ack_queue.size() > 0) begin
-      s_ack_host    <= ack_queue[0].host;
-      s_ack_tracker <= ack_queue[0].tracker;
+    if (!rst && bogus_acks > 0) begin
+      s_ack_valid   <= 1'b1;
+      s_ack_host    <= 6'd0;
+      s_ack_tracker <= BOGUS_TRACKER;
+      bogus_acks--;
+    end else begin
+      s_ack_valid <= !rst && ack_queue.size() > 0 && ack_queue[0].due <= cycle;
+      if (ack_queue.size() > 0) begin
+        s_ack_host    <= ack_queue[0].host;
+        s_ack_tracker <= ack_queue[0].tracker;
+      end
     end
     s_snprsp_valid <= !rst && snprsp_queue.size() > 0 && snprsp_queue[0].due <= cycle;
     if (snprsp_queue.size() > 0) begin
@@ -834,6 +880,9 @@ module tb;
 
   initial begin
     int seed;
+    int reports_before[16];
+    int injected;
+    int sent_before;
     if ($value$plusargs("seed=%d", seed)) random_state = 32'(seed) ^ 32'h9e37_79b9;
     void'($value$plusargs("trace_line=%d", trace_line));
     for (int line = 0; line < LINES; line++) begin
@@ -985,6 +1034,57 @@ module tb;
     if (expected_errors.size() != 0)
       fail($sformatf("%0d expected error reports missing", expected_errors.size()));
     if (errors == 0) $display("error injection done");
+
+    // DATA AND TAG ERRORS IN ONE CYCLE
+    // A corrected data word found at P6 and a corrected tag found at P4 by the next pass but
+    // one are both reported. The second request follows at growing gaps until the two
+    // reports share a cycle, and every injected error must be reported.
+    single(0, 60, OP_ONCE);
+    single(0, 61, OP_ONCE);
+    reports_before = count_reports;
+    injected = 0;
+    for (int gap = 0; gap < 8 && count_data_tag_cycles == 0; gap++) begin
+      if (!flip_data_word(60, 0, 7, -1)) fail("line 60 not cached for the same-cycle test");
+      if (!flip_cache(61, 3, -1)) fail("line 61 not cached for the same-cycle test");
+      expect_error(4'd3, hsiao_column(8, 7));
+      expect_error(4'd1, hsiao_column(CTAG_CHECK_W, 3));
+      injected++;
+      issue(0, 60, OP_ONCE);
+      wait_cycles(gap);
+      issue(1 % HOSTS, 61, OP_ONCE);
+      drain(2000);
+    end
+    $display("data and tag errors: %0d of each injected, %0d cycles with both reported",
+             injected, count_data_tag_cycles);
+    if (count_data_tag_cycles == 0) fail("no cycle had a data and a tag error report");
+    if (count_reports[3] - reports_before[3] != injected ||
+        count_reports[1] - reports_before[1] != injected) begin
+      fail($sformatf("%0d data and %0d tag reports for %0d of each injected",
+                     count_reports[3] - reports_before[3], count_reports[1] - reports_before[1],
+                     injected));
+    end
+
+    // PROTOCOL AND DATA ERRORS IN ONE CYCLE
+    // CompAcks to a tracker that waits for none are sent for 40 cycles around a read that
+    // finds a corrected word. Every one of them is a protocol error report.
+    reports_before = count_reports;
+    sent_before = bogus_acks_sent;
+    if (!flip_data_word(60, 3, 11, -1)) fail("line 60 not cached for the protocol test");
+    expect_error(4'd3, hsiao_column(8, 11));
+    bogus_acks = 40;
+    issue(1 % HOSTS, 60, OP_ONCE);
+    drain(2000);
+    wait_cycles(50);
+    $display("protocol errors: %0d sent, %0d reported, %0d cycles shared with a pipeline error",
+             bogus_acks_sent - sent_before, count_reports[10] - reports_before[10],
+             count_protocol_pipe_cycles);
+    if (count_reports[10] - reports_before[10] != bogus_acks_sent - sent_before)
+      fail("protocol error reports do not match the CompAcks sent");
+    if (count_protocol_pipe_cycles == 0) fail("no protocol error shared a cycle with a data error");
+
+    if (expected_errors.size() != 0)
+      fail($sformatf("%0d expected error reports missing", expected_errors.size()));
+    if (errors == 0) $display("error channels done");
 
     // FULL DIRECTORY SET
     // Readers of DIR_WAYS lines in one directory set hold their CompAcks, so every way is

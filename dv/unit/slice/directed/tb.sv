@@ -594,28 +594,35 @@ module tb;
       if (dut.dec_valid && dut.dec_defer) count_defers++;
       if (dut.dec_valid && dut.dec_reserve) count_reserves++;
       if (dut.dec_valid && dut.dec_probe) count_probes++;
-      if (error_valid && expected_errors.size() > 0 && error_type == expected_errors[0]) begin
-        $display("error report type %0d la %h set %0d way %0d, as expected", error_type, error_la,
-                 error_set, error_way);
-        void'(expected_errors.pop_front());
-      end else if (error_valid) begin
-        fail($sformatf(
-             "error report type %0d la %h (ack %0d h%0d t%0d, snprsp %0d h%0d t%0d d%0d, beat head %0d ok %0d h%0d t%0d kind %0d)",
-             error_type,
-             error_la,
-             s_ack_valid,
-             s_ack_host,
-             s_ack_tracker,
-             s_snprsp_valid,
-             s_snprsp_host,
-             s_snprsp_tracker,
-             s_snprsp_data,
-             dut.u_line_buffer.beat_head_valid,
-             dut.beat_head_ok,
-             dut.u_line_buffer.beat_head_host,
-             dut.u_line_buffer.beat_head_tracker,
-             dut.u_line_buffer.beat_head_kind
-             ));
+      for (int channel = 0; channel < ERROR_CHANNELS; channel++) begin
+        logic [3:0] report_type;
+        logic [41:0] report_la;
+        report_type = error_type[channel*4+:4];
+        report_la   = error_la[channel*42+:42];
+        if (error_valid[channel] && expected_errors.size() > 0 &&
+            report_type == expected_errors[0]) begin
+          $display("error report type %0d la %h set %0d way %0d, as expected", report_type,
+                   report_la, error_set[channel*16+:16], error_way[channel*4+:4]);
+          void'(expected_errors.pop_front());
+        end else if (error_valid[channel]) begin
+          fail($sformatf(
+               "error report type %0d la %h (ack %0d h%0d t%0d, snprsp %0d h%0d t%0d d%0d, beat head %0d ok %0d h%0d t%0d kind %0d)",
+               report_type,
+               report_la,
+               s_ack_valid,
+               s_ack_host,
+               s_ack_tracker,
+               s_snprsp_valid,
+               s_snprsp_host,
+               s_snprsp_tracker,
+               s_snprsp_data,
+               dut.u_line_buffer.beat_head_valid,
+               dut.beat_head_ok,
+               dut.u_line_buffer.beat_head_host,
+               dut.u_line_buffer.beat_head_tracker,
+               dut.u_line_buffer.beat_head_kind
+               ));
+        end
       end
 
       // HOST ACTIVITY
