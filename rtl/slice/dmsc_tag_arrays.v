@@ -48,7 +48,7 @@ HOSTS
 HOSTS
 ) : 1) + 1))-1:0] dir_pointers_corrected,
     output [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag_corrected,
-    output [7:0] first_syndrome,
+    output [(CACHE_WAYS+DIR_WAYS)*8-1:0] way_syndromes,  // cache ways, then directory ways
 
     // P4 WRITE
     input write_cache,
@@ -420,19 +420,7 @@ HOSTS
     end
   endgenerate
 
-  // FIRST SYNDROME FOR THE ERROR LOG
-  reg [7:0] syndrome_pick;
-  integer pick_way;
-  always @* begin
-    syndrome_pick = 8'd0;
-    for (pick_way = DIR_WAYS - 1; pick_way >= 0; pick_way = pick_way - 1) begin
-      if (dir_syndromes[pick_way*8+:8] != 8'd0) syndrome_pick = dir_syndromes[pick_way*8+:8];
-    end
-    for (pick_way = CACHE_WAYS - 1; pick_way >= 0; pick_way = pick_way - 1) begin
-      if (cache_syndromes[pick_way*8+:8] != 8'd0) syndrome_pick = cache_syndromes[pick_way*8+:8];
-    end
-  end
-
-  assign first_syndrome = syndrome_pick;
+  // The error record takes the syndrome of the entry it names, picked at P4.
+  assign way_syndromes = {dir_syndromes, cache_syndromes};
 
 endmodule

@@ -69,7 +69,7 @@ module dmsc_tag_check #(
     input [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] arr_dir_state_corrected,
     input [                        DIR_WAYS*POINTER_W-1:0] arr_dir_pointers_corrected,
     input [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] arr_dir_tag_corrected,
-    input [                                           7:0] arr_syndrome,
+    input [                   (CACHE_WAYS+DIR_WAYS)*8-1:0] arr_way_syndromes,
 
     // TRACKER COMPARE AT P2
     input                        p2_chain_hit,
@@ -97,16 +97,16 @@ module dmsc_tag_check #(
     output [$clog2(TRACKERS)-1:0] order_predecessor,
 
     // P3 CONTEXT
-    output                        p3_live,
-    output [$clog2(TRACKERS)-1:0] p3_tracker,
-    output [      `DMSC_LA_W-1:0] p3_la,
-    output                        p3_op_evict,
-    output                        p3_merge,
-    output                        p3_rewrite,
-    output                        p3_scan,
-    output                        p3_poison,
-    output                        p3_failed,
-    output [                 7:0] p3_syndrome,
+    output                               p3_live,
+    output [       $clog2(TRACKERS)-1:0] p3_tracker,
+    output [             `DMSC_LA_W-1:0] p3_la,
+    output                               p3_op_evict,
+    output                               p3_merge,
+    output                               p3_rewrite,
+    output                               p3_scan,
+    output                               p3_poison,
+    output                               p3_failed,
+    output [(CACHE_WAYS+DIR_WAYS)*8-1:0] p3_way_syndromes,
 
     // P3 DECISION
     output                                                                    p3_replay,
@@ -282,30 +282,30 @@ module dmsc_tag_check #(
   assign order_predecessor = p2_chain_index;
 
   // P2 TO P3
-  reg [         CACHE_WAYS-1:0] p3_cache_match_reg;
-  reg [         CACHE_WAYS-1:0] p3_cache_valid_reg;
-  reg [CACHE_WAYS*LSTATE_W-1:0] p3_cache_state_reg;
-  reg [  CACHE_WAYS*CTAG_W-1:0] p3_cache_tag_reg;
-  reg [         CACHE_WAYS-1:0] p3_cache_single_reg;
-  reg [         CACHE_WAYS-1:0] p3_cache_tag_double_reg;
-  reg [         CACHE_WAYS-1:0] p3_cache_state_double_reg;
-  reg [CACHE_WAYS*LSTATE_W-1:0] p3_cache_state_corrected_reg;
-  reg [  CACHE_WAYS*CTAG_W-1:0] p3_cache_tag_corrected_reg;
-  reg [  CACHE_WAYS*RRPV_W-1:0] p3_rrpv_reg;
-  reg [         CACHE_WAYS-1:0] p3_cache_pending_reg;
-  reg [           DIR_WAYS-1:0] p3_dir_match_reg;
-  reg [  DIR_WAYS*DSTATE_W-1:0] p3_dir_state_reg;
-  reg [ DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_reg;
-  reg [    DIR_WAYS*DTAG_W-1:0] p3_dir_tag_reg;
-  reg [           DIR_WAYS-1:0] p3_dir_single_reg;
-  reg [           DIR_WAYS-1:0] p3_dir_tag_double_reg;
-  reg [           DIR_WAYS-1:0] p3_dir_state_double_reg;
-  reg [  DIR_WAYS*DSTATE_W-1:0] p3_dir_state_corrected_reg;
-  reg [ DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_corrected_reg;
-  reg [    DIR_WAYS*DTAG_W-1:0] p3_dir_tag_corrected_reg;
-  reg [           DIR_WAYS-1:0] p3_dir_recorded_reg;
-  reg [           DIR_WAYS-1:0] p3_dir_held_reg;
-  reg [                    7:0] p3_syndrome_reg;
+  reg [             CACHE_WAYS-1:0] p3_cache_match_reg;
+  reg [             CACHE_WAYS-1:0] p3_cache_valid_reg;
+  reg [    CACHE_WAYS*LSTATE_W-1:0] p3_cache_state_reg;
+  reg [      CACHE_WAYS*CTAG_W-1:0] p3_cache_tag_reg;
+  reg [             CACHE_WAYS-1:0] p3_cache_single_reg;
+  reg [             CACHE_WAYS-1:0] p3_cache_tag_double_reg;
+  reg [             CACHE_WAYS-1:0] p3_cache_state_double_reg;
+  reg [    CACHE_WAYS*LSTATE_W-1:0] p3_cache_state_corrected_reg;
+  reg [      CACHE_WAYS*CTAG_W-1:0] p3_cache_tag_corrected_reg;
+  reg [      CACHE_WAYS*RRPV_W-1:0] p3_rrpv_reg;
+  reg [             CACHE_WAYS-1:0] p3_cache_pending_reg;
+  reg [               DIR_WAYS-1:0] p3_dir_match_reg;
+  reg [      DIR_WAYS*DSTATE_W-1:0] p3_dir_state_reg;
+  reg [     DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_reg;
+  reg [        DIR_WAYS*DTAG_W-1:0] p3_dir_tag_reg;
+  reg [               DIR_WAYS-1:0] p3_dir_single_reg;
+  reg [               DIR_WAYS-1:0] p3_dir_tag_double_reg;
+  reg [               DIR_WAYS-1:0] p3_dir_state_double_reg;
+  reg [      DIR_WAYS*DSTATE_W-1:0] p3_dir_state_corrected_reg;
+  reg [     DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_corrected_reg;
+  reg [        DIR_WAYS*DTAG_W-1:0] p3_dir_tag_corrected_reg;
+  reg [               DIR_WAYS-1:0] p3_dir_recorded_reg;
+  reg [               DIR_WAYS-1:0] p3_dir_held_reg;
+  reg [(CACHE_WAYS+DIR_WAYS)*8-1:0] p3_way_syndromes_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -360,7 +360,7 @@ module dmsc_tag_check #(
       p3_dir_tag_corrected_reg      <= arr_dir_tag_corrected;
       p3_dir_recorded_reg           <= p2_dir_recorded;
       p3_dir_held_reg               <= p2_dir_held;
-      p3_syndrome_reg               <= arr_syndrome;
+      p3_way_syndromes_reg          <= arr_way_syndromes;
     end
   end
 
@@ -670,6 +670,6 @@ module dmsc_tag_check #(
   assign p3_scan = p3_scan_reg;
   assign p3_poison = p3_poison_reg;
   assign p3_failed = p3_failed_reg;
-  assign p3_syndrome = p3_syndrome_reg;
+  assign p3_way_syndromes = p3_way_syndromes_reg;
 
 endmodule

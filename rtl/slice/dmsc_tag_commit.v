@@ -17,21 +17,21 @@ module dmsc_tag_commit #(
     input rst,
 
     // P3 CONTEXT
-    input                          p3_valid,
-    input                          p3_live,
-    input                          p3_kind,
-    input                          p3_evict_claim,
-    input [  $clog2(TRACKERS)-1:0] p3_tracker,
-    input [        `DMSC_LA_W-1:0] p3_la,
-    input [$clog2(CACHE_SETS)-1:0] p3_cache_set,
-    input [  $clog2(DIR_SETS)-1:0] p3_dir_set,
-    input                          p3_op_evict,
-    input                          p3_merge,
-    input                          p3_rewrite,
-    input                          p3_scan,
-    input                          p3_poison,
-    input                          p3_failed,
-    input [                   7:0] p3_syndrome,
+    input                               p3_valid,
+    input                               p3_live,
+    input                               p3_kind,
+    input                               p3_evict_claim,
+    input [       $clog2(TRACKERS)-1:0] p3_tracker,
+    input [             `DMSC_LA_W-1:0] p3_la,
+    input [     $clog2(CACHE_SETS)-1:0] p3_cache_set,
+    input [       $clog2(DIR_SETS)-1:0] p3_dir_set,
+    input                               p3_op_evict,
+    input                               p3_merge,
+    input                               p3_rewrite,
+    input                               p3_scan,
+    input                               p3_poison,
+    input                               p3_failed,
+    input [(CACHE_WAYS+DIR_WAYS)*8-1:0] p3_way_syndromes,
 
     // P3 DECISION
     input                                                                    p3_replay,
@@ -199,6 +199,7 @@ module dmsc_tag_commit #(
   localparam RRPV_W = `DMSC_RRPV_W;
   localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
   localparam SCAN_SET_W = (CACHE_SETS > DIR_SETS) ? CSET_W : DSET_W;
+  localparam SYNDROMES_W = (CACHE_WAYS + DIR_WAYS) * 8;
 
   reg                           p4_valid_reg;
   reg                           p4_evict_claim_reg;
@@ -255,7 +256,7 @@ module dmsc_tag_commit #(
   reg [                    3:0] p4_ecc_type_reg;
   reg                           p4_ecc_directory_reg;
   reg [                    3:0] p4_ecc_way_reg;
-  reg [                    7:0] p4_syndrome_reg;
+  reg [        SYNDROMES_W-1:0] p4_way_syndromes_reg;
   reg                           p4_scan_reg;
   reg                           p4_scan_retry_reg;
   reg [          SCAN_WAYS-1:0] p4_scan_ways_reg;
@@ -338,7 +339,7 @@ module dmsc_tag_commit #(
       p4_ecc_type_reg        <= p3_ecc_type;
       p4_ecc_directory_reg   <= p3_ecc_directory;
       p4_ecc_way_reg         <= p3_ecc_way;
-      p4_syndrome_reg        <= p3_syndrome;
+      p4_way_syndromes_reg   <= p3_way_syndromes;
       p4_scan_reg            <= p3_scan;
       p4_scan_retry_reg      <= p3_scan_retry;
       p4_scan_ways_reg       <= p3_scan_ways;
@@ -409,53 +410,61 @@ module dmsc_tag_commit #(
   assign write_dir_pointers = p4_dir_pointers_reg;
   assign write_dir_tag      = p4_dir_tag_reg;
 
+  // RECORD SYNDROME
+  // The record takes the syndrome of the entry its way field names.
+  wire [CWAY_W-1:0] syndrome_cache_way = p4_ecc_way_reg[CWAY_W-1:0];
+  wire [DWAY_W-1:0] syndrome_dir_way = p4_ecc_way_reg[DWAY_W-1:0];
+
+  assign p4_syndrome = p4_ecc_directory_reg ?
+      p4_way_syndromes_reg[(CACHE_WAYS+syndrome_dir_way)*8+:8] :
+      p4_way_syndromes_reg[syndrome_cache_way*8+:8];
+
   // STAGE OUTPUTS
-  assign p4_syndrome        = p4_syndrome_reg;
-  assign p4_valid           = p4_valid_reg;
-  assign p4_evict_claim     = p4_evict_claim_reg;
-  assign p4_tracker         = p4_tracker_reg;
-  assign p4_la              = p4_la_reg;
-  assign p4_replay          = p4_replay_reg;
-  assign p4_targets         = p4_targets_reg;
-  assign p4_snoop_data      = p4_snoop_data_reg;
-  assign p4_broadcast       = p4_broadcast_reg;
-  assign p4_fill            = p4_fill_reg;
-  assign p4_evict_alloc     = p4_evict_alloc_reg;
-  assign p4_evict_defer     = p4_evict_defer_reg;
-  assign p4_evict_way       = p4_evict_way_reg;
-  assign p4_op_evict        = p4_op_evict_reg;
-  assign p4_evict_la        = p4_evict_la_reg;
-  assign p4_evict_targets   = p4_evict_targets_reg;
-  assign p4_evict_owner     = p4_evict_owner_reg;
+  assign p4_valid = p4_valid_reg;
+  assign p4_evict_claim = p4_evict_claim_reg;
+  assign p4_tracker = p4_tracker_reg;
+  assign p4_la = p4_la_reg;
+  assign p4_replay = p4_replay_reg;
+  assign p4_targets = p4_targets_reg;
+  assign p4_snoop_data = p4_snoop_data_reg;
+  assign p4_broadcast = p4_broadcast_reg;
+  assign p4_fill = p4_fill_reg;
+  assign p4_evict_alloc = p4_evict_alloc_reg;
+  assign p4_evict_defer = p4_evict_defer_reg;
+  assign p4_evict_way = p4_evict_way_reg;
+  assign p4_op_evict = p4_op_evict_reg;
+  assign p4_evict_la = p4_evict_la_reg;
+  assign p4_evict_targets = p4_evict_targets_reg;
+  assign p4_evict_owner = p4_evict_owner_reg;
   assign p4_evict_broadcast = p4_evict_broadcast_reg;
-  assign p4_cmd_valid       = p4_cmd_valid_reg;
-  assign p4_cmd_way         = p4_cmd_way_reg;
-  assign p4_ctx_read        = p4_ctx_read_reg;
-  assign p4_ctx_victim      = p4_ctx_victim_reg;
-  assign p4_ctx_victim_la   = p4_ctx_victim_la_reg;
-  assign p4_ctx_update      = p4_ctx_update_reg;
-  assign p4_ctx_around      = p4_ctx_around_reg;
-  assign p4_ctx_merge       = p4_ctx_merge_reg;
-  assign p4_ctx_rewrite     = p4_ctx_rewrite_reg;
-  assign p4_ctx_dirty       = p4_ctx_dirty_reg;
-  assign p4_bypass_ok       = p4_bypass_ok_reg;
-  assign p4_hit_event       = p4_hit_event_reg;
-  assign p4_miss_event      = p4_miss_event_reg;
-  assign p4_evict_event     = p4_evict_event_reg;
-  assign p4_ecc_type        = p4_ecc_type_reg;
-  assign p4_ecc_directory   = p4_ecc_directory_reg;
-  assign p4_ecc_way         = p4_ecc_way_reg;
-  assign p4_scan            = p4_scan_reg;
-  assign p4_poison          = p4_poison_reg;
-  assign p4_failed          = p4_failed_reg;
+  assign p4_cmd_valid = p4_cmd_valid_reg;
+  assign p4_cmd_way = p4_cmd_way_reg;
+  assign p4_ctx_read = p4_ctx_read_reg;
+  assign p4_ctx_victim = p4_ctx_victim_reg;
+  assign p4_ctx_victim_la = p4_ctx_victim_la_reg;
+  assign p4_ctx_update = p4_ctx_update_reg;
+  assign p4_ctx_around = p4_ctx_around_reg;
+  assign p4_ctx_merge = p4_ctx_merge_reg;
+  assign p4_ctx_rewrite = p4_ctx_rewrite_reg;
+  assign p4_ctx_dirty = p4_ctx_dirty_reg;
+  assign p4_bypass_ok = p4_bypass_ok_reg;
+  assign p4_hit_event = p4_hit_event_reg;
+  assign p4_miss_event = p4_miss_event_reg;
+  assign p4_evict_event = p4_evict_event_reg;
+  assign p4_ecc_type = p4_ecc_type_reg;
+  assign p4_ecc_directory = p4_ecc_directory_reg;
+  assign p4_ecc_way = p4_ecc_way_reg;
+  assign p4_scan = p4_scan_reg;
+  assign p4_poison = p4_poison_reg;
+  assign p4_failed = p4_failed_reg;
 
   // MAINTENANCE RESULTS
-  assign dec_owner          = p4_owner_reg;
-  assign dec_poison         = p4_dec_poison_reg & ~p4_replay_reg;
-  assign m_scan_valid       = p4_valid_reg & p4_scan_reg;
-  assign m_scan_retry       = p4_scan_retry_reg;
-  assign m_scan_set         = p4_la_reg[SCAN_SET_W-1:0];
-  assign m_scan_ways        = p4_scan_ways_reg;
-  assign m_scan_la          = p4_scan_la_reg;
+  assign dec_owner = p4_owner_reg;
+  assign dec_poison = p4_dec_poison_reg & ~p4_replay_reg;
+  assign m_scan_valid = p4_valid_reg & p4_scan_reg;
+  assign m_scan_retry = p4_scan_retry_reg;
+  assign m_scan_set = p4_la_reg[SCAN_SET_W-1:0];
+  assign m_scan_ways = p4_scan_ways_reg;
+  assign m_scan_la = p4_scan_la_reg;
 
 endmodule

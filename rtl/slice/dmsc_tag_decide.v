@@ -436,28 +436,28 @@ module dmsc_tag_decide #(
 
     if (ecc_replay) begin
       // CORRECT AND REPLAY
+      // Only the logged entry is written. Any other failing entry of the rows stays as read,
+      // so the replay finds it and logs it in a pass of its own.
       replay = 1'b1;
-      cache_write = ecc_cache;
-      dir_row_write = ecc_dir;
+      cache_write = ecc_cache & ~log_dir;
+      dir_row_write = ecc_dir & log_dir;
       for (way = 0; way < CACHE_WAYS; way = way + 1) begin
-        if (cache_tag_double[way]) begin
+        cache_keep[way] = (cache_logged_way != way[CWAY_W-1:0]);
+        if (cache_tag_double[way] || cache_state_bad[way]) begin
           cache_state_row[way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
           cache_tag_row[way*CTAG_W+:CTAG_W] = {CTAG_W{1'b0}};
-        end else if (cache_state_bad[way]) begin
-          cache_keep[way] = ~(bad_state_way == way[CWAY_W-1:0]);
-          cache_state_row[way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
         end else begin
           cache_state_row[way*LSTATE_W+:LSTATE_W] = cache_state_corrected[way*LSTATE_W+:LSTATE_W];
           cache_tag_row[way*CTAG_W+:CTAG_W] = cache_tag_corrected[way*CTAG_W+:CTAG_W];
         end
       end
       for (way = 0; way < DIR_WAYS; way = way + 1) begin
+        dir_keep[way] = (dir_logged_way != way[DWAY_W-1:0]);
         if (dir_tag_double[way]) begin
-          dir_keep[way] = 1'b0;
           dir_state_row[way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
           dir_pointers_row[way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
           dir_tag_row[way*DTAG_W+:DTAG_W] = {DTAG_W{1'b0}};
-        end else if (!dir_state_double[way]) begin
+        end else begin
           dir_state_row[way*DSTATE_W+:DSTATE_W] = dir_state_corrected[way*DSTATE_W+:DSTATE_W];
           dir_pointers_row[way*POINTER_W+:POINTER_W] =
               dir_pointers_corrected[way*POINTER_W+:POINTER_W];
@@ -465,7 +465,7 @@ module dmsc_tag_decide #(
         end
       end
       // A tag whose state is unknown is written back as if dirty, then dropped.
-      if (bad_state_found) begin
+      if (bad_state_found && !log_dir && !(|cache_tag_double)) begin
         cmd_valid     = 1'b1;
         cmd_way       = bad_state_way;
         ctx_victim    = 1'b1;

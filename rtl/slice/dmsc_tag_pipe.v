@@ -210,6 +210,7 @@ module dmsc_tag_pipe #(
   localparam DSTATE_W = `DMSC_DIR_STATE_W;
   localparam RRPV_W = `DMSC_RRPV_W;
   localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
+  localparam SYNDROMES_W = (CACHE_WAYS + DIR_WAYS) * 8;
 
   // STAGE NETS
   wire                           p1_kind;
@@ -300,7 +301,7 @@ module dmsc_tag_pipe #(
   wire                           p3_scan;
   wire                           p3_poison;
   wire                           p3_failed;
-  wire [                    7:0] p3_syndrome;
+  wire [        SYNDROMES_W-1:0] p3_way_syndromes;
   wire                           p3_replay;
   wire                           p3_rerun;
   wire [              HOSTS-1:0] p3_targets;
@@ -387,7 +388,7 @@ module dmsc_tag_pipe #(
   wire [  DIR_WAYS*DSTATE_W-1:0] arr_dir_state_corrected;
   wire [ DIR_WAYS*POINTER_W-1:0] arr_dir_pointers_corrected;
   wire [    DIR_WAYS*DTAG_W-1:0] arr_dir_tag_corrected;
-  wire [                    7:0] arr_syndrome;
+  wire [        SYNDROMES_W-1:0] arr_way_syndromes;
 
   // P0 ISSUE
   dmsc_tag_issue #(
@@ -515,7 +516,7 @@ module dmsc_tag_pipe #(
       .dir_state_corrected   (arr_dir_state_corrected),
       .dir_pointers_corrected(arr_dir_pointers_corrected),
       .dir_tag_corrected     (arr_dir_tag_corrected),
-      .first_syndrome        (arr_syndrome),
+      .way_syndromes         (arr_way_syndromes),
       .write_cache           (write_cache),
       .write_dir             (write_dir),
       .write_cache_set       (write_cache_set),
@@ -589,7 +590,7 @@ module dmsc_tag_pipe #(
       .arr_dir_state_corrected   (arr_dir_state_corrected),
       .arr_dir_pointers_corrected(arr_dir_pointers_corrected),
       .arr_dir_tag_corrected     (arr_dir_tag_corrected),
-      .arr_syndrome              (arr_syndrome),
+      .arr_way_syndromes         (arr_way_syndromes),
       .p2_chain_hit              (p2_chain_hit),
       .p2_chain_index            (p2_chain_index),
       .p2_cache_pending          (p2_cache_pending),
@@ -618,7 +619,7 @@ module dmsc_tag_pipe #(
       .p3_scan                   (p3_scan),
       .p3_poison                 (p3_poison),
       .p3_failed                 (p3_failed),
-      .p3_syndrome               (p3_syndrome),
+      .p3_way_syndromes          (p3_way_syndromes),
       .p3_replay                 (p3_replay),
       .p3_rerun                  (p3_rerun),
       .p3_targets                (p3_targets),
@@ -707,7 +708,7 @@ module dmsc_tag_pipe #(
       .p3_scan            (p3_scan),
       .p3_poison          (p3_poison),
       .p3_failed          (p3_failed),
-      .p3_syndrome        (p3_syndrome),
+      .p3_way_syndromes   (p3_way_syndromes),
       .p3_replay          (p3_replay),
       .p3_rerun           (p3_rerun),
       .p3_targets         (p3_targets),

@@ -46,6 +46,12 @@ module tb;
     expected_ways.push_back(-1);
   endtask
 
+  // An expected record whose way field is checked as well.
+  task automatic expect_error_way(logic [3:0] record_type, int syndrome, int way);
+    expect_error(record_type, syndrome);
+    expected_ways[expected_ways.size()-1] = way;
+  endtask
+
   int count_reports[16];  // reports per record type
   int count_shared_cycles = 0;  // cycles with reports on two or more channels
   int count_data_tag_cycles = 0;
@@ -1081,6 +1087,32 @@ module tb;
     if (count_reports[10] - reports_before[10] != bogus_acks_sent - sent_before)
       fail("protocol error reports do not match the CompAcks sent");
     if (count_protocol_pipe_cycles == 0) fail("no protocol error shared a cycle with a data error");
+
+    // TWO FAILING ENTRIES IN ONE PASS
+    // Two lines of one cache set: a corrected tag in the lower way and a lost state in the
+    // higher way. Each record must carry the way and the syndrome of its own entry.
+    // A new line can be the next victim of its set, so the pair is read until both stay.
+    for (int tries = 0; tries < 4 && (cache_way_of(64) < 0 || cache_way_of(68) < 0); tries++) begin
+      if (cache_way_of(64) < 0) single(0, 64, OP_ONCE);
+      if (cache_way_of(68) < 0) single(0, 68, OP_ONCE);
+      if (cache_way_of(64) >= 0) single(1 % HOSTS, 64, OP_ONCE);
+    end
+    begin
+      int low_line;
+      int high_line;
+      low_line  = (cache_way_of(64) < cache_way_of(68)) ? 64 : 68;
+      high_line = (low_line == 64) ? 68 : 64;
+      if (cache_way_of(low_line) < 0 || cache_way_of(high_line) < 0)
+        fail("lines 64 and 68 not cached for the record test");
+      expect_error_way(4'd1, hsiao_column(CTAG_CHECK_W, 5), cache_way_of(low_line));
+      expect_error_way(4'd5, hsiao_column(STATE_CHECK_W, 0) ^ hsiao_column(STATE_CHECK_W, 1),
+                       cache_way_of(high_line));
+      if (!flip_cache(low_line, 5, -1)) fail("low line lost before the record test");
+      if (!flip_cache(high_line, CTAG_W + CTAG_CHECK_W, CTAG_W + CTAG_CHECK_W + 1))
+        fail("high line lost before the record test");
+      single(2 % HOSTS, low_line, OP_ONCE);
+      single(3 % HOSTS, high_line, OP_ONCE);
+    end
 
     if (expected_errors.size() != 0)
       fail($sformatf("%0d expected error reports missing", expected_errors.size()));
