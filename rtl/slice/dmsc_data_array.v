@@ -22,13 +22,13 @@ module dmsc_data_array #(
     input [  `DMSC_LINE_WORDS-1:0] s_cmd_poison,
 
     // P6 READ RESULT
-    output                        m_rd_valid,
-    output [           TAG_W-1:0] m_rd_tag,
-    output [    `DMSC_LINE_W-1:0] m_rd_data,
-    output [`DMSC_LINE_WORDS-1:0] m_rd_poison,
-    output [`DMSC_LINE_WORDS-1:0] m_rd_single,
-    output [`DMSC_LINE_WORDS-1:0] m_rd_double,
-    output [                 7:0] m_rd_syndrome,
+    output                          m_rd_valid,
+    output [             TAG_W-1:0] m_rd_tag,
+    output [      `DMSC_LINE_W-1:0] m_rd_data,
+    output [  `DMSC_LINE_WORDS-1:0] m_rd_poison,
+    output [  `DMSC_LINE_WORDS-1:0] m_rd_single,
+    output [  `DMSC_LINE_WORDS-1:0] m_rd_double,
+    output [`DMSC_LINE_WORDS*8-1:0] m_rd_syndromes,
 
     // BANK WRITE QUEUE
     input                           s_bwq_valid,
@@ -292,10 +292,9 @@ module dmsc_data_array #(
     end
   end
 
-  wire [ STORE_LINE_W-1:0] read_store = bank_read_data[read_bank_reg];
+  wire [STORE_LINE_W-1:0] read_store = bank_read_data[read_bank_reg];
 
   // CORRECT
-  wire [WORDS*CHECK_W-1:0] word_syndrome;
 
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_decode
@@ -308,7 +307,7 @@ module dmsc_data_array #(
           .data        (stored[CODE_DATA_W-1:0]),
           .check       (stored[STORE_WORD_W-1:CODE_DATA_W]),
           .corrected   (corrected),
-          .syndrome    (word_syndrome[word*CHECK_W+:CHECK_W]),
+          .syndrome    (m_rd_syndromes[word*CHECK_W+:CHECK_W]),
           .single_error(m_rd_single[word]),
           .double_error(m_rd_double[word])
       );
@@ -318,21 +317,7 @@ module dmsc_data_array #(
     end
   endgenerate
 
-  // FIRST FAILING SYNDROME
-  reg [CHECK_W-1:0] first_syndrome;
-  integer scan;
-
-  always @* begin
-    first_syndrome = {CHECK_W{1'b0}};
-    for (scan = WORDS - 1; scan >= 0; scan = scan - 1) begin
-      if (|word_syndrome[scan*CHECK_W+:CHECK_W]) begin
-        first_syndrome = word_syndrome[scan*CHECK_W+:CHECK_W];
-      end
-    end
-  end
-
-  assign m_rd_valid    = read_valid_reg;
-  assign m_rd_tag      = read_tag_reg;
-  assign m_rd_syndrome = first_syndrome;
+  assign m_rd_valid = read_valid_reg;
+  assign m_rd_tag   = read_tag_reg;
 
 endmodule

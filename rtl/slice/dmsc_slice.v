@@ -291,7 +291,7 @@ module dmsc_slice #(
   wire [                   WORDS-1:0] rd_poison;
   wire [                   WORDS-1:0] rd_single;
   wire [                   WORDS-1:0] rd_double;
-  wire [                         7:0] rd_syndrome;
+  wire [                 WORDS*8-1:0] rd_syndromes;
 
   // P6 AND LINE BUFFER
   wire                                p5_read;
@@ -705,7 +705,7 @@ module dmsc_slice #(
       .s_rd_poison          (rd_poison),
       .s_rd_single          (rd_single),
       .s_rd_double          (rd_double),
-      .s_rd_syndrome        (rd_syndrome),
+      .s_rd_syndromes       (rd_syndromes),
       .lb_read_valid        (p5_read),
       .lb_read_index        (p5_index),
       .lb_read_data         (lb_data),
@@ -904,7 +904,7 @@ module dmsc_slice #(
       .m_rd_poison     (rd_poison),
       .m_rd_single     (rd_single),
       .m_rd_double     (rd_double),
-      .m_rd_syndrome   (rd_syndrome),
+      .m_rd_syndromes  (rd_syndromes),
       .s_bwq_valid     (bwq_valid),
       .s_bwq_ready     (bwq_ready),
       .s_bwq_set       (bwq_set),

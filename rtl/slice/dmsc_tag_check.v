@@ -156,6 +156,7 @@ module dmsc_tag_check #(
     output [                                                  `DMSC_LA_W-1:0] p3_ctx_victim_la,
     output                                                                    p3_ctx_update,
     output                                                                    p3_ctx_around,
+    output                                                                    p3_ctx_flush,
     output                                                                    p3_ctx_dirty,
     output                                                                    p3_bypass_ok,
     output                                                                    p3_hit_event,
@@ -653,6 +654,12 @@ module dmsc_tag_check #(
 
   // VICTIM TOKEN RELEASE
   assign token_release = p3_valid_reg & (p3_killed_reg | ~uses_victim);
+
+  // FLUSH KEEPING THE LINE
+  // A flush writes a dirty line to memory and keeps it cached, so a data error it finds
+  // is also rewritten into the array.
+  assign p3_ctx_flush = p3_maint_reg & maint_cache & (maint_op == `DMSC_MAINT_FLUSH) &
+      p3_ctx_victim & ~p3_replay;
 
   // STAGE OUTPUTS
   assign p2_valid = p2_valid_reg;

@@ -81,6 +81,7 @@ module dmsc_tag_commit #(
     input [                                                  `DMSC_LA_W-1:0] p3_ctx_victim_la,
     input                                                                    p3_ctx_update,
     input                                                                    p3_ctx_around,
+    input                                                                    p3_ctx_flush,
     input                                                                    p3_ctx_dirty,
     input                                                                    p3_bypass_ok,
     input                                                                    p3_hit_event,
@@ -171,6 +172,7 @@ module dmsc_tag_commit #(
     output                          p4_ctx_around,
     output                          p4_ctx_merge,
     output                          p4_ctx_rewrite,
+    output                          p4_ctx_flush,
     output                          p4_ctx_dirty,
     output                          p4_bypass_ok,
     output                          p4_hit_event,
@@ -248,6 +250,7 @@ module dmsc_tag_commit #(
   reg                           p4_ctx_around_reg;
   reg                           p4_ctx_merge_reg;
   reg                           p4_ctx_rewrite_reg;
+  reg                           p4_ctx_flush_reg;
   reg                           p4_ctx_dirty_reg;
   reg                           p4_bypass_ok_reg;
   reg                           p4_hit_event_reg;
@@ -331,6 +334,7 @@ module dmsc_tag_commit #(
       p4_ctx_around_reg      <= p3_ctx_around;
       p4_ctx_merge_reg       <= p3_merge;
       p4_ctx_rewrite_reg     <= p3_rewrite;
+      p4_ctx_flush_reg       <= p3_ctx_flush;
       p4_ctx_dirty_reg       <= p3_ctx_dirty;
       p4_bypass_ok_reg       <= p3_bypass_ok;
       p4_hit_event_reg       <= p3_hit_event;
@@ -446,6 +450,7 @@ module dmsc_tag_commit #(
   assign p4_ctx_around = p4_ctx_around_reg;
   assign p4_ctx_merge = p4_ctx_merge_reg;
   assign p4_ctx_rewrite = p4_ctx_rewrite_reg;
+  assign p4_ctx_flush = p4_ctx_flush_reg;
   assign p4_ctx_dirty = p4_ctx_dirty_reg;
   assign p4_bypass_ok = p4_bypass_ok_reg;
   assign p4_hit_event = p4_hit_event_reg;

@@ -44,6 +44,7 @@ module dmsc_tag_data #(
     input                          p4_ctx_around,
     input                          p4_ctx_merge,
     input                          p4_ctx_rewrite,
+    input                          p4_ctx_flush,
     input                          p4_ctx_dirty,
     input                          p4_bypass_ok,
     input                          p4_hit_event,
@@ -97,7 +98,7 @@ module dmsc_tag_data #(
     input  [  `DMSC_LINE_WORDS-1:0] s_rd_poison,
     input  [  `DMSC_LINE_WORDS-1:0] s_rd_single,
     input  [  `DMSC_LINE_WORDS-1:0] s_rd_double,
-    input  [                   7:0] s_rd_syndrome,
+    input  [`DMSC_LINE_WORDS*8-1:0] s_rd_syndromes,
 
     // LINE BUFFER READ AT P5, DATA AT P6
     output                         lb_read_valid,
@@ -156,6 +157,7 @@ module dmsc_tag_data #(
   localparam MASK_W = `DMSC_LINE_MASK_W;
   localparam WORDS = `DMSC_LINE_WORDS;
   localparam EVICT_W = (EVICT_TRACKERS > 1) ? $clog2(EVICT_TRACKERS) : 1;
+  localparam WORD_INDEX_W = $clog2(`DMSC_LINE_WORDS);
 
   // Error log types
   localparam [3:0] ERROR_DATA_CORRECTED = 4'd3;
@@ -267,6 +269,7 @@ module dmsc_tag_data #(
   reg                 p5_around_reg;
   reg                 p5_merge_reg;
   reg                 p5_rewrite_reg;
+  reg                 p5_flush_reg;
   reg                 p5_dirty_reg;
   reg                 p5_bypass_ok_reg;
   reg                 p5_scan_reg;
@@ -281,6 +284,7 @@ module dmsc_tag_data #(
   reg                 p6_around_reg;
   reg                 p6_merge_reg;
   reg                 p6_rewrite_reg;
+  reg                 p6_flush_reg;
   reg                 p6_dirty_reg;
   reg                 p6_bypass_ok_reg;
   reg                 p6_scan_reg;
@@ -312,6 +316,7 @@ module dmsc_tag_data #(
       p5_around_reg    <= p4_ctx_around;
       p5_merge_reg     <= p4_ctx_merge;
       p5_rewrite_reg   <= p4_ctx_rewrite;
+      p5_flush_reg     <= p4_ctx_flush;
       p5_dirty_reg     <= p4_ctx_dirty;
       p5_bypass_ok_reg <= p4_bypass_ok;
       p5_scan_reg      <= p4_scan;
@@ -328,6 +333,7 @@ module dmsc_tag_data #(
       p6_around_reg    <= p5_around_reg;
       p6_merge_reg     <= p5_merge_reg;
       p6_rewrite_reg   <= p5_rewrite_reg;
+      p6_flush_reg     <= p5_flush_reg;
       p6_dirty_reg     <= p5_dirty_reg;
       p6_bypass_ok_reg <= p5_bypass_ok_reg;
       p6_scan_reg      <= p5_scan_reg;
@@ -366,14 +372,38 @@ module dmsc_tag_data #(
     end
   end
 
+  // ERRORS SEEN BY THE READ
+  // The pass that asks for a rewrite keeps its words' error classes per tracker, so the
+  // rewrite pass can tell an upset that arrived since the read from one already logged.
+  wire [2*WORDS-1:0] seen_errors;
+  wire [  WORDS-1:0] seen_any = seen_errors[WORDS-1:0];
+  wire [  WORDS-1:0] seen_double = seen_errors[2*WORDS-1:WORDS];
+  wire               rewrite_write;
+
+  dmsc_ram_1r1w #(
+      .WIDTH(2 * WORDS),
+      .DEPTH(TRACKERS)
+  ) u_seen_ram (
+      .clk          (clk),
+      .read_enable  (p5_valid_reg & p5_rewrite_reg & p5_update_reg),
+      .read_address (p5_tracker_reg),
+      .read_data    (seen_errors),
+      .write_enable (rewrite_write),
+      .write_address(p6_tracker_reg),
+      .write_data   ({s_rd_double, s_rd_single | s_rd_double})
+  );
+
   // P6 RESULTS
   // A read that finds a double-bit error on a clean line drops the data, and its tracker
   // takes a refetch pass that invalidates the way and reads the line from memory. Any other
   // data error on a read makes the tracker take a rewrite pass, which writes the corrected
-  // words, and the poison of a dirty line, back into the cache.
+  // words, and the poison of a dirty line, back into the cache. A flush that leaves the line
+  // cached takes a rewrite pass too, because its data went only to memory.
+  wire read_error = s_rd_valid & ((|s_rd_single) | (|s_rd_double));
   wire refetch_now = p6_valid_reg & p6_read_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
-  wire rewrite_now = p6_valid_reg & p6_read_reg & s_rd_valid & ((|s_rd_single) | (|s_rd_double)) &
-      ~refetch_now;
+  wire rewrite_now = p6_valid_reg & (p6_read_reg | p6_flush_reg) & read_error & ~refetch_now;
+
+  assign rewrite_write = rewrite_now;
 
   assign p6_done_valid = p6_valid_reg & ~p6_scan_reg;
   assign p6_done_tracker = p6_tracker_reg;
@@ -391,9 +421,15 @@ module dmsc_tag_data #(
   assign m_victim_strb = p6_around_reg ? lb_read_mask : {MASK_W{1'b1}};
   assign m_victim_poison = p6_around_reg ? lb_read_poison : array_poison;
 
-  // A clean line that has gained a double-bit error since its read is left for the next read
-  // to refetch, since writing it would turn the error into poison.
-  wire rewrite_skip = p6_rewrite_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
+  // REWRITE CHECK
+  // Only words whose error is new since the read count here. A clean line that has gained a
+  // double-bit error since its read is left for the next read to refetch and log, since
+  // writing it would turn the error into poison. A flushed line keeps the double-bit errors
+  // its flush found, which memory already holds as poison, so they are written poisoned.
+  wire rewrite_check = p6_valid_reg & p6_rewrite_reg & p6_update_reg & s_rd_valid;
+  wire [WORDS-1:0] new_double = s_rd_double & ~seen_double;
+  wire [WORDS-1:0] new_single = s_rd_single & ~seen_any;
+  wire rewrite_skip = rewrite_check & (|new_double) & ~p6_dirty_reg;
 
   assign m_bwq_valid = p6_valid_reg & p6_update_reg & ~rewrite_skip;
   assign m_bwq_set   = p6_la_reg[CSET_W-1:0];
@@ -419,21 +455,66 @@ module dmsc_tag_data #(
   assign event_evict = p4_valid & p4_evict_event;
 
   // DATA ERROR CHANNEL
-  // A rewrite reports nothing, because the read before it has logged the errors that it
-  // writes back.
+  // A read, victim or merge reports every error it finds. A rewrite reports only the words
+  // whose error is new since its read, and nothing for a clean line it leaves to be refetched.
   wire data_read_used = p6_valid_reg & s_rd_valid &
       (p6_read_reg | p6_victim_reg | (p6_update_reg & p6_merge_reg));
-  wire data_double = data_read_used & (|s_rd_double);
-  wire data_single = data_read_used & (|s_rd_single);
+  wire [WORDS-1:0] rewrite_double = rewrite_skip ? {WORDS{1'b0}} : new_double;
+  wire [WORDS-1:0] rewrite_single = rewrite_skip ? {WORDS{1'b0}} : new_single;
+  wire [WORDS-1:0] logged_double = data_read_used ? s_rd_double :
+      rewrite_check ? rewrite_double : {WORDS{1'b0}};
+  wire [WORDS-1:0] logged_single = data_read_used ? s_rd_single :
+      rewrite_check ? rewrite_single : {WORDS{1'b0}};
+  wire [WORDS-1:0] logged_words = logged_double | logged_single;
+  wire [LA_W-1:0] data_la = p6_victim_reg ? p6_victim_la_reg : p6_la_reg;
   wire data_dirty = p6_dirty_reg | p6_victim_reg | p6_update_reg;
+  wire [WORD_INDEX_W-1:0] logged_word;
+  // The encoder is read only while a word is logged.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire logged_found;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign data_error_valid = data_double | data_single;
-  assign data_error_type = data_double ? (data_dirty ? ERROR_DATA_DIRTY : ERROR_DATA_CLEAN) :
-      ERROR_DATA_CORRECTED;
-  assign data_error_la = p6_victim_reg ? p6_victim_la_reg : p6_la_reg;
-  assign data_error_syndrome = s_rd_syndrome;
-  assign data_error_set = set_field(p6_la_reg[CSET_W-1:0]);
-  assign data_error_way = way_field(p6_way_reg);
+  dmsc_priority_encode #(
+      .N(WORDS)
+  ) u_logged_encode (
+      .request(logged_words),
+      .index  (logged_word),
+      .found  (logged_found)
+  );
+
+  // The report is registered, because the decode and the word choice already fill P6.
+  reg        data_error_valid_reg;
+  reg [ 3:0] data_error_type_reg;
+  reg [41:0] data_error_la_reg;
+  reg [ 7:0] data_error_syndrome_reg;
+  reg [15:0] data_error_set_reg;
+  reg [ 3:0] data_error_way_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      data_error_valid_reg <= 1'b0;
+    end else begin
+      data_error_valid_reg <= |logged_words;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|logged_words) begin
+      data_error_type_reg <= (|logged_double) ?
+          (data_dirty ? ERROR_DATA_DIRTY : ERROR_DATA_CLEAN) : ERROR_DATA_CORRECTED;
+      data_error_la_reg <= data_la;
+      data_error_syndrome_reg <= s_rd_syndromes[logged_word*8+:8];
+      data_error_set_reg <= set_field(p6_la_reg[CSET_W-1:0]);
+      data_error_way_reg <= way_field(p6_way_reg);
+    end
+  end
+
+  assign data_error_valid = data_error_valid_reg;
+  assign data_error_type = data_error_type_reg;
+  assign data_error_la = data_error_la_reg;
+  assign data_error_syndrome = data_error_syndrome_reg;
+  assign data_error_set = data_error_set_reg;
+  assign data_error_way = data_error_way_reg;
 
   // TAG AND DIRECTORY ERROR CHANNEL
   // A directory error names the entry by its directory set.

@@ -151,7 +151,7 @@ module dmsc_tag_pipe #(
     input  [  `DMSC_LINE_WORDS-1:0] s_rd_poison,
     input  [  `DMSC_LINE_WORDS-1:0] s_rd_single,
     input  [  `DMSC_LINE_WORDS-1:0] s_rd_double,
-    input  [                   7:0] s_rd_syndrome,
+    input  [`DMSC_LINE_WORDS*8-1:0] s_rd_syndromes,
 
     // LINE BUFFER READ AT P5, DATA AT P6
     output                         lb_read_valid,
@@ -283,6 +283,7 @@ module dmsc_tag_pipe #(
   wire                           p4_ctx_around;
   wire                           p4_ctx_merge;
   wire                           p4_ctx_rewrite;
+  wire                           p4_ctx_flush;
   wire                           p4_ctx_dirty;
   wire                           p4_bypass_ok;
   wire                           p4_hit_event;
@@ -349,6 +350,7 @@ module dmsc_tag_pipe #(
   wire [               LA_W-1:0] p3_ctx_victim_la;
   wire                           p3_ctx_update;
   wire                           p3_ctx_around;
+  wire                           p3_ctx_flush;
   wire                           p3_ctx_dirty;
   wire                           p3_bypass_ok;
   wire                           p3_hit_event;
@@ -667,6 +669,7 @@ module dmsc_tag_pipe #(
       .p3_ctx_victim_la          (p3_ctx_victim_la),
       .p3_ctx_update             (p3_ctx_update),
       .p3_ctx_around             (p3_ctx_around),
+      .p3_ctx_flush              (p3_ctx_flush),
       .p3_ctx_dirty              (p3_ctx_dirty),
       .p3_bypass_ok              (p3_bypass_ok),
       .p3_hit_event              (p3_hit_event),
@@ -756,6 +759,7 @@ module dmsc_tag_pipe #(
       .p3_ctx_victim_la   (p3_ctx_victim_la),
       .p3_ctx_update      (p3_ctx_update),
       .p3_ctx_around      (p3_ctx_around),
+      .p3_ctx_flush       (p3_ctx_flush),
       .p3_ctx_dirty       (p3_ctx_dirty),
       .p3_bypass_ok       (p3_bypass_ok),
       .p3_hit_event       (p3_hit_event),
@@ -838,6 +842,7 @@ module dmsc_tag_pipe #(
       .p4_ctx_around      (p4_ctx_around),
       .p4_ctx_merge       (p4_ctx_merge),
       .p4_ctx_rewrite     (p4_ctx_rewrite),
+      .p4_ctx_flush       (p4_ctx_flush),
       .p4_ctx_dirty       (p4_ctx_dirty),
       .p4_bypass_ok       (p4_bypass_ok),
       .p4_hit_event       (p4_hit_event),
@@ -893,6 +898,7 @@ module dmsc_tag_pipe #(
       .p4_ctx_around        (p4_ctx_around),
       .p4_ctx_merge         (p4_ctx_merge),
       .p4_ctx_rewrite       (p4_ctx_rewrite),
+      .p4_ctx_flush         (p4_ctx_flush),
       .p4_ctx_dirty         (p4_ctx_dirty),
       .p4_bypass_ok         (p4_bypass_ok),
       .p4_hit_event         (p4_hit_event),
@@ -936,7 +942,7 @@ module dmsc_tag_pipe #(
       .s_rd_poison          (s_rd_poison),
       .s_rd_single          (s_rd_single),
       .s_rd_double          (s_rd_double),
-      .s_rd_syndrome        (s_rd_syndrome),
+      .s_rd_syndromes       (s_rd_syndromes),
       .lb_read_valid        (lb_read_valid),
       .lb_read_index        (lb_read_index),
       .lb_read_data         (lb_read_data),

@@ -32,7 +32,7 @@ module tb;
   logic [      7:0] m_rd_poison;
   logic [      7:0] m_rd_single;
   logic [      7:0] m_rd_double;
-  logic [      7:0] m_rd_syndrome;
+  logic [     63:0] m_rd_syndromes;
   logic             s_bwq_valid;
   logic             s_bwq_ready;
   logic [SET_W-1:0] s_bwq_set;
@@ -64,7 +64,7 @@ module tb;
       .m_rd_poison     (m_rd_poison),
       .m_rd_single     (m_rd_single),
       .m_rd_double     (m_rd_double),
-      .m_rd_syndrome   (m_rd_syndrome),
+      .m_rd_syndromes  (m_rd_syndromes),
       .s_bwq_valid     (s_bwq_valid),
       .s_bwq_ready     (s_bwq_ready),
       .s_bwq_set       (s_bwq_set),
@@ -262,14 +262,15 @@ module tb;
       if (!m_rd_valid) $fatal(1, "cycle %0d: read result missing", cycle);
       if (m_rd_tag != result.tag) $fatal(1, "read tag %0d, expected %0d", m_rd_tag, result.tag);
       if (result.known) begin
-        bit any_error;
-        any_error = 1'b0;
         for (int word = 0; word < 8; word++) begin
           bit single;
           bit double;
           single = (result.flips[word] == 1);
           double = (result.flips[word] == 2);
-          any_error |= single | double;
+          if ((m_rd_syndromes[word*8+:8] != 0) != (single | double)) begin
+            $fatal(1, "tag %0d word %0d: syndrome %h with %0d flips", m_rd_tag, word,
+                   m_rd_syndromes[word*8+:8], result.flips[word]);
+          end
           if (m_rd_single[word] != single || m_rd_double[word] != double) begin
             $fatal(1, "tag %0d word %0d: single %0b double %0b, flips %0d", m_rd_tag, word,
                    m_rd_single[word], m_rd_double[word], result.flips[word]);
@@ -280,9 +281,6 @@ module tb;
                    m_rd_data[word*64+:64], m_rd_poison[word], result.data[word*64+:64],
                    result.poison[word]);
           end
-        end
-        if ((m_rd_syndrome != 0) != any_error) begin
-          $fatal(1, "tag %0d: syndrome %h with errors %0b", m_rd_tag, m_rd_syndrome, any_error);
         end
         singles += $countones(m_rd_single);
         doubles += $countones(m_rd_double);

@@ -136,7 +136,12 @@
   logic s_mwr_error = 0;
   logic [HOSTS-1:0] host_enable = {HOSTS{1'b1}};
   logic release_failed = 0;
-  // These tests run no maintenance, so the walker only has to stay idle.
+  // Only the flush test of the slice unit test walks the cache, and only in its cache phase.
+  logic [2:0] maint_op = 3'd0;
+  logic [41:0] maint_start_la = 42'd0;
+  logic [41:0] maint_end_la = 42'd0;
+  logic walk_start = 1'b0;
+  logic walk_cache = 1'b0;
   logic walk_done;
   logic drain_done;
   wire init_done;
@@ -228,12 +233,12 @@
       .host_enable          (host_enable),
       .release_failed       (release_failed),
       .init_done            (init_done),
-      .maint_op             (3'd0),
+      .maint_op             (maint_op),
       .maint_host           (6'd0),
-      .maint_start_la       (42'd0),
-      .maint_end_la         (42'd0),
-      .walk_start           (1'b0),
-      .walk_cache           (1'b0),
+      .maint_start_la       (maint_start_la),
+      .maint_end_la         (maint_end_la),
+      .walk_start           (walk_start),
+      .walk_cache           (walk_cache),
       .walk_done            (walk_done),
       .drain_start          (1'b0),
       .drain_done           (drain_done),

@@ -59,6 +59,9 @@ module tb;
   int bogus_acks = 0;  // CompAcks still to send to a tracker that waits for none
   int bogus_acks_sent = 0;
   int bogus_reports = 0;
+  int upset_line = -1;  // line that takes a second upset when its read reports an error
+  int upset_word;
+  int upset_bit;
 
   // Matches a report against the first expected record of its type and syndrome.
   task automatic take_error_report(int channel);
@@ -73,6 +76,10 @@ module tb;
     count_reports[report_type]++;
     if (channel != 2 && report_type == 4'd10) fail("protocol error on a pipeline channel");
     if (channel == 2 && report_type != 4'd10) fail("pipeline error on the protocol channel");
+    if (channel == 0 && upset_line >= 0 && report_la == la_of(upset_line)) begin
+      if (!flip_data_word(upset_line, upset_word, upset_bit, -1)) fail("upset line not cached");
+      upset_line = -1;
+    end
     if (report_type == 4'd10) begin
       bogus_reports++;
       if (bogus_reports > bogus_acks_sent) begin
@@ -875,6 +882,22 @@ module tb;
   endtask
 
   // Host 0 owns the line, stores into it and writes it back, so the cache holds it dirty.
+  // Flushes one line by a cache walk, as the maintenance engine's cache phase does, and
+  // waits for its tracker.
+  task automatic flush_line(int line);
+    maint_op       <= `DMSC_MAINT_FLUSH;
+    maint_start_la <= la_of(line);
+    maint_end_la   <= la_of(line);
+    walk_cache     <= 1'b1;
+    walk_start     <= 1'b1;
+    wait_cycles(1);
+    walk_start <= 1'b0;
+    wait_cycles(2);
+    while (!walk_done) wait_cycles(1);
+    drain(2000);
+    maint_op <= 3'd0;
+  endtask
+
   task automatic dirty_in_cache(int line);
     single(0, line, OP_RO);
     host_state[0][line] = ST_I;
@@ -1113,6 +1136,37 @@ module tb;
       single(2 % HOSTS, low_line, OP_ONCE);
       single(3 % HOSTS, high_line, OP_ONCE);
     end
+
+    // FLUSH OF A CORRECTED WORD
+    // A range flush writes a dirty line with a corrected word to memory and keeps it cached.
+    // The array must then hold the corrected word, so the next read reports nothing.
+    dirty_in_cache(73);
+    if (!flip_data_word(73, 1, 20, -1)) fail("line 73 not cached for the flush test");
+    expect_error(4'd3, hsiao_column(8, 20));
+    flush_line(73);
+    if (memory_data[73] !== model_data[73] || memory_poison[73] !== model_poison[73])
+      fail("flushed line differs from the model in memory");
+    if (cache_way_of(73) < 0) fail("flushed line left the cache");
+    single(1 % HOSTS, 73, OP_ONCE);
+    single(2 % HOSTS, 73, OP_ONCE);
+
+    // SECOND UPSET BEFORE THE REWRITE
+    // A dirty line's word with a corrected error takes a second upset between the read and
+    // its rewrite pass. The rewrite writes the word poisoned and reports it.
+    dirty_in_cache(78);
+    if (!flip_data_word(78, 2, 5, -1)) fail("line 78 not cached for the upset test");
+    expect_error(4'd3, hsiao_column(8, 5));
+    expect_error(4'd7, hsiao_column(8, 5) ^ hsiao_column(8, 9));
+    upset_line = 78;
+    upset_word = 2;
+    upset_bit  = 9;
+    single(1 % HOSTS, 78, OP_RS);
+    if (upset_line >= 0) fail("line 78 read reported no error");
+    model_poison[78][2] = 1'b1;
+    model_data[78][2*64+5] = ~model_data[78][2*64+5];
+    model_data[78][2*64+9] = ~model_data[78][2*64+9];
+    single(2 % HOSTS, 78, OP_ONCE);
+    single(3 % HOSTS, 78, OP_ONCE);
 
     if (expected_errors.size() != 0)
       fail($sformatf("%0d expected error reports missing", expected_errors.size()));

@@ -179,7 +179,7 @@ module tb;
       .s_rd_poison          (`DMSC_LINE_WORDS'(0)),
       .s_rd_single          (`DMSC_LINE_WORDS'(0)),
       .s_rd_double          (`DMSC_LINE_WORDS'(0)),
-      .s_rd_syndrome        (8'd0),
+      .s_rd_syndromes       (64'd0),
       .lb_read_valid        (),
       .lb_read_index        (),
       .lb_read_data         (`DMSC_LINE_W'(0)),
