@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M), from directed tests and surviving mutants (T), from the top-level corner tests (C) and from the unit tests run in four states (S) are listed with them.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M), from directed tests and surviving mutants (T), from the top-level corner tests (C), from the unit tests run in four states (S) and from faults in error reporting found by reading the source (E) are listed with them.
 
 Findings
 --------
@@ -325,3 +325,23 @@ Findings
      - medium
      - The access and address are passed to the function as arguments.
      - register unit test, run in four states
+   * - E-1
+     - A pass finds a tag or directory error at P4 in the cycle that another pass finds a data error at P6, or a host sends a CompAck that no tracker expects in the cycle of any pipeline error. The slice reports one error per cycle, so the other is neither logged nor counted.
+     - medium
+     - Each slice reports on three channels (data, tag or directory, protocol) in the same cycle. The log counts every channel and orders them within a slice as data, tag or directory, then protocol.
+     - slice unit test (data and tag errors in one cycle, stray CompAcks beside a data error), register unit test (several channels and slices in one cycle)
+   * - E-2
+     - Two entries read by one pass both fail. The record names the way of the entry the pass logs but carries the syndrome of the lowest failing way, and the other entry is corrected in the same write without being logged or counted.
+     - low
+     - The per-way syndromes reach P4, where the record takes the one of the way it names. The pass writes only the logged entry and replays, so each failing entry is logged by a pass of its own.
+     - slice unit test (corrected tag in one way and lost tag state in another, each record checked for way and syndrome)
+   * - E-3
+     - A flush writes a dirty line with a corrected word to memory and keeps the line cached with the word still uncorrected in the array. The next read logs the same error again, and a word with a double-bit error stays stored unpoisoned.
+     - medium
+     - A flush that keeps the line and finds a data error gives its tracker a rewrite pass, which writes the corrected words, and the poison of the words the flush found uncorrectable, back into the array.
+     - slice unit test (flush of a dirty line with a corrected word, then two reads that must report nothing)
+   * - E-4
+     - A dirty line's word with a corrected error takes a second upset between the read and its rewrite pass. The rewrite writes the word back poisoned and logs nothing, so the poison has no record.
+     - medium
+     - The read keeps the error class of each word per tracker, and the rewrite pass logs every word whose error is new since the read.
+     - slice unit test (second flip in the same word when the read reports, then a type 7 record and a poisoned word on the next reads)

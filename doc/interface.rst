@@ -544,7 +544,15 @@ Each 64-bit word carries a poison bit from the host data channel through the cac
 
 A read that finds a single-bit data error, or a double-bit error in a dirty line, has the line written back into the cache before the next request to the line is served. Corrected words are written corrected, and words with a double-bit error are written poisoned. A later request does not find the error again, so each such error is logged and counted once.
 
-A record of an error in a directory entry carries the entry's directory set and way. A record of an error in a tag or a data word carries the cache set and way.
+A flush that writes a dirty line with a data error to memory leaves the line cached in the same way. Memory receives the corrected words and the poisoned ones, and the cached copy is written back with the same words before the next request to the line is served.
+
+A word can take a second upset between the read that found its first error and the write back of the line. The write back logs the words whose error its read did not find, as one record in the same way as a read. The record is type 7 when one of them is a new double-bit error in a dirty line, which is written poisoned, and type 3 otherwise. A clean line that has gained a double-bit error is not written back and not logged at that point. It stays in the cache, and the next read of the line logs it as type 6 and serves the read from memory.
+
+A pass through the tag pipeline reads one cache set and one directory set. When several entries of those rows have errors, the pass logs one of them and corrects only that entry. It takes an uncorrectable address tag first (a cache tag before a directory tag), then a lost tag state, then a corrected tag, then a corrected directory entry, and the lowest way among equals. The pass is then repeated, so every failing entry is logged by a pass of its own. A data record covers the whole line read by a pass, so several failing words of one line give one record.
+
+A record of an error in a directory entry carries the entry's directory set and way. A record of an error in a tag or a data word carries the cache set and way. The way and the syndrome of a record always belong to the same entry. The line address of a tag or directory record is that of the request whose pass found the error.
+
+Every detected error is counted in its class, also when errors of several classes, slices or ports arrive in the same cycle. The order in which such errors enter the log records is given under Error log in the register description.
 
 A slice keeps up to ``FAILED_TABLE`` (16) failed write addresses. When more writes fail, the slice sets a sticky flag and every later read it serves from memory returns every word poisoned, until software releases the failed addresses.
 

@@ -343,7 +343,7 @@ The log keeps a record of the first error since it was last cleared, a record of
      - protocol
      - ``ERR_COUNT_OTHER``
 
-Memory errors are reported by the memory ports only, so each is logged and counted once. A slice reports at most one error per cycle, taking a data error found by one pass ahead of a tag or directory error found by another and any of those ahead of a protocol error. A slice reporting type 0, 8, 9 or 11 to 15 is logged as it is and counted as other. An empty record reads as zero.
+Memory errors are reported by the memory ports only, so each is logged and counted once. A slice reports on three channels, each with its own record in every cycle: the data error that one pass finds as it reads the data array, the tag or directory error that another pass finds in its tag and directory rows, and a protocol error. A slice reporting type 0, 8, 9 or 11 to 15 is logged as it is and counted as other. An empty record reads as zero.
 
 Each record holds an info word, a line address and a syndrome. What the fields hold depends on the source.
 
@@ -400,15 +400,24 @@ The syndrome of a tag, directory or data record is that of the SECDED code that 
    * - data word
      - the 64 data bits, then the poison bit
 
-A tag or directory record carries the syndrome of the lowest cache way with an error, or of the lowest directory way when no cache way has one, with the syndromes of the entry's two codes ORed. A data record carries the syndrome of the lowest word with an error.
+A tag or directory record carries the syndrome of the entry named by its set and way, with the syndromes of the entry's two codes ORed. A data record carries the syndrome of the lowest word with an error that the record reports.
 
 Errors that a directory scrub finds are reported by the slice like errors found by a request, with the set and way of the entry. A type 5 record from a scrub carries the entry's line address and the syndrome of its state code, and a type 2 record the syndrome of the code that was corrected. A memory write error during a flush or invalidate is logged as type 9 like any other. Poisoning a line for a removed host is not logged.
 
 Bits 15:12 of the info word read as zero. The line address is split over ``ADDR_LO`` (bits 31 to 0) and ``ADDR_HI`` (bits 41 to 32 in bits 9:0). The syndrome is in bits 7:0.
 
-Several errors can arrive in one cycle. They are ordered by source: slices in index order, then memory ports in index order with the read error of a port before its write error, then host ports in index order, then the register interface. The first record takes the earliest error in that order if it is empty, and holds it until the log is cleared. The last record takes the latest error of every cycle that has one. Every error is counted.
+Several errors can arrive in one cycle. They are ordered by source:
 
-The overflow condition marks that the log has missed detail on a serious error. It is set by the second uncorrectable or fatal error (types 4 to 7) since the log was cleared, whether the two arrive in one cycle or apart. Every uncorrectable or fatal error after the first also sets ``IRQ_STATUS`` bit 6, which is where software sees the condition.
+- slices in index order, and within one slice the data error, then the tag or directory error, then the protocol error;
+- then memory ports in index order, with the read error of a port before its write error;
+- then host ports in index order;
+- then the register interface.
+
+The first record takes the earliest error in that order if it is empty, and holds it until the log is cleared. The last record takes the latest error of every cycle that has one. Every error is counted in its class, however many arrive in one cycle.
+
+For example, if slice 0 reports a corrected data word and a dropped address tag in the same cycle as slice 1 reports an uncorrectable dirty word, an empty first record takes the corrected data word and the last record takes slice 1's error. ``ERR_COUNT_CORRECTED`` grows by 1 and ``ERR_COUNT_UNCORRECTED`` by 2.
+
+The overflow condition marks that the log has missed detail on a serious error. It is set by the second uncorrectable or fatal error (types 4 to 7) since the log was cleared, whether the two arrive in one cycle, from one slice or several, or apart. Every uncorrectable or fatal error after the first also sets ``IRQ_STATUS`` bit 6, which is where software sees the condition.
 
 The counts saturate at 0xFFFFFFFF. Writing one to ``ERR_CONTROL`` bit 0 (with byte lane 0 strobed) clears both records, the three counts and the overflow condition. It does not change ``IRQ_STATUS``.
 

@@ -22,7 +22,9 @@ Units
    * - ``dmsc_tag_issue``
      - P0: set and bank conflict check, resource reservation, victim buffer tokens, source select
    * - ``dmsc_tag_check``
-     - P1 to P3: array read and compare, ordering at P2, the P3 decision and its P4 registers, the P4 array write
+     - P1 to P3: array read and compare, ordering at P2, the P3 decision
+   * - ``dmsc_tag_commit``
+     - P4: the registered decision, the tag and directory array write, the syndrome of the logged entry
    * - ``dmsc_tag_data``
      - P4 to P6: eviction tracker allocation, snoop job and miss starts, data array access, the P6 merge, events and error reports
    * - ``dmsc_tag_decide``
@@ -181,9 +183,13 @@ The directory invariant counts a host as covered for a line while a busy tracker
 Errors
 ------
 
-A nonzero syndrome in any tag entry, or in a directory entry during a first pass, makes the pass write the corrected set and replay. A tag whose address code is uncorrectable is dropped and reported as fatal. A tag whose state code is uncorrectable is written back as dirty and dropped, one such way per pass. A directory entry whose state code is uncorrectable is handled by the request that hits it: every enabled host gets SnpInv, the entry is written as I, and the request runs its first pass again once the snoops are answered. A directory entry that no request hits keeps its stored bits and is treated as a broadcast entry when it is chosen as a victim.
+A nonzero syndrome in any tag entry, or in a directory entry during a first pass, makes the pass write the corrected entry and replay. The pass logs one failing entry and writes only that one, so a row with several failing entries takes one replay for each, and each is logged. The record's syndrome is taken at P4 from the per-way syndromes that the arrays return, by the way the record names. A tag whose address code is uncorrectable is dropped and reported as fatal. A tag whose state code is uncorrectable is written back as dirty and dropped, one such way per pass. A directory entry whose state code is uncorrectable is handled by the request that hits it: every enabled host gets SnpInv, the entry is written as I, and the request runs its first pass again once the snoops are answered. A directory entry that no request hits keeps its stored bits and is treated as a broadcast entry when it is chosen as a victim.
 
-Data words of a dirty line with an uncorrectable error are returned with their poison bit set. At P6 a read that finds a correctable word, or an uncorrectable word in a dirty line, marks its tracker for a rewrite pass, unless dirty snoop data has already replaced the line. The rewrite pass is an update pass. On a hit it marks the way pending and reads the line again at P5, and at P6 the corrected line, with the poison of every uncorrectable word, goes to the update bank write queue with no byte from the line buffer. The line state is not changed, and a line that has left the cache since the read needs nothing. The read's data is sent as usual, and the tracker completes after the bank write, so the line's next request finds the corrected word. The rewrite pass reports no error, because the read has logged what it writes back. A clean line that has gained an uncorrectable word since the read is not written, and the next read refetches it.
+Data words of a dirty line with an uncorrectable error are returned with their poison bit set. At P6 a read that finds a correctable word, or an uncorrectable word in a dirty line, marks its tracker for a rewrite pass, unless dirty snoop data has already replaced the line. The rewrite pass is an update pass. On a hit it marks the way pending and reads the line again at P5, and at P6 the corrected line, with the poison of every uncorrectable word, goes to the update bank write queue with no byte from the line buffer. The line state is not changed, and a line that has left the cache since the read needs nothing. The read's data is sent as usual, and the tracker completes after the bank write, so the line's next request finds the corrected word. A flush action pass that writes a dirty line with a data error to memory and keeps it cached asks for a rewrite pass in the same way.
+
+The pass that asks for a rewrite stores the error class of each word (none, corrected, uncorrectable) in a small RAM indexed by tracker, and the rewrite pass reads it back at P5. The rewrite reports only the words whose error is new since the read, so a second upset between the two passes is logged once and the read's errors are not logged again. A clean line that has gained an uncorrectable word since the read is not written and not reported, and the next read refetches it and reports it. Words that the flush found uncorrectable are the exception, because memory already holds them poisoned, and they are written with their poison.
+
+Each slice reports its errors on three channels: the data channel, registered one cycle after P6, the tag and directory channel from P4, and the protocol channel from the tracker's message checks. The three can carry a record in the same cycle.
 
 A read that finds an uncorrectable word in a clean line drops the data at P6 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory.
 
