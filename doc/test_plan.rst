@@ -104,6 +104,14 @@ Cover points
      - ``dirty_single_bit_read``
    * - single-bit errors in an address tag and a tag state, logged with the syndrome of the flipped bit, double-bit state errors on clean and dirty lines, and a fatal address tag error
      - ``tag_bit_errors``
+   * - a data error and a tag error reported by one slice in one cycle, and protocol errors beside a data error, every one counted
+     - ``slice`` unit test, ``regs`` unit test
+   * - two failing entries in one set, each logged by a pass of its own with its own way and syndrome
+     - ``slice`` unit test
+   * - a flush of a dirty line with a corrected word, whose next reads report nothing
+     - ``slice`` unit test
+   * - a second upset of a word between a read and its rewrite, logged once as uncorrectable and written poisoned
+     - ``slice`` unit test
    * - every request tracker of every slice busy on misses to slow memory while WriteBacks and snoop data arrive, with no memory port given more misses than it may have reads outstanding, and no port past that limit
      - ``trackers_full_writebacks``
    * - a request sent in the first cycle allowed after reset, and after a reset in mid-traffic

@@ -1,4 +1,6 @@
-// Assertions on the tag pipeline's P4 eviction trackers and snoop jobs, and covers of its data stage.
+// Assertions on the tag pipeline's P4 eviction trackers, snoop jobs and error reports.
+`include "dmsc_defs.vh"
+
 module dmsc_tag_data_checker #(
     parameter EVICT_TRACKERS = 8
 ) (
@@ -11,7 +13,19 @@ module dmsc_tag_data_checker #(
     input                                                           own_job,
     input                                                           evict_job,
     input                                                           m_victim_valid,
-    input                                                           m_bwq_valid
+    input                                                           m_bwq_valid,
+    input                                                           p6_valid_reg,
+    input                                                           p6_read_reg,
+    input                                                           p6_flush_reg,
+    input                                                           rewrite_now,
+    input                                                           rewrite_check,
+    input [                                   `DMSC_LINE_WORDS-1:0] seen_any,
+    input [                                   `DMSC_LINE_WORDS-1:0] seen_double,
+    input [                                   `DMSC_LINE_WORDS-1:0] logged_words,
+    input                                                           data_error_valid,
+    input [                                                    3:0] data_error_type,
+    input                                                           tag_error_valid,
+    input [                                                    3:0] tag_error_type
 );
 
   // EVICTION TRACKERS
@@ -25,6 +39,24 @@ module dmsc_tag_data_checker #(
   a_one_snoop_job :
   assert property (@(posedge clk) disable iff (rst) !(own_job && evict_job));
 
+  // ERROR REPORTS
+  // Each channel carries only its own classes, and the error classes a read stores for its
+  // rewrite count a double-bit word as failing too.
+  a_data_error_type :
+  assert property (@(posedge clk) disable iff (rst) data_error_valid |->
+      data_error_type inside {4'd3, 4'd6, 4'd7});
+
+  a_tag_error_type :
+  assert property (@(posedge clk) disable iff (rst) tag_error_valid |->
+      tag_error_type inside {[4'd1 : 4'd5]});
+
+  a_seen_classes :
+  assert property (@(posedge clk) disable iff (rst) rewrite_check |->
+      (seen_double & ~seen_any) == '0);
+
+  a_flush_is_no_read :
+  assert property (@(posedge clk) disable iff (rst) p6_valid_reg |-> !(p6_flush_reg && p6_read_reg));
+
   // Cover the paths that the unit test must reach.
   c_victim_written :
   cover property (@(posedge clk) disable iff (rst) m_victim_valid);
@@ -32,6 +64,12 @@ module dmsc_tag_data_checker #(
   cover property (@(posedge clk) disable iff (rst) m_bwq_valid);
   c_eviction_snoop :
   cover property (@(posedge clk) disable iff (rst) evict_job);
+  c_flush_rewrite :
+  cover property (@(posedge clk) disable iff (rst) rewrite_now && p6_flush_reg);
+  c_rewrite_logs :
+  cover property (@(posedge clk) disable iff (rst) rewrite_check && logged_words != '0);
+  c_two_channels :
+  cover property (@(posedge clk) disable iff (rst) data_error_valid && tag_error_valid);
 
 endmodule
 

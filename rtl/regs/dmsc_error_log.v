@@ -150,20 +150,20 @@ module dmsc_error_log #(
       .found  (slice_any_reversed)
   );
 
-  // The source field of a channel's record is its slice number, fixed at elaboration.
+  // The source field of a slice channel's record is its slice number, fixed at elaboration.
   wire [SLICE_SOURCES*RECORD_W-1:0] slice_records;
 
-  genvar channel;
+  genvar source;
   generate
-    for (channel = 0; channel < SLICE_SOURCES; channel = channel + 1) begin : g_slice_record
-      localparam [3:0] SOURCE = channel / CHANNELS;
-      assign slice_records[channel*RECORD_W+:RECORD_W] = record(
-          slice_error_type[channel*4+:4],
-          SOURCE,
-          slice_error_way[channel*4+:4],
-          slice_error_set[channel*16+:16],
-          slice_error_la[channel*`DMSC_LA_W+:`DMSC_LA_W],
-          slice_error_syndrome[channel*8+:8]
+    for (source = 0; source < SLICE_SOURCES; source = source + 1) begin : g_slice_record
+      localparam integer SLICE = source / CHANNELS;
+      assign slice_records[source*RECORD_W+:RECORD_W] = record(
+          slice_error_type[source*4+:4],
+          SLICE[3:0],
+          slice_error_way[source*4+:4],
+          slice_error_set[source*16+:16],
+          slice_error_la[source*`DMSC_LA_W+:`DMSC_LA_W],
+          slice_error_syndrome[source*8+:8]
       );
     end
   endgenerate

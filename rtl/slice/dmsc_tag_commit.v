@@ -418,10 +418,11 @@ module dmsc_tag_commit #(
   // The record takes the syndrome of the entry its way field names.
   wire [CWAY_W-1:0] syndrome_cache_way = p4_ecc_way_reg[CWAY_W-1:0];
   wire [DWAY_W-1:0] syndrome_dir_way = p4_ecc_way_reg[DWAY_W-1:0];
+  wire [CACHE_WAYS*8-1:0] cache_syndromes = p4_way_syndromes_reg[CACHE_WAYS*8-1:0];
+  wire [DIR_WAYS*8-1:0] dir_syndromes = p4_way_syndromes_reg[SYNDROMES_W-1:CACHE_WAYS*8];
 
-  assign p4_syndrome = p4_ecc_directory_reg ?
-      p4_way_syndromes_reg[(CACHE_WAYS+syndrome_dir_way)*8+:8] :
-      p4_way_syndromes_reg[syndrome_cache_way*8+:8];
+  assign p4_syndrome = p4_ecc_directory_reg ? dir_syndromes[syndrome_dir_way*8+:8] :
+      cache_syndromes[syndrome_cache_way*8+:8];
 
   // STAGE OUTPUTS
   assign p4_valid = p4_valid_reg;
