@@ -53,7 +53,6 @@ module tb;
   endtask
 
   int count_reports[16];  // reports per record type
-  int count_shared_cycles = 0;  // cycles with reports on two or more channels
   int count_data_tag_cycles = 0;
   int count_protocol_pipe_cycles = 0;
   int bogus_acks = 0;  // CompAcks still to send to a tracker that waits for none
@@ -687,7 +686,6 @@ module tb;
       // ERROR REPORTS
       // Reports of one cycle may come in any order against the expected list, since the
       // channels run side by side.
-      if ($countones(error_valid) > 1) count_shared_cycles++;
       if (error_valid[0] && error_valid[1]) count_data_tag_cycles++;
       if (error_valid[2] && (error_valid[0] || error_valid[1])) count_protocol_pipe_cycles++;
       for (int channel = 0; channel < ERROR_CHANNELS; channel++) begin
