@@ -550,7 +550,7 @@ A word can take a second upset between the read that found its first error and t
 
 A pass through the tag pipeline reads one cache set and one directory set. When several entries of those rows have errors, the pass logs one of them and corrects only that entry. It takes an uncorrectable address tag first (a cache tag before a directory tag), then a lost tag state, then a corrected tag, then a corrected directory entry, and the lowest way among equals. The pass is then repeated, so every failing entry is logged by a pass of its own. A data record covers the whole line read by a pass, so several failing words of one line give one record.
 
-A record of an error in a directory entry carries the entry's directory set and way. A record of an error in a tag or a data word carries the cache set and way. The way and the syndrome of a record always belong to the same entry. The line address of a tag or directory record is that of the request whose pass found the error.
+A record of an error in a directory entry carries the entry's directory set and way. A record of an error in a tag or a data word carries the cache set and way. The way and the syndrome of a record always belong to the same entry. A tag or directory record found by a request carries the line address of that request, not of the failing entry.
 
 Every detected error is counted in its class, also when errors of several classes, slices or ports arrive in the same cycle. The order in which such errors enter the log records is given under Error log in the register description.
 
