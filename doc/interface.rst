@@ -642,6 +642,8 @@ Software removes a host with the remove host command. The block fences the host'
 
 The engine then waits until the router holds no request from the host and every tracker busy at fence time has completed. It walks the directory, removes the host from every entry, and poisons every line the host held as exclusive owner, because the home cannot tell a clean unique line from a dirty one. A removed answer from an owner also poisons the line. The command ends when the walk has ended.
 
+A ReadOwn that still waits for its CompAck is treated as exclusive ownership, because its data may have reached the host and the home cannot tell whether the host wrote the line. This holds for every ReadOwn of the host that reached the slice's decision while ``HOST_ENABLE`` was set. One decided after the fence is a request past the port, and its data never reaches the host. A ReadOwn that leaves the host shortly before the fence can therefore end either way, poisoned or with its line unchanged.
+
 A poisoned line has every word poisoned in the cache, and the line is dirty, so memory receives the poison when the line is written back. A read of it returns every word poisoned until a full write. Poisoning by removal is not logged as an error.
 
 .. list-table::
@@ -663,8 +665,10 @@ A poisoned line has every word poisoned in the cache, and the line is dirty, so 
      - the line is poisoned
    * - a WriteBack or WriteNoSnoop granted, or due to be granted, whose data has not all arrived
      - the line is poisoned
-   * - a ReadShared or ReadOwn waiting for its CompAck
+   * - a ReadShared waiting for its CompAck
      - completes as if acknowledged. The directory is not changed for the host
+   * - a ReadOwn waiting for its CompAck
+     - completes as if acknowledged, the line is poisoned and the entry goes to I
    * - a request in the port's ingress queue or at the router
      - dropped, or completed without naming the host in the directory if it already left the router
 

@@ -103,6 +103,7 @@ bool HostModel::Settled() const {
     if (!request.active || request.illegal) continue;
     if (request.op == dmsc::kCleanEvict) return false;
     if (request.op == dmsc::kWriteNoSnoop && !request.responded) return false;
+    if (request.op == dmsc::kReadOwn && request.sent && request.beats != 3) return false;
   }
   return true;
 }
@@ -577,6 +578,7 @@ void HostModel::ObserveData(const DatOutMsg& msg) {
     request.home = msg.home;
     request.grant = msg.state;
     scoreboard_.model.Order(la, index_, request.op, "data", cycle_);
+    scoreboard_.model.SettlePoison(la, msg.poison);
     request.expected = scoreboard_.model.Value(la);
     expect_beat1_rid_ = static_cast<int>(msg.rid);
   } else {
@@ -678,19 +680,17 @@ Departure HostModel::Depart() {
   std::set<uint64_t> owned;
   std::set<uint64_t> unsettled;
 
-  // Unique lines, except those whose ReadOwn still owes its CompAck, which the home
-  // completes without naming this host, so the line keeps the value the host was sent.
-  // A line this host dropped silently in UC still names it as owner, whatever it asked since.
+  // Unique lines, those whose ReadOwn still owes its CompAck included, since the host may
+  // have written them. A line this host dropped silently in UC still names it as owner,
+  // whatever it asked since.
   owned.insert(dropped_owned_.begin(), dropped_owned_.end());
   departure.dropped.assign(dropped_owned_.begin(), dropped_owned_.end());
   for (const auto& line : lines_) {
     if (line.second.state != LineState::kUC && line.second.state != LineState::kUD) continue;
-    if (dropped_owned_.count(line.first) != 0) continue;
+    owned.insert(line.first);
     auto blocking = blocking_.find(line.first);
     if (blocking != blocking_.end() && requests_[blocking->second].op == dmsc::kReadOwn) {
-      departure.restored.push_back({line.first, requests_[blocking->second].expected});
-    } else {
-      owned.insert(line.first);
+      departure.owed_acks.push_back(line.first);
     }
   }
 
@@ -712,6 +712,8 @@ Departure HostModel::Depart() {
       departure.pending_writes.push_back(request.la);
     } else if (request.op == dmsc::kCleanEvict) {
       unsettled.insert(request.la);
+    } else if (request.op == dmsc::kReadOwn && request.sent && request.beats != 3) {
+      departure.open_owns.push_back(request.la);
     }
   }
   departure.owned.assign(owned.begin(), owned.end());

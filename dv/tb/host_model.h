@@ -52,9 +52,10 @@ struct HostDrive {
 // What a host left behind when it stopped, as the home will find it at the fence.
 struct Departure {
   std::vector<uint64_t> owned;                               // lines the removal poisons
-  std::vector<std::pair<uint64_t, LineValue>> restored;      // ReadOwn granted, CompAck never sent
+  std::vector<uint64_t> owed_acks;                           // owned, the ReadOwn still owing its CompAck
   std::vector<uint64_t> pending_writes;                      // WriteNoSnoop sent and not yet granted
   std::vector<uint64_t> unsettled;                           // outcome depends on where the request was
+  std::vector<uint64_t> open_owns;                           // ReadOwn sent, data not all received
   std::vector<uint64_t> dropped;                             // owned lines dropped silently in UC
   uint64_t cycle = 0;
 };

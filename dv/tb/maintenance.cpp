@@ -121,13 +121,15 @@ std::vector<uint64_t> SameDirectorySet(const Environment& env, uint64_t la, int 
 // REMOVAL IN THE REFERENCE MODEL
 void ApplyDeparture(Environment& env, int host, const Departure& departure) {
   ReferenceModel& model = env.scoreboard.model;
-  for (const auto& restored : departure.restored) {
-    model.Store(restored.first, restored.second);
-    model.Order(restored.first, host, dmsc::kReadOwn, "completed for a departed host", departure.cycle);
-  }
   for (uint64_t la : departure.owned) {
     model.PoisonAll(la);
     model.Order(la, host, dmsc::kReadOwn, "poisoned by removal", departure.cycle);
+  }
+
+  // A ReadOwn decided before the fence poisons its line, one decided after it does not.
+  for (uint64_t la : departure.open_owns) {
+    model.OpenPoison(la);
+    model.Order(la, host, dmsc::kReadOwn, "poisoned by removal if decided before the fence", departure.cycle);
   }
 }
 

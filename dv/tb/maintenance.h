@@ -87,8 +87,8 @@ bool ReadOnceBy(Environment& env, const std::vector<int>& hosts, size_t start, u
 // Lines of one slice that share la's directory set.
 std::vector<uint64_t> SameDirectorySet(const Environment& env, uint64_t la, int count);
 
-// Reference model side of a host removal: lines the home poisons and lines it
-// completes without the host, applied when the host stops.
+// Reference model side of a host removal: lines the home poisons and lines that a
+// ReadOwn racing the fence may poison, applied when the host stops.
 void ApplyDeparture(Environment& env, int host, const Departure& departure);
 
 // Error log and counter reads

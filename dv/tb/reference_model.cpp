@@ -44,7 +44,12 @@ void ReferenceModel::Store(uint64_t line_address, const LineValue& value) {
 
 void ReferenceModel::WriteMasked(uint64_t line_address, const uint8_t* bytes, uint64_t byte_mask,
                                  uint8_t poison) {
-  LineValue& value = Find(line_address).value;
+  Entry& entry = Find(line_address);
+  if (entry.poison_open) {
+    TB_ERROR("line %" PRIx64 " written before a read settled whether removal poisoned it", line_address);
+    entry.poison_open = false;
+  }
+  LineValue& value = entry.value;
   for (int i = 0; i < 64; ++i) {
     if ((byte_mask >> i) & 1) value.bytes[i] = bytes[i];
   }
@@ -59,8 +64,28 @@ void ReferenceModel::WriteMasked(uint64_t line_address, const uint8_t* bytes, ui
 }
 
 void ReferenceModel::PoisonAll(uint64_t line_address) {
-  Find(line_address).value.poison = 0xff;
+  Entry& entry = Find(line_address);
+  entry.value.poison = 0xff;
+  entry.poison_open = false;
   Changed(line_address);
+}
+
+// OPEN POISON
+void ReferenceModel::OpenPoison(uint64_t line_address) {
+  Entry& entry = Find(line_address);
+  entry.poison_open = entry.value.poison != 0xff;
+}
+
+void ReferenceModel::SettlePoison(uint64_t line_address, uint32_t first_beat_poison) {
+  Entry& entry = Find(line_address);
+  if (!entry.poison_open) return;
+  entry.poison_open = false;
+  if (first_beat_poison == 0xf) PoisonAll(line_address);
+}
+
+bool ReferenceModel::PoisonOpen(uint64_t line_address) const {
+  auto found = lines_.find(line_address);
+  return found != lines_.end() && found->second.poison_open;
 }
 
 bool ReferenceModel::Compare(uint64_t line_address, const LineValue& expected, int beat, const uint8_t* data,
@@ -104,6 +129,7 @@ void ReferenceModel::Resynchronize(const std::function<LineValue(uint64_t)>& mem
   unsealed_.clear();
   for (auto& line : lines_) {
     line.second.value = memory_read(line.first);
+    line.second.poison_open = false;
     line.second.order.clear();
     line.second.windows.clear();
     Changed(line.first);

@@ -30,6 +30,12 @@ class ReferenceModel {
   void Store(uint64_t line_address, const LineValue& value);
   void WriteMasked(uint64_t line_address, const uint8_t* bytes, uint64_t byte_mask, uint8_t poison);
   void PoisonAll(uint64_t line_address);
+
+  // Where the specification lets a line end either unchanged or poisoned in every word, the
+  // first read of it decides. Its first beat settles the line before it is compared.
+  void OpenPoison(uint64_t line_address);
+  void SettlePoison(uint64_t line_address, uint32_t first_beat_poison);
+  bool PoisonOpen(uint64_t line_address) const;
   bool Compare(uint64_t line_address, const LineValue& expected, int beat, const uint8_t* data,
                uint32_t poison, std::string* difference) const;
   std::string History(uint64_t line_address, int depth) const;
@@ -53,6 +59,7 @@ class ReferenceModel {
  private:
   struct Entry {
     LineValue value;
+    bool poison_open = false;
     std::vector<OrderedRequest> order;
     std::vector<uint64_t> windows;
   };

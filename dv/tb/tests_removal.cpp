@@ -79,6 +79,10 @@ TB_TEST(host_removal) {
   std::vector<uint64_t> victims = env.SameDirectorySet(base + 16, env.config.dir_ways + 1);
   const uint64_t evicting = victims.back();
   victims.pop_back();
+  // The same for an eviction that has to wait in a recorded way's chain
+  std::vector<uint64_t> deferred = env.SameDirectorySet(base + 17, env.config.dir_ways + 1);
+  const uint64_t deferring = deferred.back();
+  deferred.pop_back();
 
   // Holdings of the host to be removed
   bool ok = Do(env, removed, dmsc::kReadOwn, dirty) && StoreRandom(env, removed, dirty);
@@ -93,6 +97,9 @@ TB_TEST(host_removal) {
   ok = ok && Do(env, removed, dmsc::kReadOwn, dropped_unique) && Expect(gone.Drop(dropped_unique), "could not drop");
   ok = ok && Do(env, removed, dmsc::kReadOwn, last_write_back) && StoreRandom(env, removed, last_write_back);
   for (uint64_t la : victims) ok = ok && Do(env, removed, dmsc::kReadOwn, la) && StoreRandom(env, removed, la);
+  for (uint64_t la : deferred) {
+    ok = ok && Do(env, removed, dmsc::kReadOwn, la) && Expect(gone.Drop(la), "could not drop");
+  }
   if (!(ok && env.Quiesce(5000))) return false;
 
   // Snoop data promised and never sent: the SnpResp goes out, its beats do not
@@ -101,9 +108,40 @@ TB_TEST(host_removal) {
   waiting.push_back({b, Request(env, b, dmsc::kReadOwn, owed_snoop_data)});
   env.Run(200);
 
+  // The host asks again for the lines of the second set that it dropped. The directory still
+  // names it owner, so nobody is snooped, and each way stays recorded until a late CompAck.
+  std::vector<int> deferred_rids;
+  gone.settings.ack_delay_min = gone.settings.ack_delay_max = 600;
+  for (uint64_t la : deferred) deferred_rids.push_back(Request(env, removed, dmsc::kReadOwn, la));
+  auto granted = [&]() {
+    for (uint64_t la : deferred) {
+      if (gone.State(la) != LineState::kUC) return false;
+    }
+    return true;
+  };
+  ok = ok && env.RunUntil(granted, 5000, "data of the ReadOwns that hold the second set");
+
   // From here on the host answers nothing, sends no data and owes its CompAcks.
   gone.settings.snoop_delay_min = gone.settings.snoop_delay_max = kForever;
   gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
+
+  // A deferred eviction in the second set. It joins the chain of a recorded way, takes the
+  // owner from its own pass once the CompAck ahead of it has arrived, and its SnpInv is still
+  // unanswered at the fence. A SnpInv before that CompAck means the eviction did not wait.
+  bool deferred_snooped = false;
+  bool snooped_after_ack = false;
+  gone.on_snoop = [&](int, const SnpMsg& msg) {
+    if (msg.op != dmsc::kSnpInv || deferred_snooped) return;
+    for (size_t i = 0; i < deferred.size(); ++i) {
+      if (deferred[i] != msg.la) continue;
+      deferred_snooped = true;
+      snooped_after_ack = !gone.Active(deferred_rids[i]);
+    }
+  };
+  waiting.push_back({a, Request(env, a, dmsc::kReadShared, deferring)});
+  ok = ok && env.RunUntil([&]() { return deferred_snooped; }, 5000, "SnpInv of the deferred eviction");
+  ok = ok && Expect(snooped_after_ack, "eviction in a set of recorded ways snooped before the CompAck ahead of it");
+  gone.on_snoop = nullptr;
 
   // A directory eviction whose SnpInv to the owner is still unanswered at the fence. Its
   // tracker is busy at fence time, so the walk cannot reach the line first. The read that
@@ -151,21 +189,27 @@ TB_TEST(host_removal) {
   env.Run(static_cast<uint64_t>(chooser.Range(0, 3)));
   Departure departure = gone.Depart();
 
-  // What the home will find, as the specification's removal table gives it
-  std::vector<uint64_t> poisoned = {dirty, clean_unique, owed_owner, owed_snoop_data, owed_write_back, owed_write,
-                                    queued_write, dropped_unique, last_write_back};
-  std::vector<uint64_t> owned = {dirty,      clean_unique,   owed_owner,     owed_snoop_data, owed_write_back,
-                                 owed_write, dropped_unique, last_write_back};
-  owned.insert(owned.end(), victims.begin(), victims.end());
-  poisoned.insert(poisoned.end(), victims.begin(), victims.end());
+  // What the home will find, as the specification's removal table gives it. The ReadOwn
+  // sent last may or may not have been decided before the fence.
+  std::vector<uint64_t> owned = {dirty,           clean_unique, owed_owner,     owed_ack,       owed_snoop_data,
+                                 owed_write_back, owed_write,   dropped_unique, last_write_back};
+  std::vector<uint64_t> poisoned = owned;
+  poisoned.push_back(queued_write);
+  for (const std::vector<uint64_t>* lines : {&victims, &deferred}) {
+    owned.insert(owned.end(), lines->begin(), lines->end());
+    poisoned.insert(poisoned.end(), lines->begin(), lines->end());
+  }
   for (uint64_t la : owned) {
     ok = ok && Expect(Contains(departure.owned, la), "host model does not count line %" PRIx64 " as owned", la);
   }
-  ok = ok && Expect(departure.restored.size() == 1 && departure.restored[0].first == owed_ack,
+  ok = ok && Expect(departure.owed_acks.size() == 1 && departure.owed_acks[0] == owed_ack,
                     "host model does not count the ReadOwn waiting for its CompAck");
   ok = ok && Expect(departure.pending_writes.size() == 1 && departure.pending_writes[0] == queued_write,
                     "host model does not count the WriteNoSnoop waiting in the slice");
   ok = ok && Expect(departure.unsettled.empty(), "host left %zu lines whose outcome is open", departure.unsettled.size());
+  bool late_own_sent = departure.open_owns.size() == 1 && departure.open_owns[0] == late_own;
+  ok = ok && Expect(departure.open_owns.empty() || late_own_sent, "host left %zu ReadOwns without data",
+                    departure.open_owns.size());
   ApplyDeparture(env, removed, departure);
   env.scoreboard.model.PoisonAll(queued_write);
 
@@ -216,7 +260,7 @@ TB_TEST(host_removal) {
   // Owned lines read poisoned, the rest their last write. Copies the other hosts took
   // are given back first, so that one of them may read each line once.
   std::vector<uint64_t> all = poisoned;
-  for (uint64_t la : {shared, owed_sharer, owed_ack, late_read, late_own}) all.push_back(la);
+  for (uint64_t la : {shared, owed_sharer, late_read, late_own, deferring}) all.push_back(la);
   for (int host : others) {
     for (uint64_t la : all) {
       if (env.Host(host).State(la) == LineState::kUD) {
@@ -226,12 +270,17 @@ TB_TEST(host_removal) {
       }
     }
   }
+  bool late_own_open = env.scoreboard.model.PoisonOpen(late_own);
   for (size_t i = 0; i < all.size() && ok; ++i) {
     ok = ReadOnceBy(env, others, i, all[i]);
     if (Contains(poisoned, all[i])) {
       ok = ok && Expect(env.scoreboard.model.Value(all[i]).poison == 0xff, "line %" PRIx64 " not poisoned in the model",
                         all[i]);
     }
+  }
+  if (late_own_open) {
+    TB_INFO("the ReadOwn sent last was decided %s the fence",
+            env.scoreboard.model.Value(late_own).poison == 0xff ? "before" : "after");
   }
 
   // Back in service: initial credits, then traffic through the host
@@ -284,7 +333,7 @@ TB_TEST(random_removal) {
   const uint64_t walk_limit = 8 * static_cast<uint64_t>(env.config.dir_sets) + 40000;
   size_t owned = 0;
   size_t dropped = 0;
-  size_t restored = 0;
+  size_t owed_acks = 0;
   int removals = 0;
   bool ok = true;
   for (int round = 0; round < rounds && ok; ++round) {
@@ -307,10 +356,12 @@ TB_TEST(random_removal) {
     HostModel& gone = env.Host(removed);
     HostSettings saved = gone.settings;
 
-    // A CleanEvict or WriteNoSnoop at the fence is dropped or served depending on where
-    // it waits, so the leaving host lets its own settle and keeps sending the rest.
+    // A CleanEvict, WriteNoSnoop or ReadOwn at the fence is dropped, served or poisoned
+    // depending on where it waits, so the leaving host lets its own settle and keeps
+    // sending the rest. The directed test covers a ReadOwn that races the fence.
     traffic.settings.settling_host = removed;
-    ok = env.RunUntil([&gone]() { return gone.Settled(); }, 20000, "CleanEvicts and WriteNoSnoops to settle");
+    ok = env.RunUntil([&gone]() { return gone.Settled(); }, 20000,
+                      "CleanEvicts, WriteNoSnoops and ReadOwns to settle");
 
     // Often the host also stops answering, so that it owes snoops, data and CompAcks.
     if (chooser.Chance(0.5)) {
@@ -336,15 +387,15 @@ TB_TEST(random_removal) {
       gone.settings = stopped;
     }
     Departure departure = gone.Depart();
-    ok = ok && Expect(departure.unsettled.empty() && departure.pending_writes.empty(),
-                      "host %d left %zu CleanEvicts and %zu WriteNoSnoops unsettled", removed,
-                      departure.unsettled.size(), departure.pending_writes.size());
+    ok = ok && Expect(departure.unsettled.empty() && departure.pending_writes.empty() && departure.open_owns.empty(),
+                      "host %d left %zu CleanEvicts, %zu WriteNoSnoops and %zu ReadOwns unsettled", removed,
+                      departure.unsettled.size(), departure.pending_writes.size(), departure.open_owns.size());
     ApplyDeparture(env, removed, departure);
     owned += departure.owned.size();
     dropped += departure.dropped.size();
-    restored += departure.restored.size();
-    TB_INFO("host %d removed holding %zu owned lines (%zu dropped silently) and %zu unacknowledged ReadOwns",
-            removed, departure.owned.size(), departure.dropped.size(), departure.restored.size());
+    owed_acks += departure.owed_acks.size();
+    TB_INFO("host %d removed holding %zu owned lines (%zu dropped silently, %zu owing their CompAck)", removed,
+            departure.owned.size(), departure.dropped.size(), departure.owed_acks.size());
 
     // The fence reaches the port in the cycle after the engine takes the command.
     env.Run(static_cast<uint64_t>(chooser.Range(0, 6)));
@@ -380,8 +431,8 @@ TB_TEST(random_removal) {
   ok = ok && ReadErrorCounts(env, &corrected, &uncorrected, &other);
   ok = ok && Expect(corrected + uncorrected + other == 0, "removal logged errors: %u %u %u", corrected, uncorrected,
                     other);
-  TB_INFO("removals %d, owned lines poisoned %zu (%zu dropped silently), unacknowledged ReadOwns %zu, reads checked %"
-          PRIu64, removals, owned, dropped, restored, env.scoreboard.reads_checked);
+  TB_INFO("removals %d, owned lines poisoned %zu (%zu dropped silently, %zu owing their CompAck), reads checked %"
+          PRIu64, removals, owned, dropped, owed_acks, env.scoreboard.reads_checked);
   ok = ok && Expect(owned > 0, "no removed host owned a line");
   return ok && env.Quiesce(20000) && env.WaitForCredits(200) &&
          Expect(env.scoreboard.reads_checked > 100, "too few reads checked");

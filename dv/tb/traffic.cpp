@@ -71,7 +71,7 @@ void RandomTraffic::TickHost(int index) {
   // A ReadOnce behind the host's own ReadOwn of the line is left to its directed test,
   // since the specification does not yet say whether the home snoops its requester then.
   if (op == dmsc::kReadOnce && host.HasOutstandingRead(la)) return;
-  if (op == dmsc::kWriteNoSnoop && settling) return;
+  if ((op == dmsc::kWriteNoSnoop || op == dmsc::kReadOwn) && settling) return;
   if (host.CanIssue(op, la)) {
     host.Issue(op, la);
   } else if (host.State(la) == LineState::kUD && random_.Chance(0.3)) {

@@ -20,7 +20,7 @@ struct TrafficSettings {
   int capacity = 24;
   int max_outstanding = 12;
   std::vector<int> hosts;  // empty for every host
-  int settling_host = -1;  // sends no CleanEvict or WriteNoSnoop
+  int settling_host = -1;  // sends no CleanEvict, WriteNoSnoop or ReadOwn
 };
 
 // Random requests, stores and evictions for each host, within its obligations.

@@ -58,6 +58,17 @@ void TestReferenceModel() {
   beat[0] ^= 1;
   Check(!model.Compare(0x40, value, 0, beat, value.poison & 0xf, &difference), "corrupted beat detected");
   Check(!model.Compare(0x40, value, 0, value.bytes, 0, &difference), "missing poison detected");
+
+  // A line that removal may or may not have poisoned takes the outcome of its first read
+  model.OpenPoison(0x80);
+  model.OpenPoison(0xc0);
+  Check(model.PoisonOpen(0x80) && model.PoisonOpen(0xc0), "removal outcome open");
+  model.SettlePoison(0x80, 0xf);
+  model.SettlePoison(0xc0, 0x0);
+  Check(!model.PoisonOpen(0x80) && model.Value(0x80).poison == 0xff, "poisoned read settles the line poisoned");
+  Check(!model.PoisonOpen(0xc0) && model.Value(0xc0) == tb::InitialLine(5, 0xc0), "clean read settles the line");
+  model.SettlePoison(0xc0, 0xf);
+  Check(model.Value(0xc0).poison == 0, "a settled line is not poisoned by a later read");
 }
 
 void TestMemoryStore() {
@@ -301,11 +312,16 @@ void TestDeparture() {
   snoop.la = 0x50;
   host.ObserveSnoop(snoop);
 
+  // A ReadOwn sent whose data has not arrived
+  int racing = host.Issue(dmsc::kReadOwn, 0x80);
+  step();
+  Check(racing >= 0, "ReadOwn without data sent");
+
   tb::Departure departure = host.Depart();
-  Check(departure.owned == std::vector<uint64_t>({0x10, 0x20, 0x40, 0x50, 0x60}), "owned lines of a departed host");
-  Check(departure.restored.size() == 1 && departure.restored[0].first == 0x30 &&
-            departure.restored[0].second == tb::InitialLine(4, 0x30),
-        "ReadOwn owing its CompAck restored to the value sent");
+  Check(departure.owned == std::vector<uint64_t>({0x10, 0x20, 0x30, 0x40, 0x50, 0x60}),
+        "owned lines of a departed host");
+  Check(departure.owed_acks == std::vector<uint64_t>({0x30}), "ReadOwn owing its CompAck counted as owned");
+  Check(departure.open_owns == std::vector<uint64_t>({0x80}), "ReadOwn without its data left open");
   Check(host.Idle() && host.HeldCount() == 0, "departed host keeps nothing");
 
   // The home may spend the credits it still holds until the fence, and nothing after it

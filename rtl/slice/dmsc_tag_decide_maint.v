@@ -443,7 +443,8 @@ module dmsc_tag_decide_maint #(
 
       if (forget) begin
         // REQUESTER FORGOTTEN
-        // The request of a removed host ends as if it had not changed the entry.
+        // A shared request of a removed host ends as if it had not changed the entry. An
+        // exclusive grant may have reached the host and been written, so its line is poisoned.
         if (entry_found && !entry_lost && !entry_broadcast && requester_named) begin
           dir_row_write = 1'b1;
           dir_keep[entry_way] = 1'b0;
@@ -454,6 +455,7 @@ module dmsc_tag_decide_maint #(
           end else begin
             dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = requester_without;
           end
+          poison = entry_exclusive;
         end
       end else if (!scan && mode_cache && hit_pending) begin
         // A way still waiting for data is tried again.

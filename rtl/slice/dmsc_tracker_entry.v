@@ -507,9 +507,10 @@ module dmsc_tracker_entry #(
 
         // WAITS ON A REMOVED HOST
         // A CompAck that never comes is taken as given, and a pass takes the requester out
-        // of the entry again, so the request ends without a directory change. A requester
-        // that owned the line before its request is poisoned here instead, because its
-        // ReadShared has already turned the entry to shared, where the walk would not poison.
+        // of the entry again. That pass also poisons the line of an exclusive grant, whose
+        // data may already have been written at the host. A requester that owned the line
+        // before its request is poisoned here instead, because its ReadShared has already
+        // turned the entry to shared, where the walk would not poison.
         if (close_host && ack_reg) begin
           ack_reg <= 1'b0;
           if (!named_owner_reg) begin
