@@ -317,7 +317,9 @@ module tb;
       .done(done[36])
   );
 
+  // Every test clears its flag at time zero, where a random start value could end the run.
   initial begin
+    @(posedge clk);
     wait (&done);
     $display("PASS common");
     $finish;

@@ -46,6 +46,7 @@ module tb_arbiter #(
   int wins[N];
 
   initial begin
+    done = 1'b0;
     random_seed();
     rst = 1'b1;
     request = '0;

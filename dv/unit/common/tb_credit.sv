@@ -105,6 +105,7 @@ module tb_credit #(
   endtask
 
   initial begin
+    done = 1'b0;
     random_seed();
     rst = 1'b1;
     count_rst = 1'b1;

@@ -54,6 +54,7 @@ module tb_fifo #(
   int full_cycles;
 
   initial begin
+    done = 1'b0;
     random_seed();
     rst = 1'b1;
     s_valid = 1'b0;

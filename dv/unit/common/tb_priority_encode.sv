@@ -41,6 +41,7 @@ module tb_priority_encode #(
 
   initial begin
     logic [N-1:0] value;
+    done = 1'b0;
     random_seed();
     vectors = 0;
     if (N <= 12) begin

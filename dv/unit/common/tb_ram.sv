@@ -83,6 +83,7 @@ module tb_ram #(
   int percent;
 
   initial begin
+    done = 1'b0;
     random_seed();
     sp_enable = 1'b0;
     sp_write = 1'b0;

@@ -140,6 +140,7 @@ module tb_secded #(
   initial begin
     logic [ DATA_W-1:0] value;
     logic [TOTAL_W-1:0] flips;
+    done = 1'b0;
     random_seed();
     build_columns();
     if (CODE_CHECK_W != EXPECTED_CHECK_W || $bits(encoded) != EXPECTED_CHECK_W) begin

@@ -38,6 +38,7 @@ module tb_skid #(
   int streaming;
 
   initial begin
+    done = 1'b0;
     random_seed();
     rst = 1'b1;
     s_valid = 1'b0;

@@ -126,7 +126,9 @@ module tb;
   );
 
   // COMPLETION
+  // Every test clears its flag at time zero, where a random start value could end the run.
   initial begin
+    @(posedge clk);
     for (int cycle = 0; cycle < 200000 && !(&done); cycle++) @(posedge clk);
     if (!(&done)) $fatal(1, "tb: time-out with done %b", done);
     $display("PASS host");

@@ -271,6 +271,7 @@ module tb_channel_xbar #(
   endtask
 
   initial begin
+    done = 1'b0;
     random_seed();
     rst = 1'b1;
     pair_valid = '0;

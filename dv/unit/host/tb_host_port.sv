@@ -896,6 +896,7 @@ module tb_host_port #(
   endtask
 
   initial begin
+    done = 1'b0;
     random_seed();
     cycle = 0;
     requests_routed = 0;

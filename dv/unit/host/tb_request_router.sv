@@ -247,6 +247,7 @@ module tb_request_router #(
   endtask
 
   initial begin
+    done = 1'b0;
     random_seed();
     rst = 1'b1;
     host_enable = '1;

@@ -37,6 +37,7 @@ module tb_slice_hash #(
   logic [9:0] high;
 
   initial begin
+    done = 1'b0;
     random_seed();
     for (int c = 1; c <= COUNTS; c++) begin
       for (int s = 0; s < COUNTS; s++) hits[c][s] = 0;

@@ -60,7 +60,9 @@ module tb;
       .passed(passed[2])
   );
 
+  // Every test clears its flag at time zero, where a random start value could end the run.
   initial begin
+    @(posedge clk);
     wait (&done);
     if (&passed) begin
       $display("PASS maint");

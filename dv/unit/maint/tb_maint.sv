@@ -461,6 +461,7 @@ module tb_maint #(
 
   // STIMULUS
   initial begin
+    done = 1'b0;
     random_seed();
     errors = 0;
     actions_seen = 0;

@@ -61,7 +61,9 @@ module tb;
       .done(done[4])
   );
 
+  // Every test clears its flag at time zero, where a random start value could end the run.
   initial begin
+    @(posedge clk);
     wait (&done);
     $display("PASS regs");
     $finish;

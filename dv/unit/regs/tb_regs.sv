@@ -694,6 +694,7 @@ module tb_regs #(
   endtask
 
   initial begin
+    done = 1'b0;
     random_seed();
     cycle = 0;
     reads_checked = 0;
