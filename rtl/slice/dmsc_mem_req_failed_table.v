@@ -60,8 +60,16 @@ module dmsc_mem_req_failed_table #(
   // An address already present is not entered twice.
   wire insert = add_valid & ~(|update_match) & free_found;
   wire spill = add_valid & ~(|update_match) & ~free_found;
-  wire [ENTRIES-1:0] insert_select = {{(ENTRIES - 1) {1'b0}}, insert} << free_entry;
+  wire [ENTRIES-1:0] insert_select;
   wire [ENTRIES-1:0] clear_select = clear_valid ? update_match : {ENTRIES{1'b0}};
+
+  dmsc_decode #(
+      .N(ENTRIES)
+  ) u_insert_select (
+      .valid (insert),
+      .index (free_entry),
+      .select(insert_select)
+  );
 
   // UPDATE
   always @(posedge clk) begin

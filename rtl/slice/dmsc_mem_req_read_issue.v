@@ -130,8 +130,25 @@ module dmsc_mem_req_read_issue #(
   end
 
   // SIDE LIST UPDATE
-  wire [BLOCKED_READS-1:0] park_select = {{(BLOCKED_READS - 1) {1'b0}}, candidate_park} << park_slot;
-  wire [BLOCKED_READS-1:0] retry_select = {{(BLOCKED_READS - 1) {1'b0}}, take_retry} << retry_slot;
+  wire [BLOCKED_READS-1:0] park_select;
+  wire [BLOCKED_READS-1:0] retry_select;
+
+  dmsc_decode #(
+      .N(BLOCKED_READS)
+  ) u_park_select (
+      .valid (candidate_park),
+      .index (park_slot),
+      .select(park_select)
+  );
+
+  dmsc_decode #(
+      .N(BLOCKED_READS)
+  ) u_retry_select (
+      .valid (take_retry),
+      .index (retry_slot),
+      .select(retry_select)
+  );
+
   integer entry;
 
   always @(posedge clk) begin

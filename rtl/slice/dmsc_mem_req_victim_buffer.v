@@ -46,8 +46,24 @@ module dmsc_mem_req_victim_buffer #(
       .found  (slot_found)
   );
 
-  wire [VICTIM_LINES-1:0] write_select = {{(VICTIM_LINES - 1) {1'b0}}, write_valid} << write_slot;
-  wire [VICTIM_LINES-1:0] free_select = {{(VICTIM_LINES - 1) {1'b0}}, free_valid} << free_slot;
+  wire [VICTIM_LINES-1:0] write_select;
+  wire [VICTIM_LINES-1:0] free_select;
+
+  dmsc_decode #(
+      .N(VICTIM_LINES)
+  ) u_write_select (
+      .valid (write_valid),
+      .index (write_slot),
+      .select(write_select)
+  );
+
+  dmsc_decode #(
+      .N(VICTIM_LINES)
+  ) u_free_select (
+      .valid (free_valid),
+      .index (free_slot),
+      .select(free_select)
+  );
 
   always @(posedge clk) begin
     if (rst) begin

@@ -89,16 +89,24 @@ module dmsc_mem_req_write_table #(
   reg  [ENTRIES-1:0] waiting_reg;
   reg  [ENTRIES-1:0] tail_reg;
   reg  [ENTRIES-1:0] full_reg;
-  reg  [   LA_W-1:0] la_reg                                                           [0:ENTRIES-1];
-  reg  [ SLOT_W-1:0] slot_reg                                                         [0:ENTRIES-1];
-  reg  [INDEX_W-1:0] predecessor_reg                                                  [0:ENTRIES-1];
+  reg  [   LA_W-1:0] la_reg         [0:ENTRIES-1];
+  reg  [ SLOT_W-1:0] slot_reg       [0:ENTRIES-1];
+  reg  [INDEX_W-1:0] predecessor_reg[0:ENTRIES-1];
 
   // ADDRESS COMPARE
   // A tail freed in this cycle no longer counts, since nothing older for its address is
   // left behind it.
-  wire [ENTRIES-1:0] free_select = {{(ENTRIES - 1) {1'b0}}, free_valid} << free_index;
+  wire [ENTRIES-1:0] free_select;
   wire [ENTRIES-1:0] alloc_match;
   wire [ENTRIES-1:0] lookup_match;
+
+  dmsc_decode #(
+      .N(ENTRIES)
+  ) u_free_select (
+      .valid (free_valid),
+      .index (free_index),
+      .select(free_select)
+  );
 
   genvar entry;
   generate

@@ -815,11 +815,20 @@ module dmsc_slice #(
   // WRITEBACK FEEDER
   // WriteBack lines go from the line buffer to their pending way, lowest tracker first.
   wire feed_found;
+  wire [TRACKERS-1:0] feed_pushed_select;
+
+  dmsc_decode #(
+      .N(TRACKERS)
+  ) u_feed_pushed_select (
+      .valid (feed_pushed),
+      .index (feed_pushed_index),
+      .select(feed_pushed_select)
+  );
 
   dmsc_priority_encode #(
       .N(TRACKERS)
   ) u_feed_encode (
-      .request(feed_ready & ~({{(TRACKERS - 1) {1'b0}}, feed_pushed} << feed_pushed_index)),
+      .request(feed_ready & ~feed_pushed_select),
       .index  (feed_index),
       .found  (feed_found)
   );

@@ -279,6 +279,7 @@ module dmsc_tracker_entry #(
       forget_reg        <= 1'b0;
       owner_reg         <= 1'b0;
       named_owner_reg   <= 1'b0;
+      live_reg          <= {HOSTS{1'b0}};
       targets_reg       <= {HOSTS{1'b0}};
       snoop_data_reg    <= 1'b0;
       snoop_beats_reg   <= 2'b00;
@@ -560,6 +561,14 @@ module dmsc_tracker_entry #(
       record_way_reg <= dec_record_way;
     end
     if (dec && !dec_replay && dec_pending_valid) pending_way_reg <= dec_pending_way;
+
+    // The host, chain link and record way are reset, because the send admission and the
+    // tracker's wake and record muxes read them for idle entries too.
+    if (rst) begin
+      host_reg       <= {HOST_W{1'b0}};
+      prev_reg       <= {TRACKER_W{1'b0}};
+      record_way_reg <= {DWAY_W{1'b0}};
+    end
   end
 
   // OUTPUTS

@@ -263,6 +263,38 @@
     end
   endfunction
 
+  // FOUR-STATE CHECKS
+  // Out of reset every tracker entry's host, chain link, record way and live mask is known,
+  // so the send admission is too. The pipeline's copies of the record way and live mask are
+  // known in every valid stage, and the write queue head whenever the queue shows it. Only
+  // the four-state run can fail these.
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_known_entry
+    assert property (@(posedge clk) disable iff (rst) !$isunknown(
+        {
+          dut.u_tracker.g_entry[entry].u_entry.host_reg,
+          dut.u_tracker.g_entry[entry].u_entry.prev_reg,
+          dut.u_tracker.g_entry[entry].u_entry.record_way_reg,
+          dut.u_tracker.g_entry[entry].u_entry.live_reg
+        }
+    ))
+    else fail($sformatf("tracker %0d has an unknown host, link, record way or live mask", entry));
+  end
+
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(dut.u_send.tracker_open_reg))
+  else fail("send admission unknown");
+
+  assert property (@(posedge clk) disable iff (rst) dut.u_tag_pipe.u_check.p2_valid_reg |->
+      !$isunknown({dut.u_tag_pipe.u_check.p2_record_way_reg, dut.u_tag_pipe.u_check.p2_live_reg}))
+  else fail("P2 record way or live mask unknown");
+
+  assert property (@(posedge clk) disable iff (rst) dut.u_tag_pipe.u_check.p3_valid_reg |->
+      !$isunknown({dut.u_tag_pipe.u_check.p3_record_way_reg, dut.u_tag_pipe.u_check.p3_live_reg}))
+  else fail("P3 record way or live mask unknown");
+
+  assert property (@(posedge clk) disable iff (rst) dut.u_data_array.queue_valid |->
+      !$isunknown(dut.u_data_array.queue_data))
+  else fail("bank write queue head unknown while valid");
+
   // ADDRESSES
   function automatic logic [41:0] la_of(int line);
     int group;
