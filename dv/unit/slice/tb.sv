@@ -536,6 +536,7 @@ module tb;
   bit write_out_valid = 0;
 
   task automatic cycle_step();
+    logic [HOSTS-1:0] snoop_ready;
     if (!rst) begin
       // REQUEST ACCEPTED
       if (s_req_valid && s_req_ready) begin
@@ -725,7 +726,10 @@ module tb;
       s_dat_mask    <= dat_queue[0].mask;
       s_dat_data    <= dat_queue[0].data;
     end
-    for (int host = 0; host < HOSTS; host++) m_snp_ready[host] <= (int'(pick(100)) < ready_percent);
+    // The snoop ready bits take one nonblocking write of the whole vector. Written bit by bit
+    // in a loop that Verilator leaves rolled, only the last bit was updated in this process.
+    for (int host = 0; host < HOSTS; host++) snoop_ready[host] = (int'(pick(100)) < ready_percent);
+    m_snp_ready <= snoop_ready;
     m_rsp_ready <= (int'(pick(100)) < ready_percent);
     m_dat_ready <= (int'(pick(100)) < ready_percent);
     m_mrd_ready <= (int'(pick(100)) < ready_percent);
