@@ -37,6 +37,20 @@ bool Contains(const std::vector<uint64_t>& lines, uint64_t la) {
   return std::find(lines.begin(), lines.end(), la) != lines.end();
 }
 
+// The host takes a line by ReadOwn and keeps its CompAck, which must already be held back.
+bool OwnWithoutAck(Environment& env, int host, const std::vector<uint64_t>& pool, Random& chooser) {
+  HostModel& model = env.Host(host);
+  uint64_t start = chooser.Below(pool.size());
+  for (size_t i = 0; i < pool.size(); ++i) {
+    uint64_t la = pool[(start + i) % pool.size()];
+    if (!model.CanIssue(dmsc::kReadOwn, la)) continue;
+    model.Issue(dmsc::kReadOwn, la);
+    return env.RunUntil([&model, la]() { return model.State(la) == LineState::kUC; }, 5000,
+                        "data of a ReadOwn whose CompAck is held back");
+  }
+  return Expect(false, "host %d found no line to take by ReadOwn", host);
+}
+
 bool HoldsUnique(const HostModel& host) {
   for (uint64_t la : host.HeldLines()) {
     LineState state = host.State(la);
@@ -363,10 +377,13 @@ TB_TEST(random_removal) {
     ok = env.RunUntil([&gone]() { return gone.Settled(); }, 20000,
                       "CleanEvicts, WriteNoSnoops and ReadOwns to settle");
 
-    // Often the host also stops answering, so that it owes snoops, data and CompAcks.
-    if (chooser.Chance(0.5)) {
-      gone.settings.snoop_delay_min = gone.settings.snoop_delay_max = kForever;
+    // Often the host also stops answering, so that it owes snoops, data and CompAcks. Its
+    // CompAcks stop first, and it takes one more line by ReadOwn, so that a granted ReadOwn
+    // is left unacknowledged. The last leaving host always stops if none has been yet.
+    if (chooser.Chance(0.5) || (owed_acks == 0 && round == rounds - 1)) {
       gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
+      ok = ok && OwnWithoutAck(env, removed, settings.pool, chooser);
+      gone.settings.snoop_delay_min = gone.settings.snoop_delay_max = kForever;
       gone.settings.snoop_data_delay_min = gone.settings.snoop_data_delay_max = kForever;
     }
     env.Run(chooser.Below(300));
@@ -434,6 +451,7 @@ TB_TEST(random_removal) {
   TB_INFO("removals %d, owned lines poisoned %zu (%zu dropped silently, %zu owing their CompAck), reads checked %"
           PRIu64, removals, owned, dropped, owed_acks, env.scoreboard.reads_checked);
   ok = ok && Expect(owned > 0, "no removed host owned a line");
+  ok = ok && Expect(owed_acks > 0, "no removed host owed the CompAck of a granted ReadOwn");
   return ok && env.Quiesce(20000) && env.WaitForCredits(200) &&
          Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
 }
