@@ -325,3 +325,23 @@ Findings
      - medium
      - The access and address are passed to the function as arguments.
      - register unit test, run in four states
+   * - MT-13
+     - Host A's ReadOwn of X is granted, A writes X, and A is removed before its CompAck arrives. The slice takes the CompAck as given, and the pass that takes A out of the entry leaves X clean, so X keeps the value sent to A and A's stores are lost without poison.
+     - high
+     - The removal table treats a ReadOwn that owes its CompAck as exclusive ownership. The pass that takes a removed requester out finds the entry exclusive for it, turns the entry to I and poisons the line. A ReadOwn decided after the fence names nobody, so its pass poisons nothing.
+     - top-level tests ``host_removal`` (small and wide) and ``random_removal`` (small, wide and fullmap)
+   * - S-3
+     - After reset the tracker entries' host, chain link, record way and live mask are undefined until their first write. The send admission reads the host of every entry in every cycle, and every pass carries its entry's record way and live mask, so in four states the admission and the pipeline's copies stayed unknown, although each is used only under a valid bit. The shifted one-hot selects of the memory request unit and the writeback feeder also gave an unknown vector for an unknown index with valid low.
+     - low
+     - The four entry fields are reset, and the selects come from a decode that gates each bit with its valid. The slice bench checks the entry fields and the admission in every cycle after reset, the pipeline's copies in every valid stage and the bank write queue head whenever it is valid.
+     - slice, directed, sixteen-slice and wide slice unit tests, and memory request unit tests, run in four states
+   * - T-9
+     - With the slice unit models built by Verilator with ``--unroll-count 4``, the directed, odd-way and sixteen-slice benches hung. The cycle process wrote the snoop ready bits one by one in a loop of more than four passes, which stayed rolled, and only the last host's bit was updated, so snoops to the other hosts were never taken. No register relied on its start value.
+     - none (test fault)
+     - The bench builds the ready vector in a variable and writes it with one nonblocking assignment. The design was unchanged.
+     - ``make test-model`` of ``slice/directed``, ``slice/directed/oddways`` and ``slice/manyslice`` with ``VERILATOR="verilator --unroll-count 4"``
+   * - T-10
+     - The common, register, host and maintenance unit tops ended the run once every done flag was set, and no test cleared its own flag. In a compiled model a flag can start at one, so a test could be cut short when the others finished.
+     - none (test fault)
+     - Every test clears its flag at time zero, and the tops check the flags only from the first clock edge. The design was unchanged.
+     - common, register, host and maintenance unit tests

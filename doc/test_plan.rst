@@ -31,7 +31,7 @@ Unit tests
      - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
    * - ``slice``, ``slice/wide``, ``slice/manyslice``, ``slice/oddways``
      - whole slice
-     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, the full directory set, the overflow probe. ``slice/oddways`` has 12 cache ways and 6 directory ways
+     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, the full directory set, the overflow probe, and in four states no unknown in the tracker entries' host, chain link, record way and live mask or the send admission after reset, nor in the pipeline's record way and live mask or the bank write queue head while valid. ``slice/oddways`` has 12 cache ways and 6 directory ways
    * - ``slice/directed``, ``slice/directed/small``, ``slice/directed/oddways``
      - whole slice
      - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
