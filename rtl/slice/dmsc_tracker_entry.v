@@ -279,6 +279,7 @@ module dmsc_tracker_entry #(
       forget_reg        <= 1'b0;
       owner_reg         <= 1'b0;
       named_owner_reg   <= 1'b0;
+      live_reg          <= {HOSTS{1'b0}};
       targets_reg       <= {HOSTS{1'b0}};
       snoop_data_reg    <= 1'b0;
       snoop_beats_reg   <= 2'b00;
@@ -507,9 +508,10 @@ module dmsc_tracker_entry #(
 
         // WAITS ON A REMOVED HOST
         // A CompAck that never comes is taken as given, and a pass takes the requester out
-        // of the entry again, so the request ends without a directory change. A requester
-        // that owned the line before its request is poisoned here instead, because its
-        // ReadShared has already turned the entry to shared, where the walk would not poison.
+        // of the entry again. That pass also poisons the line of an exclusive grant, whose
+        // data may already have been written at the host. A requester that owned the line
+        // before its request is poisoned here instead, because its ReadShared has already
+        // turned the entry to shared, where the walk would not poison.
         if (close_host && ack_reg) begin
           ack_reg <= 1'b0;
           if (!named_owner_reg) begin
@@ -559,6 +561,14 @@ module dmsc_tracker_entry #(
       record_way_reg <= dec_record_way;
     end
     if (dec && !dec_replay && dec_pending_valid) pending_way_reg <= dec_pending_way;
+
+    // The host, chain link and record way are reset, because the send admission and the
+    // tracker's wake and record muxes read them for idle entries too.
+    if (rst) begin
+      host_reg       <= {HOST_W{1'b0}};
+      prev_reg       <= {TRACKER_W{1'b0}};
+      record_way_reg <= {DWAY_W{1'b0}};
+    end
   end
 
   // OUTPUTS
