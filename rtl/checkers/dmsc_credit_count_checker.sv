@@ -27,6 +27,9 @@ module dmsc_credit_count_checker #(
   a_no_overflow :
   assert property (@(posedge clk) disable iff (rst) credit && !spend |-> count < MAX);
 
+  a_count_range :
+  assert property (@(posedge clk) disable iff (rst) count >= 0 && count <= MAX);
+
   a_available_count :
   assert property (@(posedge clk) disable iff (rst) available == (count != 0));
 

@@ -12,7 +12,8 @@ module dmsc_credit_return_checker #(
   // OWED CREDITS
   // Credits still owed since reset or since enable last dropped, the initial ones
   // included.
-  int owed;
+  int   owed;
+  logic was_enabled;
 
   always @(posedge clk) begin
     if (rst || !enable) begin
@@ -20,6 +21,7 @@ module dmsc_credit_return_checker #(
     end else begin
       owed <= owed + int'(free) - int'(credit);
     end
+    was_enabled <= enable && !rst;
   end
 
   // PROTOCOL
@@ -31,6 +33,10 @@ module dmsc_credit_return_checker #(
 
   a_within_owed :
   assert property (@(posedge clk) disable iff (rst) credit |-> owed > 0);
+
+  // A credit goes out in every cycle in which one is owed, so none is held back.
+  a_prompt :
+  assert property (@(posedge clk) disable iff (rst) was_enabled && owed > 0 |-> credit);
 
   a_owed_bound :
   assert property (@(posedge clk) disable iff (rst) owed <= CREDITS);
