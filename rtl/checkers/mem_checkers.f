@@ -1,4 +1,5 @@
 rtl/checkers/dmsc_axi_master_checker.sv
+rtl/checkers/dmsc_axi_id_pool_checker.sv
 rtl/checkers/dmsc_mem_slice_to_port_checker.sv
 rtl/checkers/dmsc_mem_port_to_slice_checker.sv
 rtl/checkers/dmsc_regs_checker.sv
