@@ -108,6 +108,36 @@ module tb;
       .evict_broadcast(evict_broadcast)
   );
 
+  // BOUND PROPERTIES
+  // The decision has no clock, so the checker's clock rises once in each pass, after the
+  // inputs have settled.
+  logic check_clock = 1'b0;
+
+  dmsc_directory_checker #(
+      .HOSTS   (HOSTS),
+      .POINTERS(POINTERS),
+      .DIR_WAYS(DIR_WAYS)
+  ) u_checker (
+      .clk            (check_clock),
+      .valid          (1'b1),
+      .op_first       (op_first),
+      .op_code        (op_code),
+      .op_evict       (op_evict),
+      .op_host        (op_host),
+      .host_enable    (host_enable),
+      .way_match      (way_match),
+      .way_state      (way_state),
+      .way_pointers   (way_pointers),
+      .way_state_error(way_state_error),
+      .write          (write),
+      .write_way      (write_way),
+      .write_state    (write_state),
+      .write_pointers (write_pointers),
+      .no_way         (no_way),
+      .snoop_targets  (snoop_targets),
+      .snoop_data     (snoop_data)
+  );
+
   // SET UNDER TEST
   logic [STATE_W-1:0] set_state  [DIR_WAYS];
   logic [  HOSTS-1:0] set_holders[DIR_WAYS];
@@ -606,7 +636,10 @@ module tb;
   // One checking process, so the model and checks are built once.
   task automatic run();
     ->evaluate;
-    #2;
+    #1;
+    check_clock = 1'b1;
+    #1;
+    check_clock = 1'b0;
   endtask
 
   always @(evaluate) begin
