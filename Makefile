@@ -75,10 +75,10 @@ BEGIN { for (i = 1; i < ARGC; i++) expand(ARGV[i]); exit failed }
 endef
 export flatten
 
-.PHONY: all lint elab test test-one model synth pnr mutants mutants-ci clean FORCE
+.PHONY: all lint elab test test-one model formal synth pnr mutants mutants-ci clean FORCE
 FORCE:
 
-all: lint elab test
+all: lint elab test formal
 
 # LINT
 # Verilator lints by running its whole flow and writing the model to nowhere,
@@ -274,6 +274,15 @@ include $(MODEL_MK)
 else
 model:
 	@echo "FAIL model: $(MODEL_MK) is missing"; exit 1
+endif
+
+# FORMAL PROOFS
+FORMAL_MK := dv/formal/formal.mk
+ifneq ($(wildcard $(FORMAL_MK)),)
+include $(FORMAL_MK)
+else
+formal:
+	@echo "FAIL formal: $(FORMAL_MK) is missing"; exit 1
 endif
 
 # SYNTHESIS AND LAYOUT

@@ -1,0 +1,47 @@
+# FORMAL PROOFS
+# Each .sby file in dv/formal is one proof, and each of its tasks one run at one size. A run
+# is named file/task, or file alone when the file has no tasks. A run passes only when the
+# prover reports PASS, so a failed, undecided, timed-out or broken run fails the target.
+FORMAL_DIR := dv/formal
+FORMAL_OUT := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 300
+SBY ?= sby
+
+define formal_tasks
+/^\[/ { inside = ($$0 == "[tasks]"); next }
+inside && NF { print $$1 }
+endef
+export formal_tasks
+
+formal_runs = $(foreach file,$(wildcard $(FORMAL_DIR)/*.sby),$(or \
+  $(addprefix $(basename $(notdir $(file)))/,$(shell awk "$$formal_tasks" $(file))),$(basename $(notdir $(file)))))
+FORMAL_RUNS := $(formal_runs)
+FORMAL_RESULTS := $(FORMAL_RUNS:%=$(FORMAL_OUT)/%/result)
+
+# The prover is started from dv/formal, because the paths in each file are relative to it.
+$(FORMAL_OUT)/%/result: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@file=$(firstword $(subst /, ,$*)); task=$(word 2,$(subst /, ,$*)); \
+	cd $(FORMAL_DIR) && timeout -k 10 $(FORMAL_TIMEOUT) $(SBY) -f -d $(abspath $(@D))/work $$file.sby $$task \
+	  > $(abspath $(@D))/run.log 2>&1; status=$$?; cd $(CURDIR); \
+	times > $(@D)/times; seconds=$$(tail -1 $(@D)/times | tr 'ms' '  ' | awk '{ printf "%.1f", 60 * ($$1 + $$3) + $$2 + $$4 }'); \
+	verdict=$$(head -1 $(@D)/work/status 2> /dev/null | awk '{ print $$1 }'); \
+	if [ $$status -eq 124 ]; then echo "FAIL $* time-out after $(FORMAL_TIMEOUT) s, see $(@D)/run.log"; \
+	elif [ $$status -ne 0 ] || [ "$$verdict" != PASS ]; then echo "FAIL $* $${verdict:-no verdict}, see $(@D)/run.log"; \
+	else echo "PASS $* ($$seconds processor seconds)"; fi > $@
+
+.PHONY: formal formal-one
+formal:
+	@test -n "$(FORMAL_RUNS)" || { echo "FAIL formal: no proof in $(FORMAL_DIR)"; exit 1; }
+	@$(SBY) --version 2> /dev/null | head -1 || echo "FAIL formal: $(SBY) not found"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_RESULTS) || true
+	@for result in $(FORMAL_RESULTS); do \
+	  cat $$result 2> /dev/null || echo "FAIL $$result missing"; \
+	done | awk '{ print } $$1 == "PASS" { proved++ } $$1 != "PASS" { failed++ } \
+	  END { printf "proofs: %d proved, %d failed\n", proved, failed; exit (failed > 0) }'
+
+# make formal-one PROOF=fifo/ram_4 runs one proof
+formal-one:
+	@test -n "$(filter $(PROOF),$(FORMAL_RUNS))" || { echo "FAIL formal-one needs PROOF= one of $(FORMAL_RUNS)"; exit 1; }
+	@$(MAKE) --no-print-directory $(FORMAL_OUT)/$(PROOF)/result
+	@cat $(FORMAL_OUT)/$(PROOF)/result; grep -q '^PASS' $(FORMAL_OUT)/$(PROOF)/result

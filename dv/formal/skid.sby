@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G WIDTH=4 --top skid_proof skid.sv dmsc_skid.v
+prep -top skid_proof
+
+[files]
+skid.sv
+../../rtl/common/dmsc_skid.v
