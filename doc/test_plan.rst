@@ -76,6 +76,72 @@ Every top-level test checks the directory invariant on every cycle. Each host th
 
 The error tests flip bits in the RAM simulation models from the testbench. The expected outcome of each flip is the one in the interface specification, and the model of each line is told of the poison before the read that should return it.
 
+Formal proofs
+-------------
+
+``make formal`` runs the proofs in ``dv/formal``, one ``.sby`` file and one harness per unit, at the small sizes listed below. They cover what random simulation reaches least often: a full queue that fills and drains in the same cycle, a credit returned in the cycle it is spent, an ID released in the cycle another is handed out, and directory entries that only a rare mix of sharers and requests produces. A run passes only when the prover reports PASS, so a failed, undecided or timed-out run fails the target. ``make formal-one PROOF=fifo/ram_4`` runs one of them, and the logs are kept in ``build/formal``.
+
+The queues are checked by following one entry. The harness picks an arbitrary push, counts the entries ahead of it, and checks that it leaves with its own data after exactly those entries. Because the push is arbitrary, a lost, repeated or reordered entry fails the proof. A reference count checks the level, the flags and the bound. The RAM path of the FIFO is only built above 4096 bits of storage, so it is proved at 1025 bits by 4 entries with four data lanes compared. The other lanes share every pointer and enable with those four.
+
+The directory proof is an induction over one update. Given a legal entry, a set of hosts that may hold the line inside what the entry names, and a request from an enabled host, the harness applies the snoops and the request to that set and checks the next entry. A legal entry has distinct valid pointers to existing hosts, at least one of them when shared, exactly one in the first slot when exclusive, and none in I or broadcast mode. The decision has no state, so one step is a complete proof.
+
+Each property is also a concurrent assertion in the bound checkers, so the unit and top-level tests check it too. The directory checker takes the most that a legal entry allows as the holder set, which covers every smaller one. The ``directory`` unit testbench pulses a clock for it once per pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit
+     - parameters
+     - properties
+     - engine
+     - depth
+     - time (s)
+   * - ``credit_count``
+     - ``dmsc_credit_count``
+     - ``MAX`` 3, 4
+     - count equal to the credits held, ``available`` exactly when one is held, no count past ``MAX``
+     - abc pdr
+     - unbounded
+     - 0.7, 0.8
+   * - ``credit_return``
+     - ``dmsc_credit_return``
+     - ``CREDITS`` 3, 4
+     - no credit beyond those owed, a credit in every cycle one is owed, none while disabled
+     - abc pdr
+     - unbounded
+     - 0.7 each
+   * - ``fifo``
+     - ``dmsc_fifo``
+     - 4 bits by 3, 4 and 8 entries on flops, 1025 bits by 4 on the RAM
+     - tracked entry order and data, level, ``m_valid``, ``s_ready``, no overflow
+     - abc pdr
+     - unbounded
+     - 1.2, 1.8, 12.1, 7.2
+   * - ``skid``
+     - ``dmsc_skid``
+     - 4 bits
+     - tracked entry order and data, ``m_valid``, ``s_ready``, at most two entries
+     - abc pdr
+     - unbounded
+     - 1.0
+   * - ``axi_id_pool``
+     - ``dmsc_axi_id_pool``
+     - ``COUNT`` 3, 4
+     - no ID handed out while held, ``outstanding`` equal to the IDs held, an ID offered whenever one is free
+     - abc pdr
+     - unbounded
+     - 1.4, 3.7
+   * - ``directory``
+     - ``dmsc_directory``
+     - 3 hosts and 2 pointers, 4 and 1, 5 and 3, 4 hosts full map, 2 ways
+     - next entry legal, every holder named or the entry in broadcast mode, an exclusive entry with no holder but its owner, the hit way written, no change without a first pass or a way, an unreadable entry cleared with a snoop to every enabled host
+     - smtbmc yices
+     - complete at one step
+     - 1.0 to 1.5 each
+
+The times are the processor seconds that ``make formal`` prints for each run. All of them together take under a minute.
+
 Cover points
 ------------
 
