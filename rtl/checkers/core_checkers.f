@@ -1,5 +1,6 @@
 rtl/checkers/dmsc_tracker_checker.sv
 rtl/checkers/dmsc_tracker_entry_checker.sv
+rtl/checkers/dmsc_tracker_order_checker.sv
 rtl/checkers/dmsc_tag_issue_checker.sv
 rtl/checkers/dmsc_tag_pipe_checker.sv
 rtl/checkers/dmsc_tag_data_checker.sv
