@@ -35,7 +35,7 @@ The large build has 16 hosts, 8 slices of 4 MiB and 8 memory ports. The small bu
 make lint elab test formal
 ```
 
-A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice. `make model` model-checks the coherence protocol. `make formal` proves the credit counters, queues, AXI ID pools and directory update at small sizes (see the formal section of `doc/test_plan.rst`). `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`. `make soak` runs the random tests on many seeds and longer runs outside CI (`SOAK_SEEDS`, `SOAK_SCALE` and `SOAK_BUILDS` set its size).
+A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice. `make model` model-checks the coherence protocol. `make formal` proves the credit counters, queues, AXI ID pools and directory update at small sizes, and the trackers to a bounded depth (see the formal section of `doc/test_plan.rst`). `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`. `make soak` runs the random tests on many seeds and longer runs outside CI (`SOAK_SEEDS`, `SOAK_SCALE` and `SOAK_BUILDS` set its size).
 
 The checker lint of a build with a top-level harness reads the log of that harness's verilation, so `make lint` also verilates the harnesses and `make test` then only compiles them. Compiled unit models (`make unit-models`) are kept in `build/unit-model` and rebuilt only when what they read changes. Where ccache is installed, every model compiles through it, with its cache in `build/ccache`. `.ci/run` turns it off, because a clean checkout gains nothing from it and it cost the small harness 7% more processor time. The top-level harnesses and the compiled unit models are built by g++ at -Og, with their construction code at -O0 and the harness's own files at -O2. The Makefile and `dv/tb/tb.mk` give the measurements behind these levels.
 
