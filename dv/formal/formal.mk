@@ -1,12 +1,11 @@
-# FORMAL PROOFS
-# Each .sby file in dv/formal is one proof, and each of its tasks one run at one size. A run
-# is named file/task, or file alone when the file has no tasks. A run passes only when the
-# prover reports PASS, so a failed, undecided, timed-out or broken run fails the target.
+# SETTINGS
 FORMAL_DIR := dv/formal
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
 SBY ?= sby
 
+# RUNS
+# Each task of a .sby file is one run, named file/task, or file alone without tasks.
 define formal_tasks
 /^\[/ { inside = ($$0 == "[tasks]"); next }
 inside && NF { print $$1 }
@@ -18,7 +17,8 @@ formal_runs = $(foreach file,$(wildcard $(FORMAL_DIR)/*.sby),$(or \
 FORMAL_RUNS := $(formal_runs)
 FORMAL_RESULTS := $(FORMAL_RUNS:%=$(FORMAL_OUT)/%/result)
 
-# The prover is started from dv/formal, because the paths in each file are relative to it.
+# The prover starts in dv/formal, where the paths in each file begin. Only a PASS verdict
+# passes, so a failed, undecided, timed-out or broken run fails.
 $(FORMAL_OUT)/%/result: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@file=$(firstword $(subst /, ,$*)); task=$(word 2,$(subst /, ,$*)); \
