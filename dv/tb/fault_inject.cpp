@@ -158,15 +158,33 @@ int FaultInjector::DirWay(uint64_t la) {
   return way;
 }
 
+std::string FaultInjector::DataRam(uint64_t la, int way, int* row) const {
+  int set = static_cast<int>(la % static_cast<uint64_t>(config_.cache_sets));
+  *row = ((set / data_banks_) << Log2(config_.cache_ways)) + way;  // {set row, way}
+  return SlicePath(la) + ".u_data_array.g_bank[" + std::to_string(set % data_banks_) + "].u_ram";
+}
+
 bool FaultInjector::flip_data(uint64_t la, int word, int bit_a, int bit_b) {
   if (word < 0 || word >= dmsc::kLineWords) return false;
   int way = CacheWay(la);
   if (way < 0) return false;
-  int set = static_cast<int>(la % static_cast<uint64_t>(config_.cache_sets));
-  int row = ((set / data_banks_) << Log2(config_.cache_ways)) + way;  // {set row, way}
-  std::string ram = SlicePath(la) + ".u_data_array.g_bank[" + std::to_string(set % data_banks_) +
-                       "].u_ram";
+  int row = 0;
+  std::string ram = DataRam(la, way, &row);
   return Flip(ram, row, word * kWordBits, bit_a, bit_b, kWordBits);
+}
+
+bool FaultInjector::ReadDataWord(uint64_t la, int word, uint64_t* data, bool* poison, uint32_t* check) {
+  if (word < 0 || word >= dmsc::kLineWords) return false;
+  int way = CacheWay(la);
+  if (way < 0) return false;
+  int row = 0;
+  Ram ram(DataRam(la, way, &row));
+  if (!ram.Valid()) return false;
+  int base = word * kWordBits;
+  *data = ram.Field(row, base, 64);
+  *poison = ram.Field(row, base + 64, 1) != 0;
+  *check = static_cast<uint32_t>(ram.Field(row, base + 65, kWordBits - 65));
+  return true;
 }
 
 bool FaultInjector::flip_tag(uint64_t la, tag_field field, int bit_a, int bit_b) {

@@ -40,6 +40,14 @@ class FaultInjector {
   // Width of a field's code word, data and check bits.
   int TagFieldWidth(tag_field field) const;
   int DirFieldWidth(dir_field field) const;
+  // Data bits of the address codes.
+  int TagAddressBits() const { return cache_.tag_bits; }
+  int DirAddressBits() const { return dir_.tag_bits; }
+  int DirPayloadBits() const { return dir_.payload_bits; }
+
+  // Stored code word of one data word of a cached line: 64 data bits, the poison bit and the
+  // check bits. False when the line is not cached.
+  bool ReadDataWord(uint64_t la, int word, uint64_t* data, bool* poison, uint32_t* check);
 
  private:
   struct Layout {
@@ -55,6 +63,7 @@ class FaultInjector {
   bool FindEntry(const std::string& ram_path, int row, const Layout& layout, int ways, int state_lsb,
                  uint64_t tag, int* way);
   bool Flip(const std::string& ram_path, int row, int offset, int bit_a, int bit_b, int width);
+  std::string DataRam(uint64_t la, int way, int* row) const;
 
   BuildConfig config_;
   Layout cache_;

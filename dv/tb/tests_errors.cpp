@@ -1,7 +1,7 @@
-#include <bitset>
 #include <cinttypes>
 
 #include "fault_inject.h"
+#include "secded.h"
 #include "tests.h"
 
 namespace tb {
@@ -88,26 +88,6 @@ int WriteMasked(Environment& env, int host, uint64_t la, uint64_t mask) {
   int rid = env.Host(host).IssueWrite(la, bytes, mask);
   if (rid < 0) TB_ERROR("host %d could not issue WriteNoSnoop of line %" PRIx64, host, la);
   return rid;
-}
-
-// SECDED syndromes as the specification defines them. A code over k data bits has r Hamming
-// bits, the least with 2^r >= k + r + 1, and a parity bit. Check bit j has the column 1 << j,
-// and data bit i the i-th column of odd weight 3 or more, by weight and then by value.
-int CheckWidth(int data_bits) {
-  int hamming = 1;
-  while ((1 << hamming) < data_bits + hamming + 1) ++hamming;
-  return hamming + 1;
-}
-
-uint32_t DataColumn(int check_bits, int data_bit) {
-  int rank = 0;
-  for (int weight = 3; weight <= check_bits; weight += 2) {
-    for (uint32_t value = 1; value < (1u << check_bits); ++value) {
-      if (static_cast<int>(std::bitset<32>(value).count()) != weight) continue;
-      if (rank++ == data_bit) return value;
-    }
-  }
-  return 0;
 }
 
 int Log2(int value) {
