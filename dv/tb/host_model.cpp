@@ -213,6 +213,15 @@ int HostModel::IssueIllegal(uint32_t opcode, uint64_t la) {
   return rid;
 }
 
+void HostModel::SendStrayResponse(const RspInMsg& msg) {
+  PendingResponse stray{};
+  stray.msg = msg;
+  stray.ready = cycle_;
+  stray.rid = -1;
+  stray.stray = true;
+  responses_.push_back(stray);
+}
+
 bool HostModel::Store(uint64_t la, const uint8_t* bytes) {
   auto line = lines_.find(la);
   if (line == lines_.end()) return false;
@@ -335,7 +344,9 @@ void HostModel::Drive(uint64_t cycle, HostDrive* drive) {
       drive->rsp_valid = true;
       drive->rsp = response.msg;
       // The home stops naming a silent dropper as owner once its SnpResp or a new CompAck arrives.
-      if (response.msg.op == dmsc::kCompAck) {
+      if (response.stray) {
+        break;
+      } else if (response.msg.op == dmsc::kCompAck) {
         dropped_owned_.erase(requests_[response.rid].la);
         Retire(requests_[response.rid]);
       } else {

@@ -82,6 +82,8 @@ class HostModel {
   int Issue(uint32_t op, uint64_t la);
   int IssueWrite(uint64_t la, const uint8_t* bytes, uint64_t mask);
   int IssueIllegal(uint32_t opcode, uint64_t la);
+  // A response that no request of this host asked for, sent when a credit allows.
+  void SendStrayResponse(const RspInMsg& msg);
   bool Store(uint64_t la, const uint8_t* bytes);
   bool Drop(uint64_t la);
   LineState State(uint64_t la) const;
@@ -177,6 +179,7 @@ class HostModel {
     LineValue value;
     int rid;
     bool owner = false;
+    bool stray = false;
   };
   struct PendingData {
     DatInMsg msg;
