@@ -1,0 +1,575 @@
+#include <algorithm>
+#include <bitset>
+#include <cinttypes>
+#include <cstdlib>
+#include <string>
+#include <vector>
+
+#include "fault_inject.h"
+#include "maintenance.h"
+#include "secded.h"
+#include "tests.h"
+
+namespace tb {
+namespace {
+
+// FAULTS
+enum class Fault {
+  kDataSingle,       // one bit of a data word, corrected
+  kDataDoubleClean,  // two bits of a data word of a clean line, refetched
+  kTagStateSingle,   // one bit of a tag's state code, corrected
+  kTagStateDouble,   // two bits of a tag's state code, written back as dirty
+  kDirectorySingle,  // one bit of a directory entry's payload, corrected
+  kStrayCompAck,     // a CompAck that no tracker expects from its host
+};
+
+struct FaultInfo {
+  const char* name;
+  uint32_t type;
+  int count;  // 0 corrected, 1 uncorrected, 2 other
+};
+
+FaultInfo Describe(Fault fault) {
+  switch (fault) {
+    case Fault::kDataSingle:
+      return {"single-bit data", DMSC_ERR_DATA_CORRECTED, 0};
+    case Fault::kDataDoubleClean:
+      return {"double-bit clean data", DMSC_ERR_DATA_UNCORRECTABLE_CLEAN, 1};
+    case Fault::kTagStateSingle:
+      return {"single-bit tag state", DMSC_ERR_TAG_CORRECTED, 0};
+    case Fault::kTagStateDouble:
+      return {"double-bit tag state", DMSC_ERR_STATE_UNCORRECTABLE, 1};
+    case Fault::kDirectorySingle:
+      return {"single-bit directory payload", DMSC_ERR_DIR_CORRECTED, 0};
+    case Fault::kStrayCompAck:
+      return {"stray CompAck", DMSC_ERR_HOST_PROTOCOL, 2};
+  }
+  return {"none", 0, 0};
+}
+
+// LOG
+struct LogState {
+  uint32_t counts[3] = {0, 0, 0};
+  uint32_t irq = 0;
+  ErrorRecord first;
+  ErrorRecord last;
+};
+
+bool ClearLog(Environment& env) {
+  bool ok = env.ApbWrite(DMSC_ERR_CONTROL, DMSC_ERR_CONTROL_CLEAR) && env.ApbWrite(DMSC_IRQ_STATUS, DMSC_IRQ_ALL);
+  env.Run(4);
+  return ok;
+}
+
+bool ReadLog(Environment& env, LogState* state) {
+  env.Run(8);
+  return ReadErrorCounts(env, &state->counts[0], &state->counts[1], &state->counts[2]) &&
+         env.ApbRead(DMSC_IRQ_STATUS, &state->irq) && ReadErrorRecord(env, true, &state->first) &&
+         ReadErrorRecord(env, false, &state->last);
+}
+
+uint32_t IrqOf(uint32_t type) {
+  switch (type) {
+    case DMSC_ERR_TAG_CORRECTED:
+    case DMSC_ERR_DIR_CORRECTED:
+    case DMSC_ERR_DATA_CORRECTED:
+      return DMSC_IRQ_CORRECTED;
+    case DMSC_ERR_TAG_ADDRESS_FATAL:
+      return DMSC_IRQ_FATAL;
+    case DMSC_ERR_STATE_UNCORRECTABLE:
+    case DMSC_ERR_DATA_UNCORRECTABLE_CLEAN:
+    case DMSC_ERR_DATA_UNCORRECTABLE_DIRTY:
+      return DMSC_IRQ_UNCORRECTABLE;
+    case DMSC_ERR_HOST_PROTOCOL:
+      return DMSC_IRQ_PROTOCOL;
+    default:
+      return 0;
+  }
+}
+
+// LINES
+uint64_t LineInSlice(Environment& env, int slice) {
+  for (;;) {
+    uint64_t la = FreshLine(env);
+    if (env.SliceOf(la) == slice) return la;
+  }
+}
+
+// The line cached clean with a directory entry that names the holder.
+bool SharedInCache(Environment& env, int holder, uint64_t la) {
+  return Do(env, holder, dmsc::kReadShared, la) && env.Quiesce(5000);
+}
+
+bool DirtyInCache(Environment& env, int host, uint64_t la) {
+  return Do(env, host, dmsc::kReadOwn, la) && StoreRandom(env, host, la) && Do(env, host, dmsc::kWriteBack, la) &&
+         env.Quiesce(5000);
+}
+
+bool Plant(FaultInjector& faults, Fault fault, uint64_t la) {
+  bool planted = true;
+  switch (fault) {
+    case Fault::kDataSingle:
+      planted = faults.flip_data(la, 3, 21);
+      break;
+    case Fault::kDataDoubleClean:
+      planted = faults.flip_data(la, 6, 2, 50);
+      break;
+    case Fault::kTagStateSingle:
+      planted = faults.flip_tag(la, tag_field::state, 1);
+      break;
+    case Fault::kTagStateDouble:
+      planted = faults.flip_tag(la, tag_field::state, 1, 4);
+      break;
+    case Fault::kDirectorySingle:
+      planted = faults.flip_directory(la, dir_field::payload, 1);
+      break;
+    case Fault::kStrayCompAck:
+      break;
+  }
+  return Expect(planted, "%s fault: line %" PRIx64 " has no entry to flip", Describe(fault).name, la);
+}
+
+// The pass or message that finds the fault.
+void Trigger(Environment& env, Fault fault, int host, uint64_t la, std::vector<std::pair<int, int>>* requests) {
+  if (fault == Fault::kStrayCompAck) {
+    RspInMsg msg;
+    msg.op = dmsc::kCompAck;
+    msg.home = (static_cast<uint32_t>(env.SliceOf(la)) << dmsc::kHomeSliceLsb) |
+               static_cast<uint32_t>(env.config.trackers - 1);
+    env.Host(host).SendStrayResponse(msg);
+    return;
+  }
+  requests->push_back({host, Request(env, host, dmsc::kReadOnce, la)});
+}
+
+// Two faults found by two triggers sent offset cycles apart, the second first when the
+// offset is negative. Every error must be counted once, and both records must come from them.
+bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int first_slice, Fault second_fault,
+               int second_slice, int offset) {
+  const int hosts = env.Hosts();
+  const int holder = 0;
+  const int first_host = 1 % hosts;
+  const int second_host = 2 % hosts;
+  uint64_t first_line = LineInSlice(env, first_slice);
+  uint64_t second_line = LineInSlice(env, second_slice);
+  bool ok = SharedInCache(env, holder, first_line) && SharedInCache(env, holder, second_line);
+  ok = ok && ClearLog(env);
+  ok = ok && Plant(faults, first_fault, first_line) && Plant(faults, second_fault, second_line);
+  if (!ok) return false;
+
+  // A clean line with a double-bit data error is refetched, so the model keeps its value.
+  std::vector<std::pair<int, int>> requests;
+  if (offset >= 0) {
+    Trigger(env, first_fault, first_host, first_line, &requests);
+    env.Run(static_cast<uint64_t>(offset));
+    Trigger(env, second_fault, second_host, second_line, &requests);
+  } else {
+    Trigger(env, second_fault, second_host, second_line, &requests);
+    env.Run(static_cast<uint64_t>(-offset));
+    Trigger(env, first_fault, first_host, first_line, &requests);
+  }
+  for (const auto& request : requests) ok = WaitDone(env, request.first, request.second) && ok;
+  ok = ok && env.Quiesce(5000);
+  LogState log;
+  ok = ok && ReadLog(env, &log);
+  if (!ok) return false;
+
+  FaultInfo one = Describe(first_fault);
+  FaultInfo two = Describe(second_fault);
+  uint32_t expected[3] = {0, 0, 0};
+  ++expected[one.count];
+  ++expected[two.count];
+  std::string seen;
+  if (log.counts[0] != expected[0] || log.counts[1] != expected[1] || log.counts[2] != expected[2]) {
+    char text[96];
+    std::snprintf(text, sizeof text, " counts %u %u %u, expected %u %u %u;", log.counts[0], log.counts[1],
+                  log.counts[2], expected[0], expected[1], expected[2]);
+    seen += text;
+  }
+  bool types_known = true;
+  for (const ErrorRecord* record : {&log.first, &log.last}) {
+    types_known = types_known && (record->Type() == one.type || record->Type() == two.type);
+  }
+  bool records_differ = one.type != two.type ? log.first.Type() != log.last.Type()
+                                             : log.first.Source() != log.last.Source();
+  if (!types_known || !records_differ) {
+    char text[96];
+    std::snprintf(text, sizeof text, " first record type %u slice %u, last type %u slice %u;", log.first.Type(),
+                  log.first.Source(), log.last.Type(), log.last.Source());
+    seen += text;
+  }
+  uint32_t irq = IrqOf(one.type) | IrqOf(two.type);
+  if (one.count == 1 && two.count == 1) irq |= DMSC_IRQ_LOG_OVERFLOW;
+  if ((log.irq & irq) != irq) {
+    char text[64];
+    std::snprintf(text, sizeof text, " IRQ_STATUS 0x%x, expected bits 0x%x;", log.irq, irq);
+    seen += text;
+  }
+  return Expect(seen.empty(), "%s in slice %d and %s in slice %d, %d cycles apart:%s", one.name, first_slice,
+                two.name, second_slice, offset, seen.c_str());
+}
+
+
+// ENTRIES
+// An entry with a planted single-bit error, as its record must name it.
+struct FlippedEntry {
+  uint32_t type;
+  uint32_t set;
+  int way;
+  uint32_t syndrome;
+};
+
+// Empty when the record names one of the entries in type, set, way and syndrome.
+std::string Mismatch(const ErrorRecord& record, const std::vector<FlippedEntry>& entries, const char* name) {
+  for (const FlippedEntry& entry : entries) {
+    if (record.Type() == entry.type && record.Set() == entry.set && static_cast<int>(record.Way()) == entry.way &&
+        (record.syndrome & DMSC_ERR_SYNDROME_MASK) == entry.syndrome) {
+      return "";
+    }
+  }
+  char text[128];
+  std::snprintf(text, sizeof text, " %s record type %u set %u way %u syndrome 0x%x names neither entry;", name,
+                record.Type(), record.Set(), record.Way(), record.syndrome);
+  return text;
+}
+
+enum class EntryFault { kTagAddress, kTagAddressHigh, kTagState, kDirAddress, kDirAddressHigh, kDirPayload };
+
+bool InDirectory(EntryFault fault) { return fault >= EntryFault::kDirAddress; }
+
+// The way is read before the flip, since a flipped address no longer finds the entry. State
+// and payload flips hit check bit 1, so their syndrome is 0x2.
+FlippedEntry FlipEntry(Environment& env, FaultInjector& faults, EntryFault fault, uint64_t la, bool* ok) {
+  const uint32_t dir_set = static_cast<uint32_t>(la % static_cast<uint64_t>(env.config.dir_sets));
+  const uint32_t cache_set = static_cast<uint32_t>(env.CacheSet(la));
+  const int tag_check = CheckWidth(faults.TagAddressBits());
+  const int dir_check = CheckWidth(faults.DirAddressBits());
+  FlippedEntry entry{};
+  bool flipped = false;
+  switch (fault) {
+    case EntryFault::kTagAddress:
+    case EntryFault::kTagAddressHigh: {
+      int bit = fault == EntryFault::kTagAddress ? 20 : 23;
+      entry = {DMSC_ERR_TAG_CORRECTED, cache_set, faults.CacheWay(la), DataColumn(tag_check, bit)};
+      flipped = faults.flip_tag(la, tag_field::address, bit);
+      break;
+    }
+    case EntryFault::kTagState:
+      entry = {DMSC_ERR_TAG_CORRECTED, cache_set, faults.CacheWay(la), 0x2};
+      flipped = faults.flip_tag(la, tag_field::state, 2 + 1);
+      break;
+    case EntryFault::kDirAddress:
+    case EntryFault::kDirAddressHigh: {
+      int bit = fault == EntryFault::kDirAddress ? 20 : 23;
+      entry = {DMSC_ERR_DIR_CORRECTED, dir_set, faults.DirWay(la), DataColumn(dir_check, bit)};
+      flipped = faults.flip_directory(la, dir_field::address, bit);
+      break;
+    }
+    case EntryFault::kDirPayload:
+      entry = {DMSC_ERR_DIR_CORRECTED, dir_set, faults.DirWay(la), 0x2};
+      flipped = faults.flip_directory(la, dir_field::payload, faults.DirPayloadBits() + 1);
+      break;
+  }
+  *ok = *ok && Expect(flipped, "line %" PRIx64 " has no entry to flip", la);
+  return entry;
+}
+
+// The model marks words poisoned without changing their bytes.
+void PoisonWords(Environment& env, uint64_t la, uint8_t words) {
+  LineValue value = env.scoreboard.model.Value(la);
+  uint64_t mask = 0;
+  for (int word = 0; word < 8; ++word) {
+    if ((words >> word) & 1) mask |= uint64_t{0xff} << (8 * word);
+  }
+  env.scoreboard.model.WriteMasked(la, value.bytes, mask, static_cast<uint8_t>(value.poison | words));
+}
+
+// STORED WORDS
+enum class Stored { kClean, kPoisoned, kSingle, kDouble };
+
+const char* StoredName(Stored stored) {
+  static const char* const kNames[] = {"clean", "poisoned", "single-bit error", "double-bit error"};
+  return kNames[static_cast<int>(stored)];
+}
+
+bool ReadStored(FaultInjector& faults, uint64_t la, int word, Stored* stored) {
+  uint64_t data = 0;
+  bool poison = false;
+  uint32_t check = 0;
+  if (!Expect(faults.ReadDataWord(la, word, &data, &poison, &check), "line %" PRIx64 " left the cache", la)) {
+    return false;
+  }
+  uint32_t syndrome = check ^ CheckOf(65, data, poison);
+  if (syndrome == 0) {
+    *stored = poison ? Stored::kPoisoned : Stored::kClean;
+  } else {
+    *stored = std::bitset<32>(syndrome).count() % 2 == 1 ? Stored::kSingle : Stored::kDouble;
+  }
+  return true;
+}
+
+}  // namespace
+
+// NO ERROR LOST
+// Pairs of faults found by two passes of one slice, by a pass and a protocol check of one
+// slice, and by passes of two slices, swept over the cycles between them so that the two
+// reports meet in one cycle for some offset.
+TB_TEST(errors_same_cycle) {
+  if (!BringUp(env)) return false;
+  FaultInjector faults(env.config);
+  struct Pairing {
+    Fault first;
+    Fault second;
+    bool two_slices;
+    int earliest;
+    int latest;
+  };
+  const Pairing pairings[] = {
+      {Fault::kDataSingle, Fault::kTagStateSingle, false, -4, 8},
+      {Fault::kDataSingle, Fault::kDirectorySingle, false, -4, 8},
+      {Fault::kDataDoubleClean, Fault::kTagStateDouble, false, -4, 8},
+      {Fault::kDataSingle, Fault::kStrayCompAck, false, -8, 14},
+      {Fault::kTagStateSingle, Fault::kStrayCompAck, false, -8, 14},
+      {Fault::kDataSingle, Fault::kDataSingle, true, -3, 3},
+      {Fault::kDataDoubleClean, Fault::kTagStateDouble, true, -3, 3},
+  };
+  bool ok = true;
+
+  // Two classes in one entry of one line, found by one pass
+  uint64_t la = LineInSlice(env, 0);
+  ok = ok && SharedInCache(env, 0, la) && ClearLog(env);
+  ok = ok && Plant(faults, Fault::kTagStateSingle, la) && Plant(faults, Fault::kDataSingle, la);
+  ok = ok && Do(env, 1 % env.Hosts(), dmsc::kReadOnce, la) && env.Quiesce(5000);
+  LogState log;
+  ok = ok && ReadLog(env, &log);
+  if (!ok) return false;
+  ok = Expect(log.counts[0] == 2 && log.counts[1] == 0 && log.counts[2] == 0,
+              "tag and data errors of one line: counts %u %u %u, expected 2 0 0", log.counts[0], log.counts[1],
+              log.counts[2]);
+  uint32_t types[2] = {log.first.Type(), log.last.Type()};
+  std::sort(types, types + 2);
+  ok = Expect(types[0] == DMSC_ERR_TAG_CORRECTED && types[1] == DMSC_ERR_DATA_CORRECTED,
+              "tag and data errors of one line: first record type %u, last %u", log.first.Type(), log.last.Type()) &&
+       ok;
+
+  int runs = 0;
+  for (const Pairing& pairing : pairings) {
+    if (pairing.two_slices && env.config.slices < 2) continue;
+    int second_slice = pairing.two_slices ? 1 : 0;
+    // The sweep of a pairing stops at its first failure, so that every pairing reports.
+    for (int offset = pairing.earliest; offset <= pairing.latest && !Report::Get().Stopped(); ++offset) {
+      ++runs;
+      if (!TwoFaults(env, faults, pairing.first, 0, pairing.second, second_slice, offset)) {
+        ok = false;
+        break;
+      }
+    }
+  }
+  TB_INFO("fault pairs run %d", runs);
+  return ok && env.Quiesce(5000);
+}
+
+// RECORDS OF TWO FAILING ENTRIES
+// One pass reads two entries that both fail. Whichever entry the record names, its way,
+// set and syndrome must all be that entry's. Each error is counted once by the time both
+// lines have been read.
+TB_TEST(error_record_entry) {
+  if (!BringUp(env)) return false;
+  FaultInjector faults(env.config);
+  const int holder = 0;
+  const int reader = 1 % env.Hosts();
+  bool ok = true;
+
+  // Two entries of one array are ordered by way. The entry with the lower way takes the
+  // first fault, and the line that is read is chosen by way. Mixed pairs put the first fault
+  // in the read line.
+  struct Case {
+    EntryFault low;
+    EntryFault high;
+    bool read_higher;
+    const char* name;
+  };
+  const Case cases[] = {
+      {EntryFault::kDirAddress, EntryFault::kTagAddressHigh, true, "the read line's directory tag, another tag"},
+      {EntryFault::kTagAddress, EntryFault::kDirAddressHigh, true, "the read line's tag, another directory tag"},
+      {EntryFault::kTagAddress, EntryFault::kTagAddressHigh, true, "two tag addresses, the higher way read"},
+      {EntryFault::kTagAddress, EntryFault::kTagAddressHigh, false, "two tag addresses, the lower way read"},
+      {EntryFault::kTagAddress, EntryFault::kTagState, true, "tag address in the lower way, state in the higher"},
+      {EntryFault::kTagState, EntryFault::kTagAddress, true, "tag state in the lower way, address in the higher"},
+      {EntryFault::kDirAddress, EntryFault::kDirAddressHigh, true, "two directory tags, the higher way read"},
+      {EntryFault::kDirAddress, EntryFault::kDirAddressHigh, false, "two directory tags, the lower way read"},
+      {EntryFault::kDirAddress, EntryFault::kDirPayload, true, "directory tag in the lower way, payload in the higher"},
+      {EntryFault::kDirPayload, EntryFault::kDirAddress, true, "directory payload in the lower way, tag in the higher"},
+  };
+  for (const Case& test : cases) {
+    // Lines one cache set apart share their cache set and, with no more directory sets than
+    // cache sets, their directory set too.
+    const bool mixed = InDirectory(test.low) != InDirectory(test.high);
+    const bool directory = InDirectory(test.low) && InDirectory(test.high);
+    uint64_t one = LineInSlice(env, 0);
+    uint64_t two = directory ? env.SameDirectorySet(one, 1)[0] : env.SameCacheSet(one, 1)[0];
+    if (!(SharedInCache(env, holder, one) && SharedInCache(env, holder, two) && ClearLog(env))) return false;
+
+    uint64_t low = one;
+    uint64_t high = two;
+    if (!mixed) {
+      int way_one = directory ? faults.DirWay(one) : faults.CacheWay(one);
+      int way_two = directory ? faults.DirWay(two) : faults.CacheWay(two);
+      if (way_one > way_two) std::swap(low, high);
+    }
+    bool planted = true;
+    std::vector<FlippedEntry> entries;
+    entries.push_back(FlipEntry(env, faults, test.low, low, &planted));
+    entries.push_back(FlipEntry(env, faults, test.high, high, &planted));
+    uint64_t read = mixed || !test.read_higher ? low : high;
+    LogState log;
+    if (!(planted && Do(env, reader, dmsc::kReadOnce, read) && env.Quiesce(5000) && ReadLog(env, &log))) return false;
+    std::string seen = Mismatch(log.first, entries, "first") + Mismatch(log.last, entries, "last");
+
+    uint64_t other = read == one ? two : one;
+    if (!(Do(env, reader, dmsc::kReadOnce, other) && env.Quiesce(5000) && ReadLog(env, &log))) return false;
+    if (log.counts[0] != 2 || log.counts[1] != 0) {
+      char text[96];
+      std::snprintf(text, sizeof text, " counts %u corrected and %u uncorrected after both reads, expected 2 and 0;",
+                    log.counts[0], log.counts[1]);
+      seen += text;
+    }
+    std::string planted_text;
+    for (const FlippedEntry& entry : entries) {
+      char text[64];
+      std::snprintf(text, sizeof text, " type %u set %u way %d syndrome 0x%x,", entry.type, entry.set, entry.way,
+                    entry.syndrome);
+      planted_text += text;
+    }
+    ok = Expect(seen.empty(), "%s (planted%s):%s", test.name, planted_text.c_str(), seen.c_str()) && ok;
+  }
+  return ok && env.Quiesce(5000);
+}
+
+// FLUSH OF A CORRECTED WORD
+// A flush that writes a dirty line with a single-bit error sends the corrected word to
+// memory and leaves it corrected in the array, so no later read logs it again. A double-bit
+// error goes to memory poisoned and is logged once.
+TB_TEST(flush_corrected_word) {
+  if (!BringUp(env)) return false;
+  FaultInjector faults(env.config);
+  MaintenanceDriver maint(env);
+  const uint64_t walk = 8 * static_cast<uint64_t>(env.config.dir_sets) + 20000;
+  const int writer = 0;
+  const int reader = 1 % env.Hosts();
+  const int later = 2 % env.Hosts();
+  bool ok = true;
+
+  for (bool double_bit : {false, true}) {
+    const char* what = double_bit ? "flush of a double-bit error" : "flush of a single-bit error";
+    const int word = double_bit ? 2 : 4;
+    uint64_t la = FreshLine(env);
+    bool planted = DirtyInCache(env, writer, la) && ClearLog(env);
+    planted = planted && Expect(double_bit ? faults.flip_data(la, word, 7, 60) : faults.flip_data(la, word, 9),
+                                "%s: dirty line %" PRIx64 " not in the cache", what, la);
+    if (!planted) return false;
+    if (double_bit) PoisonWords(env, la, static_cast<uint8_t>(1u << word));
+
+    // Memory and the log after the flush
+    LogState log;
+    if (!(maint.Run(DMSC_MAINT_OP_FLUSH_RANGE, LineRange{la, la}, walk, what) && ReadLog(env, &log))) return false;
+    const uint32_t type = double_bit ? DMSC_ERR_DATA_UNCORRECTABLE_DIRTY : DMSC_ERR_DATA_CORRECTED;
+    const uint32_t expected[2] = {double_bit ? 0u : 1u, double_bit ? 1u : 0u};
+    ok = Expect(log.counts[0] == expected[0] && log.counts[1] == expected[1],
+                "%s: counts corrected %u uncorrected %u, expected %u and %u", what, log.counts[0], log.counts[1],
+                expected[0], expected[1]) &&
+         ok;
+    ok = Expect(log.first.Type() == type && log.first.address == la,
+                "%s: first record type %u line %" PRIx64 ", expected type %u line %" PRIx64, what, log.first.Type(),
+                log.first.address, type, la) &&
+         ok;
+    LineValue memory = env.store.Read(la);
+    const LineValue& value = env.scoreboard.model.Value(la);
+    ok = Expect(SameLine(memory, value), "%s: memory holds %s, expected %s", what, DescribeLine(memory).c_str(),
+                DescribeLine(value).c_str()) &&
+         ok;
+
+    // The array no longer holds the error, and reads log nothing more
+    Stored stored = Stored::kClean;
+    if (!ReadStored(faults, la, word, &stored)) return false;
+    const Stored wanted = double_bit ? Stored::kPoisoned : Stored::kClean;
+    ok = Expect(stored == wanted, "%s: word %d is stored %s after the flush, expected %s", what, word,
+                StoredName(stored), StoredName(wanted)) &&
+         ok;
+    if (!(Do(env, reader, dmsc::kReadShared, la) && Do(env, later, dmsc::kReadOnce, la) && env.Quiesce(5000) &&
+          ReadLog(env, &log))) {
+      return false;
+    }
+    ok = Expect(log.counts[0] == expected[0] && log.counts[1] == expected[1],
+                "%s: counts corrected %u uncorrected %u after two reads, expected %u and %u", what, log.counts[0],
+                log.counts[1], expected[0], expected[1]) &&
+         ok;
+    env.Host(reader).Drop(la);
+  }
+  return ok && env.Quiesce(5000);
+}
+
+// SECOND UPSET BEFORE THE REWRITE
+// A read finds a single-bit error in a dirty word, and a second bit of the same word flips
+// some cycles after the read is sent. Depending on when it lands, the read finds a double-bit
+// error, the rewrite pass finds one, the rewrite overwrites the flip, or the flip stays for
+// the next read. A word left poisoned must have been logged as uncorrectable, and the sweep
+// must reach the case where the read corrected the word and the rewrite pass met the flip.
+TB_TEST(rewrite_second_upset) {
+  if (!BringUp(env)) return false;
+  FaultInjector faults(env.config);
+  const int writer = 0;
+  const int reader = 1 % env.Hosts();
+  const int later = 2 % env.Hosts();
+  const int word = 5;
+  int rewrite_cases = 0;
+  std::string outcomes;
+  std::string failed;
+
+  // The request leaves the host in the first cycle, so every delay lands after its acceptance.
+  for (int delay = 1; delay <= 30; ++delay) {
+    uint64_t la = FreshLine(env);
+    bool ok = DirtyInCache(env, writer, la) && ClearLog(env);
+    ok = ok && Expect(faults.flip_data(la, word, 9), "dirty line %" PRIx64 " not in the cache", la);
+    if (!ok) return false;
+    const LineValue clean = env.scoreboard.model.Value(la);
+
+    // The ReadOnce accepts the value before the second flip and the poisoned one after it.
+    int rid = Request(env, reader, dmsc::kReadOnce, la);
+    env.Run(static_cast<uint64_t>(delay));
+    ok = Expect(faults.flip_data(la, word, 40), "line %" PRIx64 " left the cache during its read", la);
+    PoisonWords(env, la, static_cast<uint8_t>(1u << word));
+    LogState first;
+    Stored stored = Stored::kClean;
+    ok = ok && WaitDone(env, reader, rid) && env.Quiesce(5000) && ReadLog(env, &first) &&
+         ReadStored(faults, la, word, &stored);
+    if (!ok) return false;
+    bool logged = first.counts[1] == (stored == Stored::kPoisoned ? 1u : 0u);
+    if (stored == Stored::kPoisoned) {
+      logged = logged && (first.first.Type() == DMSC_ERR_DATA_UNCORRECTABLE_DIRTY ||
+                          first.last.Type() == DMSC_ERR_DATA_UNCORRECTABLE_DIRTY);
+    }
+    if (first.counts[0] == 1 && (stored == Stored::kPoisoned || stored == Stored::kDouble)) ++rewrite_cases;
+
+    // A word left clean or with one flipped bit reads the value before the second flip.
+    if (stored == Stored::kClean || stored == Stored::kSingle) env.scoreboard.model.Store(la, clean);
+    LogState second;
+    if (!(Do(env, later, dmsc::kReadOnce, la) && env.Quiesce(5000) && ReadLog(env, &second))) return false;
+    const uint32_t poisoned = env.scoreboard.model.Value(la).poison != 0 ? 1 : 0;
+    const uint32_t corrected = first.counts[0] + (stored == Stored::kSingle ? 1 : 0);
+    logged = logged && second.counts[1] == poisoned && second.counts[0] == corrected;
+
+    char text[128];
+    std::snprintf(text, sizeof text, " %d:%s/%u,%u/%u,%u", delay, StoredName(stored), first.counts[0],
+                  first.counts[1], second.counts[0], second.counts[1]);
+    outcomes += text;
+    if (!logged) failed += text;
+  }
+  TB_INFO("delay:stored word/counts after the read/after the next read:%s", outcomes.c_str());
+  bool ok = Expect(failed.empty(), "upsets not logged once (delay:stored word/counts after the read/after the next "
+                   "read):%s", failed.c_str());
+  ok = Expect(rewrite_cases > 0, "no delay left the read corrected and the rewrite pass facing the flip") && ok;
+  return ok && env.Quiesce(5000);
+}
+
+}  // namespace tb
