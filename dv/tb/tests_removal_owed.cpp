@@ -1,0 +1,225 @@
+#include <algorithm>
+#include <cinttypes>
+#include <vector>
+
+#include "directory_view.h"
+#include "maintenance.h"
+#include "tests.h"
+
+namespace tb {
+namespace {
+
+constexpr int kForever = 1000000000;
+
+bool Contains(const std::vector<uint64_t>& lines, uint64_t la) {
+  return std::find(lines.begin(), lines.end(), la) != lines.end();
+}
+
+// Lines the test settles itself leave both lists of the host's departure.
+void Withhold(Departure* departure, const std::vector<uint64_t>& lines) {
+  auto& restored = departure->restored;
+  restored.erase(std::remove_if(restored.begin(), restored.end(),
+                                [&](const std::pair<uint64_t, LineValue>& entry) { return Contains(lines, entry.first); }),
+                 restored.end());
+  auto& owned = departure->owned;
+  owned.erase(std::remove_if(owned.begin(), owned.end(), [&](uint64_t la) { return Contains(lines, la); }),
+              owned.end());
+}
+
+bool Remove(Environment& env, MaintenanceDriver& maint, int host) {
+  bool ok = maint.Start(DMSC_MAINT_OP_REMOVE_HOST, host);
+  env.Host(host).Fence(maint.start_cycle + 2);
+  ok = ok && maint.WaitDone(8 * static_cast<uint64_t>(env.config.dir_sets) + 40000, "host removal");
+  return ok && Expect(!(maint.last_status & DMSC_MAINT_STATUS_WRITE_ERROR), "removal reported a write error");
+}
+
+bool Rejoin(Environment& env, int host) {
+  bool ok = env.ApbWrite(host < 32 ? DMSC_HOST_ENABLE_LO : DMSC_HOST_ENABLE_HI, 0xffffffffu);
+  env.Host(host).Rejoin(env.Cycle());
+  env.Host(host).settings = HostSettings();
+  return ok && env.RunUntil([&env, host]() { return env.Host(host).CreditsFull(); }, 200,
+                            "initial credits of the re-enabled host");
+}
+
+bool NoErrorsLogged(Environment& env) {
+  uint32_t counts[3] = {0, 0, 0};
+  return ReadErrorCounts(env, &counts[0], &counts[1], &counts[2]) &&
+         Expect(counts[0] + counts[1] + counts[2] == 0, "removal logged errors: %u %u %u", counts[0], counts[1],
+                counts[2]);
+}
+
+std::vector<int> Others(const Environment& env, int removed) {
+  std::vector<int> others;
+  for (int host = 0; host < env.Hosts(); ++host) {
+    if (host != removed) others.push_back(host);
+  }
+  return others;
+}
+
+}  // namespace
+
+// CompAck OWED BY A REMOVED HOST
+// A ReadOwn whose CompAck the removed host still owes counts as exclusive ownership: the
+// line is poisoned and its entry goes to I, whether the host wrote the line or not and
+// whether its data came from another owner, the cache or memory. A request chained behind
+// it reads the poison. A ReadShared owing its CompAck completes and leaves the line as it was.
+TB_TEST(removal_owed_compack) {
+  env.watchdog_bound = 30000;
+  if (!BringUp(env)) return false;
+  MaintenanceDriver maint(env);
+  const int removed = 1;
+  std::vector<int> others = Others(env, removed);
+  const int a = others[0];
+  const int b = others[others.size() > 1 ? 1 : 0];
+  HostModel& gone = env.Host(removed);
+  const uint64_t from_owner = FreshLine(env);   // dirty at another host, written after the data
+  const uint64_t from_memory = FreshLine(env);  // a miss, not written
+  const uint64_t chained = FreshLine(env);      // written, another host's read waits behind it
+  const uint64_t from_cache = FreshLine(env);   // clean in the cache, not written
+  const uint64_t shared = FreshLine(env);       // ReadShared owing its CompAck
+  const std::vector<uint64_t> owed = {from_owner, from_memory, chained, from_cache};
+
+  bool ok = Do(env, a, dmsc::kReadOwn, from_owner) && StoreRandom(env, a, from_owner);
+  ok = ok && Do(env, a, dmsc::kReadOnce, from_cache) && Do(env, a, dmsc::kReadShared, shared);
+  if (!(ok && env.Quiesce(5000))) return false;
+
+  // The host takes every line and never acknowledges
+  gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
+  for (uint64_t la : owed) Request(env, removed, dmsc::kReadOwn, la);
+  Request(env, removed, dmsc::kReadShared, shared);
+  ok = env.RunUntil(
+      [&]() {
+        for (uint64_t la : owed) {
+          if (gone.State(la) != LineState::kUC) return false;
+        }
+        return gone.State(shared) == LineState::kSC;
+      },
+      5000, "data of the unacknowledged requests");
+  ok = ok && StoreRandom(env, removed, from_owner) && StoreRandom(env, removed, chained);
+  int waiting = Request(env, b, dmsc::kReadShared, chained);
+  env.Run(100);
+  ok = ok && Expect(env.Host(b).Active(waiting) && env.Host(b).ResponseCycle(waiting) == 0,
+                    "ReadShared chained behind an unacknowledged ReadOwn was answered before the removal");
+  if (!ok) return false;
+
+  // The removal table: every line with a ReadOwn owing its CompAck is poisoned.
+  Departure departure = gone.Depart();
+  Withhold(&departure, owed);
+  ApplyDeparture(env, removed, departure);
+  for (uint64_t la : owed) {
+    env.scoreboard.model.PoisonAll(la);
+    env.scoreboard.model.Order(la, removed, dmsc::kReadOwn, "ReadOwn owing CompAck at removal", departure.cycle);
+  }
+
+  ok = Remove(env, maint, removed) && WaitDone(env, b, waiting, 30000) && env.Quiesce(30000) && NoErrorsLogged(env);
+  if (!ok) return false;
+
+  // No entry names the removed host. The unacknowledged owners' entries are I, except for
+  // the chained reader's own.
+  for (uint64_t la : owed) {
+    uint64_t expected = la == chained ? uint64_t{1} << b : 0;
+    ok = Expect(Directory().named(la) == expected, "line %" PRIx64 " entry names hosts 0x%" PRIx64
+                ", expected 0x%" PRIx64 " (%s)", la, Directory().named(la), expected,
+                Directory().Describe(la).c_str()) &&
+         ok;
+  }
+  ok = Expect(!((Directory().named(shared) >> removed) & 1), "entry of line %" PRIx64 " still names the removed host",
+              shared) &&
+       ok;
+
+  // Other hosts read the poison, and the shared line its last write
+  env.Host(b).Drop(chained);
+  for (size_t i = 0; i < owed.size() && ok; ++i) {
+    ok = ReadOnceBy(env, others, i, owed[i]) &&
+         Expect(env.scoreboard.model.Value(owed[i]).poison == 0xff, "line %" PRIx64 " not poisoned in the model",
+                owed[i]);
+  }
+  ok = ok && ReadOnceBy(env, others, 0, shared);
+
+  // Back in service, the host writes a poisoned line whole and reads it clean
+  ok = ok && Rejoin(env, removed) && Do(env, removed, dmsc::kReadOwn, from_owner) &&
+       StoreRandom(env, removed, from_owner) && Do(env, removed, dmsc::kWriteBack, from_owner);
+  ok = ok && ReadOnceBy(env, others, 1, from_owner) && Do(env, removed, dmsc::kReadShared, from_memory);
+  return ok && env.Quiesce(20000);
+}
+
+// DEFERRED EVICTION OF A REMOVED OWNER
+// The removed host is the named owner of every line of one directory set, having dropped
+// each silently in UC, and holds every way with a ReadShared whose CompAck it owes. A read
+// of another line of the set then finds every way recorded, so its eviction waits in the
+// chain of the way it chose and reads the owner from the entry in its own pass. The host is
+// removed while the eviction waits, or just after the read arrives. The owned lines must read
+// poisoned, the new line its memory value, and every request must complete.
+TB_TEST(removal_deferred_eviction) {
+  env.watchdog_bound = 30000;
+  if (!BringUp(env)) return false;
+  MaintenanceDriver maint(env);
+  const int removed = 1;
+  std::vector<int> others = Others(env, removed);
+  const int a = others[0];
+  HostModel& gone = env.Host(removed);
+  bool ok = true;
+
+  for (int round = 0; round < 2 && ok; ++round) {
+    const bool remove_first = round == 1;
+    std::vector<uint64_t> lines = env.SameDirectorySet(FreshLine(env), env.config.dir_ways + 1);
+    const uint64_t evicting = lines.back();
+    lines.pop_back();
+
+    // Named owner of every way, holding none of them
+    for (uint64_t la : lines) {
+      ok = ok && Do(env, removed, dmsc::kReadOwn, la) && Expect(gone.Drop(la), "could not drop line %" PRIx64, la);
+    }
+    if (!(ok && env.Quiesce(5000))) return false;
+
+    // Every way recorded by a ReadShared of the owner that is never acknowledged
+    gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
+    for (uint64_t la : lines) Request(env, removed, dmsc::kReadShared, la);
+    ok = env.RunUntil(
+        [&]() {
+          for (uint64_t la : lines) {
+            if (gone.State(la) != LineState::kSC) return false;
+          }
+          return true;
+        },
+        5000, "data of the owner's ReadShareds");
+    if (!ok) return false;
+
+    int read = -1;
+    if (!remove_first) {
+      read = Request(env, a, dmsc::kReadShared, evicting);
+      env.Run(200);
+      ok = Expect(env.Host(a).Active(read) && env.Host(a).ResponseCycle(read) == 0,
+                  "read of a full directory set with every way recorded was answered at once");
+    }
+    Departure departure = gone.Depart();
+    for (uint64_t la : lines) {
+      ok = ok && Expect(Contains(departure.owned, la), "host model does not count line %" PRIx64 " as owned", la);
+    }
+    ApplyDeparture(env, removed, departure);
+    ok = ok && maint.Start(DMSC_MAINT_OP_REMOVE_HOST, removed);
+    gone.Fence(maint.start_cycle + 2);
+    if (remove_first) read = Request(env, a, dmsc::kReadShared, evicting);
+    ok = ok && maint.WaitDone(8 * static_cast<uint64_t>(env.config.dir_sets) + 40000, "host removal");
+    ok = ok && WaitDone(env, a, read, 30000) && env.Quiesce(30000) && NoErrorsLogged(env);
+    if (!ok) return false;
+
+    for (uint64_t la : lines) {
+      ok = Expect(!((Directory().named(la) >> removed) & 1), "entry of line %" PRIx64 " still names the removed host",
+                  la) &&
+           ok;
+    }
+    ok = Expect((Directory().named(evicting) >> a) & 1, "entry of line %" PRIx64 " does not name its reader %d",
+                evicting, a) &&
+         ok;
+    for (size_t i = 0; i < lines.size() && ok; ++i) {
+      ok = ReadOnceBy(env, others, i, lines[i]) &&
+           Expect(env.scoreboard.model.Value(lines[i]).poison == 0xff, "line %" PRIx64 " not poisoned in the model",
+                  lines[i]);
+    }
+    ok = ok && Rejoin(env, removed) && Do(env, removed, dmsc::kReadShared, evicting);
+  }
+  return ok && env.Quiesce(20000);
+}
+
+}  // namespace tb
