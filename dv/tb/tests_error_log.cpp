@@ -87,6 +87,18 @@ uint32_t IrqOf(uint32_t type) {
   }
 }
 
+int Rank(Fault fault) {
+  switch (fault) {
+    case Fault::kDataSingle:
+    case Fault::kDataDoubleClean:
+      return 0;
+    case Fault::kStrayCompAck:
+      return 2;
+    default:
+      return 1;
+  }
+}
+
 // LINES
 uint64_t LineInSlice(Environment& env, int slice) {
   for (;;) {
@@ -144,8 +156,13 @@ void Trigger(Environment& env, Fault fault, int host, uint64_t la, std::vector<s
 
 // Two faults found by two triggers sent offset cycles apart, the second first when the
 // offset is negative. Every error must be counted once, and both records must come from them.
+// Only the interrupt class of one fault is enabled, and the cycle, counted from the first
+// trigger, in which irq rises is returned. The log follows every report by the same delay, so
+// two runs that enable one fault each tell whether the reports met in one cycle. When
+// together_at is that of the run with the other fault enabled and they match, the record
+// order of one cycle is checked.
 bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int first_slice, Fault second_fault,
-               int second_slice, int offset) {
+               int second_slice, int offset, uint32_t irq_enable, int together_at, int* irq_at) {
   const int hosts = env.Hosts();
   const int holder = 0;
   const int first_host = 1 % hosts;
@@ -153,12 +170,17 @@ bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int f
   uint64_t first_line = LineInSlice(env, first_slice);
   uint64_t second_line = LineInSlice(env, second_slice);
   bool ok = SharedInCache(env, holder, first_line) && SharedInCache(env, holder, second_line);
-  ok = ok && ClearLog(env);
+  ok = ok && ClearLog(env) && env.ApbWrite(DMSC_IRQ_ENABLE, irq_enable);
   ok = ok && Plant(faults, first_fault, first_line) && Plant(faults, second_fault, second_line);
   if (!ok) return false;
 
   // A clean line with a double-bit data error is refetched, so the model keeps its value.
   std::vector<std::pair<int, int>> requests;
+  const uint64_t start = env.Cycle();
+  *irq_at = -1;
+  env.before_cycle = [&env, start, irq_at]() {
+    if (*irq_at < 0 && env.Irq()) *irq_at = static_cast<int>(env.Cycle() - start);
+  };
   if (offset >= 0) {
     Trigger(env, first_fault, first_host, first_line, &requests);
     env.Run(static_cast<uint64_t>(offset));
@@ -169,7 +191,9 @@ bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int f
     Trigger(env, first_fault, first_host, first_line, &requests);
   }
   for (const auto& request : requests) ok = WaitDone(env, request.first, request.second) && ok;
-  ok = ok && env.Quiesce(5000);
+  ok = ok && env.RunUntil([irq_at]() { return *irq_at >= 0; }, 100, "the interrupt of a planted fault");
+  env.before_cycle = nullptr;
+  ok = ok && env.Quiesce(5000) && env.ApbWrite(DMSC_IRQ_ENABLE, 0);
   LogState log;
   ok = ok && ReadLog(env, &log);
   if (!ok) return false;
@@ -198,6 +222,19 @@ bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int f
                   log.first.Source(), log.last.Type(), log.last.Source());
     seen += text;
   }
+  if (together_at >= 0 && together_at == *irq_at) {
+    // One cycle: slices in index order, and in one slice data, then tag or directory, then protocol.
+    bool first_leads = first_slice != second_slice ? first_slice < second_slice
+                                                   : Rank(first_fault) < Rank(second_fault);
+    uint32_t leading = first_leads ? one.type : two.type;
+    uint32_t trailing = first_leads ? two.type : one.type;
+    if (log.first.Type() != leading || log.last.Type() != trailing) {
+      char text[112];
+      std::snprintf(text, sizeof text, " in one cycle the first record is type %u and the last %u, expected %u and %u;",
+                    log.first.Type(), log.last.Type(), leading, trailing);
+      seen += text;
+    }
+  }
   uint32_t irq = IrqOf(one.type) | IrqOf(two.type);
   if (one.count == 1 && two.count == 1) irq |= DMSC_IRQ_LOG_OVERFLOW;
   if ((log.irq & irq) != irq) {
@@ -210,6 +247,7 @@ bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int f
 }
 
 
+
 // ENTRIES
 // An entry with a planted single-bit error, as its record must name it.
 struct FlippedEntry {
@@ -219,17 +257,28 @@ struct FlippedEntry {
   uint32_t syndrome;
 };
 
-// Empty when the record names one of the entries in type, set, way and syndrome.
-std::string Mismatch(const ErrorRecord& record, const std::vector<FlippedEntry>& entries, const char* name) {
+// Empty when the record names one of the entries in type, set, way and syndrome, and the
+// line of the request whose pass found it.
+std::string Mismatch(const ErrorRecord& record, const std::vector<FlippedEntry>& entries, uint64_t read,
+                     const char* name) {
+  bool named = false;
   for (const FlippedEntry& entry : entries) {
-    if (record.Type() == entry.type && record.Set() == entry.set && static_cast<int>(record.Way()) == entry.way &&
-        (record.syndrome & DMSC_ERR_SYNDROME_MASK) == entry.syndrome) {
-      return "";
-    }
+    named = named || (record.Type() == entry.type && record.Set() == entry.set &&
+                      static_cast<int>(record.Way()) == entry.way &&
+                      (record.syndrome & DMSC_ERR_SYNDROME_MASK) == entry.syndrome);
   }
-  char text[128];
-  std::snprintf(text, sizeof text, " %s record type %u set %u way %u syndrome 0x%x names neither entry;", name,
-                record.Type(), record.Set(), record.Way(), record.syndrome);
+  std::string text;
+  char part[128];
+  if (!named) {
+    std::snprintf(part, sizeof part, " %s record type %u set %u way %u syndrome 0x%x names neither entry;", name,
+                  record.Type(), record.Set(), record.Way(), record.syndrome);
+    text += part;
+  }
+  if (record.address != read) {
+    std::snprintf(part, sizeof part, " %s record line %" PRIx64 ", read line %" PRIx64 ";", name, record.address,
+                  read);
+    text += part;
+  }
   return text;
 }
 
@@ -324,13 +373,16 @@ TB_TEST(errors_same_cycle) {
     int earliest;
     int latest;
   };
+  // Where the two classes differ, each offset is run twice, with one class enabled in the
+  // interrupt each time, to find the offsets at which both reports meet in one cycle.
   const Pairing pairings[] = {
-      {Fault::kDataSingle, Fault::kTagStateSingle, false, -4, 8},
-      {Fault::kDataSingle, Fault::kDirectorySingle, false, -4, 8},
+      {Fault::kDataSingle, Fault::kTagStateDouble, false, -4, 8},
+      {Fault::kDataDoubleClean, Fault::kTagStateSingle, false, -4, 8},
+      {Fault::kDataDoubleClean, Fault::kDirectorySingle, false, -4, 8},
       {Fault::kDataDoubleClean, Fault::kTagStateDouble, false, -4, 8},
       {Fault::kDataSingle, Fault::kStrayCompAck, false, -8, 14},
       {Fault::kTagStateSingle, Fault::kStrayCompAck, false, -8, 14},
-      {Fault::kDataSingle, Fault::kDataSingle, true, -3, 3},
+      {Fault::kDataSingle, Fault::kDataDoubleClean, true, -3, 3},
       {Fault::kDataDoubleClean, Fault::kTagStateDouble, true, -3, 3},
   };
   bool ok = true;
@@ -355,14 +407,37 @@ TB_TEST(errors_same_cycle) {
   int runs = 0;
   for (const Pairing& pairing : pairings) {
     if (pairing.two_slices && env.config.slices < 2) continue;
-    int second_slice = pairing.two_slices ? 1 : 0;
+    const int second_slice = pairing.two_slices ? 1 : 0;
+    const uint32_t first_irq = IrqOf(Describe(pairing.first).type);
+    const uint32_t second_irq = IrqOf(Describe(pairing.second).type);
+    std::string together;
+    bool swept = true;
+
     // The sweep of a pairing stops at its first failure, so that every pairing reports.
     for (int offset = pairing.earliest; offset <= pairing.latest && !Report::Get().Stopped(); ++offset) {
+      int first_at = -1;
+      int second_at = -1;
       ++runs;
-      if (!TwoFaults(env, faults, pairing.first, 0, pairing.second, second_slice, offset)) {
-        ok = false;
+      bool passed = TwoFaults(env, faults, pairing.first, 0, pairing.second, second_slice, offset, first_irq, -1,
+                              &first_at);
+      if (passed && first_irq != second_irq) {
+        ++runs;
+        passed = TwoFaults(env, faults, pairing.first, 0, pairing.second, second_slice, offset, second_irq, first_at,
+                           &second_at);
+        if (first_at == second_at) together += " " + std::to_string(offset);
+      }
+      if (!passed) {
+        swept = false;
         break;
       }
+    }
+    ok = ok && swept;
+    if (swept && first_irq != second_irq) {
+      ok = Expect(!together.empty(), "%s and %s: no offset brought both reports into one cycle",
+                  Describe(pairing.first).name, Describe(pairing.second).name) &&
+           ok;
+      TB_INFO("%s and %s reported in one cycle at offsets%s", Describe(pairing.first).name,
+              Describe(pairing.second).name, together.c_str());
     }
   }
   TB_INFO("fault pairs run %d", runs);
@@ -424,7 +499,7 @@ TB_TEST(error_record_entry) {
     uint64_t read = mixed || !test.read_higher ? low : high;
     LogState log;
     if (!(planted && Do(env, reader, dmsc::kReadOnce, read) && env.Quiesce(5000) && ReadLog(env, &log))) return false;
-    std::string seen = Mismatch(log.first, entries, "first") + Mismatch(log.last, entries, "last");
+    std::string seen = Mismatch(log.first, entries, read, "first") + Mismatch(log.last, entries, read, "last");
 
     uint64_t other = read == one ? two : one;
     if (!(Do(env, reader, dmsc::kReadOnce, other) && env.Quiesce(5000) && ReadLog(env, &log))) return false;
