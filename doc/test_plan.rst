@@ -68,6 +68,17 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
   * ``random_maint`` mixes flush, invalidate, scrub and release commands into random traffic and checks, at the end of each range command, memory against the values each line held since the command, and every host copy against its grant time.
   * ``random_removal`` removes a random host two or three times under random traffic and enables it again after each removal. The leaving host keeps sending reads and WriteBacks, drops lines silently, and often stops answering snoops, data and CompAcks some cycles before the fence. Its CleanEvicts and WriteNoSnoops are let settle first, because their outcome depends on whether the fence finds them in the port. Lines the host owned, including those it dropped silently in UC and is still named owner of, must read poisoned, and every other line its last write.
   * ``maint_reset`` resets the block part way through a walk and checks that a request sent in the cycle after the first credit pulse completes, that the maintenance registers read their reset values, and that the next command runs.
+  * ``removal_owed_compack``, on the small, wide and full-map builds, removes a host that owes the CompAck of four ReadOwns, whose data came from another owner, from memory and from the cache, two of them written by the host and one with another host's ReadShared chained behind it, and of one ReadShared. Every line of the ReadOwns must read poisoned, the chained read included, and its entry must name no host but the chained reader. The ReadShared's line must keep its last write. The host is then enabled again and writes a poisoned line whole.
+  * ``removal_deferred_eviction``, on the same builds, makes the host the named owner of every line of one directory set, which it has dropped silently, and has it hold every way with a ReadShared whose CompAck it never sends. A read of one more line of the set must wait, because its directory eviction is deferred into the chain of a recorded way. The host is removed while the eviction waits, and in a second round the read arrives just after the remove command. The owned lines must read poisoned, the new line must get an entry that names its reader, and every request must complete.
+
+* Error log, on the small, wide and full-map builds:
+
+  * ``errors_same_cycle`` plants two faults in the RAM models and sends the two requests or messages that find them from two hosts, at every offset from a few cycles before to a few cycles after each other. The pairs are a data error with a tag or directory error in one slice, a pipeline error with a CompAck that no tracker expects (a slice protocol error), and errors in two slices. Every error must be counted once, the first and last records must be the two errors, and two uncorrectable errors must set the log overflow bit. Each offset runs twice, with the interrupt enabled for one fault's class each time, and the offsets where ``irq`` rises in the same cycle are those where both reports met in one cycle. There the records must follow the order of one cycle (slices in index order, then data, tag or directory, and protocol errors). The sweep must find at least one such offset. A tag and a data error of one line, found by one pass, are checked first.
+  * ``error_record_entry`` plants single-bit errors in two entries that one pass reads: two tags, two directory entries, the address code of one way with the state or payload code of another, and a tag with a directory entry. Both records must name the set, way and syndrome of one entry and the line that was read, and after both lines have been read each error must have been counted once.
+  * ``flush_corrected_word`` flushes a dirty line with a single-bit error in one word, and another with a double-bit error. Memory must hold the corrected word or the poisoned one, the stored word must be corrected or poisoned, and the error must be counted once, also after two more reads.
+  * ``rewrite_second_upset`` flips a second bit of a dirty word, whose first flipped bit a ReadOnce finds, 1 to 30 cycles after the ReadOnce is sent. A word left poisoned must have been logged as type 7, and every upset must be counted once by the end of the next read. The sweep must reach a case where the read corrected the word and its write back met the second flip.
+
+  Stored words are read back from the RAM models and decoded with the SECDED code that the register specification gives.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
 
 A ReadOnce carries no acknowledgement, so the next request to its line can be answered before its data arrives. The host model checks it against every value the line takes from the end of the cycle in which the ReadOnce is accepted to the arrival of its last beat, and both beats must come from one of those values.
@@ -108,6 +119,20 @@ Cover points
      - ``trackers_full_writebacks``
    * - a request sent in the first cycle allowed after reset, and after a reset in mid-traffic
      - ``first_cycle_after_reset``
+   * - two error reports of one slice in one cycle: data with tag or directory, and a pipeline error with a protocol error
+     - ``errors_same_cycle``
+   * - error reports of two slices in one cycle
+     - ``errors_same_cycle``
+   * - one pass that reads two failing entries
+     - ``error_record_entry``
+   * - a flush of a dirty line with a corrected or a double-bit word
+     - ``flush_corrected_word``
+   * - a write back after a read that meets a second upset of the word
+     - ``rewrite_second_upset``
+   * - a removed host that owes the CompAck of a ReadOwn, with another host's read chained behind it
+     - ``removal_owed_compack``
+   * - a deferred directory eviction whose own pass finds a removed owner
+     - ``removal_deferred_eviction``
 
 The specification gives no numeric bound on request completion, only that it is set by the snoop and memory latencies a request waits on. The tests use the cycle watchdog of the host models, 20000 cycles unless a test sets another.
 
