@@ -15,17 +15,6 @@ bool Contains(const std::vector<uint64_t>& lines, uint64_t la) {
   return std::find(lines.begin(), lines.end(), la) != lines.end();
 }
 
-// Lines the test settles itself leave both lists of the host's departure.
-void Withhold(Departure* departure, const std::vector<uint64_t>& lines) {
-  auto& restored = departure->restored;
-  restored.erase(std::remove_if(restored.begin(), restored.end(),
-                                [&](const std::pair<uint64_t, LineValue>& entry) { return Contains(lines, entry.first); }),
-                 restored.end());
-  auto& owned = departure->owned;
-  owned.erase(std::remove_if(owned.begin(), owned.end(), [&](uint64_t la) { return Contains(lines, la); }),
-              owned.end());
-}
-
 bool Remove(Environment& env, MaintenanceDriver& maint, int host) {
   bool ok = maint.Start(DMSC_MAINT_OP_REMOVE_HOST, host);
   env.Host(host).Fence(maint.start_cycle + 2);
@@ -102,11 +91,12 @@ TB_TEST(removal_owed_compack) {
                     "ReadShared chained behind an unacknowledged ReadOwn was answered before the removal");
   if (!ok) return false;
 
-  // The removal table: every line with a ReadOwn owing its CompAck is poisoned.
+  // The removal table: every line with a ReadOwn owing its CompAck is poisoned, whatever
+  // the host model made of it.
   Departure departure = gone.Depart();
-  Withhold(&departure, owed);
   ApplyDeparture(env, removed, departure);
   for (uint64_t la : owed) {
+    if (env.scoreboard.model.Value(la).poison == 0xff) continue;
     env.scoreboard.model.PoisonAll(la);
     env.scoreboard.model.Order(la, removed, dmsc::kReadOwn, "ReadOwn owing CompAck at removal", departure.cycle);
   }
