@@ -52,11 +52,12 @@ TB_CORNER := dir_evict_writeback_race dirty_double_bit_read dirty_single_bit_rea
 
 TB_ERROR_LOG := errors_same_cycle error_record_entry flush_corrected_word rewrite_second_upset
 TB_REMOVAL_DIRECTED := removal_owed_compack removal_deferred_eviction
+TB_INTERLEAVE := slice_spread
 
-TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) fault_inject_smoke
+TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE) fault_inject_smoke
 TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth
-TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED)
-TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED)
+TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE)
+TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE)
 TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
 TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED)
 
