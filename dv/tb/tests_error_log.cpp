@@ -476,6 +476,7 @@ TB_TEST(error_record_entry) {
       {EntryFault::kDirAddress, EntryFault::kDirPayload, true, "directory tag in the lower way, payload in the higher"},
       {EntryFault::kDirPayload, EntryFault::kDirAddress, true, "directory payload in the lower way, tag in the higher"},
   };
+  int miscounted = 0;
   for (const Case& test : cases) {
     // Lines one cache set apart share their cache set and, with no more directory sets than
     // cache sets, their directory set too.
@@ -499,16 +500,6 @@ TB_TEST(error_record_entry) {
     uint64_t read = mixed || !test.read_higher ? low : high;
     LogState log;
     if (!(planted && Do(env, reader, dmsc::kReadOnce, read) && env.Quiesce(5000) && ReadLog(env, &log))) return false;
-    std::string seen = Mismatch(log.first, entries, read, "first") + Mismatch(log.last, entries, read, "last");
-
-    uint64_t other = read == one ? two : one;
-    if (!(Do(env, reader, dmsc::kReadOnce, other) && env.Quiesce(5000) && ReadLog(env, &log))) return false;
-    if (log.counts[0] != 2 || log.counts[1] != 0) {
-      char text[96];
-      std::snprintf(text, sizeof text, " counts %u corrected and %u uncorrected after both reads, expected 2 and 0;",
-                    log.counts[0], log.counts[1]);
-      seen += text;
-    }
     std::string planted_text;
     for (const FlippedEntry& entry : entries) {
       char text[64];
@@ -516,8 +507,21 @@ TB_TEST(error_record_entry) {
                     entry.syndrome);
       planted_text += text;
     }
+    std::string seen = Mismatch(log.first, entries, read, "first") + Mismatch(log.last, entries, read, "last");
     ok = Expect(seen.empty(), "%s (planted%s):%s", test.name, planted_text.c_str(), seen.c_str()) && ok;
+
+    // Counts are reported once for all cases, so that every case runs.
+    uint64_t other = read == one ? two : one;
+    if (!(Do(env, reader, dmsc::kReadOnce, other) && env.Quiesce(5000) && ReadLog(env, &log))) return false;
+    if (log.counts[0] != 2 || log.counts[1] != 0) {
+      TB_INFO("%s: counts %u corrected and %u uncorrected after both reads, expected 2 and 0", test.name,
+              log.counts[0], log.counts[1]);
+      ++miscounted;
+    }
   }
+  ok = Expect(miscounted == 0, "%d of %zu cases did not count each error once, see the lines above", miscounted,
+              sizeof cases / sizeof cases[0]) &&
+       ok;
   return ok && env.Quiesce(5000);
 }
 
