@@ -289,8 +289,9 @@ bool InDirectory(EntryFault fault) { return fault >= EntryFault::kDirAddress; }
 // The way is read before the flip, since a flipped address no longer finds the entry. State
 // and payload flips hit check bit 1, so their syndrome is 0x2.
 FlippedEntry FlipEntry(Environment& env, FaultInjector& faults, EntryFault fault, uint64_t la, bool* ok) {
-  const uint32_t dir_set = static_cast<uint32_t>(la % static_cast<uint64_t>(env.config.dir_sets));
+  // There are no more directory sets than cache sets, and both indexes start at the same bit.
   const uint32_t cache_set = static_cast<uint32_t>(env.CacheSet(la));
+  const uint32_t dir_set = cache_set % static_cast<uint32_t>(env.config.dir_sets);
   const int tag_check = CheckWidth(faults.TagAddressBits());
   const int dir_check = CheckWidth(faults.DirAddressBits());
   FlippedEntry entry{};
