@@ -45,32 +45,33 @@ versions:
 
 # EQUIVALENCE OF THE ROUTED NETLIST
 # eqcheck refuses inputs in its working folder and paths through links, so it
-# runs in the real folder with its inputs one folder below.
+# runs in the real folder with its inputs one folder below. The job names the
+# top and the synthesis stages by placeholders, filled in for each run.
 EQCHECK_LIBS = $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 comma := ,
 define EQCHECK_JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$(TOP)'
-verilog_design2_top: '$(TOP)'
+verilog_design1_top: '@TOP@'
+verilog_design2_top: '@TOP@'
 liberty_files: [$(subst ' ','$(comma) ',$(patsubst %,'%',$(EQCHECK_LIBS)))]
 mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['clk']
-hints: ['$(abspath $(PNR_DIR)/netlist/stages)']
+hints: ['@STAGES@']
 budget_wall_s: 1800
 endef
 export EQCHECK_JOB
 
-# Arguments: folder, routed netlist, defines
+# Arguments: folder, routed netlist, defines, top, synthesis stages folder
 define EQUIVALENCE_ROUTED
 @rm -rf $(1) && mkdir -p $(1)/in
-@gatesyn ref --top $(TOP) $(3) $(addprefix --lib ,$(ASAP7_MACRO_LIBS)) -o $(1)/in/ref.v -f $(RTL_LIST) > $(1)/ref.log 2>&1 \
+@gatesyn ref --top $(4) $(3) $(addprefix --lib ,$(ASAP7_MACRO_LIBS)) -o $(1)/in/ref.v -f $(RTL_LIST) > $(1)/ref.log 2>&1 \
   || { cat $(1)/ref.log; echo "FAIL  reference for the equivalence check"; exit 1; }
 @cp $(2) $(1)/in/net.v
-@echo "$$EQCHECK_JOB" > $(1)/job.yaml
+@echo "$$EQCHECK_JOB" | sed -e 's|@TOP@|$(4)|' -e 's|@STAGES@|$(abspath $(5))|' > $(1)/job.yaml
 @cd $$(realpath $(1)) && if eqcheck --config job.yaml > eqcheck.log 2>&1; then \
   echo "ok    routed netlist equal to the RTL"; \
 else \
