@@ -298,36 +298,23 @@ synth: $(BUILD)/dmsc_files.txt
 	  echo "FAIL synth: negative slack at the slow corner"; exit 1; \
 	fi
 
-pnr: $(BUILD)/dmsc_files.txt
-	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
-	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/netlist
-	@$(SYNTH_CMD) $(TOP) $(PNR_DIR)/netlist syn/constraints.sdc $< "DMSC_BUILD_PNR DMSC_ASAP7_MACROS" > $(PNR_DIR)/synth.log 2>&1 \
-	  || { tail -40 $(PNR_DIR)/synth.log; echo "FAIL pnr synthesis"; exit 1; }
-	$(FLOW_CMD) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/netlist/$(TOP).v) \
-	  WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(TOP)
-	@python3 -c "$$layout_check" $(PNR_DIR)/logs/asap7/$(TOP)/base
-	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/equivalence,$(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v,-DDMSC_BUILD_PNR -DDMSC_ASAP7_MACROS)
+# The layout build is past the cell count that the flow takes whole, so it is
+# laid out unit by unit, each from the same settings and constraints.
+PNR_UNITS ?= dmsc_tag_pipe dmsc_host_port dmsc_data_array
+PNR_DEFINES := DMSC_BUILD_PNR DMSC_ASAP7_MACROS
 
-# Sign-off figures of the layout, read from the flow's metrics
-define layout_check
-import json, sys
-route = json.load(open(sys.argv[1] + "/5_2_route.json"))
-final = json.load(open(sys.argv[1] + "/6_report.json"))
-unrouted = final["finish__design__nets"] - route["detailedroute__route__net"] - route["detailedroute__route__net__special"]
-checks = [
-    ("router DRC violations", route["detailedroute__route__drc_errors"], 0, 0),
-    ("nets not routed", unrouted, 0, 0),
-    ("worst setup slack over both corners (ps)", final["finish__timing__setup__ws"], 0, 1e9),
-    ("worst hold slack over both corners (ps)", final["finish__timing__hold__ws"], 0, 1e9),
-]
-failed = 0
-for name, value, low, high in checks:
-    ok = low <= value <= high
-    failed += not ok
-    print("%-4s  %s: %s" % ("ok" if ok else "FAIL", name, value))
-sys.exit(failed > 0)
-endef
-export layout_check
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%: $(BUILD)/dmsc_files.txt FORCE
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/netlist
+	@$(SYNTH_CMD) $* $(PNR_DIR)/$*/netlist syn/constraints.sdc $< "$(PNR_DEFINES)" > $(PNR_DIR)/$*/synth.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/$*/synth.log; echo "FAIL $* synthesis"; exit 1; }
+	@$(FLOW_CMD) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/netlist/$*.v) \
+	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$* \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -40 $(PNR_DIR)/$*/flow.log; echo "FAIL $* layout flow"; exit 1; }
+	@python3 syn/layout_check.py $(PNR_DIR)/$* $*
+	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(addprefix -D,$(PNR_DEFINES)),$*,$(PNR_DIR)/$*/netlist/stages)
 
 # MUTANTS
 mutants:

@@ -1,5 +1,5 @@
 export PLATFORM = asap7
-export DESIGN_NAME = dmsc_top
+export DESIGN_NAME ?= dmsc_tag_pipe
 export SDC_FILE = $(dir $(DESIGN_CONFIG))constraints.sdc
 
 # CORNERS
@@ -15,5 +15,11 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
+# The tag arrays' macros fill most of the core, so the utilization counts
+# them and leaves the standard cells room between the halos.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
+
+# HOOKS
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl

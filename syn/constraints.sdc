@@ -1,11 +1,18 @@
 # CLOCK
+# 360 MHz, in the picoseconds of the ASAP7 libraries
 create_clock -name clk -period 2778 [get_ports clk]
 
-# PORTS
-# Every port is timed against clk, with a fifth of the period taken outside
-# the block.
-set data_inputs [all_inputs -no_clocks]
+# INPUTS
+# Every data input is given a fifth of the period outside the block at most
+# and 50 ps at least.
+# The reset input is left out here. It reaches every register through one
+# unbuffered net until placement's repair builds its buffer tree, and timed
+# before then it would hide every real path. The layout adds its delays
+# before clock tree synthesis (reset_timing.tcl).
+set data_inputs [lsearch -all -inline -not -exact [all_inputs -no_clocks] [get_ports rst]]
 set_input_delay -clock clk -max 556 $data_inputs
 set_input_delay -clock clk -min 50 $data_inputs
+
+# OUTPUTS
 set_output_delay -clock clk -max 556 [all_outputs]
 set_output_delay -clock clk -min 0 [all_outputs]
