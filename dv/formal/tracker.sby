@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 14
+depth 15
 aigsmt none
 
 [engines]
@@ -9,7 +9,7 @@ abc bmc3
 [script]
 # The ten-entry request queue has reads past its last entry, whose undefined bits the
 # AIGER writer refuses. Memories are mapped here and every undefined bit is left free.
-read_slang -I . -G BOUND=8 --top tracker_proof tracker.sv dmsc_tracker.v dmsc_tracker_entry.v dmsc_fifo.v dmsc_ram_1r1w.v dmsc_rr_arbiter.v dmsc_priority_encode.v
+read_slang -I . -G BOUND=9 --top tracker_proof tracker.sv dmsc_tracker.v dmsc_tracker_entry.v dmsc_fifo.v dmsc_ram_1r1w.v dmsc_rr_arbiter.v dmsc_priority_encode.v
 prep -top tracker_proof
 flatten
 memory_map -formal

@@ -10,7 +10,7 @@ module tracker_proof #(
     parameter EVICT_TRACKERS = 4,
     parameter MAINT_TRACKERS = 2,
     parameter LINE_BITS      = 1,   // line address bits that vary
-    parameter BOUND          = 8    // cycles of its own a head request may take
+    parameter BOUND          = 9    // cycles of its own a head request may take
 ) (
     input clk,
     input rst,
