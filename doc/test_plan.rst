@@ -105,42 +105,42 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
      - count equal to the credits held, ``available`` exactly when one is held, no count past ``MAX``
      - abc pdr
      - unbounded
-     - 1.2, 1.0
+     - 1.3, 0.9
    * - ``credit_return``
      - ``dmsc_credit_return``
      - ``CREDITS`` 3, 4
      - no credit beyond those owed, a credit in every cycle one is owed, none while disabled
      - abc pdr
      - unbounded
-     - 1.0, 0.9
+     - 1.1, 1.3
    * - ``fifo``
      - ``dmsc_fifo``
      - 4 bits by 3, 4 and 8 entries on flops, 1025 bits by 4 on the RAM
      - tracked entry order and data, level, ``m_valid``, ``s_ready``, no overflow
      - abc pdr
      - unbounded
-     - 1.6, 2.4, 12.8, 8.5
+     - 1.9, 2.6, 14.5, 9.9
    * - ``skid``
      - ``dmsc_skid``
      - 4 bits
      - tracked entry order and data, ``m_valid``, ``s_ready``, at most two entries
      - abc pdr
      - unbounded
-     - 1.0
+     - 1.2
    * - ``axi_id_pool``
      - ``dmsc_axi_id_pool``
      - ``COUNT`` 3, 4
      - no ID handed out while held, ``outstanding`` equal to the IDs held, an ID offered whenever one is free
      - abc pdr
      - unbounded
-     - 2.1, 4.8
+     - 2.0, 6.4
    * - ``directory``
      - ``dmsc_directory``
      - 3 hosts and 2 pointers, 4 and 1, 5 and 3, 4 hosts full map, 2 ways
      - next entry legal, every holder named or the entry in broadcast mode, an exclusive entry with no holder but its owner, the hit way written, no change without a first pass or a way, an unreadable entry cleared with a snoop to every enabled host
      - smtbmc yices
      - complete at one step
-     - 1.1 to 1.8 each
+     - 1.6 to 2.5 each
 
    * - ``tracker``
      - ``dmsc_tracker``
@@ -148,9 +148,9 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
      - a request takes a free tracker, requests are taken while a tracker is free, no tracker freed before its request was issued, requests of one line complete in arrival order, only the oldest busy request of a line is decided, continued or answered, no protocol error, at most 9 cycles of the trackers' own per request
      - abc bmc3
      - 15 cycles
-     - 123
+     - 130
 
-The times are the processor seconds that ``make formal`` printed for each run. All of them together took 166 processor seconds. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports.
+The times are the processor seconds that ``make formal`` printed for each run, in one run with two jobs on a shared machine. The whole target took 183 processor seconds and 212 seconds of wall time. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports.
 
 Cover points
 ------------
