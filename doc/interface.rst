@@ -455,7 +455,9 @@ A request ends in the slice when its last message to the host leaves the slice. 
 
 The order between requests to one line from different hosts that reach the block in the same cycle, or whose ingress paths differ, is free. The testbench takes the order from the responses.
 
-Two requests from one host to one line are ordered as the host sent them, since the request channel keeps order and the router keeps each host's requests in order.
+Two requests from one host to one line are ordered as the host sent them. One line always maps to one slice, and the home keeps each host's requests to one slice in the order the host sent them.
+
+Requests from one host to lines of different slices have no order. Each slice takes the host's requests for it independently of the other slices, so a younger request for one slice can pass an older request that waits for another, and such requests can reach their slices, and complete, in any order. A host that needs one request ordered after another to a different line must wait for the first one's response before it sends the second.
 
 .. list-table::
    :header-rows: 1

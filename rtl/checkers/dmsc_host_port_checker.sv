@@ -41,25 +41,22 @@ module dmsc_host_port_checker #(
     input                    m_dat_credit,
 
     // TOWARD THE SLICES
-    input                          m_route_valid,
-    input                          m_route_ready,
-    input [  `DMSC_SLICE_ID_W-1:0] m_route_slice,
-    input [    `DMSC_REQ_OP_W-1:0] m_route_op,
-    input [       `DMSC_RID_W-1:0] m_route_rid,
-    input [        `DMSC_LA_W-1:0] m_route_la,
-    input                          m_ack_valid,
-    input                          m_ack_ready,
-    input [  `DMSC_SLICE_ID_W-1:0] m_ack_slice,
-    input [`DMSC_TRACKER_ID_W-1:0] m_ack_tracker,
-    input                          m_snprsp_valid,
-    input                          m_snprsp_ready,
-    input [  `DMSC_SLICE_ID_W-1:0] m_snprsp_slice,
-    input [`DMSC_TRACKER_ID_W-1:0] m_snprsp_tracker,
-    input                          m_wdat_valid,
-    input                          m_wdat_ready,
-    input [  `DMSC_SLICE_ID_W-1:0] m_wdat_slice,
-    input [`DMSC_TRACKER_ID_W-1:0] m_wdat_tracker,
-    input [      `DMSC_BEAT_W-1:0] m_wdat_data,
+    input [               SLICES-1:0] m_route_valid,
+    input [SLICES*`DMSC_REQ_OP_W-1:0] m_route_op,
+    input [    SLICES*`DMSC_LA_W-1:0] m_route_la,
+    input                             m_ack_valid,
+    input                             m_ack_ready,
+    input [     `DMSC_SLICE_ID_W-1:0] m_ack_slice,
+    input [   `DMSC_TRACKER_ID_W-1:0] m_ack_tracker,
+    input                             m_snprsp_valid,
+    input                             m_snprsp_ready,
+    input [     `DMSC_SLICE_ID_W-1:0] m_snprsp_slice,
+    input [   `DMSC_TRACKER_ID_W-1:0] m_snprsp_tracker,
+    input                             m_wdat_valid,
+    input                             m_wdat_ready,
+    input [     `DMSC_SLICE_ID_W-1:0] m_wdat_slice,
+    input [   `DMSC_TRACKER_ID_W-1:0] m_wdat_tracker,
+    input [         `DMSC_BEAT_W-1:0] m_wdat_data,
 
     // SNOOP TABLE
     input [SNOOP_TABLE-1:0] table_valid_reg,
@@ -153,17 +150,17 @@ module dmsc_host_port_checker #(
     return `DMSC_SLICE_ID_W'((int'(fold) * SLICES) >> 16);
   endfunction
 
-  a_route_legal :
-  assert property (@(posedge clk) disable iff (rst) m_route_valid |->
-      m_route_op <= `DMSC_REQ_CLEAN_EVICT && m_route_slice == slice_of(
-      m_route_la
-  ));
-
-  a_route_stable :
-  assert property (@(posedge clk) disable iff (rst) m_route_valid && !m_route_ready && !fence
-      |=> fence || (m_route_valid && $stable(
-      {m_route_slice, m_route_op, m_route_rid, m_route_la}
-  )));
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_route
+      a_route_legal :
+      assert property (@(posedge clk) disable iff (rst) m_route_valid[slice] |->
+          m_route_op[slice*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W] <= `DMSC_REQ_CLEAN_EVICT &&
+          slice_of(
+          m_route_la[slice*`DMSC_LA_W+:`DMSC_LA_W]
+      ) == slice);
+    end
+  endgenerate
 
   // HANDSHAKES TOWARD THE SLICES
   a_ack_stable :

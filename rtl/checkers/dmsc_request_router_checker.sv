@@ -8,8 +8,8 @@ module dmsc_request_router_checker #(
     input                              clk,
     input                              rst,
     input [                 HOSTS-1:0] host_enable,
-    input [                 HOSTS-1:0] s_req_valid,
-    input [                 HOSTS-1:0] s_req_ready,
+    input [          HOSTS*SLICES-1:0] s_req_valid,
+    input [          HOSTS*SLICES-1:0] s_req_ready,
     input [                SLICES-1:0] m_req_valid,
     input [                SLICES-1:0] m_req_ready,
     input [SLICES*`DMSC_HOST_ID_W-1:0] m_req_host,
@@ -25,8 +25,17 @@ module dmsc_request_router_checker #(
   endfunction
 
   // HOST SIDE
+  logic [HOSTS*SLICES-1:0] enabled_offers;
+
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      enabled_offers[host*SLICES+:SLICES] = s_req_valid[host*SLICES+:SLICES] &
+          {SLICES{host_enable[host]}};
+    end
+  end
+
   a_ready_needs_request :
-  assert property (@(posedge clk) disable iff (rst) (s_req_ready & ~(s_req_valid & host_enable)) == '0);
+  assert property (@(posedge clk) disable iff (rst) (s_req_ready & ~enabled_offers) == '0);
 
   a_reset_quiet :
   assert property (@(posedge clk) rst |=> m_req_valid == '0);

@@ -40,13 +40,12 @@ module dmsc_host_port #(
     output [`DMSC_DATO_W-1:0] m_dat_msg,
     input                     m_dat_credit,
 
-    // REQUESTS TO THE ROUTER
-    output                        m_route_valid,
-    input                         m_route_ready,
-    output [`DMSC_SLICE_ID_W-1:0] m_route_slice,
-    output [  `DMSC_REQ_OP_W-1:0] m_route_op,
-    output [     `DMSC_RID_W-1:0] m_route_rid,
-    output [      `DMSC_LA_W-1:0] m_route_la,
+    // REQUESTS TO THE ROUTER, ONE OFFER PER SLICE
+    output [               SLICES-1:0] m_route_valid,
+    input  [               SLICES-1:0] m_route_ready,
+    output [SLICES*`DMSC_REQ_OP_W-1:0] m_route_op,
+    output [   SLICES*`DMSC_RID_W-1:0] m_route_rid,
+    output [    SLICES*`DMSC_LA_W-1:0] m_route_la,
 
     // COMPLETION ACKNOWLEDGEMENTS TO THE SLICES
     output                          m_ack_valid,
@@ -108,7 +107,6 @@ module dmsc_host_port #(
   localparam DAT_HELD_W = $clog2(DAT_CREDITS + 1);
   localparam TABLE_INDEX_W = (SNOOP_TABLE > 1) ? $clog2(SNOOP_TABLE) : 1;
   localparam [`DMSC_SLICE_ID_W:0] SLICE_LIMIT = SLICES[`DMSC_SLICE_ID_W:0];
-  localparam REQ_ENTRY_W = 1 + `DMSC_SLICE_ID_W + `DMSC_REQ_W;
   localparam LINE_ENTRY_W = `DMSC_RID_W + `DMSC_HOME_ID_W + `DMSC_STATE_W + `DMSC_LINE_WORDS +
       `DMSC_LINE_W;
 
@@ -202,7 +200,7 @@ module dmsc_host_port #(
 
   // REQUEST INGRESS
   // The slice hash and the opcode check are taken on the way in, so the router's cycle holds
-  // only its arbitration.
+  // only the window's pick and the arbitration.
   wire [  `DMSC_REQ_OP_W-1:0] req_op_in = s_req_msg[`DMSC_REQ_OP_LSB+:`DMSC_REQ_OP_W];
   wire                        req_illegal_in = (req_op_in > `DMSC_REQ_CLEAN_EVICT);
   wire [`DMSC_SLICE_ID_W-1:0] req_slice_in;
@@ -215,44 +213,80 @@ module dmsc_host_port #(
   );
 
   wire                             req_head_valid;
-  wire                             req_head_ready;
-  wire [          REQ_ENTRY_W-1:0] req_head;
+  wire                             req_head_illegal;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [          `DMSC_REQ_W-1:0] req_head;  // the opcode of an illegal head is not logged
+  // verilator lint_on UNUSEDSIGNAL
+  wire                             req_head_drop;
+  wire [               SLICES-1:0] req_offer_valid;
+  wire [   SLICES*`DMSC_REQ_W-1:0] req_offer;
+  wire [$clog2(REQ_CREDITS+1)-1:0] req_freed;
   // verilator lint_off UNUSEDSIGNAL
   wire [$clog2(REQ_CREDITS+1)-1:0] req_level;  // read by the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
-  dmsc_fifo #(
-      .WIDTH(REQ_ENTRY_W),
-      .DEPTH(REQ_CREDITS)
-  ) u_req_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(req_accept),
-      .s_ready(req_queue_ready),
-      .s_data ({req_illegal_in, req_slice_in, s_req_msg}),
-      .m_valid(req_head_valid),
-      .m_ready(req_head_ready),
-      .m_data (req_head),
-      .level  (req_level)
+  dmsc_request_window #(
+      .SLICES(SLICES),
+      .DEPTH (REQ_CREDITS)
+  ) u_req_window (
+      .clk         (clk),
+      .rst         (rst),
+      .s_valid     (req_accept),
+      .s_ready     (req_queue_ready),
+      .s_illegal   (req_illegal_in),
+      .s_slice     (req_slice_in),
+      .s_msg       (s_req_msg),
+      .head_valid  (req_head_valid),
+      .head_illegal(req_head_illegal),
+      .head_msg    (req_head),
+      .head_drop   (req_head_drop),
+      .offer_valid (req_offer_valid),
+      .offer_msg   (req_offer),
+      .offer_taken (m_route_valid & m_route_ready),
+      .freed       (req_freed),
+      .level       (req_level)
   );
 
-  wire                   req_head_illegal = req_head[REQ_ENTRY_W-1];
   wire [`DMSC_RID_W-1:0] req_head_rid = req_head[`DMSC_REQ_RID_LSB+:`DMSC_RID_W];
-  wire [ `DMSC_LA_W-1:0] req_head_la = req_head[`DMSC_REQ_LA_LSB+:`DMSC_LA_W];
+  wire [`DMSC_LA_W-1:0] req_head_la = req_head[`DMSC_REQ_LA_LSB+:`DMSC_LA_W];
 
-  assign m_route_valid = req_head_valid & ~req_head_illegal & ~fence;
-  assign m_route_slice = req_head[`DMSC_REQ_W+:`DMSC_SLICE_ID_W];
-  assign m_route_op    = req_head[`DMSC_REQ_OP_LSB+:`DMSC_REQ_OP_W];
-  assign m_route_rid   = req_head_rid;
-  assign m_route_la    = req_head_la;
+  // An illegal oldest request holds every offer until its error answer is queued.
+  wire req_offer_open = ~(req_head_valid & req_head_illegal) & ~fence;
+
+  assign m_route_valid = req_offer_valid & {SLICES{req_offer_open}};
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_offer
+      wire [`DMSC_REQ_W-1:0] offer = req_offer[slice*`DMSC_REQ_W+:`DMSC_REQ_W];
+      assign m_route_op[slice*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W] =
+          offer[`DMSC_REQ_OP_LSB+:`DMSC_REQ_OP_W];
+      assign m_route_rid[slice*`DMSC_RID_W+:`DMSC_RID_W] = offer[`DMSC_REQ_RID_LSB+:`DMSC_RID_W];
+      assign m_route_la[slice*`DMSC_LA_W+:`DMSC_LA_W] = offer[`DMSC_REQ_LA_LSB+:`DMSC_LA_W];
+    end
+  endgenerate
 
   // A fenced port drops its queued requests.
   wire error_request = req_head_valid & req_head_illegal & ~fence;
   wire error_response_taken;
 
-  assign req_head_ready = (m_route_valid & m_route_ready) | error_response_taken |
-      (req_head_valid & fence);
-  assign req_free = req_head_valid & req_head_ready;
+  assign req_head_drop = error_response_taken | (req_head_valid & fence);
+
+  // FREED SLOTS
+  // Several slices can take requests in one cycle, and credits go back one per cycle, so the
+  // freed slots wait here for their credits.
+  reg  [REQ_HELD_W-1:0] req_unreturned_reg;
+  wire [REQ_HELD_W-1:0] req_unreturned = req_unreturned_reg + req_freed;
+
+  assign req_free = (req_unreturned != {REQ_HELD_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (rst || !credit_enable) begin
+      req_unreturned_reg <= {REQ_HELD_W{1'b0}};
+    end else begin
+      req_unreturned_reg <= req_unreturned - {{(REQ_HELD_W - 1) {1'b0}}, req_free};
+    end
+  end
 
   // RESPONSE INGRESS
   wire                             rsp_head_valid;

@@ -1,4 +1,5 @@
 rtl/host/dmsc_slice_hash.v
+rtl/host/dmsc_request_window.v
 rtl/host/dmsc_host_port.v
 rtl/host/dmsc_request_router.v
 rtl/host/dmsc_channel_xbar.v

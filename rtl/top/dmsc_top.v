@@ -124,12 +124,11 @@ module dmsc_top #(
   wire [                      HOSTS-1:0] host_enable;
 
   // ROUTER SIDE OF THE HOST PORTS
-  wire [                      HOSTS-1:0] route_valid;
-  wire [                      HOSTS-1:0] route_ready;
-  wire [     HOSTS*`DMSC_SLICE_ID_W-1:0] route_slice;
-  wire [       HOSTS*`DMSC_REQ_OP_W-1:0] route_op;
-  wire [          HOSTS*`DMSC_RID_W-1:0] route_rid;
-  wire [           HOSTS*`DMSC_LA_W-1:0] route_la;
+  wire [               HOSTS*SLICES-1:0] route_valid;
+  wire [               HOSTS*SLICES-1:0] route_ready;
+  wire [HOSTS*SLICES*`DMSC_REQ_OP_W-1:0] route_op;
+  wire [   HOSTS*SLICES*`DMSC_RID_W-1:0] route_rid;
+  wire [    HOSTS*SLICES*`DMSC_LA_W-1:0] route_la;
 
   // ROUTER TO SLICES
   wire [                     SLICES-1:0] slice_req_valid;
@@ -326,12 +325,11 @@ module dmsc_top #(
           .m_dat_valid     (m_dat_valid[host]),
           .m_dat_msg       (m_dat_msg[host*`DMSC_DATO_W+:`DMSC_DATO_W]),
           .m_dat_credit    (m_dat_credit[host]),
-          .m_route_valid   (route_valid[host]),
-          .m_route_ready   (route_ready[host]),
-          .m_route_slice   (route_slice[host*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
-          .m_route_op      (route_op[host*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W]),
-          .m_route_rid     (route_rid[host*`DMSC_RID_W+:`DMSC_RID_W]),
-          .m_route_la      (route_la[host*`DMSC_LA_W+:`DMSC_LA_W]),
+          .m_route_valid   (route_valid[host*SLICES+:SLICES]),
+          .m_route_ready   (route_ready[host*SLICES+:SLICES]),
+          .m_route_op      (route_op[host*SLICES*`DMSC_REQ_OP_W+:SLICES*`DMSC_REQ_OP_W]),
+          .m_route_rid     (route_rid[host*SLICES*`DMSC_RID_W+:SLICES*`DMSC_RID_W]),
+          .m_route_la      (route_la[host*SLICES*`DMSC_LA_W+:SLICES*`DMSC_LA_W]),
           .m_ack_valid     (ack_valid[host]),
           .m_ack_ready     (ack_ready[host]),
           .m_ack_slice     (ack_slice[host*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
@@ -395,10 +393,10 @@ module dmsc_top #(
       .host_enable(host_enable),
       .s_req_valid(route_valid),
       .s_req_ready(route_ready),
-      .s_req_slice(route_slice),
       .s_req_op   (route_op),
       .s_req_rid  (route_rid),
       .s_req_la   (route_la),
+      .host_held  (router_holds),
       .m_req_valid(slice_req_valid),
       .m_req_ready(slice_req_ready),
       .m_req_host (slice_req_host),
@@ -799,23 +797,6 @@ module dmsc_top #(
       );
     end
   endgenerate
-
-  // ROUTER OCCUPANCY BY HOST
-  // A removal waits until no request of its host sits in a router output register.
-  reg [HOSTS-1:0] router_holds_any;
-  integer router_slice;
-
-  always @* begin
-    router_holds_any = {HOSTS{1'b0}};
-    for (router_slice = 0; router_slice < SLICES; router_slice = router_slice + 1) begin
-      if (slice_req_valid[router_slice]) begin
-        router_holds_any = router_holds_any | ({{(HOSTS - 1) {1'b0}}, 1'b1} <<
-            slice_req_host[router_slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W]);
-      end
-    end
-  end
-
-  assign router_holds = router_holds_any;
 
   // MAINTENANCE ENGINE
   wire                        maint_start;

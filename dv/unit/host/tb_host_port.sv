@@ -46,12 +46,11 @@ module tb_host_port #(
   wire                     m_dat_valid;
   wire  [`DMSC_DATO_W-1:0] m_dat_msg;
   logic                    m_dat_credit;
-  wire                     m_route_valid;
-  logic                    m_route_ready;
-  wire  [             3:0] m_route_slice;
-  wire  [             2:0] m_route_op;
-  wire  [             7:0] m_route_rid;
-  wire  [            41:0] m_route_la;
+  wire  [      SLICES-1:0] m_route_valid;
+  logic [      SLICES-1:0] m_route_ready;
+  wire  [    SLICES*3-1:0] m_route_op;
+  wire  [    SLICES*8-1:0] m_route_rid;
+  wire  [   SLICES*42-1:0] m_route_la;
   wire                     m_ack_valid;
   logic                    m_ack_ready;
   wire  [             3:0] m_ack_slice;
@@ -124,7 +123,6 @@ module tb_host_port #(
       .m_dat_credit    (m_dat_credit),
       .m_route_valid   (m_route_valid),
       .m_route_ready   (m_route_ready),
-      .m_route_slice   (m_route_slice),
       .m_route_op      (m_route_op),
       .m_route_rid     (m_route_rid),
       .m_route_la      (m_route_la),
@@ -278,6 +276,7 @@ module tb_host_port #(
 
   // Counts for the report
   int requests_routed;
+  int requests_passed;  // routed ahead of an older request for another slice
   int snoops_delivered;
   int lines_delivered;
   int blocked_snoops;
@@ -638,19 +637,41 @@ module tb_host_port #(
       line_offer = 1'b0;
     end
 
-    if (m_route_valid && m_route_ready) begin
-      route_t route;
-      route.slice = m_route_slice;
-      route.op = m_route_op;
-      route.rid = m_route_rid;
-      route.la = m_route_la;
-      if (route_queue.size() == 0 || route != route_queue[0]) begin
-        $fatal(1, "tb_host_port: routed request %h not expected", route);
+    // A request waits only for its own slice, unless an illegal request holds every offer.
+    if (error_rid_queue.size() == 0) begin
+      foreach (route_queue[index]) begin
+        if (route_sent_cycle[index] < cycle && !m_route_valid[route_queue[index].slice]) begin
+          $fatal(1, "tb_host_port: no offer to slice %0d, which has a request waiting",
+                 route_queue[index].slice);
+        end
       end
-      void'(route_queue.pop_front());
-      if (cycle - route_sent_cycle[0] < fastest_route) fastest_route = cycle - route_sent_cycle[0];
-      void'(route_sent_cycle.pop_front());
-      requests_routed++;
+    end
+
+    // Each slice takes the oldest request queued for it, and several slices can take one in
+    // the same cycle.
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (m_route_valid[slice] && m_route_ready[slice]) begin
+        route_t route;
+        int oldest;
+        route.slice = 4'(slice);
+        route.op = m_route_op[slice*3+:3];
+        route.rid = m_route_rid[slice*8+:8];
+        route.la = m_route_la[slice*42+:42];
+        oldest = -1;
+        for (int index = 0; index < route_queue.size() && oldest < 0; index++) begin
+          if (route_queue[index].slice == slice) oldest = index;
+        end
+        if (oldest < 0 || route != route_queue[oldest]) begin
+          $fatal(1, "tb_host_port: request %h routed to slice %0d not expected", route, slice);
+        end
+        if (oldest != 0) requests_passed++;
+        route_queue.delete(oldest);
+        if (cycle - route_sent_cycle[oldest] < fastest_route) begin
+          fastest_route = cycle - route_sent_cycle[oldest];
+        end
+        route_sent_cycle.delete(oldest);
+        requests_routed++;
+      end
     end
     if (m_ack_valid && m_ack_ready) begin
       if (ack_queue.size() == 0 || m_ack_slice != ack_queue[0].slice ||
@@ -703,12 +724,14 @@ module tb_host_port #(
 
     host_send();
     if (draining_now) begin
-      m_route_ready  = 1'b1;
+      m_route_ready  = '1;
       m_ack_ready    = 1'b1;
       m_snprsp_ready = 1'b1;
       m_wdat_ready   = 1'b1;
     end else begin
-      m_route_ready  = !block_data && random_chance(ready_percent);
+      for (int slice = 0; slice < SLICES; slice++) begin
+        m_route_ready[slice] = !block_data && random_chance(ready_percent);
+      end
       m_wdat_ready   = !block_data && random_chance(ready_percent);
       m_ack_ready    = block_data || random_chance(ready_percent);
       m_snprsp_ready = block_data || random_chance(ready_percent);
@@ -899,6 +922,7 @@ module tb_host_port #(
     random_seed();
     cycle = 0;
     requests_routed = 0;
+    requests_passed = 0;
     snoops_delivered = 0;
     lines_delivered = 0;
     blocked_snoops = 0;
@@ -926,7 +950,7 @@ module tb_host_port #(
     s_line_state = '0;
     s_line_poison = '0;
     s_line_data = '0;
-    m_route_ready = 1'b0;
+    m_route_ready = '0;
     m_ack_ready = 1'b0;
     m_snprsp_ready = 1'b0;
     m_wdat_ready = 1'b0;
@@ -962,6 +986,9 @@ module tb_host_port #(
       end_segment(plan[number]);
     end
 
+    if (SLICES > 1 && requests_passed == 0) begin
+      $fatal(1, "tb_host_port: no request passed an older one for another slice");
+    end
     if (requests_routed < CYCLES / 10 || snoops_delivered < CYCLES / 10 ||
         lines_delivered < CYCLES / 20) begin
       $fatal(1, "tb_host_port: too little traffic (%0d requests, %0d snoops, %0d lines)",

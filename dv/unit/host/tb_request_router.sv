@@ -1,4 +1,5 @@
-// Request router against per-host queues, with fairness, work conservation and host enables.
+// Request router against per-host, per-slice offers and the slice queues, with fairness, work
+// conservation and host enables.
 module tb_request_router #(
     parameter HOSTS  = 5,
     parameter SLICES = 3,
@@ -17,33 +18,22 @@ module tb_request_router #(
     logic [41:0] la;
   } request_t;
 
-  logic                 rst;
-  logic [    HOSTS-1:0] host_enable;
-  logic [    HOSTS-1:0] s_req_valid;
-  wire  [    HOSTS-1:0] s_req_ready;
-  wire  [  HOSTS*4-1:0] s_req_slice;
-  logic [  HOSTS*3-1:0] s_req_op;
-  logic [  HOSTS*8-1:0] s_req_rid;
-  logic [ HOSTS*42-1:0] s_req_la;
+  logic             rst;
+  logic [HOSTS-1:0] host_enable;
+  localparam OFFERS = HOSTS * SLICES;
+
+  logic [   OFFERS-1:0] s_req_valid;
+  wire  [   OFFERS-1:0] s_req_ready;
+  logic [ OFFERS*3-1:0] s_req_op;
+  logic [ OFFERS*8-1:0] s_req_rid;
+  logic [OFFERS*42-1:0] s_req_la;
+  wire  [    HOSTS-1:0] host_held;
   wire  [   SLICES-1:0] m_req_valid;
   logic [   SLICES-1:0] m_req_ready;
   wire  [ SLICES*6-1:0] m_req_host;
   wire  [ SLICES*3-1:0] m_req_op;
   wire  [ SLICES*8-1:0] m_req_rid;
   wire  [SLICES*42-1:0] m_req_la;
-
-  // HASH IN FRONT OF THE ROUTER, AS IN THE HOST PORT
-  genvar host;
-  generate
-    for (host = 0; host < HOSTS; host = host + 1) begin : g_hash
-      dmsc_slice_hash #(
-          .SLICES(SLICES)
-      ) u_hash (
-          .la   (s_req_la[host*42+:42]),
-          .slice(s_req_slice[host*4+:4])
-      );
-    end
-  endgenerate
 
   dmsc_request_router #(
       .HOSTS (HOSTS),
@@ -54,10 +44,10 @@ module tb_request_router #(
       .host_enable(host_enable),
       .s_req_valid(s_req_valid),
       .s_req_ready(s_req_ready),
-      .s_req_slice(s_req_slice),
       .s_req_op   (s_req_op),
       .s_req_rid  (s_req_rid),
       .s_req_la   (s_req_la),
+      .host_held  (host_held),
       .m_req_valid(m_req_valid),
       .m_req_ready(m_req_ready),
       .m_req_host (m_req_host),
@@ -75,9 +65,10 @@ module tb_request_router #(
   endfunction
 
   // MODEL
-  request_t queue[HOSTS][$];  // host queue, head first
+  request_t queue[HOSTS][SLICES][$];  // each host's requests for each slice, oldest first
   request_t routed[HOSTS][SLICES][$];  // taken by the router, not yet by the slice
-  int waited[HOSTS];  // grants to other hosts while this head waited at its slice
+  int slice_queue[SLICES][$];  // hosts of the requests queued at each slice, oldest first
+  int waited[HOSTS][SLICES];  // grants to other hosts while this offer waited at its slice
   int ready_percent;
   int enable_percent;
   int arrive_percent;
@@ -85,9 +76,7 @@ module tb_request_router #(
   int taken_count;
   int max_wait;
   bit enable_all;
-  bit taken_valid[SLICES];  // the slice took a head last cycle, which it must offer now
-  int taken_host[SLICES];
-  request_t taken_request[SLICES];
+  localparam QUEUE_DEPTH = 2;
 
   function automatic request_t random_request(int target_slice);
     request_t request;
@@ -110,22 +99,33 @@ module tb_request_router #(
 
   task automatic drive_heads();
     for (int h = 0; h < HOSTS; h++) begin
-      s_req_valid[h] = (queue[h].size() != 0);
-      if (queue[h].size() != 0) begin
-        s_req_op[h*3+:3]   = queue[h][0].op;
-        s_req_rid[h*8+:8]  = queue[h][0].rid;
-        s_req_la[h*42+:42] = queue[h][0].la;
+      for (int s = 0; s < SLICES; s++) begin
+        int offer;
+        offer = h * SLICES + s;
+        s_req_valid[offer] = (queue[h][s].size() != 0);
+        if (queue[h][s].size() != 0) begin
+          s_req_op[offer*3+:3]   = queue[h][s][0].op;
+          s_req_rid[offer*8+:8]  = queue[h][s][0].rid;
+          s_req_la[offer*42+:42] = queue[h][s][0].la;
+        end
       end
     end
   endtask
 
+  function automatic int queued(int h);
+    queued = 0;
+    for (int s = 0; s < SLICES; s++) queued += queue[h][s].size();
+  endfunction
+
   task automatic clear_model();
     for (int h = 0; h < HOSTS; h++) begin
-      queue[h].delete();
-      waited[h] = 0;
-      for (int s = 0; s < SLICES; s++) routed[h][s].delete();
+      for (int s = 0; s < SLICES; s++) begin
+        queue[h][s].delete();
+        waited[h][s] = 0;
+        routed[h][s].delete();
+      end
     end
-    for (int s = 0; s < SLICES; s++) taken_valid[s] = 1'b0;
+    for (int s = 0; s < SLICES; s++) slice_queue[s].delete();
   endtask
 
   task automatic step(bit draining);
@@ -156,13 +156,28 @@ module tb_request_router #(
       end
     end
 
-    // ONE CYCLE THROUGH THE ROUTER
+    // SLICE QUEUES
+    // A request taken into an empty queue is offered in the next cycle, and queued requests
+    // leave in the order the router took them.
     for (int s = 0; s < SLICES; s++) begin
-      if (taken_valid[s] && (!m_req_valid[s] || int'(m_req_host[s*6+:6]) != taken_host[s] ||
-                             m_req_la[s*42+:42] != taken_request[s].la)) begin
-        $fatal(1, "tb_request_router: slice %0d does not offer last cycle's request", s);
+      if (m_req_valid[s] != (slice_queue[s].size() != 0)) begin
+        $fatal(1, "tb_request_router: slice %0d valid %0b with %0d queued", s, m_req_valid[s],
+               slice_queue[s].size());
       end
-      taken_valid[s] = 1'b0;
+      if (m_req_valid[s] && int'(m_req_host[s*6+:6]) != slice_queue[s][0]) begin
+        $fatal(1, "tb_request_router: slice %0d offers host %0d, expected host %0d", s,
+               int'(m_req_host[s*6+:6]), slice_queue[s][0]);
+      end
+    end
+
+    // A removal waits on the hosts that still have a request in a slice queue.
+    for (int h = 0; h < HOSTS; h++) begin
+      bit held;
+      held = 1'b0;
+      for (int s = 0; s < SLICES; s++) if (routed[h][s].size() != 0) held = 1'b1;
+      if (host_held[h] != held) begin
+        $fatal(1, "tb_request_router: host %0d held %0b, expected %0b", h, host_held[h], held);
+      end
     end
 
     // STIMULUS
@@ -182,8 +197,10 @@ module tb_request_router #(
         end
       end
       for (int h = 0; h < HOSTS; h++) begin
-        if (queue[h].size() < 4 && random_chance(arrive_percent)) begin
-          queue[h].push_back(random_request(random_chance(50) ? 0 : -1));
+        if (queued(h) < 4 && random_chance(arrive_percent)) begin
+          request_t request;
+          request = random_request(random_chance(50) ? 0 : -1);
+          queue[h][reference_slice(request.la)].push_back(request);
         end
       end
     end
@@ -196,35 +213,50 @@ module tb_request_router #(
       slice_taken[s] = 0;
     end
     for (int h = 0; h < HOSTS; h++) begin
-      if (s_req_valid[h] && host_enable[h]) requesting[reference_slice(queue[h][0].la)]++;
-      if (s_req_ready[h]) begin
-        if (!s_req_valid[h] || !host_enable[h]) begin
-          $fatal(1, "tb_request_router: host %0d taken without an enabled request", h);
+      for (int s = 0; s < SLICES; s++) begin
+        int offer;
+        offer = h * SLICES + s;
+        if (s_req_valid[offer] && host_enable[h]) requesting[s]++;
+        if (s_req_ready[offer]) begin
+          if (!s_req_valid[offer] || !host_enable[h]) begin
+            $fatal(1, "tb_request_router: host %0d taken at slice %0d without an enabled offer", h,
+                   s);
+          end
+          slice_taken[s]++;
         end
-        slice_taken[reference_slice(queue[h][0].la)]++;
       end
     end
     for (int s = 0; s < SLICES; s++) begin
-      if (slice_taken[s] > 1) $fatal(1, "tb_request_router: slice %0d took two heads", s);
-      if (requesting[s] != 0 && (!m_req_valid[s] || m_req_ready[s]) && slice_taken[s] == 0) begin
+      bit open;
+      open = (slice_queue[s].size() < QUEUE_DEPTH);
+      if (slice_taken[s] > 1) $fatal(1, "tb_request_router: slice %0d took two offers", s);
+      if (requesting[s] != 0 && open && slice_taken[s] == 0) begin
         $fatal(1, "tb_request_router: slice %0d idle with a request waiting", s);
+      end
+      if (slice_taken[s] != 0 && !open) begin
+        $fatal(1, "tb_request_router: slice %0d took an offer with its queue full", s);
       end
     end
 
     // FAIRNESS
     for (int h = 0; h < HOSTS; h++) begin
-      if (s_req_valid[h] && host_enable[h]) begin
-        if (s_req_ready[h]) begin
-          waited[h] = 0;
-        end else if (slice_taken[reference_slice(queue[h][0].la)] != 0) begin
-          waited[h]++;
-          if (waited[h] > max_wait) max_wait = waited[h];
-          if (waited[h] > HOSTS - 1) begin
-            $fatal(1, "tb_request_router: host %0d passed over %0d times", h, waited[h]);
+      for (int s = 0; s < SLICES; s++) begin
+        int offer;
+        offer = h * SLICES + s;
+        if (s_req_valid[offer] && host_enable[h]) begin
+          if (s_req_ready[offer]) begin
+            waited[h][s] = 0;
+          end else if (slice_taken[s] != 0) begin
+            waited[h][s]++;
+            if (waited[h][s] > max_wait) max_wait = waited[h][s];
+            if (waited[h][s] > HOSTS - 1) begin
+              $fatal(1, "tb_request_router: host %0d passed over %0d times at slice %0d", h,
+                     waited[h][s], s);
+            end
           end
+        end else begin
+          waited[h][s] = 0;
         end
-      end else begin
-        waited[h] = 0;
       end
     end
 
@@ -232,16 +264,17 @@ module tb_request_router #(
     for (int s = 0; s < SLICES; s++) begin
       if (m_req_valid[s] && m_req_ready[s]) begin
         void'(routed[int'(m_req_host[s*6+:6])][s].pop_front());
+        void'(slice_queue[s].pop_front());
         delivered++;
       end
     end
     for (int h = 0; h < HOSTS; h++) begin
-      if (s_req_ready[h]) begin
-        taken_valid[reference_slice(queue[h][0].la)] = 1'b1;
-        taken_host[reference_slice(queue[h][0].la)] = h;
-        taken_request[reference_slice(queue[h][0].la)] = queue[h][0];
-        routed[h][reference_slice(queue[h][0].la)].push_back(queue[h].pop_front());
-        taken_count++;
+      for (int s = 0; s < SLICES; s++) begin
+        if (s_req_ready[h*SLICES+s]) begin
+          slice_queue[s].push_back(h);
+          routed[h][s].push_back(queue[h][s].pop_front());
+          taken_count++;
+        end
       end
     end
   endtask
@@ -312,7 +345,7 @@ module tb_request_router #(
     end
 
     for (int h = 0; h < HOSTS; h++) begin
-      if (queue[h].size() != 0) $fatal(1, "tb_request_router: host %0d not drained", h);
+      if (queued(h) != 0) $fatal(1, "tb_request_router: host %0d not drained", h);
       for (int s = 0; s < SLICES; s++) begin
         if (routed[h][s].size() != 0) $fatal(1, "tb_request_router: request lost at slice %0d", s);
       end
