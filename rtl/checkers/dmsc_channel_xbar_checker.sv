@@ -4,7 +4,8 @@ module dmsc_channel_xbar_checker #(
     parameter OUTPUTS    = 16,
     parameter WIDTH      = 64,
     parameter OUTPUT_REG = 0,
-    parameter INPUT_SLOT = 0
+    parameter INPUT_SLOT = 0,
+    parameter DATA_LAG   = 0
 ) (
     input                      clk,
     input                      rst,
@@ -53,8 +54,7 @@ module dmsc_channel_xbar_checker #(
 
     // OUTPUTS
     for (output_index = 0; output_index < OUTPUTS; output_index = output_index + 1) begin : g_output
-      logic             stalled_reg;
-      logic [WIDTH-1:0] offer_reg;
+      logic stalled_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -62,12 +62,47 @@ module dmsc_channel_xbar_checker #(
         end else begin
           stalled_reg <= m_valid[output_index] && !m_ready[output_index];
         end
-        offer_reg <= m_data[output_index*WIDTH+:WIDTH];
       end
 
-      a_output_stable :
-      assert property (@(posedge clk) disable iff (rst) stalled_reg |->
-          m_valid[output_index] && m_data[output_index*WIDTH+:WIDTH] == offer_reg);
+      if (DATA_LAG == 0) begin : g_same_cycle
+        logic [WIDTH-1:0] offer_reg;
+
+        always @(posedge clk) offer_reg <= m_data[output_index*WIDTH+:WIDTH];
+
+        a_output_stable :
+        assert property (@(posedge clk) disable iff (rst) stalled_reg |->
+            m_valid[output_index] && m_data[output_index*WIDTH+:WIDTH] == offer_reg);
+      end else begin : g_lag
+        // The output shows, one cycle late, the payload its input offered at the handshake.
+        logic             moved_reg;
+        logic [WIDTH-1:0] moved_data_reg;
+        logic [WIDTH-1:0] moved_data;
+
+        always_comb begin
+          moved_data = '0;
+          for (int source = 0; source < INPUTS; source++) begin
+            if (s_valid[source*OUTPUTS+output_index] && s_ready[source*OUTPUTS+output_index]) begin
+              moved_data = s_data[source*WIDTH+:WIDTH];
+            end
+          end
+        end
+
+        always @(posedge clk) begin
+          if (rst) begin
+            moved_reg <= 1'b0;
+          end else begin
+            moved_reg <= m_valid[output_index] && m_ready[output_index];
+          end
+          moved_data_reg <= moved_data;
+        end
+
+        a_output_held :
+        assert property (@(posedge clk) disable iff (rst) stalled_reg |-> m_valid[output_index]);
+
+        a_lag_data :
+        assert property (@(posedge clk) disable iff (rst) moved_reg |->
+            m_data[output_index*WIDTH+:WIDTH] == moved_data_reg);
+      end
 
       // Without slots, a ready goes only to the one input that moves through the output.
       if (INPUT_SLOT == 0) begin : g_pass
@@ -102,5 +137,6 @@ bind dmsc_channel_xbar dmsc_channel_xbar_checker #(
     .OUTPUTS   (OUTPUTS),
     .WIDTH     (WIDTH),
     .OUTPUT_REG(OUTPUT_REG),
-    .INPUT_SLOT(INPUT_SLOT)
+    .INPUT_SLOT(INPUT_SLOT),
+    .DATA_LAG  (DATA_LAG)
 ) u_checker (.*);

@@ -4,7 +4,8 @@ module dmsc_channel_xbar #(
     parameter OUTPUTS    = 16,
     parameter WIDTH      = 64,
     parameter OUTPUT_REG = 0,
-    parameter INPUT_SLOT = 0
+    parameter INPUT_SLOT = 0,
+    parameter DATA_LAG   = 0
 ) (
     input clk,
     input rst,
@@ -20,6 +21,31 @@ module dmsc_channel_xbar #(
 );
 
   localparam INDEX_W = (INPUTS > 1) ? $clog2(INPUTS) : 1;
+
+  // INPUT DATA REGISTERS
+  // With DATA_LAG set, an unregistered crossbar moves the data of each transfer in the cycle
+  // after its handshake, from a register per input, under the grant of the handshake cycle.
+  // The arbitration and the data select then sit in different cycles.
+  wire [INPUTS*WIDTH-1:0] lag_data;
+
+  genvar lag_index;
+  generate
+    if (DATA_LAG != 0) begin : g_lag
+      for (lag_index = 0; lag_index < INPUTS; lag_index = lag_index + 1) begin : g_input
+        reg [WIDTH-1:0] data_reg;
+
+        always @(posedge clk) begin
+          if (|s_valid[lag_index*OUTPUTS+:OUTPUTS]) begin
+            data_reg <= s_data[lag_index*WIDTH+:WIDTH];
+          end
+        end
+
+        assign lag_data[lag_index*WIDTH+:WIDTH] = data_reg;
+      end
+    end else begin : g_no_lag
+      assign lag_data = s_data;
+    end
+  endgenerate
 
   genvar output_index;
   genvar input_index;
@@ -72,7 +98,7 @@ module dmsc_channel_xbar #(
         end else begin : g_pass
           assign s_ready[PAIR]           = grant[input_index] & open;
           assign request[input_index]    = s_valid[PAIR];
-          assign offer_data[input_index] = s_data[input_index*WIDTH+:WIDTH];
+          assign offer_data[input_index] = lag_data[input_index*WIDTH+:WIDTH];
         end
       end
 
@@ -89,10 +115,28 @@ module dmsc_channel_xbar #(
       );
 
       // DATA SELECT
+      wire [INPUTS-1:0] select;
+
+      if (DATA_LAG != 0) begin : g_lag_select
+        reg [INPUTS-1:0] moved_reg;  // one-hot input of last cycle's transfer
+
+        always @(posedge clk) begin
+          if (rst) begin
+            moved_reg <= {INPUTS{1'b0}};
+          end else begin
+            moved_reg <= advance ? grant : {INPUTS{1'b0}};
+          end
+        end
+
+        assign select = moved_reg;
+      end else begin : g_grant_select
+        assign select = grant;
+      end
+
       assign data_select[0] = {WIDTH{1'b0}};
       for (input_index = 0; input_index < INPUTS; input_index = input_index + 1) begin : g_select
         assign data_select[input_index+1] = data_select[input_index] |
-            ({WIDTH{grant[input_index]}} & offer_data[input_index]);
+            ({WIDTH{select[input_index]}} & offer_data[input_index]);
       end
 
       if (OUTPUT_REG != 0) begin : g_register

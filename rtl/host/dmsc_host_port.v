@@ -107,6 +107,7 @@ module dmsc_host_port #(
   localparam DAT_HELD_W = $clog2(DAT_CREDITS + 1);
   localparam TABLE_INDEX_W = (SNOOP_TABLE > 1) ? $clog2(SNOOP_TABLE) : 1;
   localparam [`DMSC_SLICE_ID_W:0] SLICE_LIMIT = SLICES[`DMSC_SLICE_ID_W:0];
+  localparam LINE_LEVEL_W = $clog2(LINE_QUEUE + 1);
   localparam LINE_ENTRY_W = `DMSC_RID_W + `DMSC_HOME_ID_W + `DMSC_STATE_W + `DMSC_LINE_WORDS +
       `DMSC_LINE_W;
 
@@ -628,25 +629,46 @@ module dmsc_host_port #(
   assign m_rsp_msg   = rsp_msg_reg;
 
   // DATA EGRESS
-  // A line leaves as beat 0 then beat 1, each on its own credit, and nothing else uses the
-  // data channel between them. A line that finds the queue empty sends beat 0 straight from
-  // the crossbar and is queued for beat 1.
+  // A line's data arrives one cycle after its handshake, from the crossbar's input registers.
+  // A line leaves as beat 0 then beat 1, each on its own credit, and nothing else uses the data
+  // channel between them. When nothing is queued or arriving, beat 0 of a line taken now is
+  // driven from the crossbar in the next cycle, because the crossbar's input register stands in
+  // for the output register on that beat.
   wire line_head_valid;
   wire line_head_ready;
   wire [LINE_ENTRY_W-1:0] line_head;
-  wire [$clog2(LINE_QUEUE+1)-1:0] line_level;
+  wire [LINE_LEVEL_W-1:0] line_level;
   wire line_credit_available;
+  // verilator lint_off UNUSEDSIGNAL
+  wire line_queue_ready;  // the ready to the slices counts the arriving line itself
+  // verilator lint_on UNUSEDSIGNAL
+  reg line_arrive_reg;  // the data of last cycle's line is on s_line_* now
+  reg direct_reg;  // the output shows beat 0 of the arriving line
   reg beat_reg;
   reg dat_valid_reg;
   reg [`DMSC_DATO_W-1:0] dat_msg_reg;
   reg [`DMSC_DATO_W-1:0] beat_msg;
+  reg [`DMSC_DATO_W-1:0] direct_msg;
 
-  wire line_direct = ~fence & ~line_head_valid & s_line_valid & line_credit_available;
-  wire beat_send = (line_head_valid & (line_credit_available | fence)) | line_direct;
+  wire [LINE_LEVEL_W:0] line_used = {1'b0, line_level} + {{LINE_LEVEL_W{1'b0}}, line_arrive_reg};
+  wire line_take = s_line_valid & s_line_ready;
+  wire line_direct = ~fence & ~line_head_valid & ~line_arrive_reg & ~beat_reg & line_take &
+      line_credit_available;
+
+  // BEAT SOURCE
+  // The queue head goes first. An arriving line that finds the queue empty is sent from the
+  // crossbar, and is queued only while it still has a beat to send.
+  wire arrive_current = line_arrive_reg & ~line_head_valid;
+  wire line_current_valid = line_head_valid | arrive_current;
+  wire beat_from_line = line_current_valid & (line_credit_available | fence);
+  wire beat_send = beat_from_line | line_direct;
   wire [LINE_ENTRY_W-1:0] line_in = {
     s_line_data, s_line_poison, s_line_state, s_line_home, s_line_rid
   };
   wire [LINE_ENTRY_W-1:0] line_sent = line_head_valid ? line_head : line_in;
+  wire arrive_done = arrive_current & beat_from_line & beat_reg;
+
+  assign s_line_ready = (line_used < LINE_QUEUE);
 
   dmsc_fifo #(
       .WIDTH(LINE_ENTRY_W),
@@ -654,8 +676,8 @@ module dmsc_host_port #(
   ) u_line_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_line_valid),
-      .s_ready(s_line_ready),
+      .s_valid(line_arrive_reg & ~arrive_done),
+      .s_ready(line_queue_ready),
       .s_data (line_in),
       .m_valid(line_head_valid),
       .m_ready(line_head_ready),
@@ -675,9 +697,9 @@ module dmsc_host_port #(
 
   // Slices read a line for this host only while two or more slots are free, which leaves room
   // for the lines already read when the level rises.
-  localparam [$clog2(LINE_QUEUE+1)-1:0] SPACE_LEVEL = LINE_QUEUE - 2;
+  localparam [LINE_LEVEL_W:0] SPACE_LEVEL = LINE_QUEUE - 2;
 
-  assign line_space = (line_level <= SPACE_LEVEL);
+  assign line_space = (line_used <= SPACE_LEVEL);
 
   localparam LINE_HOME_LSB = `DMSC_RID_W;
   localparam LINE_STATE_LSB = LINE_HOME_LSB + `DMSC_HOME_ID_W;
@@ -688,30 +710,41 @@ module dmsc_host_port #(
   // for this host until it is enabled again, and then reach a host that never asked for it.
   assign line_head_ready = line_head_valid & (line_credit_available | fence) & beat_reg;
 
-  always @* begin
-    beat_msg = {`DMSC_DATO_W{1'b0}};
-    beat_msg[`DMSC_DATO_RID_LSB+:`DMSC_RID_W] = line_sent[0+:`DMSC_RID_W];
-    beat_msg[`DMSC_DATO_HOME_LSB+:`DMSC_HOME_ID_W] = line_sent[LINE_HOME_LSB+:`DMSC_HOME_ID_W];
-    beat_msg[`DMSC_DATO_BEAT_BIT] = beat_reg;
-    beat_msg[`DMSC_DATO_STATE_LSB+:`DMSC_STATE_W] = line_sent[LINE_STATE_LSB+:`DMSC_STATE_W];
-    if (beat_reg) begin
-      beat_msg[`DMSC_DATO_POISON_LSB+:`DMSC_BEAT_WORDS] =
-          line_sent[LINE_POISON_LSB+`DMSC_BEAT_WORDS+:`DMSC_BEAT_WORDS];
-      beat_msg[`DMSC_DATO_DATA_LSB+:`DMSC_BEAT_W] =
-          line_sent[LINE_DATA_LSB+`DMSC_BEAT_W+:`DMSC_BEAT_W];
-    end else begin
-      beat_msg[`DMSC_DATO_POISON_LSB+:`DMSC_BEAT_WORDS] =
-          line_sent[LINE_POISON_LSB+:`DMSC_BEAT_WORDS];
-      beat_msg[`DMSC_DATO_DATA_LSB+:`DMSC_BEAT_W] = line_sent[LINE_DATA_LSB+:`DMSC_BEAT_W];
+  function [`DMSC_DATO_W-1:0] beat_of;
+    input [LINE_ENTRY_W-1:0] line;
+    input beat;
+    begin
+      beat_of = {`DMSC_DATO_W{1'b0}};
+      beat_of[`DMSC_DATO_RID_LSB+:`DMSC_RID_W] = line[0+:`DMSC_RID_W];
+      beat_of[`DMSC_DATO_HOME_LSB+:`DMSC_HOME_ID_W] = line[LINE_HOME_LSB+:`DMSC_HOME_ID_W];
+      beat_of[`DMSC_DATO_BEAT_BIT] = beat;
+      beat_of[`DMSC_DATO_STATE_LSB+:`DMSC_STATE_W] = line[LINE_STATE_LSB+:`DMSC_STATE_W];
+      if (beat) begin
+        beat_of[`DMSC_DATO_POISON_LSB+:`DMSC_BEAT_WORDS] =
+            line[LINE_POISON_LSB+`DMSC_BEAT_WORDS+:`DMSC_BEAT_WORDS];
+        beat_of[`DMSC_DATO_DATA_LSB+:`DMSC_BEAT_W] = line[LINE_DATA_LSB+`DMSC_BEAT_W+:`DMSC_BEAT_W];
+      end else begin
+        beat_of[`DMSC_DATO_POISON_LSB+:`DMSC_BEAT_WORDS] = line[LINE_POISON_LSB+:`DMSC_BEAT_WORDS];
+        beat_of[`DMSC_DATO_DATA_LSB+:`DMSC_BEAT_W] = line[LINE_DATA_LSB+:`DMSC_BEAT_W];
+      end
     end
+  endfunction
+
+  always @* begin
+    beat_msg   = beat_of(line_sent, beat_reg);
+    direct_msg = beat_of(line_in, 1'b0);
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      beat_reg      <= 1'b0;
-      dat_valid_reg <= 1'b0;
+      line_arrive_reg <= 1'b0;
+      direct_reg      <= 1'b0;
+      beat_reg        <= 1'b0;
+      dat_valid_reg   <= 1'b0;
     end else begin
-      dat_valid_reg <= beat_send & ~fence;
+      line_arrive_reg <= line_take;
+      direct_reg      <= line_direct;
+      dat_valid_reg   <= beat_send & ~fence;
       if (beat_send) begin
         beat_reg <= ~beat_reg;
       end
@@ -719,13 +752,13 @@ module dmsc_host_port #(
   end
 
   always @(posedge clk) begin
-    if (beat_send) begin
+    if (beat_from_line) begin
       dat_msg_reg <= beat_msg;
     end
   end
 
   assign m_dat_valid = dat_valid_reg;
-  assign m_dat_msg   = dat_msg_reg;
+  assign m_dat_msg   = direct_reg ? direct_msg : dat_msg_reg;
 
   // PROTOCOL ERRORS
   // Each cause stays pending until it is reported, one cause per cycle, so errors that meet

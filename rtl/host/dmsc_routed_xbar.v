@@ -4,7 +4,8 @@ module dmsc_routed_xbar #(
     parameter OUTPUTS    = 8,
     parameter WIDTH      = 64,
     parameter DEST_W     = 4,
-    parameter OUTPUT_REG = 1
+    parameter OUTPUT_REG = 1,
+    parameter DATA_LAG   = 0
 ) (
     input clk,
     input rst,
@@ -40,7 +41,8 @@ module dmsc_routed_xbar #(
       .INPUTS    (INPUTS),
       .OUTPUTS   (OUTPUTS),
       .WIDTH     (WIDTH),
-      .OUTPUT_REG(OUTPUT_REG)
+      .OUTPUT_REG(OUTPUT_REG),
+      .DATA_LAG  (DATA_LAG)
   ) u_xbar (
       .clk    (clk),
       .rst    (rst),

@@ -462,7 +462,9 @@ module dmsc_top #(
   );
 
   // SLICE TO HOST CROSSBARS
-  // These write straight into the host port egress queues, which register them.
+  // These write straight into the host port egress queues. Line data moves a cycle after its
+  // handshake, from a register at each slice input, so the line buffer read, the crossbar's
+  // arbitration and the host port's beat select fall in different cycles.
   dmsc_channel_xbar #(
       .INPUTS    (SLICES),
       .OUTPUTS   (HOSTS),
@@ -503,7 +505,8 @@ module dmsc_top #(
       .OUTPUTS   (HOSTS),
       .WIDTH     (LINE_W),
       .DEST_W    (`DMSC_HOST_ID_W),
-      .OUTPUT_REG(0)
+      .OUTPUT_REG(0),
+      .DATA_LAG  (1)
   ) u_line_xbar (
       .clk    (clk),
       .rst    (rst),

@@ -8,7 +8,7 @@ module tb;
     forever #5 clk = ~clk;
   end
 
-  localparam TESTS = 11;
+  localparam TESTS = 12;
   wire [TESTS-1:0] done;
 
   // SLICE HASH AND ROUTER
@@ -98,6 +98,17 @@ module tb;
 
 
 
+
+  tb_channel_xbar #(
+      .INPUTS    (8),
+      .OUTPUTS   (16),
+      .OUTPUT_REG(0),
+      .DATA_LAG  (1),
+      .SEED      (66)
+  ) u_xbar_line (
+      .clk (clk),
+      .done(done[11])
+  );
 
   // HOST PORTS
   tb_host_port #(

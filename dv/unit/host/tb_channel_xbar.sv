@@ -5,6 +5,7 @@ module tb_channel_xbar #(
     parameter OUTPUT_REG = 0,
     parameter MULTICAST  = 0,
     parameter INPUT_SLOT = 0,
+    parameter DATA_LAG   = 0,
     parameter SEED       = 1,
     parameter CYCLES     = 20000
 ) (
@@ -16,6 +17,11 @@ module tb_channel_xbar #(
 
   // A payload carries its source, a serial number and filler, so every delivery can be traced.
   localparam WIDTH = 48;
+
+  // Last cycle's transfer at each output, for a crossbar whose data lags its handshake
+  bit lag_valid [OUTPUTS];
+  int lag_source[OUTPUTS];
+  int lag_number[OUTPUTS];
   localparam DEST_W = 6;
 
   logic                      rst;
@@ -57,7 +63,8 @@ module tb_channel_xbar #(
           .OUTPUTS   (OUTPUTS),
           .WIDTH     (WIDTH),
           .DEST_W    (DEST_W),
-          .OUTPUT_REG(OUTPUT_REG)
+          .OUTPUT_REG(OUTPUT_REG),
+          .DATA_LAG  (DATA_LAG)
       ) u_dut (
           .clk    (clk),
           .rst    (rst),
@@ -122,6 +129,7 @@ module tb_channel_xbar #(
   endtask
 
   task automatic clear_model();
+    for (int o = 0; o < OUTPUTS; o++) lag_valid[o] = 1'b0;
     for (int i = 0; i < INPUTS; i++) begin
       targets[i] = '0;
       for (int o = 0; o < OUTPUTS; o++) begin
@@ -164,8 +172,17 @@ module tb_channel_xbar #(
 
     // OUTPUT CHECK
     // A direct output follows this cycle's offers, so outputs are read after the inputs settle.
+    // With the data lagging, an output shows the payload of last cycle's transfer, whatever
+    // its input offers now.
     for (int o = 0; o < OUTPUTS; o++) begin
-      if (m_valid[o]) begin
+      if (DATA_LAG != 0) begin
+        if (lag_valid[o] && (int'(m_data[o*WIDTH+24+:8]) != lag_source[o] ||
+                             int'(m_data[o*WIDTH+:24]) != lag_number[o])) begin
+          $fatal(1,
+                 "tb_channel_xbar: output %0d shows %h after a transfer from input %0d serial %0d",
+                 o, m_data[o*WIDTH+:WIDTH], lag_source[o], lag_number[o]);
+        end
+      end else if (m_valid[o]) begin
         int source;
         int number;
         source = int'(m_data[o*WIDTH+24+:8]);
@@ -250,9 +267,18 @@ module tb_channel_xbar #(
 
     // MODEL UPDATE
     for (int o = 0; o < OUTPUTS; o++) begin
+      lag_valid[o] = 1'b0;
       if (m_valid[o] && m_ready[o]) begin
         for (int i = 0; i < INPUTS; i++) begin
-          if (int'(m_data[o*WIDTH+24+:8]) == i) begin
+          bit from_input;
+          from_input = (DATA_LAG != 0) ? (pair_ready[i*OUTPUTS+o] && pair_valid[i*OUTPUTS+o]) :
+              (int'(m_data[o*WIDTH+24+:8]) == i);
+          if (from_input) begin
+            if (DATA_LAG != 0) begin
+              lag_valid[o]  = 1'b1;
+              lag_source[o] = i;
+              lag_number[o] = expected[i][o][0];
+            end
             void'(expected[i][o].pop_front());
             if (INPUT_SLOT != 0) in_slot[i][o]--;
           end
@@ -360,6 +386,7 @@ module tb_channel_xbar #(
     kind = (MULTICAST != 0) ? "multicast" : "routed";
     if (OUTPUT_REG != 0) kind = {kind, ", registered"};
     if (INPUT_SLOT != 0) kind = {kind, ", slots"};
+    if (DATA_LAG != 0) kind = {kind, ", data a cycle late"};
     $display("PASS channel crossbar %0d to %0d, %s (%0d transfers, longest wait %0d)", INPUTS,
              OUTPUTS, kind, moved, max_wait);
     done = 1'b1;

@@ -263,6 +263,11 @@ module tb_host_port #(
   bit snoop_offer;
   bit comp_offer;
   bit line_offer;
+  line_t offered_line;
+  logic [`DMSC_DATO_W-1:0] beat_expected;
+  bit beat_check;
+  line_t arriving_line;
+  bit line_arriving;  // the line taken last cycle, whose data the port reads now
 
   // Traffic knobs
   int send_percent;
@@ -318,8 +323,10 @@ module tb_host_port #(
       observed_errors[cause] = 0;
     end
     snoop_offer = 1'b0;
-    comp_offer  = 1'b0;
-    line_offer  = 1'b0;
+    comp_offer = 1'b0;
+    line_offer = 1'b0;
+    line_arriving = 1'b0;
+    beat_check = 1'b0;
   endtask
 
   // OUTPUT CHECKS AT THE NEGATIVE EDGE
@@ -394,9 +401,10 @@ module tb_host_port #(
           current_line.poison[3:0];
       expected[`DMSC_DATO_DATA_LSB+:256] = line_beat_one ? current_line.data[511:256] :
           current_line.data[255:0];
-      if (m_dat_msg != expected) begin
-        $fatal(1, "tb_host_port: data beat %0d of rid %h differs", line_beat_one, current_line.rid);
-      end
+      // The message is compared once the line inputs of this cycle are driven, since a first
+      // beat can come straight from the crossbar's data.
+      beat_expected = expected;
+      beat_check = 1'b1;
       if (line_beat_one) lines_delivered++;
       line_beat_one = !line_beat_one;
       dat_owed++;
@@ -601,13 +609,28 @@ module tb_host_port #(
       comp_offer = 1'b1;
     end
     if (!line_offer && !draining && random_chance(offer_percent)) begin
-      s_line_rid = 8'(random_word());
-      s_line_home = {4'(random_below(SLICES)), 8'(random_word())};
-      s_line_state = 2'(random_below(3));
-      s_line_poison = 8'(random_word());
-      s_line_data = {random_beat(), random_beat()};
+      offered_line.rid = 8'(random_word());
+      offered_line.home = {4'(random_below(SLICES)), 8'(random_word())};
+      offered_line.state = 2'(random_below(3));
+      offered_line.poison = 8'(random_word());
+      offered_line.data = {random_beat(), random_beat()};
       line_offer = 1'b1;
     end
+    // A line's data follows its handshake by one cycle, and is noise in any other cycle.
+    if (line_arriving) begin
+      s_line_rid = arriving_line.rid;
+      s_line_home = arriving_line.home;
+      s_line_state = arriving_line.state;
+      s_line_poison = arriving_line.poison;
+      s_line_data = arriving_line.data;
+    end else begin
+      s_line_rid = 8'(random_word());
+      s_line_home = 12'(random_word());
+      s_line_state = 2'(random_word());
+      s_line_poison = 8'(random_word());
+      s_line_data = {random_beat(), random_beat()};
+    end
+    line_arriving = 1'b0;
     s_snoop_valid = snoop_offer;
     s_comp_valid  = comp_offer;
     s_line_valid  = line_offer;
@@ -626,13 +649,9 @@ module tb_host_port #(
       comp_offer = 1'b0;
     end
     if (s_line_valid && s_line_ready) begin
-      line_t line;
-      line.rid = s_line_rid;
-      line.home = s_line_home;
-      line.state = s_line_state;
-      line.poison = s_line_poison;
-      line.data = s_line_data;
-      line_queue.push_back(line);
+      line_queue.push_back(offered_line);
+      arriving_line = offered_line;
+      line_arriving = 1'b1;
       line_sent_cycle.push_back(cycle);
       line_offer = 1'b0;
     end
@@ -739,6 +758,11 @@ module tb_host_port #(
     host_return();
     slice_offer(draining_now);
     #1;
+    if (beat_check && m_dat_msg != beat_expected) begin
+      $fatal(1, "tb_host_port: data beat %0d of rid %h differs",
+             beat_expected[`DMSC_DATO_BEAT_BIT], beat_expected[`DMSC_DATO_RID_LSB+:8]);
+    end
+    beat_check = 1'b0;
     take_handshakes();
 
     req_credits += int'(req_pulse);
