@@ -201,7 +201,7 @@ module dmsc_host_port #(
 
   // REQUEST INGRESS
   // The slice hash and the opcode check are taken on the way in, so the router's cycle holds
-  // only the window's pick and the arbitration.
+  // only the offer select and the arbitration.
   wire [  `DMSC_REQ_OP_W-1:0] req_op_in = s_req_msg[`DMSC_REQ_OP_LSB+:`DMSC_REQ_OP_W];
   wire                        req_illegal_in = (req_op_in > `DMSC_REQ_CLEAN_EVICT);
   wire [`DMSC_SLICE_ID_W-1:0] req_slice_in;
