@@ -23,10 +23,10 @@ Units
                               dmsc_regs (APB), dmsc_maint
 
 Per host port
-  ``dmsc_host_port`` holds ingress queues for requests, responses and data, each returning its own credits, and egress queues for snoops, responses and data, each spending credits that the host returns. The snoop path has its own queue and credits. A snoop or a line that finds its egress queue empty goes from the crossbar straight to the port's output register, and a line then stays queued only for its second beat. A table of snoops outstanding at the host lets the port answer for a removed host.
+  ``dmsc_host_port`` holds ingress queues for requests, responses and data, each returning its own credits, and egress queues for snoops, responses and data, each spending credits that the host returns. The snoop path has its own queue and credits. A snoop that finds its egress queue empty goes from the crossbar straight to the port's output register. The request queue offers each slice the oldest request queued for it (see Request window). Line data reaches the port one cycle after its crossbar handshake (see Read data path). A table of snoops outstanding at the host lets the port answer for a removed host.
 
 Between ports, slices and memory
-  ``dmsc_request_router`` hashes each request to a slice and arbitrates per slice, round-robin over hosts. Crossbars carry snoops, responses and whole lines from slices to host ports, CompAck and snoop responses on two separate paths from host ports to slices, data beats by home ID, and memory reads, writes and returns between slices and memory ports. Every crossbar output arbitrates round-robin.
+  ``dmsc_request_router`` arbitrates per slice, round-robin over the hosts that offer to it, into a two-entry queue per slice. Crossbars carry snoops, responses and whole lines from slices to host ports, CompAck and snoop responses on two separate paths from host ports to slices, data beats by home ID, and memory reads, writes and returns between slices and memory ports. Every crossbar output arbitrates round-robin.
 
 Per slice
   ``dmsc_tracker`` holds every accepted request until it completes. ``dmsc_tag_pipe`` runs one operation per cycle over the tag, RRPV and directory arrays. ``dmsc_directory`` encodes and decodes entries, adds and removes pointers, and picks directory victims. ``dmsc_data_array`` holds the lines in banked single-port RAMs with SECDED per 64-bit word. ``dmsc_snoop_engine`` fans a tracker's snoop job out to the hosts. ``dmsc_mem_req`` keeps the miss queue, the victim buffer, the pending-write table and the failed-write table.
@@ -84,6 +84,64 @@ The send scheduler reads a line from the buffer for a host only while that host'
 
 A fenced port has no egress credit but still empties its line queue, one line every two cycles, and drops the lines. Its space therefore stays open during a removal, the slices go on sending the removed host's read data, and no line is left queued when the host is enabled again.
 
+Request window
+--------------
+
+A host port keeps its ``REQ_CREDITS`` requests in slots rather than a FIFO. Each slot holds the request, its slice and its opcode check, computed on the way in, and an age matrix records which slots are older than each other. Every cycle the window offers each slice the oldest legal request queued for it, and the router's arbiter at that slice chooses among the offers of all hosts. Several slices can take a request from one host in the same cycle, so a request for a busy slice no longer holds the later requests of its host.
+
+Each host's requests reach a slice in the order the host sent them, because a slice is only ever offered its oldest request. One line always maps to one slice, so two requests of a host to one line stay in order. Requests of one host to different slices can be reordered, as the interface specification states under Ordering and races.
+
+The oldest request overall is kept for the error path. An illegal request there holds every offer until its error response is queued, and a fenced port drops the oldest request every cycle. Slots freed in one cycle wait in a counter for their credits, which go back one per cycle as before.
+
+The router queues up to two requests per slice. A load needs only a free second entry, a register, and the second entry covers the cycle after the slice takes the head, so a queue refills without a bubble. The router also reports every host with a request in either entry, and a removal waits until its host has none. The arbitration at each slice stays round-robin over the hosts that offer to it.
+
+We counted the cost from the RTL. The window keeps the FIFO's flops and adds an age matrix of ``REQ_CREDITS`` squared bits per port. Its offers need one ``REQ_CREDITS``-to-one select of the 53-bit request per slice and port, and the router's inputs grow from one offer per host to one per host and slice. The router adds one 53-bit request and its host per slice. The line crossbar adds the input registers described under Read data path, one 542-bit line per slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - hosts x slices
+     - offer select terms (1-bit AND-OR inputs)
+     - age flops
+     - router flops
+     - line crossbar flops
+   * - small
+     - 4 x 2
+     - 3,392
+     - 256
+     - 110
+     - 1,084
+   * - large
+     - 16 x 8
+     - 54,272
+     - 1,024
+     - 456
+     - 4,336
+   * - 64 hosts, one pointer (``WIDE``)
+     - 64 x 2
+     - 54,272
+     - 4,096
+     - 118
+     - 1,084
+   * - sixteen slices (``MANYSLICE``)
+     - 6 x 16
+     - 40,704
+     - 384
+     - 896
+     - 8,672
+
+The select terms grow with the product of hosts and slices, which the parameter range bounds at 64 x 16 (434,176 terms). That corner is not a shipped build and has not been built.
+
+Read data path
+--------------
+
+The line crossbar from the slices to the host ports moves a line's data in the cycle after its handshake. Each slice input has a register that takes the offered line whenever the slice offers one, and each host output selects, by the grant registered at the handshake, among those registers. A line read from the line buffer while the slice's send queue is empty is still offered in the cycle it is read, but the read data now ends in the crossbar's input register. The crossbar's arbitration works on the offer's host, which comes from registers, and no longer steers the line data in the same cycle.
+
+The host port makes its send decision in the handshake cycle, from the crossbar's valid and its own credits, and registers it. When nothing is queued or arriving, beat 0 of a line taken in a cycle is driven in the next cycle from the crossbar's data through the port's beat multiplexer to the data output. The crossbar's input register thus stands in for the port's output register on that beat, and the beat leaves in the same cycle as before. Every other beat, beat 1 of such a line included, is loaded into the port's output register from the arriving data or the line queue. A line is queued only while it still has a beat to send.
+
+On that beat the data output is driven through the crossbar's data select and the port's beat multiplexer, so the port's output delay must cover them. Synthesis of the host port alone (``make synth TOP=dmsc_host_port``, large build parameters, slow corner) met 360 MHz with 510 ps of worst slack, on the request credit return, and no data egress path was among its 20 worst paths. The crossbar and the slices were not in that run.
+
 Directory
 ---------
 
@@ -124,9 +182,9 @@ Budgets
    * - target
      - budget
    * - read hit, unloaded, acceptance to first data beat, 16 cycles or fewer
-     - ingress 1, router 1, P0 to P6 7, send and crossbar 2, and the line goes from the crossbar to the port's output register, so the first beat leaves in cycle 11
+     - ingress 1, router 1, P0 to P6 7, send and crossbar handshake 2, and beat 0 leaves from the crossbar's input register in the next cycle, so the first beat leaves in cycle 11
    * - 70% of aggregate host-port bandwidth, uniform random ReadShared, 90% hits, large build
-     - 16 ports at one 256-bit beat per cycle carry 8 lines per cycle, so 70% is 5.6 lines per cycle, or 0.7 per slice. Reads and misses take one pass each, so the pipeline runs at about 0.7 and conflict stalls must stay under about 0.25 of cycles. Each read returns a CompAck and each directory eviction about one snoop response, so CompAck and snoop responses use separate paths into each slice, each taking one message per cycle
+     - 16 ports at one 256-bit beat per cycle carry 8 lines per cycle, so 70% is 5.6 lines per cycle, or 0.7 per slice. Reads and misses take one pass each, so the pipeline runs at about 0.7 and conflict stalls must stay under about 0.25 of cycles. Each read returns a CompAck and each directory eviction about one snoop response, so CompAck and snoop responses use separate paths into each slice, each taking one message per cycle. Each host port offers every slice its own oldest request, so no request waits behind one for another slice
    * - zero broadcast snoops while no line has more than ``POINTERS`` sharers
      - broadcast happens only after an overflow probe finds every pointer live
    * - all hosts ReadOwn one line, each within ``HOSTS`` x 40 cycles of acceptance, memory unloaded
@@ -218,4 +276,4 @@ These changes removed the ten cycles:
 * Host beats are written to the line buffer in the cycle they arrive when the write port is free (1 cycle).
 * A line read from the line buffer while the send queue is empty is offered to the crossbar in the cycle it is read (1 cycle).
 
-Each new path starts at a register and adds a multiplexer or a gate to an existing one, and we counted levels by hand. The longest is the read offer, which takes the line buffer's read data through the crossbar and the host port's beat multiplexer into the port's output register in one cycle. It carries data only, since the offer itself comes from the read-pending register. Synthesis has not been rerun on these changes. The memory request, the P0 to P4 pass and the CompAck path are unchanged. The bound is met with no cycle to spare, so any cycle added to this path will break it.
+Each new path starts at a register and adds a multiplexer or a gate to an existing one, and we counted levels by hand. The longest was the read offer, which took the line buffer's read data, under the crossbar's arbitration, through the crossbar and the host port's beat multiplexer into the port's output register in one cycle. The line crossbar now registers the data at its slice inputs and moves it one cycle after the handshake (see Read data path). The read offer ends in that register, and the crossbar's data select and the port's beat multiplexer follow it in the next cycle under selects that were registered in the handshake cycle. Beat 0 of a line that finds the port idle is driven from the crossbar's input register to the data output, so the register has moved back rather than a cycle being added, and the trace above is unchanged. The bound is met with no cycle to spare, so any cycle added to this path will break it.

@@ -315,6 +315,16 @@ Findings
      - none (test fault)
      - If no removal has found an owned line by the last round, the last leaving host takes one by ReadOwn before it leaves. The design was unchanged.
      - top-level test ``random_removal`` (wide, seeds 2 and 3)
+   * - T-9
+     - Uniform random ReadShared from 16 hosts at a 90% hit rate sustained 69.6% of the host-port bandwidth (``large/bandwidth``). A host port offered the router only its oldest request, so a request that lost its slice's arbitration, or found the slice busy, held the later requests of its host for other slices, which then idled.
+     - medium (missed target)
+     - Each host port keeps its requests in slots with an age matrix and offers every slice the oldest request for it, and the router queues two requests per slice. Letting a host pass only the requests for slices whose router queue was full gave 69.6% again.
+     - top-level test ``bandwidth`` on the large build (seeds 1 to 4), and the ``host`` unit test for per-slice order and for no request waiting on another slice
+   * - T-10
+     - The read offer took line buffer read data, steered by the line crossbar's arbitration in the same cycle, through the crossbar and the host port's beat multiplexer into the port's output register, too long for 360 MHz at the slow corner. A register added on that path would have cost the two-host ReadOwn miss its last cycle (80 of 80).
+     - medium
+     - The line crossbar registers the offered line at each slice input and moves the data a cycle after the handshake under the registered grant. The host port decides its beat in the handshake cycle and drives beat 0 of a line that finds it idle from the crossbar's register, so no cycle was added.
+     - ``host`` unit test (crossbar with lagged data, port with line data only in the cycle after the handshake), ``hit_latency`` and ``ownership_contention`` on the small build, ``make synth TOP=dmsc_host_port``
    * - S-1
      - After reset the line buffer's feed index, the memory request unit's write response index and its two victim slot registers are undefined until their first write, yet each forms a one-hot mask every cycle. The mask is zero while its valid bit is low, but in a four-state simulation the unknown index makes the whole mask unknown, so the feed request and the victim buffer's used bits became unknown and the slice unit test hung in its first drain.
      - low
