@@ -46,12 +46,11 @@ module tb_host_port #(
   wire                     m_dat_valid;
   wire  [`DMSC_DATO_W-1:0] m_dat_msg;
   logic                    m_dat_credit;
-  wire                     m_route_valid;
-  logic                    m_route_ready;
-  wire  [             3:0] m_route_slice;
-  wire  [             2:0] m_route_op;
-  wire  [             7:0] m_route_rid;
-  wire  [            41:0] m_route_la;
+  wire  [      SLICES-1:0] m_route_valid;
+  logic [      SLICES-1:0] m_route_ready;
+  wire  [    SLICES*3-1:0] m_route_op;
+  wire  [    SLICES*8-1:0] m_route_rid;
+  wire  [   SLICES*42-1:0] m_route_la;
   wire                     m_ack_valid;
   logic                    m_ack_ready;
   wire  [             3:0] m_ack_slice;
@@ -124,7 +123,6 @@ module tb_host_port #(
       .m_dat_credit    (m_dat_credit),
       .m_route_valid   (m_route_valid),
       .m_route_ready   (m_route_ready),
-      .m_route_slice   (m_route_slice),
       .m_route_op      (m_route_op),
       .m_route_rid     (m_route_rid),
       .m_route_la      (m_route_la),
@@ -265,6 +263,11 @@ module tb_host_port #(
   bit snoop_offer;
   bit comp_offer;
   bit line_offer;
+  line_t offered_line;
+  logic [`DMSC_DATO_W-1:0] beat_expected;
+  bit beat_check;
+  line_t arriving_line;
+  bit line_arriving;  // the line taken last cycle, whose data the port reads now
 
   // Traffic knobs
   int send_percent;
@@ -278,6 +281,7 @@ module tb_host_port #(
 
   // Counts for the report
   int requests_routed;
+  int requests_passed;  // routed ahead of an older request for another slice
   int snoops_delivered;
   int lines_delivered;
   int blocked_snoops;
@@ -319,8 +323,10 @@ module tb_host_port #(
       observed_errors[cause] = 0;
     end
     snoop_offer = 1'b0;
-    comp_offer  = 1'b0;
-    line_offer  = 1'b0;
+    comp_offer = 1'b0;
+    line_offer = 1'b0;
+    line_arriving = 1'b0;
+    beat_check = 1'b0;
   endtask
 
   // OUTPUT CHECKS AT THE NEGATIVE EDGE
@@ -395,9 +401,10 @@ module tb_host_port #(
           current_line.poison[3:0];
       expected[`DMSC_DATO_DATA_LSB+:256] = line_beat_one ? current_line.data[511:256] :
           current_line.data[255:0];
-      if (m_dat_msg != expected) begin
-        $fatal(1, "tb_host_port: data beat %0d of rid %h differs", line_beat_one, current_line.rid);
-      end
+      // The message is compared once the line inputs of this cycle are driven, since a first
+      // beat can come straight from the crossbar's data.
+      beat_expected = expected;
+      beat_check = 1'b1;
       if (line_beat_one) lines_delivered++;
       line_beat_one = !line_beat_one;
       dat_owed++;
@@ -602,13 +609,28 @@ module tb_host_port #(
       comp_offer = 1'b1;
     end
     if (!line_offer && !draining && random_chance(offer_percent)) begin
-      s_line_rid = 8'(random_word());
-      s_line_home = {4'(random_below(SLICES)), 8'(random_word())};
-      s_line_state = 2'(random_below(3));
-      s_line_poison = 8'(random_word());
-      s_line_data = {random_beat(), random_beat()};
+      offered_line.rid = 8'(random_word());
+      offered_line.home = {4'(random_below(SLICES)), 8'(random_word())};
+      offered_line.state = 2'(random_below(3));
+      offered_line.poison = 8'(random_word());
+      offered_line.data = {random_beat(), random_beat()};
       line_offer = 1'b1;
     end
+    // A line's data follows its handshake by one cycle, and is noise in any other cycle.
+    if (line_arriving) begin
+      s_line_rid = arriving_line.rid;
+      s_line_home = arriving_line.home;
+      s_line_state = arriving_line.state;
+      s_line_poison = arriving_line.poison;
+      s_line_data = arriving_line.data;
+    end else begin
+      s_line_rid = 8'(random_word());
+      s_line_home = 12'(random_word());
+      s_line_state = 2'(random_word());
+      s_line_poison = 8'(random_word());
+      s_line_data = {random_beat(), random_beat()};
+    end
+    line_arriving = 1'b0;
     s_snoop_valid = snoop_offer;
     s_comp_valid  = comp_offer;
     s_line_valid  = line_offer;
@@ -627,30 +649,48 @@ module tb_host_port #(
       comp_offer = 1'b0;
     end
     if (s_line_valid && s_line_ready) begin
-      line_t line;
-      line.rid = s_line_rid;
-      line.home = s_line_home;
-      line.state = s_line_state;
-      line.poison = s_line_poison;
-      line.data = s_line_data;
-      line_queue.push_back(line);
+      line_queue.push_back(offered_line);
+      arriving_line = offered_line;
+      line_arriving = 1'b1;
       line_sent_cycle.push_back(cycle);
       line_offer = 1'b0;
     end
 
-    if (m_route_valid && m_route_ready) begin
-      route_t route;
-      route.slice = m_route_slice;
-      route.op = m_route_op;
-      route.rid = m_route_rid;
-      route.la = m_route_la;
-      if (route_queue.size() == 0 || route != route_queue[0]) begin
-        $fatal(1, "tb_host_port: routed request %h not expected", route);
+    // A request waits only for its own slice, unless an illegal request holds every offer.
+    if (error_rid_queue.size() == 0) begin
+      foreach (route_queue[index]) begin
+        if (route_sent_cycle[index] < cycle && !m_route_valid[route_queue[index].slice]) begin
+          $fatal(1, "tb_host_port: no offer to slice %0d, which has a request waiting",
+                 route_queue[index].slice);
+        end
       end
-      void'(route_queue.pop_front());
-      if (cycle - route_sent_cycle[0] < fastest_route) fastest_route = cycle - route_sent_cycle[0];
-      void'(route_sent_cycle.pop_front());
-      requests_routed++;
+    end
+
+    // Each slice takes the oldest request queued for it, and several slices can take one in
+    // the same cycle.
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (m_route_valid[slice] && m_route_ready[slice]) begin
+        route_t route;
+        int oldest;
+        route.slice = 4'(slice);
+        route.op = m_route_op[slice*3+:3];
+        route.rid = m_route_rid[slice*8+:8];
+        route.la = m_route_la[slice*42+:42];
+        oldest = -1;
+        for (int index = 0; index < route_queue.size() && oldest < 0; index++) begin
+          if (route_queue[index].slice == slice) oldest = index;
+        end
+        if (oldest < 0 || route != route_queue[oldest]) begin
+          $fatal(1, "tb_host_port: request %h routed to slice %0d not expected", route, slice);
+        end
+        if (oldest != 0) requests_passed++;
+        route_queue.delete(oldest);
+        if (cycle - route_sent_cycle[oldest] < fastest_route) begin
+          fastest_route = cycle - route_sent_cycle[oldest];
+        end
+        route_sent_cycle.delete(oldest);
+        requests_routed++;
+      end
     end
     if (m_ack_valid && m_ack_ready) begin
       if (ack_queue.size() == 0 || m_ack_slice != ack_queue[0].slice ||
@@ -703,12 +743,14 @@ module tb_host_port #(
 
     host_send();
     if (draining_now) begin
-      m_route_ready  = 1'b1;
+      m_route_ready  = '1;
       m_ack_ready    = 1'b1;
       m_snprsp_ready = 1'b1;
       m_wdat_ready   = 1'b1;
     end else begin
-      m_route_ready  = !block_data && random_chance(ready_percent);
+      for (int slice = 0; slice < SLICES; slice++) begin
+        m_route_ready[slice] = !block_data && random_chance(ready_percent);
+      end
       m_wdat_ready   = !block_data && random_chance(ready_percent);
       m_ack_ready    = block_data || random_chance(ready_percent);
       m_snprsp_ready = block_data || random_chance(ready_percent);
@@ -716,6 +758,11 @@ module tb_host_port #(
     host_return();
     slice_offer(draining_now);
     #1;
+    if (beat_check && m_dat_msg != beat_expected) begin
+      $fatal(1, "tb_host_port: data beat %0d of rid %h differs",
+             beat_expected[`DMSC_DATO_BEAT_BIT], beat_expected[`DMSC_DATO_RID_LSB+:8]);
+    end
+    beat_check = 1'b0;
     take_handshakes();
 
     req_credits += int'(req_pulse);
@@ -900,6 +947,7 @@ module tb_host_port #(
     random_seed();
     cycle = 0;
     requests_routed = 0;
+    requests_passed = 0;
     snoops_delivered = 0;
     lines_delivered = 0;
     blocked_snoops = 0;
@@ -927,7 +975,7 @@ module tb_host_port #(
     s_line_state = '0;
     s_line_poison = '0;
     s_line_data = '0;
-    m_route_ready = 1'b0;
+    m_route_ready = '0;
     m_ack_ready = 1'b0;
     m_snprsp_ready = 1'b0;
     m_wdat_ready = 1'b0;
@@ -963,6 +1011,9 @@ module tb_host_port #(
       end_segment(plan[number]);
     end
 
+    if (SLICES > 1 && requests_passed == 0) begin
+      $fatal(1, "tb_host_port: no request passed an older one for another slice");
+    end
     if (requests_routed < CYCLES / 10 || snoops_delivered < CYCLES / 10 ||
         lines_delivered < CYCLES / 20) begin
       $fatal(1, "tb_host_port: too little traffic (%0d requests, %0d snoops, %0d lines)",
