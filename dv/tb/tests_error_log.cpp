@@ -1,7 +1,6 @@
 #include <algorithm>
 #include <bitset>
 #include <cinttypes>
-#include <cstdlib>
 #include <string>
 #include <vector>
 
@@ -191,7 +190,7 @@ bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int f
     Trigger(env, first_fault, first_host, first_line, &requests);
   }
   for (const auto& request : requests) ok = WaitDone(env, request.first, request.second) && ok;
-  ok = ok && env.RunUntil([irq_at]() { return *irq_at >= 0; }, 100, "the interrupt of a planted fault");
+  for (int wait = 0; wait < 100 && *irq_at < 0; ++wait) env.Step();
   env.before_cycle = nullptr;
   ok = ok && env.Quiesce(5000) && env.ApbWrite(DMSC_IRQ_ENABLE, 0);
   LogState log;
@@ -204,6 +203,11 @@ bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int f
   ++expected[one.count];
   ++expected[two.count];
   std::string seen;
+  if (*irq_at < 0) {
+    char text[64];
+    std::snprintf(text, sizeof text, " irq never rose with IRQ_ENABLE 0x%x;", irq_enable);
+    seen += text;
+  }
   if (log.counts[0] != expected[0] || log.counts[1] != expected[1] || log.counts[2] != expected[2]) {
     char text[96];
     std::snprintf(text, sizeof text, " counts %u %u %u, expected %u %u %u;", log.counts[0], log.counts[1],
@@ -245,8 +249,6 @@ bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int f
   return Expect(seen.empty(), "%s in slice %d and %s in slice %d, %d cycles apart:%s", one.name, first_slice,
                 two.name, second_slice, offset, seen.c_str());
 }
-
-
 
 // ENTRIES
 // An entry with a planted single-bit error, as its record must name it.
