@@ -73,7 +73,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 
 * Error log, on the small, wide and full-map builds:
 
-  * ``errors_same_cycle`` plants two faults in the RAM models and sends the two requests or messages that find them from two hosts, at every offset from a few cycles before to a few cycles after each other. The pairs are a data error with a tag or directory error in one slice, a pipeline error with a CompAck that no tracker expects (a slice protocol error), and errors in two slices. Every error must be counted once, the first and last records must be the two errors, and two uncorrectable errors must set the log overflow bit. Each offset runs twice, with the interrupt enabled for one fault's class each time, and the offsets where ``irq`` rises in the same cycle are those where both reports met in one cycle. There the records must follow the order of one cycle (slices in index order, then data, tag or directory, and protocol errors). The sweep must find at least one such offset. A tag and a data error of one line, found by one pass, are checked first.
+  * ``errors_same_cycle`` plants two faults in the RAM models and sends the two requests or messages that find them from two hosts, at every offset from a few cycles before to a few cycles after each other. The pairs are a data error with a tag or directory error in one slice, a pipeline error with a CompAck that no tracker expects (a slice protocol error), and errors in two slices. Every error must be counted once, the first and last records must be the two errors, and two uncorrectable errors must set the log overflow bit. Where the two faults set different ``IRQ_STATUS`` bits, each offset runs twice with only one of the bits enabled, and an offset where ``irq`` rises in the same cycle in both runs is one where the two reports met in one cycle. There the records must follow the order of one cycle (slices in index order, then data, tag or directory, and protocol errors), and the sweep of each such pair must find at least one such offset. A tag and a data error of one line, found by one pass, are checked first.
   * ``error_record_entry`` plants single-bit errors in two entries that one pass reads: two tags, two directory entries, the address code of one way with the state or payload code of another, and a tag with a directory entry. Both records must name the set, way and syndrome of one entry and the line that was read, and after both lines have been read each error must have been counted once.
   * ``flush_corrected_word`` flushes a dirty line with a single-bit error in one word, and another with a double-bit error. Memory must hold the corrected word or the poisoned one, the stored word must be corrected or poisoned, and the error must be counted once, also after two more reads.
   * ``rewrite_second_upset`` flips a second bit of a dirty word, whose first flipped bit a ReadOnce finds, 1 to 30 cycles after the ReadOnce is sent. A word left poisoned must have been logged as type 7, and every upset must be counted once by the end of the next read. The sweep must reach a case where the read corrected the word and its write back met the second flip.
