@@ -79,7 +79,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
   * ``rewrite_second_upset`` flips a second bit of a dirty word, whose first flipped bit a ReadOnce finds, 1 to 30 cycles after the ReadOnce is sent. A word left poisoned must have been logged as type 7, and every upset must be counted once by the end of the next read. The sweep must reach a case where the read corrected the word and its write back met the second flip.
 
   Stored words are read back from the RAM models and decoded with the SECDED code that the register specification gives.
-* Slice interleave, on the small, wide and full-map builds: ``slice_spread`` has one host take every line of a sequential stream and of streams with strides of 2, 64 and 8192 lines, and another host read them. The slice of each line is taken from the home ID of the snoop and must be the one that the testbench computes from the address hash of the interface specification. Every stream must reach every slice, and an aligned sequential stream must give each slice the same number of lines when the slice count is a power of two.
+* Slice interleave, on the small, wide, full-map and sixteen-slice builds: ``slice_spread`` has one host take every line of a sequential stream and of streams with strides of 2, 64 and 8192 lines, and another host read them. The slice of each line is taken from the home ID of the snoop and must be the one that the testbench computes from the address hash of the interface specification. Every stream must reach every slice, and an aligned sequential stream must give each slice the same number of lines when the slice count is a power of two.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
 
 A ReadOnce carries no acknowledgement, so the next request to its line can be answered before its data arrives. The host model checks it against every value the line takes from the end of the cycle in which the ReadOnce is accepted to the arrival of its last beat, and both beats must come from one of those values.
