@@ -137,7 +137,7 @@
 `define DMSC_APB_DATA_W 32
 
 // HASHES
-// Slice and memory port both take (fold * count) >> 16 on different folds.
+// The memory port takes (fold * count) >> 16 on a 16-bit fold of the line address.
 `define DMSC_FOLD_W 16
 
 // MAINTENANCE COMMANDS

@@ -121,16 +121,40 @@ constexpr uint32_t kAxiSlvErr = 2;
 constexpr uint32_t kAxiDecErr = 3;
 
 // HASHES
-inline uint32_t FoldSlice(uint64_t line_addr) {
+// A power-of-two slice count takes the XOR of the line address in groups of log2(slices)
+// bits. Any other count takes the XOR of its bytes modulo the count.
+inline int SliceBits(uint32_t slices) {
+  int bits = 0;
+  while ((1u << bits) < slices) ++bits;
+  return bits;
+}
+inline uint32_t SliceOf(uint64_t line_addr, uint32_t slices) {
+  if (slices <= 1) return 0;
+  int width = (slices & (slices - 1)) == 0 ? SliceBits(slices) : 8;
+  uint64_t fold = 0;
+  for (int lsb = 0; lsb < kLineAddrWidth; lsb += width) fold ^= (line_addr >> lsb) & ((1ull << width) - 1);
+  return static_cast<uint32_t>(fold % slices);
+}
+
+// Within a slice the set index sits just above the slice bits, and the tag holds the bits above
+// the set followed by the slice bits.
+inline uint64_t SetOf(uint64_t line_addr, uint32_t slices, uint32_t sets) {
+  return (line_addr >> SliceBits(slices)) % sets;
+}
+inline uint64_t TagOf(uint64_t line_addr, uint32_t slices, uint32_t sets) {
+  int low = SliceBits(slices);
+  int set_bits = SliceBits(sets);
+  return ((line_addr >> (low + set_bits)) << low) | (line_addr & ((1ull << low) - 1));
+}
+
+// The memory port scales a 16-bit fold with its bytes swapped by the port count.
+inline uint32_t FoldLine(uint64_t line_addr) {
   return static_cast<uint32_t>((line_addr & 0xffff) ^ ((line_addr >> 16) & 0xffff) ^
                                ((line_addr >> 32) & 0x3ff));
 }
 inline uint32_t FoldPort(uint64_t line_addr) {
-  uint32_t fold = FoldSlice(line_addr);
+  uint32_t fold = FoldLine(line_addr);
   return ((fold & 0xff) << 8) | ((fold >> 8) & 0xff);
-}
-inline uint32_t SliceOf(uint64_t line_addr, uint32_t slices) {
-  return (FoldSlice(line_addr) * slices) >> 16;
 }
 inline uint32_t PortOf(uint64_t line_addr, uint32_t ports) {
   return (FoldPort(line_addr) * ports) >> 16;

@@ -45,22 +45,36 @@ int Environment::PortOf(uint64_t la) const {
   return static_cast<int>(dmsc::PortOf(la, static_cast<uint32_t>(config.mem_ports)));
 }
 
+uint64_t Environment::CacheSet(uint64_t la) const {
+  return dmsc::SetOf(la, static_cast<uint32_t>(config.slices), static_cast<uint32_t>(config.cache_sets));
+}
+
+uint64_t Environment::DirectorySet(uint64_t la) const {
+  return dmsc::SetOf(la, static_cast<uint32_t>(config.slices), static_cast<uint32_t>(config.dir_sets));
+}
+
 std::vector<uint64_t> Environment::SameCacheSet(uint64_t la, int count) const {
-  std::vector<uint64_t> lines;
-  int slice = SliceOf(la);
-  for (uint64_t k = 1; static_cast<int>(lines.size()) < count && k < (1u << 20); ++k) {
-    uint64_t candidate = la + k * static_cast<uint64_t>(config.cache_sets);
-    if (SliceOf(candidate) == slice) lines.push_back(candidate);
-  }
-  return lines;
+  return SameSet(la, config.cache_sets, count);
 }
 
 std::vector<uint64_t> Environment::SameDirectorySet(uint64_t la, int count) const {
+  return SameSet(la, config.dir_sets, count);
+}
+
+// Lines of la's slice in la's set: each step up the bits above the set tries every value of the
+// slice bits below it.
+std::vector<uint64_t> Environment::SameSet(uint64_t la, int sets, int count) const {
   std::vector<uint64_t> lines;
   int slice = SliceOf(la);
+  int low_bits = dmsc::SliceBits(static_cast<uint32_t>(config.slices));
+  uint64_t low_mask = (1ull << low_bits) - 1;
+  uint64_t step = static_cast<uint64_t>(sets) << low_bits;
   for (uint64_t k = 1; static_cast<int>(lines.size()) < count && k < (1u << 20); ++k) {
-    uint64_t candidate = la + k * static_cast<uint64_t>(config.dir_sets);
-    if (SliceOf(candidate) == slice) lines.push_back(candidate);
+    uint64_t upper = (la + k * step) & ~low_mask;
+    for (uint64_t low = 0; low <= low_mask && static_cast<int>(lines.size()) < count; ++low) {
+      uint64_t candidate = upper | ((la + low) & low_mask);
+      if (SliceOf(candidate) == slice) lines.push_back(candidate);
+    }
   }
   return lines;
 }

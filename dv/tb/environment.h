@@ -59,9 +59,11 @@ class Environment {
   // ADDRESSES
   int SliceOf(uint64_t la) const;
   int PortOf(uint64_t la) const;
-  uint64_t CacheSet(uint64_t la) const { return la % static_cast<uint64_t>(config.cache_sets); }
+  uint64_t CacheSet(uint64_t la) const;
+  uint64_t DirectorySet(uint64_t la) const;
   std::vector<uint64_t> SameCacheSet(uint64_t la, int count) const;
   std::vector<uint64_t> SameDirectorySet(uint64_t la, int count) const;
+  std::vector<uint64_t> SameSet(uint64_t la, int sets, int count) const;
 
   HostModel& Host(int index) { return *hosts_[index]; }
   MemoryPort& Port(int index) { return *ports_[index]; }

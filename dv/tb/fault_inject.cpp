@@ -97,6 +97,14 @@ std::string FaultInjector::SlicePath(uint64_t la) const {
   return path;
 }
 
+int FaultInjector::SetIndex(uint64_t la, int sets) const {
+  return static_cast<int>(dmsc::SetOf(la, static_cast<uint32_t>(config_.slices), static_cast<uint32_t>(sets)));
+}
+
+uint64_t FaultInjector::Tag(uint64_t la, int sets) const {
+  return dmsc::TagOf(la, static_cast<uint32_t>(config_.slices), static_cast<uint32_t>(sets));
+}
+
 int FaultInjector::TagFieldWidth(tag_field field) const {
   return field == tag_field::address ? cache_.tag_bits + cache_.tag_check : cache_.payload_bits + cache_.payload_check;
 }
@@ -135,24 +143,26 @@ bool FaultInjector::Flip(const std::string& ram_path, int row, int offset, int b
 }
 
 int FaultInjector::CacheWay(uint64_t la) {
-  int set = static_cast<int>(la % static_cast<uint64_t>(config_.cache_sets));
+  int set = SetIndex(la, config_.cache_sets);
   std::string ram = SlicePath(la) + ".u_tag_pipe.u_arrays.g_bank[" + std::to_string(set % config_.tag_banks) +
                        "].u_tag_ram";
   int way = -1;
   int state_lsb = cache_.tag_bits + cache_.tag_check;
-  if (!FindEntry(ram, set / config_.tag_banks, cache_, config_.cache_ways, state_lsb, la >> cache_.set_bits, &way)) {
+  uint64_t tag = Tag(la, config_.cache_sets);
+  if (!FindEntry(ram, set / config_.tag_banks, cache_, config_.cache_ways, state_lsb, tag, &way)) {
     return -1;
   }
   return way;
 }
 
 int FaultInjector::DirWay(uint64_t la) {
-  int set = static_cast<int>(la % static_cast<uint64_t>(config_.dir_sets));
+  int set = SetIndex(la, config_.dir_sets);
   std::string ram = SlicePath(la) + ".u_tag_pipe.u_arrays.g_bank[" + std::to_string(set % config_.tag_banks) +
                        "].u_dir_ram";
   int way = -1;
   int state_lsb = dir_.tag_bits + dir_.tag_check;
-  if (!FindEntry(ram, set / config_.tag_banks, dir_, config_.dir_ways, state_lsb, la >> dir_.set_bits, &way)) {
+  uint64_t tag = Tag(la, config_.dir_sets);
+  if (!FindEntry(ram, set / config_.tag_banks, dir_, config_.dir_ways, state_lsb, tag, &way)) {
     return -1;
   }
   return way;
@@ -162,7 +172,7 @@ bool FaultInjector::flip_data(uint64_t la, int word, int bit_a, int bit_b) {
   if (word < 0 || word >= dmsc::kLineWords) return false;
   int way = CacheWay(la);
   if (way < 0) return false;
-  int set = static_cast<int>(la % static_cast<uint64_t>(config_.cache_sets));
+  int set = SetIndex(la, config_.cache_sets);
   int row = ((set / data_banks_) << Log2(config_.cache_ways)) + way;  // {set row, way}
   std::string ram = SlicePath(la) + ".u_data_array.g_bank[" + std::to_string(set % data_banks_) +
                        "].u_ram";
@@ -172,7 +182,7 @@ bool FaultInjector::flip_data(uint64_t la, int word, int bit_a, int bit_b) {
 bool FaultInjector::flip_tag(uint64_t la, tag_field field, int bit_a, int bit_b) {
   int way = CacheWay(la);
   if (way < 0) return false;
-  int set = static_cast<int>(la % static_cast<uint64_t>(config_.cache_sets));
+  int set = SetIndex(la, config_.cache_sets);
   std::string ram = SlicePath(la) + ".u_tag_pipe.u_arrays.g_bank[" + std::to_string(set % config_.tag_banks) +
                        "].u_tag_ram";
   int offset = way * cache_.entry_bits + (field == tag_field::address ? 0 : cache_.tag_bits + cache_.tag_check);
@@ -182,7 +192,7 @@ bool FaultInjector::flip_tag(uint64_t la, tag_field field, int bit_a, int bit_b)
 bool FaultInjector::flip_directory(uint64_t la, dir_field field, int bit_a, int bit_b) {
   int way = DirWay(la);
   if (way < 0) return false;
-  int set = static_cast<int>(la % static_cast<uint64_t>(config_.dir_sets));
+  int set = SetIndex(la, config_.dir_sets);
   std::string ram = SlicePath(la) + ".u_tag_pipe.u_arrays.g_bank[" + std::to_string(set % config_.tag_banks) +
                        "].u_dir_ram";
   int row = set / config_.tag_banks;

@@ -52,6 +52,8 @@ class FaultInjector {
   };
 
   std::string SlicePath(uint64_t la) const;
+  int SetIndex(uint64_t la, int sets) const;
+  uint64_t Tag(uint64_t la, int sets) const;
   bool FindEntry(const std::string& ram_path, int row, const Layout& layout, int ways, int state_lsb,
                  uint64_t tag, int* way);
   bool Flip(const std::string& ram_path, int row, int offset, int bit_a, int bit_b, int width);

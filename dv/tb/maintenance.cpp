@@ -109,13 +109,7 @@ bool ReadOnceBy(Environment& env, const std::vector<int>& hosts, size_t start, u
 }
 
 std::vector<uint64_t> SameDirectorySet(const Environment& env, uint64_t la, int count) {
-  std::vector<uint64_t> lines;
-  int slice = env.SliceOf(la);
-  for (uint64_t k = 1; static_cast<int>(lines.size()) < count && k < (1u << 22); ++k) {
-    uint64_t candidate = la + k * static_cast<uint64_t>(env.config.dir_sets);
-    if (env.SliceOf(candidate) == slice) lines.push_back(candidate);
-  }
-  return lines;
+  return env.SameSet(la, env.config.dir_sets, count);
 }
 
 // REMOVAL IN THE REFERENCE MODEL

@@ -74,16 +74,12 @@ bool ReadCounts(Environment& env, Counts* counts) {
 // Lines of one slice whose directory set is the same, from a set no earlier caller used.
 std::vector<uint64_t> DirectorySetLines(Environment& env, int count) {
   static std::set<std::pair<int, uint64_t>> used;
-  const uint64_t sets = static_cast<uint64_t>(env.config.dir_sets);
   for (;;) {
     uint64_t anchor = FreshLine(env);
     int slice = env.SliceOf(anchor);
-    if (!used.insert({slice, anchor % sets}).second) continue;
+    if (!used.insert({slice, env.DirectorySet(anchor)}).second) continue;
     std::vector<uint64_t> lines = {anchor};
-    for (uint64_t k = 1; static_cast<int>(lines.size()) < count && k < (1u << 20); ++k) {
-      uint64_t candidate = anchor + k * sets;
-      if (env.SliceOf(candidate) == slice) lines.push_back(candidate);
-    }
+    for (uint64_t la : env.SameDirectorySet(anchor, count - 1)) lines.push_back(la);
     return lines;
   }
 }

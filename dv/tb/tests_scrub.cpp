@@ -36,7 +36,7 @@ bool ClearLog(Environment& env) {
 
 // A directory error record names the entry by its directory set and way.
 bool ExpectRecord(Environment& env, const ErrorRecord& record, uint32_t type, uint64_t la, int way, const char* what) {
-  uint32_t set = static_cast<uint32_t>(la % static_cast<uint64_t>(env.config.dir_sets));
+  uint32_t set = static_cast<uint32_t>(env.DirectorySet(la));
   return Expect(record.Type() == type && record.Source() == static_cast<uint32_t>(env.SliceOf(la)) &&
                     record.Set() == set && static_cast<int>(record.Way()) == way,
                 "%s: last record type %u slice %u set %u way %u, expected type %u slice %d set %u way %d", what,

@@ -4,6 +4,7 @@
 module dmsc_directory_monitor #(
     parameter HOSTS    = 16,
     parameter POINTERS = 4,
+    parameter SLICES   = 8,
     parameter DIR_WAYS = 8,
     parameter DIR_SETS = 4096
 ) (
@@ -32,9 +33,20 @@ HOSTS
   localparam SLOT_W = HOST_W + 1;
   localparam VECTOR_MODE = (POINTERS >= HOSTS);
   localparam POINTER_W = VECTOR_MODE ? HOSTS : POINTERS * SLOT_W;
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam DSET_W = $clog2(DIR_SETS);
   localparam DTAG_W = `DMSC_LA_W - DSET_W;
   localparam STATE_W = `DMSC_DIR_STATE_W;
+
+  // Line address of a directory entry: the tag holds the bits above the set, then the slice
+  // bits below it.
+  function automatic longint unsigned line_of(logic [DTAG_W-1:0] tag, logic [DSET_W-1:0] set);
+    longint unsigned upper;
+    longint unsigned slice_bits;
+    upper = longint'(tag) >> SET_LSB;
+    slice_bits = longint'(tag) & ((longint'(1) << SET_LSB) - 1);
+    return (upper << (SET_LSB + DSET_W)) | (longint'(set) << SET_LSB) | slice_bits;
+  endfunction
 
   // HOLDERS OF AN ENTRY
   function automatic longint unsigned holders_of(logic [STATE_W-1:0] state,
@@ -87,13 +99,13 @@ HOSTS
       if (pending_reg) begin
         for (int way = 0; way < DIR_WAYS; way++) begin
           if (!keep_reg[way]) begin
-            logic [`DMSC_LA_W-1:0] la;
+            longint unsigned la;
             logic [STATE_W-1:0] state;
             longint unsigned holders;
-            la = {tag_reg[way*DTAG_W+:DTAG_W], set_reg};
+            la = line_of(tag_reg[way*DTAG_W+:DTAG_W], set_reg);
             state = state_reg[way*STATE_W+:STATE_W];
             holders = holders_of(state, pointers_reg[way*POINTER_W+:POINTER_W]);
-            dmsc_monitor_dir_write(where, int'(set_reg), way, longint'(la), int'(state), holders);
+            dmsc_monitor_dir_write(where, int'(set_reg), way, la, int'(state), holders);
           end
         end
       end
@@ -111,6 +123,7 @@ endmodule
 bind dmsc_tag_arrays dmsc_directory_monitor #(
     .HOSTS   (HOSTS),
     .POINTERS(POINTERS),
+    .SLICES  (SLICES),
     .DIR_WAYS(DIR_WAYS),
     .DIR_SETS(DIR_SETS)
 ) u_directory_monitor (.*);

@@ -147,15 +147,22 @@ module dmsc_host_port_checker #(
   );
 
   // REQUESTS TO THE ROUTER
-  function automatic logic [`DMSC_SLICE_ID_W-1:0] slice_of(logic [`DMSC_LA_W-1:0] la);
-    logic [15:0] fold;
-    fold = la[15:0] ^ la[31:16] ^ {6'b0, la[41:32]};
-    return `DMSC_SLICE_ID_W'((int'(fold) * SLICES) >> 16);
+  // Slice of a line address, written from the interface document's definition
+  function automatic int slice_of(logic [`DMSC_LA_W-1:0] la);
+    int width;
+    int fold;
+    if (SLICES == 1) return 0;
+    width = ((SLICES & (SLICES - 1)) == 0) ? $clog2(SLICES) : 8;
+    fold  = 0;
+    for (int lsb = 0; lsb < `DMSC_LA_W; lsb += width) begin
+      fold = fold ^ int'((la >> lsb) & ((42'd1 << width) - 1));
+    end
+    return fold % SLICES;
   endfunction
 
   a_route_legal :
   assert property (@(posedge clk) disable iff (rst) m_route_valid |->
-      m_route_op <= `DMSC_REQ_CLEAN_EVICT && m_route_slice == slice_of(
+      m_route_op <= `DMSC_REQ_CLEAN_EVICT && int'(m_route_slice) == slice_of(
       m_route_la
   ));
 

@@ -3,6 +3,7 @@
 module dmsc_maint_walker_checker #(
     parameter TRACKERS       = 64,
     parameter MAINT_TRACKERS = 4,
+    parameter SET_LSB        = 3,
     parameter COUNT_W        = 12
 ) (
     input                        clk,
@@ -26,14 +27,16 @@ module dmsc_maint_walker_checker #(
 );
 
   localparam MAINT_BASE = TRACKERS - MAINT_TRACKERS;
+  localparam [`DMSC_LA_W-1:0] SET_FIELD = ((`DMSC_LA_W'(1) << COUNT_W) - 1) << SET_LSB;
 
   // WALK BOUND
   a_scan_in_walk :
   assert property (@(posedge clk) disable iff (rst) walk_scan |-> set_reg < set_count);
 
+  // A scan names its set in the set field and nothing else.
   a_scan_set_only :
   assert property (@(posedge clk) disable iff (rst) m_op_valid && m_op_scan |->
-      (m_op_la >> COUNT_W) == '0);
+      (m_op_la & ~SET_FIELD) == '0);
 
   // QUEUE
   a_result_room :
@@ -74,5 +77,6 @@ endmodule
 bind dmsc_maint_walker dmsc_maint_walker_checker #(
     .TRACKERS      (TRACKERS),
     .MAINT_TRACKERS(MAINT_TRACKERS),
+    .SET_LSB       (SET_LSB),
     .COUNT_W       (COUNT_W)
 ) u_checker (.*);

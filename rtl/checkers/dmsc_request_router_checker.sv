@@ -18,10 +18,17 @@ module dmsc_request_router_checker #(
     input [     SLICES*`DMSC_LA_W-1:0] m_req_la
 );
 
+  // Slice of a line address, written from the interface document's definition
   function automatic int slice_of(logic [`DMSC_LA_W-1:0] la);
-    logic [15:0] fold;
-    fold = la[15:0] ^ la[31:16] ^ {6'b0, la[41:32]};
-    return (int'(fold) * SLICES) >> 16;
+    int width;
+    int fold;
+    if (SLICES == 1) return 0;
+    width = ((SLICES & (SLICES - 1)) == 0) ? $clog2(SLICES) : 8;
+    fold  = 0;
+    for (int lsb = 0; lsb < `DMSC_LA_W; lsb += width) begin
+      fold = fold ^ int'((la >> lsb) & ((42'd1 << width) - 1));
+    end
+    return fold % SLICES;
   endfunction
 
   // HOST SIDE

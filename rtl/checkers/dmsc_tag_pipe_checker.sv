@@ -1,6 +1,7 @@
 // Assertions on the tag pipeline's set and bank conflict rules.
 `include "dmsc_defs.vh"
 module dmsc_tag_pipe_checker #(
+    parameter SLICES     = 8,
     parameter CACHE_SETS = 4096,
     parameter DIR_SETS   = 4096,
     parameter TAG_BANKS  = 8
@@ -20,20 +21,22 @@ module dmsc_tag_pipe_checker #(
     input [  $clog2(DIR_SETS)-1:0] write_dir_set
 );
 
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
 
   // Only the set bits of an address are compared.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic same_sets(logic [`DMSC_LA_W-1:0] first, logic [`DMSC_LA_W-1:0] second);
-    return first[CSET_W-1:0] == second[CSET_W-1:0] || first[DSET_W-1:0] == second[DSET_W-1:0];
+    return first[SET_LSB+:CSET_W] == second[SET_LSB+:CSET_W] ||
+        first[SET_LSB+:DSET_W] == second[SET_LSB+:DSET_W];
   endfunction
 
   // The P3 sets are arguments, because simulators disagree on whether a signal read inside a
   // function body is sampled.
   function automatic logic near_p3(logic [`DMSC_LA_W-1:0] address, logic [CSET_W-1:0] cache_set,
                                    logic [DSET_W-1:0] dir_set);
-    return address[CSET_W-1:0] == cache_set || address[DSET_W-1:0] == dir_set;
+    return address[SET_LSB+:CSET_W] == cache_set || address[SET_LSB+:DSET_W] == dir_set;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -58,15 +61,16 @@ module dmsc_tag_pipe_checker #(
   // The P1 read and the P4 write never use one single-port bank in the same cycle.
   a_tag_bank_free :
   assert property (@(posedge clk) disable iff (rst) p1_valid && write_cache |->
-      int'(p1_la[CSET_W-1:0]) % TAG_BANKS != int'(write_cache_set) % TAG_BANKS);
+      int'(p1_la[SET_LSB+:CSET_W]) % TAG_BANKS != int'(write_cache_set) % TAG_BANKS);
 
   a_dir_bank_free :
   assert property (@(posedge clk) disable iff (rst) p1_valid && write_dir |->
-      int'(p1_la[DSET_W-1:0]) % TAG_BANKS != int'(write_dir_set) % TAG_BANKS);
+      int'(p1_la[SET_LSB+:DSET_W]) % TAG_BANKS != int'(write_dir_set) % TAG_BANKS);
 
 endmodule
 
 bind dmsc_tag_pipe dmsc_tag_pipe_checker #(
+    .SLICES    (SLICES),
     .CACHE_SETS(CACHE_SETS),
     .DIR_SETS  (DIR_SETS),
     .TAG_BANKS (TAG_BANKS)

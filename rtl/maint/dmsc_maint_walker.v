@@ -2,6 +2,7 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_maint_walker #(
+    parameter SLICES         = `DMSC_CFG_SLICES,
     parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
@@ -53,6 +54,7 @@ module dmsc_maint_walker #(
   localparam MAINT_BASE = TRACKERS - MAINT_TRACKERS;
   localparam MAINT_W = (MAINT_TRACKERS > 1) ? $clog2(MAINT_TRACKERS) : 1;
   localparam WAY_W = (SCAN_WAYS > 1) ? $clog2(SCAN_WAYS) : 1;
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam SET_W = (CACHE_SETS > DIR_SETS) ? $clog2(CACHE_SETS) : $clog2(DIR_SETS);
   localparam COUNT_W = SET_W + 1;
   localparam [COUNT_W-1:0] CACHE_COUNT = CACHE_SETS;
@@ -154,8 +156,8 @@ module dmsc_maint_walker #(
   wire scan_valid = retry_scan | walk_scan;
   wire scan_issue = scan_valid & m_op_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LA_W+COUNT_W-1:0] walk_la_wide = {{LA_W{1'b0}}, set_reg};
-  wire [LA_W+SET_W-1:0] retry_la_wide = {{LA_W{1'b0}}, head_set};
+  wire [LA_W+COUNT_W-1:0] walk_la_wide = {{LA_W{1'b0}}, set_reg} << SET_LSB;
+  wire [LA_W+SET_W-1:0] retry_la_wide = {{LA_W{1'b0}}, head_set} << SET_LSB;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign queue_out_ready = (arm & last_way) | (retry_scan & m_op_ready) |

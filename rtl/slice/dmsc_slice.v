@@ -2,13 +2,13 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_slice #(
-    // The slice index and count are part of the common parameter set but select nothing here.
+    // The slice index is part of the common parameter set but selects nothing here.
     /* verilator lint_off UNUSEDPARAM */
     parameter SLICE_INDEX    = 0,
+    /* verilator lint_on UNUSEDPARAM */
     parameter HOSTS          = `DMSC_CFG_HOSTS,
     parameter POINTERS       = `DMSC_CFG_POINTERS,
     parameter SLICES         = `DMSC_CFG_SLICES,
-    /* verilator lint_on UNUSEDPARAM */
     parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
@@ -390,6 +390,7 @@ module dmsc_slice #(
 
   // MAINTENANCE WALKER
   dmsc_maint_walker #(
+      .SLICES        (SLICES),
       .CACHE_WAYS    (CACHE_WAYS),
       .CACHE_SETS    (CACHE_SETS),
       .DIR_WAYS      (DIR_WAYS),
@@ -426,6 +427,7 @@ module dmsc_slice #(
 
   // TRACKER
   dmsc_tracker #(
+      .SLICES        (SLICES),
       .HOSTS         (HOSTS),
       .CACHE_WAYS    (CACHE_WAYS),
       .CACHE_SETS    (CACHE_SETS),
@@ -581,6 +583,7 @@ module dmsc_slice #(
 
   // TAG PIPELINE
   dmsc_tag_pipe #(
+      .SLICES        (SLICES),
       .HOSTS         (HOSTS),
       .POINTERS      (POINTERS),
       .CACHE_WAYS    (CACHE_WAYS),

@@ -4,6 +4,9 @@
 module dmsc_tag_arrays #(
     parameter HOSTS      = `DMSC_CFG_HOSTS,
     parameter POINTERS   = `DMSC_CFG_POINTERS,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter SLICES     = `DMSC_CFG_SLICES,      // read by the bound directory monitor
+    /* verilator lint_on UNUSEDPARAM */
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS   = `DMSC_CFG_DIR_WAYS,

@@ -4,6 +4,7 @@
 module dmsc_tag_check #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
+    parameter SLICES = `DMSC_CFG_SLICES,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -189,6 +190,7 @@ module dmsc_tag_check #(
   // WIDTHS
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam TRACKER_W = $clog2(TRACKERS);
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
@@ -254,8 +256,8 @@ module dmsc_tag_check #(
   reg                 p4_valid_reg;
   reg                 p4_evict_claim_reg;
 
-  assign p3_cache_set = p3_la_reg[CSET_W-1:0];
-  assign p3_dir_set   = p3_la_reg[DSET_W-1:0];
+  assign p3_cache_set = p3_la_reg[SET_LSB+:CSET_W];
+  assign p3_dir_set   = p3_la_reg[SET_LSB+:DSET_W];
 
   // P1 TO P2
   always @(posedge clk) begin
@@ -494,6 +496,7 @@ module dmsc_tag_check #(
   wire [     SCAN_WAYS*LA_W-1:0] scan_la;
 
   dmsc_tag_decide #(
+      .SLICES    (SLICES),
       .HOSTS     (HOSTS),
       .POINTERS  (POINTERS),
       .CACHE_WAYS(CACHE_WAYS),
@@ -597,6 +600,7 @@ module dmsc_tag_check #(
   );
 
   dmsc_tag_decide_maint #(
+      .SLICES    (SLICES),
       .HOSTS     (HOSTS),
       .POINTERS  (POINTERS),
       .CACHE_WAYS(CACHE_WAYS),
@@ -992,7 +996,7 @@ module dmsc_tag_check #(
   assign dec_poison         = p4_dec_poison_reg & ~p4_replay_reg;
   assign m_scan_valid       = p4_valid_reg & p4_scan_reg;
   assign m_scan_retry       = p4_scan_retry_reg;
-  assign m_scan_set         = p4_la_reg[SCAN_SET_W-1:0];
+  assign m_scan_set         = p4_la_reg[SET_LSB+:SCAN_SET_W];
   assign m_scan_ways        = p4_scan_ways_reg;
   assign m_scan_la          = p4_scan_la_reg;
 

@@ -3,6 +3,7 @@
 `include "dmsc_config.vh"
 module dmsc_tag_data #(
     parameter HOSTS          = `DMSC_CFG_HOSTS,
+    parameter SLICES         = `DMSC_CFG_SLICES,
     parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
@@ -142,6 +143,7 @@ module dmsc_tag_data #(
   // WIDTHS
   localparam TRACKER_W = $clog2(TRACKERS);
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
@@ -390,7 +392,7 @@ module dmsc_tag_data #(
   wire rewrite_skip = p6_rewrite_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
 
   assign m_bwq_valid = p6_valid_reg & p6_update_reg & ~rewrite_skip;
-  assign m_bwq_set   = p6_la_reg[CSET_W-1:0];
+  assign m_bwq_set   = p6_la_reg[SET_LSB+:CSET_W];
   assign m_bwq_way   = p6_way_reg;
   assign m_bwq_tag   = p6_tracker_reg;
   assign m_bwq_data  = merged_data;
@@ -430,7 +432,7 @@ module dmsc_tag_data #(
   assign error_syndrome = (data_double | data_single) ? s_rd_syndrome : p4_syndrome;
   // A directory error names the entry by its directory set.
   assign error_set = (data_double | data_single) ? set_field(
-      p6_la_reg[CSET_W-1:0]
+      p6_la_reg[SET_LSB+:CSET_W]
   ) : p4_ecc_directory ? dir_set_field(
       p4_dir_set
   ) : set_field(

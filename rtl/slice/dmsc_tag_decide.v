@@ -4,6 +4,7 @@
 module dmsc_tag_decide #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
+    parameter SLICES = `DMSC_CFG_SLICES,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -124,6 +125,7 @@ module dmsc_tag_decide #(
     output reg [3:0] ecc_way
 );
 
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
@@ -143,9 +145,14 @@ module dmsc_tag_decide #(
   localparam [3:0] ERROR_STATE = 4'd5;
 
   `include "slice/dmsc_log_way.vh"
+  `include "slice/dmsc_line_split.vh"
 
-  wire [CSET_W-1:0] cache_set = la[CSET_W-1:0];
-  wire [DSET_W-1:0] dir_set = la[DSET_W-1:0];
+  wire [CSET_W-1:0] cache_set = la[SET_LSB+:CSET_W];
+  wire [DSET_W-1:0] dir_set = la[SET_LSB+:DSET_W];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LA_W-1:0] cache_key = set_major(la, CSET_W);
+  wire [LA_W-1:0] dir_key = set_major(la, DSET_W);
+  // verilator lint_on UNUSEDSIGNAL
   wire first_pass = (kind == KIND_FIRST);
 
   // ECC
@@ -421,7 +428,7 @@ module dmsc_tag_decide #(
     cmd_way          = hit_way;
     ctx_read         = 1'b0;
     ctx_victim       = 1'b0;
-    ctx_victim_la    = {victim_tag, cache_set};
+    ctx_victim_la    = line_of_key({victim_tag, cache_set}, CSET_W);
     ctx_update       = 1'b0;
     ctx_around       = 1'b0;
     ctx_dirty        = hit_dirty;
@@ -469,7 +476,7 @@ module dmsc_tag_decide #(
         cmd_valid     = 1'b1;
         cmd_way       = bad_state_way;
         ctx_victim    = 1'b1;
-        ctx_victim_la = {cache_tag[bad_state_way*CTAG_W+:CTAG_W], cache_set};
+        ctx_victim_la = line_of_key({cache_tag[bad_state_way*CTAG_W+:CTAG_W], cache_set}, CSET_W);
         uses_victim   = 1'b1;
       end
       ecc_type = (|cache_tag_double) | (ecc_dir & (|dir_tag_double)) ?
@@ -552,7 +559,7 @@ module dmsc_tag_decide #(
             pending_valid = 1'b1;
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
-            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = la[LA_W-1:CSET_W];
+            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[LA_W-1:CSET_W];
             evict_event = victim_line_valid;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
@@ -580,7 +587,7 @@ module dmsc_tag_decide #(
             pending_valid = 1'b1;
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
-            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = la[LA_W-1:CSET_W];
+            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[LA_W-1:CSET_W];
             evict_event = victim_line_valid;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
@@ -658,7 +665,7 @@ module dmsc_tag_decide #(
         cmd_way = victim_way;
         ctx_update = 1'b1;
         cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
-        cache_tag_row[victim_way*CTAG_W+:CTAG_W] = la[LA_W-1:CSET_W];
+        cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[LA_W-1:CSET_W];
         evict_event = victim_line_valid;
         if (victim_dirty) begin
           ctx_victim  = 1'b1;
@@ -678,13 +685,13 @@ module dmsc_tag_decide #(
       dir_keep[dir_write_way] = 1'b0;
       dir_state_row[dir_write_way*DSTATE_W+:DSTATE_W] = dir_write_state;
       dir_pointers_row[dir_write_way*POINTER_W+:POINTER_W] = dir_write_pointers;
-      dir_tag_row[dir_write_way*DTAG_W+:DTAG_W] = la[LA_W-1:DSET_W];
+      dir_tag_row[dir_write_way*DTAG_W+:DTAG_W] = dir_key[LA_W-1:DSET_W];
     end
   end
 
   assign broadcast = (reserve ? (held_live & held_broadcast) : dir_broadcast) & ~replay;
   assign evict_way = evict_defer ? defer_way : dir_evict_way;
-  assign evict_la = {dir_tag[evict_way*DTAG_W+:DTAG_W], dir_set};
+  assign evict_la = line_of_key({dir_tag[evict_way*DTAG_W+:DTAG_W], dir_set}, DSET_W);
   assign evict_targets = evict_defer ? {HOSTS{1'b0}} : dir_evict_targets;
   assign evict_owner = dir_evict_owner & ~evict_defer;
   assign evict_broadcast = dir_evict_broadcast & ~evict_defer;

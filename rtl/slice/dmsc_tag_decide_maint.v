@@ -4,6 +4,7 @@
 module dmsc_tag_decide_maint #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
+    parameter SLICES = `DMSC_CFG_SLICES,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -143,6 +144,7 @@ module dmsc_tag_decide_maint #(
 );
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
@@ -159,6 +161,7 @@ module dmsc_tag_decide_maint #(
   localparam [3:0] ERROR_STATE = 4'd5;
 
   `include "slice/dmsc_log_way.vh"
+  `include "slice/dmsc_line_split.vh"
 
   // POINTER FIELD
   function [HOSTS-1:0] host_bit;
@@ -209,8 +212,8 @@ module dmsc_tag_decide_maint #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [CSET_W-1:0] cache_set = la[CSET_W-1:0];
-  wire [DSET_W-1:0] dir_set = la[DSET_W-1:0];
+  wire [CSET_W-1:0] cache_set = la[SET_LSB+:CSET_W];
+  wire [DSET_W-1:0] dir_set = la[SET_LSB+:DSET_W];
   wire op_flush = (mode_op == `DMSC_MAINT_FLUSH);
   wire op_invalidate = (mode_op == `DMSC_MAINT_INVALIDATE);
   wire op_remove = (mode_op == `DMSC_MAINT_REMOVE);
@@ -244,10 +247,10 @@ module dmsc_tag_decide_maint #(
       way_dir_state = `DMSC_DIR_I;
       way_line_state = `DMSC_LINE_INVALID;
       if (mode_cache && way < CACHE_WAYS) begin
-        way_la = {cache_tag[way*CTAG_W+:CTAG_W], cache_set};
+        way_la = line_of_key({cache_tag[way*CTAG_W+:CTAG_W], cache_set}, CSET_W);
         way_line_state = cache_state[way*LSTATE_W+:LSTATE_W];
       end else if (!mode_cache && way < DIR_WAYS) begin
-        way_la = {dir_tag[way*DTAG_W+:DTAG_W], dir_set};
+        way_la = line_of_key({dir_tag[way*DTAG_W+:DTAG_W], dir_set}, DSET_W);
         way_dir_state = dir_state[way*DSTATE_W+:DSTATE_W];
       end
       way_in_range = (way_la >= mode_start_la) & (way_la <= mode_end_la);

@@ -3,6 +3,7 @@
 `include "dmsc_config.vh"
 module dmsc_tag_issue #(
     parameter HOSTS          = `DMSC_CFG_HOSTS,
+    parameter SLICES         = `DMSC_CFG_SLICES,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
     parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
@@ -103,6 +104,7 @@ module dmsc_tag_issue #(
   // WIDTHS
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam TRACKER_W = $clog2(TRACKERS);
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam DWAY_W = $clog2(DIR_WAYS);
@@ -148,8 +150,8 @@ module dmsc_tag_issue #(
   reg                  p1_scan_reg;
   reg                  p1_poison_reg;
 
-  wire [   CSET_W-1:0] p1_cache_set = p1_la_reg[CSET_W-1:0];
-  wire [   DSET_W-1:0] p1_dir_set = p1_la_reg[DSET_W-1:0];
+  wire [   CSET_W-1:0] p1_cache_set = p1_la_reg[SET_LSB+:CSET_W];
+  wire [   DSET_W-1:0] p1_dir_set = p1_la_reg[SET_LSB+:DSET_W];
 
   // P0 CONFLICT CHECK
   // Sets held by P1 to P3, with P3 in the top field
@@ -265,13 +267,25 @@ module dmsc_tag_issue #(
   wire new_resources = victim_ok & evict_ok;
   wire maint_resources = victim_ok;
   wire cont_go = init_done & s_cont_valid & cont_resources & ~conflict(
-      s_cont_la[CSET_W-1:0], s_cont_la[DSET_W-1:0], held_valid, held_cache_sets, held_dir_sets
+      s_cont_la[SET_LSB+:CSET_W],
+      s_cont_la[SET_LSB+:DSET_W],
+      held_valid,
+      held_cache_sets,
+      held_dir_sets
   );
   wire maint_go = init_done & s_maint_valid & maint_resources & ~conflict(
-      s_maint_la[CSET_W-1:0], s_maint_la[DSET_W-1:0], held_valid, held_cache_sets, held_dir_sets
+      s_maint_la[SET_LSB+:CSET_W],
+      s_maint_la[SET_LSB+:DSET_W],
+      held_valid,
+      held_cache_sets,
+      held_dir_sets
   );
   wire new_go = init_done & new_resources & (new_staged ? ~conflict(
-      staged_la[CSET_W-1:0], staged_la[DSET_W-1:0], held_valid, held_cache_sets, held_dir_sets
+      staged_la[SET_LSB+:CSET_W],
+      staged_la[SET_LSB+:DSET_W],
+      held_valid,
+      held_cache_sets,
+      held_dir_sets
   ) : new_direct);
   wire pick_maint = maint_go & (maint_turn | ~cont_go);
   wire pick_cont = cont_go & ~pick_maint;

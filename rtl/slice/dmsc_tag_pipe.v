@@ -4,6 +4,7 @@
 module dmsc_tag_pipe #(
     parameter HOSTS          = `DMSC_CFG_HOSTS,
     parameter POINTERS       = `DMSC_CFG_POINTERS,
+    parameter SLICES         = `DMSC_CFG_SLICES,
     parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
@@ -197,6 +198,7 @@ module dmsc_tag_pipe #(
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam TRACKER_W = $clog2(TRACKERS);
   localparam POINTER_W = (POINTERS >= HOSTS) ? HOSTS : POINTERS * (HOST_W + 1);
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
@@ -208,6 +210,8 @@ module dmsc_tag_pipe #(
   localparam LSTATE_W = `DMSC_LINE_STATE_W;
   localparam DSTATE_W = `DMSC_DIR_STATE_W;
   localparam RRPV_W = `DMSC_RRPV_W;
+
+  `include "slice/dmsc_line_split.vh"
 
   // STAGE NETS
   wire                           p1_kind;
@@ -319,6 +323,7 @@ module dmsc_tag_pipe #(
 
   // P0 ISSUE
   dmsc_tag_issue #(
+      .SLICES        (SLICES),
       .HOSTS         (HOSTS),
       .CACHE_SETS    (CACHE_SETS),
       .DIR_WAYS      (DIR_WAYS),
@@ -366,8 +371,8 @@ module dmsc_tag_pipe #(
       .evict_free         (evict_free),
       .bwq_free           (bwq_free),
       .p2_valid           (p2_valid),
-      .p2_cache_set       (p2_la[CSET_W-1:0]),
-      .p2_dir_set         (p2_la[DSET_W-1:0]),
+      .p2_cache_set       (p2_la[SET_LSB+:CSET_W]),
+      .p2_dir_set         (p2_la[SET_LSB+:DSET_W]),
       .p2_kind            (p2_kind),
       .p2_evict_claim     (p2_evict_claim),
       .p3_valid           (p3_valid),
@@ -406,7 +411,13 @@ module dmsc_tag_pipe #(
   );
 
   // TAG ARRAYS
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LA_W-1:0] p2_cache_key = set_major(p2_la, CSET_W);
+  wire [LA_W-1:0] p2_dir_key = set_major(p2_la, DSET_W);
+  // verilator lint_on UNUSEDSIGNAL
+
   dmsc_tag_arrays #(
+      .SLICES    (SLICES),
       .HOSTS     (HOSTS),
       .POINTERS  (POINTERS),
       .CACHE_WAYS(CACHE_WAYS),
@@ -419,10 +430,10 @@ module dmsc_tag_pipe #(
       .rst                   (rst),
       .init_done             (init_done),
       .read_valid            (p1_valid),
-      .read_cache_set        (p1_la[CSET_W-1:0]),
-      .read_dir_set          (p1_la[DSET_W-1:0]),
-      .compare_cache_tag     (p2_la[LA_W-1:CSET_W]),
-      .compare_dir_tag       (p2_la[LA_W-1:DSET_W]),
+      .read_cache_set        (p1_la[SET_LSB+:CSET_W]),
+      .read_dir_set          (p1_la[SET_LSB+:DSET_W]),
+      .compare_cache_tag     (p2_cache_key[LA_W-1:CSET_W]),
+      .compare_dir_tag       (p2_dir_key[LA_W-1:DSET_W]),
       .cache_match           (arr_cache_match),
       .cache_valid           (arr_cache_valid),
       .cache_state           (arr_cache_state),
@@ -460,6 +471,7 @@ module dmsc_tag_pipe #(
 
   // P1 TO P3 CHECK AND DECISION
   dmsc_tag_check #(
+      .SLICES    (SLICES),
       .HOSTS     (HOSTS),
       .POINTERS  (POINTERS),
       .CACHE_WAYS(CACHE_WAYS),
@@ -622,6 +634,7 @@ module dmsc_tag_pipe #(
 
   // P4 TO P6 DATA STAGE
   dmsc_tag_data #(
+      .SLICES        (SLICES),
       .HOSTS         (HOSTS),
       .CACHE_WAYS    (CACHE_WAYS),
       .CACHE_SETS    (CACHE_SETS),

@@ -3,6 +3,7 @@
 `include "dmsc_config.vh"
 module dmsc_tracker #(
     parameter HOSTS          = `DMSC_CFG_HOSTS,
+    parameter SLICES         = `DMSC_CFG_SLICES,
     parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
@@ -199,6 +200,7 @@ module dmsc_tracker #(
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
   localparam REQUEST_W = (REQUEST_POOL > 1) ? $clog2(REQUEST_POOL) : 1;
   localparam MAINT_BASE = TRACKERS - MAINT_TRACKERS;
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
@@ -371,8 +373,8 @@ module dmsc_tracker #(
     if (p1_valid) begin
       for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
         line_equal_reg[entry] <= (la[entry*LA_W+:LA_W] == p1_la);
-        cache_set_equal_reg[entry] <= (la[entry*LA_W+:CSET_W] == p1_la[CSET_W-1:0]);
-        dir_set_equal_reg[entry] <= (la[entry*LA_W+:DSET_W] == p1_la[DSET_W-1:0]);
+        cache_set_equal_reg[entry] <= (la[entry*LA_W+SET_LSB+:CSET_W] == p1_la[SET_LSB+:CSET_W]);
+        dir_set_equal_reg[entry] <= (la[entry*LA_W+SET_LSB+:DSET_W] == p1_la[SET_LSB+:DSET_W]);
       end
     end
   end
@@ -625,7 +627,7 @@ module dmsc_tracker #(
           .waiting(waiting[index])
       );
 
-      assign tracker_set[index*CSET_W+:CSET_W] = la[index*LA_W+:CSET_W];
+      assign tracker_set[index*CSET_W+:CSET_W] = la[index*LA_W+SET_LSB+:CSET_W];
     end
   endgenerate
 

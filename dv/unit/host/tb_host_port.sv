@@ -181,12 +181,10 @@ module tb_host_port #(
     return value;
   endfunction
 
+  `include "tb_slice_reference.svh"
+
   function automatic int reference_slice(logic [41:0] address);
-    logic [15:0] folded;
-    longint fold;
-    folded = address[15:0] ^ address[31:16] ^ {6'b0, address[41:32]};
-    fold   = longint'(folded);
-    return int'((fold * SLICES) / 65536);
+    return slice_by_definition(address, SLICES);
   endfunction
 
   // EXPECTED MESSAGES

@@ -66,12 +66,10 @@ module tb_request_router #(
       .m_req_la   (m_req_la)
   );
 
+  `include "tb_slice_reference.svh"
+
   function automatic int reference_slice(logic [41:0] address);
-    logic [15:0] folded;
-    longint fold;
-    folded = address[15:0] ^ address[31:16] ^ {6'b0, address[41:32]};
-    fold   = longint'(folded);
-    return int'((fold * SLICES) / 65536);
+    return slice_by_definition(address, SLICES);
   endfunction
 
   // MODEL

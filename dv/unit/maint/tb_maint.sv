@@ -28,6 +28,7 @@ module tb_maint #(
   localparam TRACKER_W = $clog2(TRACKERS);
   localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
   localparam SET_W = (CACHE_SETS > DIR_SETS) ? $clog2(CACHE_SETS) : $clog2(DIR_SETS);
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;  // set index above the slice bits
   localparam MAINT_BASE = TRACKERS - MAINT_TRACKERS;
   localparam PIPE_DEPTH = 4;  // P0 issue to the scan result at P4
 
@@ -145,6 +146,7 @@ module tb_maint #(
       logic [          LA_W-1:0] allocated_la                                   [  TRACKERS];
 
       dmsc_maint_walker #(
+          .SLICES        (SLICES),
           .CACHE_WAYS    (CACHE_WAYS),
           .CACHE_SETS    (CACHE_SETS),
           .DIR_WAYS      (DIR_WAYS),
@@ -199,7 +201,7 @@ module tb_maint #(
           op_ready   <= random_chance(60);
           pipe_valid <= {pipe_valid[PIPE_DEPTH-2:0], op_valid & op_ready & op_scan};
           for (int stage = PIPE_DEPTH - 1; stage > 0; stage--) pipe_set[stage] <= pipe_set[stage-1];
-          pipe_set[0] <= op_la[SET_W-1:0];
+          pipe_set[0] <= op_la[SET_LSB+:SET_W];
 
           // SCAN RESULT
           scan_valid  <= pipe_valid[PIPE_DEPTH-2];
@@ -229,7 +231,7 @@ module tb_maint #(
           end
           if (op_valid && op_ready && !op_scan) begin
             automatic int phase = int'(in_cache_walk);
-            automatic int set = int'(op_la[SET_W-1:0]) % (phase != 0 ? CACHE_SETS : DIR_SETS);
+            automatic int set = int'(op_la[SET_LSB+:SET_W]) % (phase != 0 ? CACHE_SETS : DIR_SETS);
             automatic bit found = 1'b0;
             if (!allocated[op_tracker]) error("action on a tracker that was not allocated");
             if (allocated_la[op_tracker] != op_la) error("action line differs from its allocation");
@@ -286,7 +288,7 @@ module tb_maint #(
         retry_owed[s][phase][set] = 1'b0;
         for (int way = 0; way < SCAN_WAYS; way++) begin
           row_la[s][phase][set][way] = LA_W'({random_word(), random_word()});
-          row_la[s][phase][set][way][SET_W-1:0] = SET_W'(set);
+          row_la[s][phase][set][way][SET_LSB+:SET_W] = SET_W'(set);
           want[s][phase][set][way] = (way < ways) && random_chance(15);
           acted[s][phase][set][way] = 1'b0;
         end

@@ -9,6 +9,7 @@
   // CONFIGURATION
   localparam HOSTS = `DMSC_CFG_HOSTS;
   localparam POINTERS = `DMSC_CFG_POINTERS;
+  localparam SLICES = `DMSC_CFG_SLICES;
   localparam CACHE_WAYS = `DMSC_CFG_CACHE_WAYS;
   localparam CACHE_SETS = `DMSC_CFG_CACHE_SETS;
   localparam DIR_WAYS = `DMSC_CFG_DIR_WAYS;
@@ -20,7 +21,8 @@
   localparam EVENT_W = ((HOSTS > 1) ? $clog2(HOSTS) : 1) + 1;  // snoop counts per cycle
   localparam LINES = 96;
   localparam SET_GROUPS = 4;  // lines that share a cache set and a directory set
-  localparam STRIDE = 4096;  // above every build's set count
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;  // set index above the slice bits
+  localparam STRIDE = 4096 << SET_LSB;  // above every build's set count
   localparam HIT_BUDGET = 8;  // slice acceptance to m_dat_valid
   localparam WATCHDOG = 20000;
 
@@ -264,21 +266,33 @@
   endfunction
 
   // ADDRESSES
+  // Lines with one offset share their sets. The slice bits below the set take the group's low
+  // bits, so tags differ there too.
   function automatic logic [41:0] la_of(int line);
     int group;
     int offset;
     group  = line / SET_GROUPS;
     offset = line % SET_GROUPS;
-    return 42'(offset) + 42'(group) * 42'(STRIDE);
+    return (42'(offset) << SET_LSB) + 42'(group) * 42'(STRIDE) + 42'(group % (1 << SET_LSB));
   endfunction
   function automatic int line_of(logic [41:0] la);
     int line;
-    line = int'(la % STRIDE) + int'(la / STRIDE) * SET_GROUPS;
+    line = int'((la % STRIDE) >> SET_LSB) + int'(la / STRIDE) * SET_GROUPS;
     if (line >= LINES || la_of(line) != la) begin
       fail($sformatf("address %h is not a test line", la));
       return 0;
     end
     return line;
+  endfunction
+
+  // Sets and tags as the interface document defines them
+  function automatic int set_of(logic [41:0] la, int sets);
+    return int'((la >> SET_LSB) % 42'(sets));
+  endfunction
+  function automatic logic [41:0] tag_of(logic [41:0] la, int sets);
+    logic [41:0] slice_bits;
+    slice_bits = la & ((42'd1 << SET_LSB) - 1);
+    return ((la >> (SET_LSB + $clog2(sets))) << SET_LSB) | slice_bits;
   endfunction
 
   // MEMORY AND COHERENCE MODEL

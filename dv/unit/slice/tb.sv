@@ -69,7 +69,7 @@ module tb;
     int bank;
     logic [CACHE_WAYS*CENTRY_W-1:0] entries;
     la   = la_of(line);
-    set  = int'(la % CACHE_SETS);
+    set  = set_of(la, CACHE_SETS);
     row  = set >> BANK_W;
     bank = set % TAG_BANKS;
     for (int way = 0; way < CACHE_WAYS; way++) begin
@@ -82,7 +82,7 @@ module tb;
         entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_tag_ram.g_flop.memory[row];
       endcase
       entry = entries[way*CENTRY_W+:CENTRY_W];
-      if (entry[CTAG_W-1:0] == la[41:CSET_W] && entry[CENTRY_W-5-:2] != 2'd0) begin
+      if (entry[CTAG_W-1:0] == CTAG_W'(tag_of(la, CACHE_SETS)) && entry[CENTRY_W-5-:2] != 2'd0) begin
         entry[first_bit] = ~entry[first_bit];
         if (second_bit >= 0) entry[second_bit] = ~entry[second_bit];
         entries[way*CENTRY_W+:CENTRY_W] = entry;
@@ -109,7 +109,7 @@ module tb;
     int bank;
     logic [DIR_WAYS*DENTRY_W-1:0] entries;
     la   = la_of(line);
-    set  = int'(la % DIR_SETS);
+    set  = set_of(la, DIR_SETS);
     row  = set >> BANK_W;
     bank = set % TAG_BANKS;
     for (int way = 0; way < DIR_WAYS; way++) begin
@@ -122,7 +122,7 @@ module tb;
         entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_dir_ram.g_flop.memory[row];
       endcase
       entry = entries[way*DENTRY_W+:DENTRY_W];
-      if (entry[DTAG_W-1:0] == la[41:DSET_W] && entry[DTAG_W+dmsc_secded_check_width(
+      if (entry[DTAG_W-1:0] == DTAG_W'(tag_of(la, DIR_SETS)) && entry[DTAG_W+dmsc_secded_check_width(
               DTAG_W
           )+:2] != 2'd0) begin
         entry[first_bit] = ~entry[first_bit];
@@ -151,7 +151,7 @@ module tb;
     int bank;
     logic [CACHE_WAYS*CENTRY_W-1:0] entries;
     la   = la_of(line);
-    set  = int'(la % CACHE_SETS);
+    set  = set_of(la, CACHE_SETS);
     row  = set >> BANK_W;
     bank = set % TAG_BANKS;
     case (bank)
@@ -164,7 +164,7 @@ module tb;
     for (int way = 0; way < CACHE_WAYS; way++) begin
       logic [CENTRY_W-1:0] entry;
       entry = entries[way*CENTRY_W+:CENTRY_W];
-      if (entry[CTAG_W-1:0] == la[41:CSET_W] && entry[CENTRY_W-5-:2] != 2'd0) return way;
+      if (entry[CTAG_W-1:0] == CTAG_W'(tag_of(la, CACHE_SETS)) && entry[CENTRY_W-5-:2] != 2'd0) return way;
     end
     return -1;
   endfunction
@@ -183,7 +183,7 @@ module tb;
     la  = la_of(line);
     way = cache_way_of(line);
     if (way < 0) return 0;
-    set = int'(la % CACHE_SETS);
+    set = set_of(la, CACHE_SETS);
     bank = set % DATA_BANKS;
     address = ((set >> DATA_BANK_W) * CACHE_WAYS) + way;
     flip = '0;

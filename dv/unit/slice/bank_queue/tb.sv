@@ -24,6 +24,7 @@ module tb;
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam TRACKER_W = $clog2(TRACKERS);
   localparam CSET_W = $clog2(CACHE_SETS);
+  localparam SET_LSB = (`DMSC_CFG_SLICES > 1) ? $clog2(`DMSC_CFG_SLICES) : 0;
   localparam CWAY_W = $clog2(CACHE_WAYS);
   localparam LEVEL_W = $clog2(SLOTS + 1);
   localparam QUEUE_W = CSET_W + CWAY_W + TRACKER_W;
@@ -259,7 +260,7 @@ module tb;
     for (int index = first; index < first + count; index++) begin
       cont_valid   <= 1'b1;
       cont_tracker <= TRACKER_W'(index);
-      cont_la      <= `DMSC_LA_W'(index + 16);
+      cont_la      <= `DMSC_LA_W'(index + 16) << SET_LSB;
       do begin
         @(negedge clk);
         taken = cont_ready;

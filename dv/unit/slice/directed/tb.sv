@@ -51,7 +51,7 @@ module tb;
     int bank;
     logic [CACHE_WAYS*CENTRY_W-1:0] entries;
     la   = la_of(line);
-    set  = int'(la % CACHE_SETS);
+    set  = set_of(la, CACHE_SETS);
     row  = set >> BANK_W;
     bank = set % TAG_BANKS;
     for (int way = 0; way < CACHE_WAYS; way++) begin
@@ -64,7 +64,7 @@ module tb;
         entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_tag_ram.g_flop.memory[row];
       endcase
       entry = entries[way*CENTRY_W+:CENTRY_W];
-      if (entry[CTAG_W-1:0] == la[41:CSET_W] && entry[CENTRY_W-5-:2] != 2'd0) begin
+      if (entry[CTAG_W-1:0] == CTAG_W'(tag_of(la, CACHE_SETS)) && entry[CENTRY_W-5-:2] != 2'd0) begin
         entry[first_bit] = ~entry[first_bit];
         if (second_bit >= 0) entry[second_bit] = ~entry[second_bit];
         entries[way*CENTRY_W+:CENTRY_W] = entry;
@@ -91,7 +91,7 @@ module tb;
     int bank;
     logic [DIR_WAYS*DENTRY_W-1:0] entries;
     la   = la_of(line);
-    set  = int'(la % DIR_SETS);
+    set  = set_of(la, DIR_SETS);
     row  = set >> BANK_W;
     bank = set % TAG_BANKS;
     for (int way = 0; way < DIR_WAYS; way++) begin
@@ -104,7 +104,7 @@ module tb;
         entries = dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_dir_ram.g_flop.memory[row];
       endcase
       entry = entries[way*DENTRY_W+:DENTRY_W];
-      if (entry[DTAG_W-1:0] == la[41:DSET_W] && entry[DTAG_W+dmsc_secded_check_width(
+      if (entry[DTAG_W-1:0] == DTAG_W'(tag_of(la, DIR_SETS)) && entry[DTAG_W+dmsc_secded_check_width(
               DTAG_W
           )+:2] != 2'd0) begin
         entry[first_bit] = ~entry[first_bit];
@@ -133,7 +133,7 @@ module tb;
     int bank;
     logic [CACHE_WAYS*CENTRY_W-1:0] entries;
     la   = la_of(line);
-    set  = int'(la % CACHE_SETS);
+    set  = set_of(la, CACHE_SETS);
     row  = set >> BANK_W;
     bank = set % TAG_BANKS;
     case (bank)
@@ -146,7 +146,7 @@ module tb;
     for (int way = 0; way < CACHE_WAYS; way++) begin
       logic [CENTRY_W-1:0] entry;
       entry = entries[way*CENTRY_W+:CENTRY_W];
-      if (entry[CTAG_W-1:0] == la[41:CSET_W] && entry[CENTRY_W-5-:2] != 2'd0) return way;
+      if (entry[CTAG_W-1:0] == CTAG_W'(tag_of(la, CACHE_SETS)) && entry[CENTRY_W-5-:2] != 2'd0) return way;
     end
     return -1;
   endfunction
@@ -163,7 +163,7 @@ module tb;
     la  = la_of(line);
     way = cache_way_of(line);
     if (way < 0) return 0;
-    set = int'(la % CACHE_SETS);
+    set = set_of(la, CACHE_SETS);
     bank = set % DATA_BANKS;
     address = ((set >> DATA_BANK_W) * CACHE_WAYS) + way;
     case (bank)
@@ -809,7 +809,7 @@ module tb;
     int set;
     int row;
     la  = la_of(line);
-    set = int'(la % DIR_SETS);
+    set = set_of(la, DIR_SETS);
     row = set >> BANK_W;
     case (set % TAG_BANKS)
       0: return dut.u_tag_pipe.u_arrays.g_bank[0].u_dir_ram.g_flop.memory[row];
@@ -834,7 +834,7 @@ module tb;
       logic [POINTER_W-1:0] pointers;
       entry = entries[way*DENTRY_W+:DENTRY_W];
       state = entry[DTAG_W+DTAG_CHECK_W+:2];
-      if (entry[DTAG_W-1:0] == la[41:DSET_W] && state != `DMSC_DIR_I) begin
+      if (entry[DTAG_W-1:0] == DTAG_W'(tag_of(la, DIR_SETS)) && state != `DMSC_DIR_I) begin
         pointers = entry[DTAG_W+DTAG_CHECK_W+2+:POINTER_W];
         if (POINTERS >= HOSTS) begin
           for (int host = 0; host < HOSTS; host++) named[host] = pointers[host];
@@ -857,7 +857,7 @@ module tb;
     int row;
     logic [CACHE_WAYS*CENTRY_W-1:0] entries;
     la  = la_of(line);
-    set = int'(la % CACHE_SETS);
+    set = set_of(la, CACHE_SETS);
     row = set >> BANK_W;
     case (set % TAG_BANKS)
       0: entries = dut.u_tag_pipe.u_arrays.g_bank[0].u_tag_ram.g_flop.memory[row];
@@ -869,7 +869,7 @@ module tb;
     for (int way = 0; way < CACHE_WAYS; way++) begin
       logic [CENTRY_W-1:0] entry;
       entry = entries[way*CENTRY_W+:CENTRY_W];
-      if (entry[CTAG_W-1:0] == la[41:CSET_W] && entry[CENTRY_W-5-:2] != 2'd0)
+      if (entry[CTAG_W-1:0] == CTAG_W'(tag_of(la, CACHE_SETS)) && entry[CENTRY_W-5-:2] != 2'd0)
         return entry[CENTRY_W-5-:2];
     end
     return `DMSC_LINE_INVALID;
