@@ -51,7 +51,8 @@ TB_CORNER := dir_evict_writeback_race dirty_double_bit_read dirty_single_bit_rea
   trackers_full_writebacks first_cycle_after_reset
 
 TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) fault_inject_smoke
-TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth
+TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth \
+  sequential_read
 TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED)
 TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
 TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)

@@ -173,6 +173,35 @@ TB_TEST(bandwidth) {
   return ok && Expect(silent >= 70.0, "bandwidth %.1f%% of host-port capacity, the target is 70%%", silent);
 }
 
+// A long run of consecutive lines, all cached, read by every host in turn. Each slice must take
+// its share of the run, or the slices take it one after another.
+TB_TEST(sequential_read) {
+  if (!BringUp(env)) return false;
+  SetHighThroughput(env);
+  constexpr uint64_t kFirstLine = 0x4000000;
+  constexpr uint64_t kLines = 32768;
+  constexpr uint64_t kWarmup = 500;
+  constexpr uint64_t kWindow = 3000;
+  std::vector<uint64_t> lines;
+  for (uint64_t offset = 0; offset < kLines; ++offset) lines.push_back(kFirstLine + offset);
+  bool ok = Warm(env, lines);
+  Stream stream;
+  stream.cold_share = 1.0;
+  stream.next_cold = kFirstLine;
+  uint64_t reads_before = 0;
+  for (int port = 0; port < env.Ports(); ++port) reads_before += env.Port(port).stats.reads;
+  double percent = MeasureStream(env, stream, kWarmup, kWindow);
+  uint64_t misses = 0;
+  for (int port = 0; port < env.Ports(); ++port) misses += env.Port(port).stats.reads;
+  misses -= reads_before;
+  uint64_t read = stream.next_cold - kFirstLine;
+  Report::Get().Metric("sequential_read_" + env.config.name, percent, "percent");
+  ok = Expect(read < kLines, "the stream ran past its %" PRIu64 " warmed lines", kLines) && ok;
+  ok = Expect(misses == 0, "%" PRIu64 " reads of the warmed run missed the cache", misses) && ok;
+  return ok && Expect(percent >= 70.0, "sequential reads took %.1f%% of host-port bandwidth, the target is 70%%",
+                      percent);
+}
+
 TB_TEST(dr13_miss_bandwidth) {
   if (!BringUp(env)) return false;
   SetHighThroughput(env);
