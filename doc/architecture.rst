@@ -134,7 +134,7 @@ Budgets
    * - trackers and memory
      - 72 lines in flight per port at 200 ns is 576 for 8 ports, against 8 x 108 request trackers
    * - timing at 360 MHz
-     - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2. In the last run of ``make synth`` the worst path went from a tracker's valid bit through the tracker's completion and chain hand-off into another tracker's recorded way, at -420 ps of slack before buffering repair
+     - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2. In the last run of ``make synth`` the worst path went from a tracker's valid bit through the tracker's completion and chain hand-off into another tracker's recorded way, at -420 ps of slack before buffering repair. The slice hash sits between the request input and the host port's request queue and takes at most six levels of two-input XOR (two slices), or three levels and a 256-entry table for other counts. The host port of the large build alone (``make synth TOP=dmsc_host_port``) meets timing with 624 ps of slack, and no hash path is among its 20 worst
 
 Ownership handoff latency
 -------------------------

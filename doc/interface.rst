@@ -551,14 +551,40 @@ A slice keeps up to ``FAILED_TABLE`` (16) failed write addresses. When more writ
 Address hashes
 --------------
 
-A line's slice and memory port are chosen from its 42-bit line address ``la``.
+A line's slice and memory port are chosen from its 42-bit line address ``la``. Lines are interleaved over the slices one line at a time, so a sequential stream spreads over every slice.
 
-* ``fold_slice = la[15:0] ^ la[31:16] ^ {6'b0, la[41:32]}``
-* ``slice = (fold_slice * SLICES) >> 16``
-* ``fold_port = {fold_slice[7:0], fold_slice[15:8]}``
-* ``port = (fold_port * MEM_PORTS) >> 16``
+When ``SLICES`` is a power of two, the slice is the XOR of ``la`` cut into groups of ``log2(SLICES)`` bits from bit 0, the last group padded with zeros. With 8 slices, for example, ``slice = la[2:0] ^ la[5:3] ^ ... ^ la[38:36] ^ la[41:39]``. Every aligned run of ``SLICES`` lines, at any power-of-two stride, then takes each slice once.
 
-Within a slice, the cache set is ``la`` modulo ``CACHE_SETS`` and the directory set is ``la`` modulo ``DIR_SETS``. Both counts are powers of two.
+For any other count, the bytes of ``la`` are folded and the fold's residue is taken.
+
+* ``fold_byte = la[7:0] ^ la[15:8] ^ la[23:16] ^ la[31:24] ^ la[39:32] ^ {6'b0, la[41:40]}``
+* ``slice = fold_byte mod SLICES``
+
+With one slice, ``slice`` is 0.
+
+The memory port is taken from a 16-bit fold whose bytes are swapped before scaling.
+
+* ``fold_port = la[15:0] ^ la[31:16] ^ {6'b0, la[41:32]}``
+* ``port = ({fold_port[7:0], fold_port[15:8]} * MEM_PORTS) >> 16``
+
+Sets and tags
+~~~~~~~~~~~~~
+
+Let ``S = ceil(log2(SLICES))``, or 0 with one slice, and let ``C = log2(CACHE_SETS)``. The cache set and the directory set are taken from the bits just above the slice bits, and the tag keeps every other bit, so a line address is rebuilt exactly from its set and tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+   * - cache set
+     - ``la[S+C-1:S]``
+   * - cache tag
+     - ``{la[41:S+C], la[S-1:0]}``, ``42 - C`` bits
+   * - line address from tag ``t`` and set ``s``
+     - ``{t[41-C:S], s, t[S-1:0]}``
+
+The directory set and tag follow the same rule with ``D = log2(DIR_SETS)`` in place of ``C``. Both set counts are powers of two. The walkers of the maintenance engine visit sets, and rebuild each way's line address from its set and tag by the last row of the table.
 
 Memory ports
 ------------

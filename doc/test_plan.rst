@@ -37,7 +37,7 @@ Unit tests
      - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
    * - ``host``
      - host port, router, crossbars
-     - credits after initialization, egress credit spending, snoop path independence, hash, fairness, beat order
+     - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order
    * - ``mem/*``
      - AXI master, memory crossbars
      - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash
@@ -47,6 +47,14 @@ Unit tests
    * - ``regs``
      - registers
      - every register against a model, counters, error log, interrupts
+
+Slice hash spread
+-----------------
+
+The ``host`` unit test checks the slice hash for every slice count from 1 to 16. For each count it reads streams of 1024 lines per slice from a random start, one sequential and the others at strides of 2, 4, 8, 64 and 8192 lines, and every slice must take its share of each stream within a tolerance:
+
+* 1% of the share for a power-of-two count, where the XOR fold gives each slice its exact share of every aligned run;
+* 8% of the share for any other count, where the 256-entry residue table alone leaves up to 18 of 256 folds to one slice where 17.07 is the share (5.5% with 15 slices).
 
 Top-level tests
 ---------------
@@ -58,7 +66,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 * Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``. On the small build ``fault_inject_smoke`` also flips data, tag and directory bits in the RAM models and checks the correction, refetch or poison and the log record of each.
 * Random: ``random_mix``, ``random_hot`` and ``random_reset``, with backpressure on every channel, late snoop answers and reset in mid-traffic.
 * Corner cases: ``dir_evict_writeback_race``, ``broadcast_then_silent_drop`` (only where the pointers are fewer than the hosts), ``dirty_double_bit_read``, ``dirty_single_bit_read``, ``tag_bit_errors``, ``trackers_full_writebacks`` and ``first_cycle_after_reset``.
-* Targets: ``hit_latency``, ``ownership_contention``, ``bandwidth``, ``zero_broadcast``, ``broadcast_counter``.
+* Targets: ``hit_latency``, ``ownership_contention``, ``bandwidth``, ``zero_broadcast``, ``broadcast_counter``. On the large build ``sequential_read`` reads a run of 32768 consecutive cached lines, every host taking the next line in turn, and must reach the 70% of host-port bandwidth that ``bandwidth`` must reach with random lines.
 * Maintenance, on every build:
 
   * ``flush_range`` flushes lines in every host and cache state, then checks that memory holds the last write of each line, that no host keeps a line in UC or UD, and that a second flush writes nothing. It also starts a flush while a directory eviction's dirty data is still on its way, and meets a memory write error that ``MAINT_STATUS`` and the error log must report.
