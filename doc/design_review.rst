@@ -325,3 +325,13 @@ Findings
      - medium
      - The access and address are passed to the function as arguments.
      - register unit test, run in four states
+   * - H-1
+     - The slice hash scaled a 16-bit fold of the line address by the slice count and kept the top bits, so every aligned block of 8192 lines went to one slice. A sequential stream loaded one slice at a time, and the block was not address-interleaved over the slices as required.
+     - medium
+     - A power-of-two slice count XORs the line address in groups of log2(slices) bits, and other counts look up the residue of the XOR of its bytes in a constant table. Sets are taken above the slice bits, and tags keep the slice bits, so every line address is still rebuilt exactly.
+     - ``host`` unit test (hash against its definition, and the spread of sequential and strided streams for 1 to 16 slices), top-level test ``large/sequential_read``
+   * - H-2
+     - With the sets moved above the slice bits in the tag pipeline, the trackers' P1 set compares still compared the low bits of the line address. The recorded-way mask that victim choice reads then missed a chain head's directory way, the directory picked that live entry as its victim, and the eviction tracker started a second chain on the line. An earlier attempt at the line-interleaved hash stopped on ``a_one_head_per_line`` in ``invalidate_range`` on the wide build. With the compares planted back on the low bits in a copy of the tree, the same checker stops ``slice/wide``, so this is taken as its cause.
+     - high
+     - The trackers compare the same set bits as the tag pipeline, the issue stage and the line buffer.
+     - checkers ``a_one_head_per_line`` and ``a_one_tail_per_line`` in the ``slice/wide`` and ``slice/manyslice`` unit tests, which fire within 3000 cycles with the old compares
