@@ -145,7 +145,7 @@
 `define DMSC_ERROR_PROTOCOL 2
 
 // HASHES
-// Slice and memory port both take (fold * count) >> 16 on different folds.
+// The memory port takes (fold * count) >> 16 on a 16-bit fold of the line address.
 `define DMSC_FOLD_W 16
 
 // MAINTENANCE COMMANDS

@@ -4,6 +4,7 @@
 module dmsc_tag_check #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
+    parameter SLICES = `DMSC_CFG_SLICES,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -175,6 +176,7 @@ module dmsc_tag_check #(
   // WIDTHS
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam TRACKER_W = $clog2(TRACKERS);
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
@@ -235,8 +237,8 @@ module dmsc_tag_check #(
   reg                 p3_poison_reg;
   reg                 p3_failed_reg;
 
-  assign p3_cache_set = p3_la_reg[CSET_W-1:0];
-  assign p3_dir_set   = p3_la_reg[DSET_W-1:0];
+  assign p3_cache_set = p3_la_reg[SET_LSB+:CSET_W];
+  assign p3_dir_set   = p3_la_reg[SET_LSB+:DSET_W];
 
   // P1 TO P2
   always @(posedge clk) begin
@@ -415,6 +417,7 @@ module dmsc_tag_check #(
   assign p3_live = p3_valid_reg & ~p3_killed_reg;
 
   dmsc_tag_decide #(
+      .SLICES    (SLICES),
       .HOSTS     (HOSTS),
       .POINTERS  (POINTERS),
       .CACHE_WAYS(CACHE_WAYS),
@@ -518,6 +521,7 @@ module dmsc_tag_check #(
   );
 
   dmsc_tag_decide_maint #(
+      .SLICES    (SLICES),
       .HOSTS     (HOSTS),
       .POINTERS  (POINTERS),
       .CACHE_WAYS(CACHE_WAYS),

@@ -2,6 +2,7 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tag_commit #(
+    parameter SLICES = `DMSC_CFG_SLICES,
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
@@ -201,6 +202,7 @@ module dmsc_tag_commit #(
   localparam RRPV_W = `DMSC_RRPV_W;
   localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
   localparam SCAN_SET_W = (CACHE_SETS > DIR_SETS) ? CSET_W : DSET_W;
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam SYNDROMES_W = (CACHE_WAYS + DIR_WAYS) * 8;
 
   reg                           p4_valid_reg;
@@ -469,7 +471,7 @@ module dmsc_tag_commit #(
   assign dec_poison = p4_dec_poison_reg & ~p4_replay_reg;
   assign m_scan_valid = p4_valid_reg & p4_scan_reg;
   assign m_scan_retry = p4_scan_retry_reg;
-  assign m_scan_set = p4_la_reg[SCAN_SET_W-1:0];
+  assign m_scan_set = p4_la_reg[SET_LSB+:SCAN_SET_W];
   assign m_scan_ways = p4_scan_ways_reg;
   assign m_scan_la = p4_scan_la_reg;
 

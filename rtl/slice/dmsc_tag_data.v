@@ -3,6 +3,7 @@
 `include "dmsc_config.vh"
 module dmsc_tag_data #(
     parameter HOSTS          = `DMSC_CFG_HOSTS,
+    parameter SLICES         = `DMSC_CFG_SLICES,
     parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
@@ -149,6 +150,7 @@ module dmsc_tag_data #(
   // WIDTHS
   localparam TRACKER_W = $clog2(TRACKERS);
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
+  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
@@ -432,7 +434,7 @@ module dmsc_tag_data #(
   wire rewrite_skip = rewrite_check & (|new_double) & ~p6_dirty_reg;
 
   assign m_bwq_valid = p6_valid_reg & p6_update_reg & ~rewrite_skip;
-  assign m_bwq_set   = p6_la_reg[CSET_W-1:0];
+  assign m_bwq_set   = p6_la_reg[SET_LSB+:CSET_W];
   assign m_bwq_way   = p6_way_reg;
   assign m_bwq_tag   = p6_tracker_reg;
   assign m_bwq_data  = merged_data;
@@ -504,7 +506,7 @@ module dmsc_tag_data #(
           (data_dirty ? ERROR_DATA_DIRTY : ERROR_DATA_CLEAN) : ERROR_DATA_CORRECTED;
       data_error_la_reg <= data_la;
       data_error_syndrome_reg <= s_rd_syndromes[logged_word*8+:8];
-      data_error_set_reg <= set_field(p6_la_reg[CSET_W-1:0]);
+      data_error_set_reg <= set_field(p6_la_reg[SET_LSB+:CSET_W]);
       data_error_way_reg <= way_field(p6_way_reg);
     end
   end
