@@ -6,6 +6,11 @@
 #include "environment.h"
 #include "tests.h"
 
+#if VM_COVERAGE
+#include "verilated.h"
+#include "verilated_cov.h"
+#endif
+
 namespace {
 
 bool Option(const char* argument, const char* name, std::string* value) {
@@ -56,6 +61,11 @@ int main(int argc, char** argv) {
     passed = passed && tb::Report::Get().Errors() == 0;
     std::printf("INFO %" PRIu64 " cycles, %" PRIu64 " reads checked, %d errors\n", env.Cycle(),
                 env.scoreboard.reads_checked, tb::Report::Get().Errors());
+#if VM_COVERAGE
+    // The counters live in the model, so they are written before the environment deletes it.
+    // The file is the one named by +verilator+coverage+file+, coverage.dat by default.
+    Verilated::threadContextp()->coveragep()->write();
+#endif
   }
   std::printf("%s %s\n", passed ? "RESULT PASS" : "RESULT FAIL", name.c_str());
   return passed ? 0 : 1;
