@@ -268,6 +268,8 @@ else
 	@grep -E '^(PASS|FAIL) ' $(BUILD)/test/top.result; grep -qx 'PASS $(TEST)' $(BUILD)/test/top.result
 endif
 
+include dv/coverage.mk
+
 # PROTOCOL MODEL
 ifneq ($(wildcard $(MODEL_MK)),)
 include $(MODEL_MK)

@@ -1,0 +1,173 @@
+# SETTINGS
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_BUILD ?= small
+COVERAGE_LINE_GOAL ?= 90
+COVERAGE_BRANCH_GOAL ?= 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_FLAGS := --coverage-line
+
+# The coverage counters keep Verilator from splitting some always blocks, so the
+# slice models report combinational loops that the plain build does not have. The
+# unit models stop on warnings, so this one is let through here, and make lint
+# still checks the plain design.
+COVERAGE_UNIT_FLAGS := $(COVERAGE_FLAGS) -Wno-UNOPTFLAT
+
+# Unit tests that reach what the small build's top-level runs cannot. The small
+# build keeps a full host vector in every directory entry, so the pointer mode of
+# the directory and its overflow probe are reached only by slice/wide. Every unit
+# model costs one more model build, so the list is kept short.
+COVERAGE_UNITS ?= common directory datapath/mem_req maint slice/wide
+
+# RUNS
+# Every run writes its own data file beside its result. A nested make with its
+# own build folder keeps the plain harnesses and unit models untouched. The
+# harness rules expand the run arguments once when they are defined, so the file
+# name is escaped twice and resolved per run.
+COVERAGE_TOP_RUNS = $(filter $(COVERAGE_BUILD)/%,$(TB_ALL_RUNS))
+COVERAGE_TB_OUT := $(COVERAGE_DIR)/tb/$(COVERAGE_BUILD)
+COVERAGE_MODEL_OUT := $(COVERAGE_DIR)/unit-model
+
+.PHONY: coverage coverage-runs coverage-report
+coverage: coverage-runs
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-runs:
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(COVERAGE_TB_OUT)/run/*.dat $(COVERAGE_UNITS:%=$(COVERAGE_MODEL_OUT)/%/coverage.dat)
+	@test -n "$(COVERAGE_TOP_RUNS)" || { echo "FAIL coverage: no top-level run on build $(COVERAGE_BUILD)"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_DIR) TOP_TESTS='$(COVERAGE_TOP_RUNS)' \
+	  TB_COVERAGE='$(COVERAGE_FLAGS)' \
+	  'TB_RUN_ARGS=$(TB_RUN_ARGS) +verilator+coverage+file+$$$$(basename $$$$@).dat' \
+	  tb-results > $(COVERAGE_DIR)/top.log 2>&1 || true
+ifneq ($(strip $(COVERAGE_UNITS)),)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_DIR) \
+	  'SIM_FLAGS=$(SIM_FLAGS) $(COVERAGE_UNIT_FLAGS)' \
+	  'SIM_ARGS=$(SIM_ARGS) +verilator+coverage+file+$$(@D)/coverage.dat' \
+	  $(COVERAGE_UNITS:%=$(COVERAGE_MODEL_OUT)/%/result) > $(COVERAGE_DIR)/units.log 2>&1 || true
+endif
+
+# MERGE AND REPORT
+# Only passing runs count. A run that failed is listed and leaves its data out.
+coverage-report:
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/report.txt
+	@for run in $(COVERAGE_TOP_RUNS); do \
+	  result=$(COVERAGE_DIR)/tb/$$(dirname $$run)/run/$$(basename $$run); \
+	  cat $$result.result 2> /dev/null || echo "FAIL $$run missing"; \
+	  if grep -qx "PASS $$run" $$result.result 2> /dev/null; then echo $$result.dat >> $(COVERAGE_DIR)/inputs.new; fi; \
+	done > $(COVERAGE_DIR)/runs.txt
+	@for unit in $(COVERAGE_UNITS); do \
+	  cat $(COVERAGE_MODEL_OUT)/$$unit/result 2> /dev/null || echo "FAIL $$unit missing"; \
+	  if grep -q '^PASS' $(COVERAGE_MODEL_OUT)/$$unit/result 2> /dev/null; then \
+	    echo $(COVERAGE_MODEL_OUT)/$$unit/coverage.dat >> $(COVERAGE_DIR)/inputs.new; \
+	  fi; \
+	done >> $(COVERAGE_DIR)/runs.txt
+	@touch $(COVERAGE_DIR)/inputs.new && mv $(COVERAGE_DIR)/inputs.new $(COVERAGE_DIR)/inputs.txt
+	@grep -v '^PASS' $(COVERAGE_DIR)/runs.txt || true
+	@test -s $(COVERAGE_DIR)/inputs.txt || { echo "FAIL coverage: no passing run wrote data"; exit 1; }
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$(cat $(COVERAGE_DIR)/inputs.txt) \
+	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }
+	@rm -rf $(COVERAGE_DIR)/annotated
+	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-points $(COVERAGE_DIR)/merged.dat \
+	  >> $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; echo "FAIL coverage: annotation"; exit 1; }
+	@python3 -c "$$coverage_report" $(COVERAGE_DIR)/merged.dat $(COVERAGE_EXCLUSIONS) \
+	  $(COVERAGE_LINE_GOAL) $(COVERAGE_BRANCH_GOAL) | tee $(COVERAGE_DIR)/report.txt
+
+# Line and branch figures of rtl/ without the checkers. A point is counted once
+# over every instance and run that holds it. A line counts as covered when any
+# point that spans it was reached, and every arm of an if or case is a branch.
+define coverage_report
+import collections, re, sys
+
+data_file, exclusion_file, line_goal, branch_goal = sys.argv[1], sys.argv[2], float(sys.argv[3]), float(sys.argv[4])
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+def spans(text):
+    lines = set()
+    for part in filter(None, text.split(",")):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+exclusions = []
+for number, raw in enumerate(open(exclusion_file), 1):
+    entry = raw.split("#", 1)[0].strip()
+    if not entry:
+        continue
+    match = re.match(r"(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)$$", entry)
+    if not match:
+        sys.exit("FAIL coverage: %s line %d needs a file, optional lines and a reason" % (exclusion_file, number))
+    path, low, high = match.group(1), match.group(2), match.group(3)
+    low = int(low) if low else None
+    exclusions.append([path, low, int(high) if high else low, 0])
+
+def excluded(path, line):
+    for exclusion in exclusions:
+        if exclusion[0] == path and (exclusion[1] is None or exclusion[1] <= line <= exclusion[2]):
+            exclusion[3] += 1
+            return True
+    return False
+
+points = {}
+parsed = 0
+for raw in open(data_file, encoding="utf-8", errors="replace"):
+    match = re.match(r"C '(.*)' (\d+)\s*$$", raw)
+    if not match:
+        continue
+    parsed += 1
+    fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+    path = fields.get("f", "")
+    if not path.startswith("rtl/") or path.startswith("rtl/checkers/"):
+        continue
+    if fields.get("t") not in ("line", "branch"):
+        continue
+    key = (path, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+    entry = points.setdefault(key, [0, spans(fields.get("S", ""))])
+    entry[0] += int(match.group(2))
+if parsed == 0:
+    sys.exit("FAIL coverage: no coverage point read from " + data_file)
+
+line_hit = collections.defaultdict(dict)
+branch = collections.defaultdict(lambda: [0, 0])
+for (path, line, column, kind), (count, lines) in points.items():
+    for number in lines:
+        if not excluded(path, number):
+            line_hit[path][number] = line_hit[path].get(number, False) or count > 0
+    if kind in BRANCH_KINDS and not excluded(path, line):
+        branch[path][0] += count > 0
+        branch[path][1] += 1
+
+unused = [exclusion[0] + ("" if exclusion[1] is None else ":%d" % exclusion[1]) for exclusion in exclusions if not exclusion[3]]
+if unused:
+    sys.exit("FAIL coverage: exclusions that match no point: " + ", ".join(unused))
+
+rows = []
+for path in sorted(set(line_hit) | set(branch)):
+    lines = line_hit.get(path, {})
+    rows.append((path, sum(lines.values()), len(lines), branch[path][0], branch[path][1]))
+if not rows:
+    sys.exit("FAIL coverage: no point in rtl/ outside rtl/checkers")
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+line_total = [sum(row[1] for row in rows), sum(row[2] for row in rows)]
+branch_total = [sum(row[3] for row in rows), sum(row[4] for row in rows)]
+print("Least covered files (lines, branches)")
+rows.sort(key=lambda row: (min(percent(row[1], row[2]), percent(row[3], row[4])), row[0]))
+for path, lines_hit, lines, branches_hit, branches in rows[:10]:
+    print("  %-48s %6.1f%% of %5d  %6.1f%% of %5d" % (path, percent(lines_hit, lines), lines,
+                                                  percent(branches_hit, branches), branches))
+line_percent = percent(*line_total)
+branch_percent = percent(*branch_total)
+print("%d files, %d exclusions" % (len(rows), len(exclusions)))
+failed = False
+for name, value, total, goal in (("lines", line_percent, line_total, line_goal),
+                                 ("branches", branch_percent, branch_total, branch_goal)):
+    ok = value >= goal
+    failed = failed or not ok
+    print("%-4s  %s %.1f%% (%d of %d), goal %.0f%%" % ("ok" if ok else "FAIL", name, value, total[0], total[1], goal))
+sys.exit(1 if failed else 0)
+endef
+export coverage_report
