@@ -111,6 +111,69 @@ Cover points
 
 The specification gives no numeric bound on request completion, only that it is set by the snoop and memory latencies a request waits on. The tests use the cycle watchdog of the host models, 20000 cycles unless a test sets another.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL under ``rtl/``. The bound checkers in ``rtl/checkers`` and the testbenches are left out. The small harness is built again with Verilator's ``--coverage-line`` in ``build/coverage``, so the harnesses of ``make test`` are not touched, and every top-level test of the small build runs on it with seed 1. The unit tests named by ``COVERAGE_UNITS`` are built as compiled models with the same option and add what the small build cannot reach. The small build keeps a full host vector in each directory entry, so the pointer mode and the overflow probe come from ``slice/wide``. The data of the passing runs is merged by ``verilator_coverage``, and the annotated sources and the report are written to ``build/coverage``.
+
+A line is covered when a statement block that spans it ran in some instance. Verilator places no point on a continuous assignment, so such a line counts only through the arms of its conditional operators. Every arm of an ``if``, ``case`` or conditional operator is a branch, and an ``if`` without ``else`` has an empty ``else`` arm. The target fails when lines or branches fall below 90%, when no passing run wrote data, when the data holds no point, and when an exclusion matches no point.
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as a file with an optional line range, followed by the reason. Only code that no shipped build can reach, a defensive default or a simulation-only model may be listed. The list holds the SECDED width functions, which are evaluated only at elaboration, and the fault injection exports of the two RAM wrappers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - result
+     - goal
+   * - lines
+     - 99.5% (2578 of 2590)
+     - 90%
+   * - branches
+     - 98.1% (1103 of 1124)
+     - 90%
+
+These figures come from ``make coverage`` with the units ``common``, ``directory``, ``datapath/mem_req``, ``maint`` and ``slice/wide``. The top-level runs alone reach 95.6% of lines and 92.4% of branches (``make coverage COVERAGE_UNITS=``). The ten least covered files are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+   * - ``rtl/mem/dmsc_axi_master.v``
+     - 95.3% of 43
+     - 91.7% of 24
+   * - ``rtl/slice/dmsc_tag_decide_maint.v``
+     - 100.0% of 223
+     - 94.4% of 54
+   * - ``rtl/slice/dmsc_tag_decide.v``
+     - 98.8% of 250
+     - 95.1% of 81
+   * - ``rtl/regs/dmsc_regs.v``
+     - 98.7% of 149
+     - 95.2% of 83
+   * - ``rtl/slice/dmsc_tag_issue.v``
+     - 100.0% of 102
+     - 95.7% of 23
+   * - ``rtl/slice/dmsc_tag_arrays.v``
+     - 100.0% of 36
+     - 96.0% of 25
+   * - ``rtl/regs/dmsc_error_log.v``
+     - 100.0% of 163
+     - 96.2% of 26
+   * - ``rtl/slice/dmsc_tracker.v``
+     - 100.0% of 45
+     - 97.2% of 36
+   * - ``rtl/host/dmsc_host_port.v``
+     - 98.3% of 117
+     - 98.4% of 61
+   * - ``rtl/slice/dmsc_directory.v``
+     - 98.7% of 159
+     - 98.6% of 69
+
+The instrumented small harness took 284 processor seconds to build against 286 for the plain one, with the compiler cache off and two jobs on a loaded machine, so the difference is within the noise. Its 48 runs took 112 processor seconds against 66 (1.7 times). The ``slice/wide`` model took 226 processor seconds to build and run, and the other four unit models about 260 together. ``.ci/run`` does not run ``make coverage``, because CI is already close to its time limit.
+
 Soak runs
 ---------
 
