@@ -28,7 +28,53 @@ report_results > $out_dir/summary.txt
 report_cell_usage > $out_dir/cells.txt
 report_checks -path_count 20 > $out_dir/paths.txt
 report_checks -path_count 2000 -slack_max 0 -format end > $out_dir/endpoints.txt
+report_checks -path_count 20000 -slack_max 0 > $out_dir/failing_paths.txt
 report_memories > $out_dir/memories.txt
 set channel [open $out_dir/worst_slack.txt w]
 puts $channel [worst_slack]
+close $channel
+
+# FAILING PATH GROUPS
+# One line per start and end register group, with instance and bit indices folded, from the
+# full report of every failing endpoint.
+proc register_group {pin} {
+  set name [lindex [split [regsub {\$.*} $pin ""] /] 0]
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return [string trimright $name ,]
+}
+
+set channel [open $out_dir/failing_paths.txt]
+set report [read $channel]
+close $channel
+array set worst {}
+array set count {}
+array set levels {}
+foreach block [lrange [split [string map [list "\nEndpoint " \x01] "\n$report"] \x01] 1 end] {
+  if {![regexp {^(\S+), slack (\S+)} $block -> end_pin slack]} continue
+  if {![regexp {Startpoint (\S+)} $block -> start_pin]} continue
+  set key [list [register_group $start_pin] [register_group $end_pin]]
+  set depth [expr {[regexp -all { -> } $block] - 1}]
+  if {![info exists count($key)]} {
+    set count($key) 0
+    set worst($key) $slack
+    set levels($key) $depth
+  }
+  incr count($key)
+  if {$slack < $worst($key)} {
+    set worst($key) $slack
+  }
+  if {$depth > $levels($key)} {
+    set levels($key) $depth
+  }
+}
+set rows {}
+foreach key [array names count] {
+  lappend rows [list $worst($key) $count($key) $levels($key) {*}$key]
+}
+set channel [open $out_dir/failing_groups.txt w]
+puts $channel [format "%10s %9s %6s  %s" slack endpoints levels "start -> end"]
+foreach row [lsort -real -index 0 $rows] {
+  lassign $row slack endpoints depth start end
+  puts $channel [format "%10.1f %9d %6d  %s -> %s" $slack $endpoints $depth $start $end]
+}
 close $channel
