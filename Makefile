@@ -291,6 +291,7 @@ synth: $(BUILD)/dmsc_files.txt
 	  || { tail -40 $(SYNTH_DIR)/synth.log; echo "FAIL synth"; exit 1; }
 	@grep -qE '^-?[0-9.e+-]+$$' $(SYNTH_DIR)/worst_slack.txt || { echo "FAIL synth: no worst slack"; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
+	@if [ -s $(SYNTH_DIR)/failing_groups.txt ]; then cat $(SYNTH_DIR)/failing_groups.txt; fi
 	@if awk '{ exit !($$1 >= 1e29) }' $(SYNTH_DIR)/worst_slack.txt; then \
 	  echo "FAIL synth: no path was timed"; exit 1; \
 	fi
