@@ -114,7 +114,7 @@ module dmsc_ram_sp #(
       // The last column can be wider than the data, so its top read bits stay unused.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [ROWS*ROW_BITS-1:0] tile_read_data;
-      wire [     ROW_BITS-1:0] row_read_data;
+      reg  [     ROW_BITS-1:0] row_read_data;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @* begin
@@ -220,7 +220,18 @@ module dmsc_ram_sp #(
       // OUTPUT MUX
       // The row register and the macro outputs change only on a read, so the selected
       // word holds between reads as long as the macros hold rd_out while idle.
-      assign row_read_data = tile_read_data[read_row_reg*ROW_BITS+:ROW_BITS];
+      // Rows are selected by compare, not by an indexed part-select, so a row count that is
+      // not a power of two has no select value past the last tile.
+      integer select_row;
+      always @* begin
+        row_read_data = {ROW_BITS{1'b0}};
+        for (select_row = 0; select_row < ROWS; select_row = select_row + 1) begin
+          if (read_row_reg == select_row[ROW_W-1:0]) begin
+            row_read_data = row_read_data | tile_read_data[select_row*ROW_BITS+:ROW_BITS];
+          end
+        end
+      end
+
       assign read_data = row_read_data[WIDTH-1:0];
 `endif
     end else begin : g_flop
