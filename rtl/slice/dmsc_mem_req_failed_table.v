@@ -28,21 +28,47 @@ module dmsc_mem_req_failed_table #(
   localparam INDEX_W = (FAILED_TABLE > 1) ? $clog2(FAILED_TABLE) : 1;
   localparam LA_W = `DMSC_LA_W;
 
-  reg  [ENTRIES-1:0] valid_reg;
-  reg  [   LA_W-1:0] la_reg       [0:ENTRIES-1];
-  reg                overflow_reg;
+  reg [ENTRIES-1:0] valid_reg;
+  reg [   LA_W-1:0] la_reg          [0:ENTRIES-1];
+  reg               overflow_reg;
+
+  // UPDATE STAGE
+  // The update is applied one cycle after it arrives, which keeps the write table read that
+  // supplies its address off the table compare. Lookups see a staged add and ignore an entry
+  // that a staged clear removes, so they answer as if the update had been applied at once.
+  reg               stage_add_reg;
+  reg               stage_clear_reg;
+  reg [   LA_W-1:0] stage_la_reg;
+
+  always @(posedge clk) begin
+    if (rst || release_all) begin
+      stage_add_reg   <= 1'b0;
+      stage_clear_reg <= 1'b0;
+    end else begin
+      stage_add_reg   <= add_valid;
+      stage_clear_reg <= clear_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (add_valid || clear_valid) begin
+      stage_la_reg <= update_la;
+    end
+  end
 
   // COMPARE
   wire [ENTRIES-1:0] update_match;
+  wire [ENTRIES-1:0] clear_select = stage_clear_reg ? update_match : {ENTRIES{1'b0}};
   wire [ENTRIES-1:0] lookup_match;
   wire [ENTRIES-1:0] hit_match;
 
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_compare
-      assign update_match[entry] = valid_reg[entry] & (la_reg[entry] == update_la);
-      assign lookup_match[entry] = valid_reg[entry] & (la_reg[entry] == lookup_la);
-      assign hit_match[entry] = valid_reg[entry] & (la_reg[entry] == hit_la);
+      assign update_match[entry] = valid_reg[entry] & (la_reg[entry] == stage_la_reg);
+      assign lookup_match[entry] = valid_reg[entry] & ~clear_select[entry] &
+          (la_reg[entry] == lookup_la);
+      assign hit_match[entry] = valid_reg[entry] & ~clear_select[entry] & (la_reg[entry] == hit_la);
     end
   endgenerate
 
@@ -58,10 +84,9 @@ module dmsc_mem_req_failed_table #(
   );
 
   // An address already present is not entered twice.
-  wire insert = add_valid & ~(|update_match) & free_found;
-  wire spill = add_valid & ~(|update_match) & ~free_found;
+  wire insert = stage_add_reg & ~(|update_match) & free_found;
+  wire spill = stage_add_reg & ~(|update_match) & ~free_found;
   wire [ENTRIES-1:0] insert_select = {{(ENTRIES - 1) {1'b0}}, insert} << free_entry;
-  wire [ENTRIES-1:0] clear_select = clear_valid ? update_match : {ENTRIES{1'b0}};
 
   // UPDATE
   always @(posedge clk) begin
@@ -78,14 +103,17 @@ module dmsc_mem_req_failed_table #(
 
   always @(posedge clk) begin
     if (insert) begin
-      la_reg[free_entry] <= update_la;
+      la_reg[free_entry] <= stage_la_reg;
     end
   end
 
-  assign lookup_poison = overflow_reg | (|lookup_match);
+  wire stage_lookup = stage_add_reg & (stage_la_reg == lookup_la);
+  wire stage_hit = stage_add_reg & (stage_la_reg == hit_la);
+
+  assign lookup_poison = overflow_reg | spill | (|lookup_match) | stage_lookup;
   assign overflow = overflow_reg;
 
   // A line flushed to memory stays cached after its write fails, so hits are checked too.
-  assign hit_failed = |hit_match;
+  assign hit_failed = (|hit_match) | stage_hit;
 
 endmodule
