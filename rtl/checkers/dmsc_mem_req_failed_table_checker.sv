@@ -29,6 +29,10 @@ module dmsc_mem_req_failed_table_checker #(
       update_la
   ) |-> lookup_poison);
 
+  // The update stage holds one address, so an add and a clear never arrive together.
+  a_one_update :
+  assert property (@(posedge clk) disable iff (rst) !(add_valid && clear_valid));
+
   a_overflow_poisons :
   assert property (@(posedge clk) disable iff (rst) overflow_reg |-> lookup_poison);
 
