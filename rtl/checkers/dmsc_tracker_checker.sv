@@ -10,6 +10,10 @@ module dmsc_tracker_checker #(
     input                                 init_done,
     input                                 s_req_ready,
     input [                 TRACKERS-1:0] valid,
+    input [                 TRACKERS-1:0] fresh,
+    input [                 TRACKERS-1:0] done_last_reg,
+    input                                 settle_valid_reg,
+    input [         $clog2(TRACKERS)-1:0] settle_index_reg,
     input [                 TRACKERS-1:0] chained,
     input [                 TRACKERS-1:0] tail,
     input [                 TRACKERS-1:0] waiting,
@@ -105,8 +109,10 @@ module dmsc_tracker_checker #(
       key  = {wait_reserve[first], prev_index[first*TRACKER_W+:TRACKER_W]};
       line = la[first*LA_W+:LA_W];
       // A request waiting for a deferred eviction to reserve a way names that eviction
-      // tracker, which is ordered on another line and still holds the way.
-      if (waiting[first] && !wait_reserve[first] &&
+      // tracker, which is ordered on another line and still holds the way. A waiter whose
+      // predecessor completed in the last cycle wakes in this one, and a fresh waiter is a
+      // deferred eviction that has no predecessor until it settles.
+      if (waiting[first] && !wait_reserve[first] && !fresh[first] && !done_last_reg[prev] &&
           (!valid[prev] || !chained[prev] || prev == first || la[prev*LA_W+:LA_W] != line)) begin
         orphan = 1'b1;
       end
@@ -116,7 +122,7 @@ module dmsc_tracker_checker #(
       end
 
       // Waiters on one predecessor
-      if (waiting[first]) begin
+      if (waiting[first] && !fresh[first]) begin
         if (predecessor_seen[key]) shared_predecessor = 1'b1;
         predecessor_seen[key] = 1'b1;
       end
@@ -155,6 +161,16 @@ module dmsc_tracker_checker #(
   c_handoff :
   cover property (@(posedge clk) disable iff (rst) order_valid && order_join &&
       complete[order_predecessor]);
+
+  a_settle_fresh :
+  assert property (@(posedge clk) disable iff (rst) settle_valid_reg |->
+      valid[settle_index_reg] && fresh[settle_index_reg] && waiting[settle_index_reg] &&
+      int'(settle_index_reg) >= REQUEST_POOL && int'(settle_index_reg) < REQUEST_POOL + EVICT_TRACKERS);
+
+  // A fresh tracker waits only until its deferred eviction settles.
+  a_fresh_waiter_settles :
+  assert property (@(posedge clk) disable iff (rst)
+      (fresh & waiting & valid) == (settle_valid_reg ? TRACKERS'(1) << settle_index_reg : '0));
 
   // ALLOCATION AND PASSES
   a_accept_after_init :

@@ -233,6 +233,7 @@ module dmsc_tracker #(
   wire [TRACKERS-1:0] wait_reserve;
   wire [TRACKERS*DWAY_W-1:0] hold_way;
   wire [TRACKERS-1:0] record_valid;
+  wire [TRACKERS-1:0] record_kept;
   wire [TRACKERS-1:0] pending_valid;
   wire [TRACKERS-1:0] expect_snoop_data;
   wire [TRACKERS-1:0] expect_write;
@@ -415,19 +416,51 @@ module dmsc_tracker #(
     end
   end
 
-  // VICTIM LINE TAIL AT P4
-  // A deferred eviction tracker joins the tail of its victim line's chain. The set conflict
-  // check keeps P2 ordering on that directory set out of this cycle.
-  wire [ TRACKERS-1:0] victim_tail_match;
-  reg  [TRACKER_W-1:0] victim_tail_index;
+  // COMPLETION HAND-OFF
+  // A tracker that starts waiting in the cycle its predecessor completes is woken one cycle
+  // later from this copy, which keeps the completion off the ordering and allocation paths.
+  reg [TRACKERS-1:0] done_last_reg;
 
-  genvar compared;
-  generate
-    for (compared = 0; compared < TRACKERS; compared = compared + 1) begin : g_victim_tail
-      assign victim_tail_match[compared] = chained[compared] & tail[compared] &
-          (la[compared*LA_W+:LA_W] == evict_alloc_la);
+  always @(posedge clk) begin
+    if (rst) begin
+      done_last_reg <= {TRACKERS{1'b0}};
+    end else begin
+      done_last_reg <= complete;
     end
-  endgenerate
+  end
+
+  // VICTIM LINE TAIL, P4 AND P5
+  // A deferred eviction tracker is allocated at P4 still waiting, and settles at P5 behind the
+  // tail of its victim line's chain. The address compare is registered at P4. A tail that
+  // completes at P4 hands its record over at P5. The set conflict check keeps P2 ordering on
+  // that directory set out of both cycles.
+  reg                  settle_valid_reg;
+  reg  [TRACKER_W-1:0] settle_index_reg;
+  reg  [ TRACKERS-1:0] victim_equal_reg;
+  reg  [ TRACKERS-1:0] victim_done_reg;
+  wire                 settle_start = evict_alloc_valid & evict_alloc_defer;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      settle_valid_reg <= 1'b0;
+    end else begin
+      settle_valid_reg <= settle_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (settle_start) begin
+      settle_index_reg <= evict_alloc_index;
+      victim_done_reg  <= complete & chained & tail;
+      for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+        victim_equal_reg[entry] <= (la[entry*LA_W+:LA_W] == evict_alloc_la);
+      end
+    end
+  end
+
+  wire [ TRACKERS-1:0] victim_tail_match = victim_equal_reg &
+      ((valid & chained & tail & ~fresh) | victim_done_reg);
+  reg [TRACKER_W-1:0] victim_tail_index;
 
   always @* begin
     victim_tail_index = {TRACKER_W{1'b0}};
@@ -436,8 +469,10 @@ module dmsc_tracker #(
     end
   end
 
-  wire evict_join = evict_alloc_valid & evict_alloc_defer & (|victim_tail_match);
-  wire evict_handoff = complete[victim_tail_index];
+  wire victim_found = |victim_tail_match;
+  wire victim_done = victim_done_reg[victim_tail_index];
+  wire settle_wait = victim_found & ~victim_done;
+  wire settle_join = settle_valid_reg & settle_wait;
 
   assign p2_chain_hit     = |chain_match;
   assign p2_chain_index   = chain_index;
@@ -488,15 +523,19 @@ module dmsc_tracker #(
       localparam IS_MAINT = (index >= MAINT_BASE);
       wire [TRACKER_W-1:0] prev = prev_index[index*TRACKER_W+:TRACKER_W];
       wire order_here = order_valid & (order_tracker == ID);
-      wire handoff_here = complete[order_predecessor];
+      wire settle_here = settle_valid_reg & (settle_index_reg == ID) & IS_EVICT;
       wire alloc_here = IS_EVICT ? (evict_alloc_valid & (evict_alloc_index == ID)) :
           IS_MAINT ? (maint_alloc_valid & (maint_alloc_index == ID)) :
           (request_accept & (request_index == ID) & (index < REQUEST_POOL));
       // A request that waits on a deferred eviction wakes when that tracker reserves the way.
       wire reserve_here = dec_valid & dec_reserve & (dec_tracker == prev);
-      wire wake_here = waiting[index] & (wait_reserve[index] ? reserve_here : complete[prev]);
-      wire [TRACKER_W-1:0] record_source = wake_here ? prev :
-          (alloc_here ? victim_tail_index : order_predecessor);
+      // An unsettled eviction tracker is fresh and has no predecessor yet.
+      wire wake_here = settle_here ? ~settle_wait :
+          (waiting[index] & ~fresh[index] &
+           (wait_reserve[index] ? reserve_here : (complete[prev] | done_last_reg[prev])));
+      wire [TRACKER_W-1:0] record_source = settle_here ? victim_tail_index : prev;
+      wire source_record = settle_here ? (victim_found & record_kept[record_source]) :
+          record_kept[record_source];
 
       dmsc_tracker_entry #(
           .HOSTS     (HOSTS),
@@ -518,10 +557,11 @@ module dmsc_tracker #(
                  (maint_issue & (maint_issue_tracker == ID))),
           .order(order_here),
           .order_join(order_join),
-          .handoff(handoff_here),
           .predecessor(order_predecessor),
+          .settle(settle_here),
+          .settle_prev(victim_tail_index),
           .joined_behind((order_valid & order_join & (order_predecessor == ID)) |
-                         (evict_join & (victim_tail_index == ID))),
+                         (settle_join & (victim_tail_index == ID))),
           .dec(dec_valid & (dec_tracker == ID)),
           .dec_kind(dec_kind),
           .dec_replay(dec_replay),
@@ -547,13 +587,10 @@ module dmsc_tracker #(
           .p6_rewrite(p6_rewrite & (p6_done_tracker == ID)),
           .bypass_sent((bypass_sent & (p6_done_tracker == ID)) | (fill_sent & (fill_index == ID))),
           .wake(wake_here),
-          .wake_record_valid(wait_reserve[index] ? reserve_here : record_valid[record_source]),
+          .wake_record_valid(wait_reserve[index] ? reserve_here : source_record),
           .wake_record_way(wait_reserve[index] ? dec_reserve_way :
                            record_way[record_source*DWAY_W+:DWAY_W]),
           .alloc_defer(evict_alloc_defer),
-          .alloc_wait(evict_join & ~evict_handoff),
-          .alloc_handoff(evict_join & evict_handoff),
-          .alloc_prev(victim_tail_index),
           .alloc_way(evict_alloc_way),
           .dec_defer(dec_defer),
           .dec_probe(dec_probe),
@@ -613,6 +650,7 @@ module dmsc_tracker #(
           .grant(tracker_grant[index*`DMSC_STATE_W+:`DMSC_STATE_W]),
           .rsp_op(tracker_rsp_op[index*`DMSC_RSPO_OP_W+:`DMSC_RSPO_OP_W]),
           .record_valid(record_valid[index]),
+          .record_kept(record_kept[index]),
           .record_way(record_way[index*DWAY_W+:DWAY_W]),
           .pending_valid(pending_valid[index]),
           .pending_way(pending_way[index*CWAY_W+:CWAY_W]),

@@ -20,17 +20,15 @@ module dmsc_tracker_entry #(
     input [                            HOSTS-1:0] alloc_targets,
     input                                         alloc_owner,
     input                                         alloc_defer,
-    input                                         alloc_wait,
-    input                                         alloc_handoff,
-    input [                 $clog2(TRACKERS)-1:0] alloc_prev,
     input [                 $clog2(DIR_WAYS)-1:0] alloc_way,
 
     // PIPELINE
     input                          issue,
     input                          order,
     input                          order_join,
-    input                          handoff,
     input [  $clog2(TRACKERS)-1:0] predecessor,
+    input                          settle,
+    input [  $clog2(TRACKERS)-1:0] settle_prev,
     input                          joined_behind,
     input                          dec,
     input                          dec_kind,
@@ -127,6 +125,7 @@ module dmsc_tracker_entry #(
     output [                    `DMSC_STATE_W-1:0] grant,
     output [                  `DMSC_RSPO_OP_W-1:0] rsp_op,
     output                                         record_valid,
+    output                                         record_kept,
     output [                 $clog2(DIR_WAYS)-1:0] record_way,
     output                                         pending_valid,
     output [               $clog2(CACHE_WAYS)-1:0] pending_way,
@@ -148,8 +147,6 @@ module dmsc_tracker_entry #(
 
   // Deferred eviction fields apply to eviction trackers only.
   wire defer_alloc = DEFERRABLE & alloc_defer;
-  wire defer_wait = DEFERRABLE & alloc_wait;
-  wire defer_handoff = DEFERRABLE & alloc_handoff;
 
   // REQUEST
   reg valid_reg;
@@ -163,7 +160,7 @@ module dmsc_tracker_entry #(
   // CHAIN
   reg chained_reg;
   reg tail_reg;
-  reg waiting_reg;
+  reg waiting_reg;  // also set for the cycle before a deferred eviction settles
   reg [TRACKER_W-1:0] prev_reg;
   reg record_valid_reg;
   reg [DWAY_W-1:0] record_way_reg;
@@ -307,9 +304,9 @@ module dmsc_tracker_entry #(
         valid_reg         <= 1'b1;
         new_reg           <= (EVICT == 0);
         chained_reg       <= (EVICT != 0);
-        tail_reg          <= (EVICT != 0);
-        waiting_reg       <= defer_wait;
-        record_valid_reg  <= defer_handoff & wake_record_valid;
+        tail_reg          <= (EVICT != 0) & ~defer_alloc;
+        waiting_reg       <= defer_alloc;
+        record_valid_reg  <= 1'b0;
         hold_valid_reg    <= defer_alloc;
         wait_reserve_reg  <= 1'b0;
         in_pipe_reg       <= 1'b0;
@@ -345,10 +342,11 @@ module dmsc_tracker_entry #(
         rsp_leaving_reg   <= 1'b0;
       end else if (complete) begin
         // COMPLETE
+        // The record bit stays set, because a successor that joined in this cycle takes the
+        // record in the next one.
         valid_reg         <= 1'b0;
         chained_reg       <= 1'b0;
         tail_reg          <= 1'b0;
-        record_valid_reg  <= 1'b0;
         hold_valid_reg    <= 1'b0;
         wait_reserve_reg  <= 1'b0;
         pending_valid_reg <= 1'b0;
@@ -364,15 +362,16 @@ module dmsc_tracker_entry #(
           tail_reg    <= 1'b1;
           if (order_join) begin
             in_pipe_reg <= 1'b0;
-            waiting_reg <= ~handoff;
+            waiting_reg <= 1'b1;
           end
         end
+        if (settle) tail_reg <= 1'b1;
         if (joined_behind) tail_reg <= 1'b0;
         if (wake) begin
           waiting_reg      <= 1'b0;
           wait_reserve_reg <= 1'b0;
         end
-        if ((wake || (order && order_join && handoff)) && wake_record_valid) begin
+        if (wake && wake_record_valid) begin
           record_valid_reg <= 1'b1;
         end
 
@@ -543,17 +542,15 @@ module dmsc_tracker_entry #(
     end
     if (order && order_join) begin
       prev_reg <= predecessor;
-    end else if (alloc && defer_wait) begin
-      prev_reg <= alloc_prev;
+    end else if (settle) begin
+      prev_reg <= settle_prev;
     end else if (dec && !dec_replay && dec_defer) begin
       prev_reg <= defer_prev;
     end
     if (alloc) begin
       hold_way_reg <= alloc_way;
     end
-    if (alloc && defer_handoff && wake_record_valid) begin
-      record_way_reg <= wake_record_way;
-    end else if (!complete && (wake || (order && order_join && handoff)) && wake_record_valid) begin
+    if (wake && wake_record_valid) begin
       record_way_reg <= wake_record_way;
     end else if (dec && !dec_replay && dec_record_valid) begin
       record_way_reg <= dec_record_way;
@@ -586,7 +583,8 @@ module dmsc_tracker_entry #(
   assign la                = la_reg;
   assign grant             = grant_reg;
   assign rsp_op            = rsp_op_reg;
-  assign record_valid      = record_valid_reg;
+  assign record_valid      = valid_reg & record_valid_reg;
+  assign record_kept       = record_valid_reg;
   assign record_way        = record_way_reg;
   assign pending_valid     = pending_valid_reg;
   assign pending_way       = pending_way_reg;
