@@ -66,7 +66,7 @@ A request gets a tracker when it leaves the router, and the tracker's line buffe
 
 These rules hold the pipeline together.
 
-* Ordering. At P2 an operation compares its line with every tracker ordered on a line. If another tracker is ordered on the same line, the operation joins the tail of that chain and leaves with no effect. Chains wake in order, so requests to one line complete in arrival order. A tracker that completes in the cycle an operation chains behind it hands its wake-up to that operation.
+* Ordering. At P2 an operation compares its line with every tracker ordered on a line. If another tracker is ordered on the same line, the operation joins the tail of that chain and leaves with no effect. Chains wake in order, so requests to one line complete in arrival order. When a tracker completes in the cycle an operation chains behind it, that operation wakes in the next cycle.
 * Set conflict. P0 holds an operation whose cache set or directory set matches an operation in P1 to P3. An operation therefore never reads state that an older one is about to write, and no bypass is needed.
 * Bank conflict. The tag, RRPV and directory arrays are banked by set index, each bank a single-port RAM. P0 holds an operation whose bank is written by the operation in P3 this cycle.
 * ECC replay. Tags are compared raw. A nonzero syndrome on any way makes the operation write the corrected entry and replay, which keeps the correction off the hit path.

@@ -111,7 +111,9 @@ Chains
 
 Every tracker ordered on a line is marked chained, and the last one of a line is the tail. At P2 a new request compares its line with every chained tail. If it finds one, it joins behind it: its waiting flag is set, its predecessor index is stored and the old tail hands over the tail mark. The operation then goes on down the pipeline as a killed operation that only returns its reservations at P3.
 
-A waiting tracker wakes in the cycle its predecessor completes, and takes over the predecessor's recorded directory way with it. Each tracker stores its predecessor rather than its successor, so every waiting tracker watches one completion. When a tracker completes in the cycle an operation joins behind it, the joiner is never marked waiting and takes the record at once, which is the hand-off of the wake-up.
+A waiting tracker wakes in the cycle its predecessor completes, and takes over the predecessor's recorded directory way with it. Each tracker stores its predecessor rather than its successor, so every waiting tracker watches one completion. The record is read from the predecessor's own registers by the stored index, so only the wake itself depends on the completion in that cycle.
+
+When a tracker completes in the cycle an operation joins behind it, the joiner is still marked waiting. The tracker array keeps a registered copy of the last cycle's completions, and a waiter whose predecessor is in it wakes one cycle later and takes the record then. A completed tracker keeps its record bit until it is allocated again, which cannot happen before that cycle. This costs the joiner one cycle and keeps the completion off the P2 ordering path. No other operation can choose the way in the gap, because the set conflict check holds every operation on the same directory set out of P2 for the two cycles after the join.
 
 The compare is split over two stages. At P1 the line, cache set and directory set of the operation are compared with every entry and registered. At P2 the results are qualified with the entries' current chain, record and pending-way state. An entry allocated between the two halves is masked, since its old line was compared. The set conflict check at P0 keeps any other operation on the same line out of this window.
 
@@ -171,7 +173,7 @@ An entry holds a state (I, shared, broadcast, exclusive) and a pointer field, wi
 
 The entry is written in the first pass. A ReadShared that finds an exclusive owner sends SnpData and writes the owner and the requester as sharers at once, so the owner keeps a pointer even if it answers I. Adding a sharer to a shared entry whose pointers are all used starts an overflow probe. The first pass leaves the entry as it is, sends SnpData to the named hosts and answers the read at once, because the probe only decides how the entry records the sharers. The requester's tracker stays open and marks each probed host that answers shared. Its result pass, an update pass on its recorded way, writes the live named hosts back in their slots and the requester into the first free slot, or moves the entry to broadcast when every named host is still live. We find the start condition and the result in ``dmsc_directory_probe``, beside the directory, and the decision overrides the directory's next entry in both passes. When the owner and the requester do not both fit in the pointers, as with one pointer per entry, the owner gets SnpInv instead and the entry names the requester alone. The owner's dirty data is written into the cache as dirty before the tracker completes, like any dirty snoop data, and the read is answered with it.
 
-Victim choice skips ways recorded by a tracker and takes invalid ways first, then shared, then exclusive, then broadcast or unreadable entries, with a rotating start. A victim that still names holders gets an eviction tracker, which is chained on the victim line in the same cycle, snoops the holders with SnpInv (every enabled host for broadcast or an unreadable entry) and writes any dirty data into the cache with an update pass. When every way is recorded, the pass chooses among the recorded ways that hold a live entry and that no deferred eviction holds yet, with the same preference. A recorded way in I is left out, because it may be reserved for a request of another line while it still carries the evicted line's tag. The eviction tracker is allocated with the way as its held way and joins the tail of the victim line's chain at P4, where the tracker compares the victim line with every tail. The request keeps its first pass and waits on the eviction tracker instead of a predecessor. While the way is held, the P2 masks show it as recorded to every line but the victim line, so only a request for the victim line may allocate it. When the eviction tracker reaches the head, it takes a first pass that evicts whatever entry the victim line holds in the held way, writes the way as I and snoops the holders with SnpInv. It keeps a record only when the victim line's entry is in another way, so the line's later requests never inherit the reserved way. The decision of that pass wakes the waiting request with the way as its record, and the request allocates it in its next first pass while the snoops are still out. When every recorded way is already held, the request replays its first pass.
+Victim choice skips ways recorded by a tracker and takes invalid ways first, then shared, then exclusive, then broadcast or unreadable entries, with a rotating start. A victim that still names holders gets an eviction tracker, which is chained on the victim line in the same cycle, snoops the holders with SnpInv (every enabled host for broadcast or an unreadable entry) and writes any dirty data into the cache with an update pass. When every way is recorded, the pass chooses among the recorded ways that hold a live entry and that no deferred eviction holds yet, with the same preference. A recorded way in I is left out, because it may be reserved for a request of another line while it still carries the evicted line's tag. The eviction tracker is allocated at P4 with the way as its held way, still waiting, and the tracker array registers the compare of the victim line with every tracker's line. At P5 it qualifies the compare with the current tails, or with a tail that completed at P4, and the eviction tracker settles. It joins behind a live tail, takes the record of a tail that completed at P4 and wakes, or wakes with no record when the line has no chain. The set conflict check keeps P2 ordering on the directory set out of both cycles, so the tail cannot move in between. The request keeps its first pass and waits on the eviction tracker instead of a predecessor. While the way is held, the P2 masks show it as recorded to every line but the victim line, so only a request for the victim line may allocate it. When the eviction tracker reaches the head, it takes a first pass that evicts whatever entry the victim line holds in the held way, writes the way as I and snoops the holders with SnpInv. It keeps a record only when the victim line's entry is in another way, so the line's later requests never inherit the reserved way. The decision of that pass wakes the waiting request with the way as its record, and the request allocates it in its next first pass while the snoops are still out. When every recorded way is already held, the request replays its first pass.
 
 Hosts covered by a tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
