@@ -326,13 +326,33 @@ module dmsc_tag_decide_maint #(
   // the request would leave it, without the requester. An entry left unwritten would keep
   // naming an owner that the request's SnpInv has invalidated. A request that snoops
   // nobody leaves the entry as it is, so an owner's entry stays for the walk to poison.
-  wire [DSTATE_W-1:0] outcome_state = base_dir_state_row[entry_way*DSTATE_W+:DSTATE_W];
-  wire [POINTER_W-1:0] outcome_pointers = remove(
-      base_dir_pointers_row[entry_way*POINTER_W+:POINTER_W], requester
-  );
-  wire outcome_write = base_dir_row_write & (|base_targets) & entry_found & ~entry_lost &
-      (outcome_state != `DMSC_DIR_BROADCAST);
-  wire outcome_empty = (expand(outcome_pointers) == {HOSTS{1'b0}});
+  // Each way's outcome is formed from the request decision's row and the entry's way picks
+  // one, which keeps the pointer remove and the empty test off the way select.
+  reg [DIR_WAYS*DSTATE_W-1:0] outcome_state_row;
+  reg [DIR_WAYS*POINTER_W-1:0] outcome_pointers_row;
+  reg [DIR_WAYS-1:0] outcome_way_write;
+  reg [POINTER_W-1:0] outcome_pointers;
+  reg [DSTATE_W-1:0] outcome_state;
+  integer outcome_way;
+  integer written_way;
+  wire outcome_allowed = base_dir_row_write & (|base_targets) & entry_found & ~entry_lost;
+  wire outcome_write = |outcome_way_write;
+
+  always @* begin
+    for (outcome_way = 0; outcome_way < DIR_WAYS; outcome_way = outcome_way + 1) begin
+      outcome_state = base_dir_state_row[outcome_way*DSTATE_W+:DSTATE_W];
+      outcome_pointers = remove(base_dir_pointers_row[outcome_way*POINTER_W+:POINTER_W], requester);
+      outcome_way_write[outcome_way] = outcome_allowed & (entry_way == outcome_way[DWAY_W-1:0]) &
+          (outcome_state != `DMSC_DIR_BROADCAST);
+      if (expand(outcome_pointers) == {HOSTS{1'b0}}) begin
+        outcome_state_row[outcome_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
+        outcome_pointers_row[outcome_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
+      end else begin
+        outcome_state_row[outcome_way*DSTATE_W+:DSTATE_W] = outcome_state;
+        outcome_pointers_row[outcome_way*POINTER_W+:POINTER_W] = outcome_pointers;
+      end
+    end
+  end
 
   always @* begin
     // PASS THROUGH
@@ -389,11 +409,13 @@ module dmsc_tag_decide_maint #(
       dir_pointers_row = dir_pointers;
       dir_tag_row = dir_tag;
       dir_keep = dir_state_double;
-      if (outcome_write) begin
-        dir_keep[entry_way] = 1'b0;
-        dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = outcome_empty ? `DMSC_DIR_I : outcome_state;
-        dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = outcome_empty ? {POINTER_W{1'b0}} :
-            outcome_pointers;
+      for (written_way = 0; written_way < DIR_WAYS; written_way = written_way + 1) begin
+        if (outcome_way_write[written_way]) begin
+          dir_keep[written_way] = 1'b0;
+          dir_state_row[written_way*DSTATE_W+:DSTATE_W] = outcome_state_row[written_way*DSTATE_W+:DSTATE_W];
+          dir_pointers_row[written_way*POINTER_W+:POINTER_W] =
+              outcome_pointers_row[written_way*POINTER_W+:POINTER_W];
+        end
       end
     end
 
