@@ -38,7 +38,7 @@ Findings
    * - DR-5
      - A new request for X chains behind tracker T in the cycle T's CompAck frees it, so the request is never woken, or is woken by T's next, unrelated use.
      - medium
-     - A tracker that completes in the cycle an operation chains behind it hands its wake-up to that operation.
+     - An operation that chains behind a tracker in the cycle it completes still waits, and wakes in the next cycle from a registered copy of that cycle's completions, taking the record that the completed tracker keeps until it is allocated again.
      - ``make model`` run ``pipeline``, the top-level test ``dr5_same_line_ack_sweep`` with CompAck timing swept, and the slice unit test's chain assertions
    * - DR-6
      - A dirty victim's write gets an error response and its entry is freed, so a later read returns old memory data with no poison and a flush reports success.
