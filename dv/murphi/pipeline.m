@@ -43,6 +43,8 @@ type
     completing: boolean;
     wakeTarget: TrackerId;
     victimWay: Way;
+    late: boolean;
+    lateWay: Way;
   end;
 
   StageSlot: record
@@ -156,6 +158,7 @@ begin
   tracker[t].fill := NoFill;
   tracker[t].continued := false;
   tracker[t].completing := false;
+  tracker[t].late := false;
 end;
 
 procedure NextRotate();
@@ -459,13 +462,14 @@ begin
   tracker[t].tail := true;
   keep := false;
 
-  -- the tail completes at this edge and has already read its empty next
+  -- the tail completes at this edge and has already read its empty next, so the joiner
+  -- waits and is woken at the next edge with the record the tail kept
   if handoff[tail] then
     if COMPLETION_HANDOFF then
-      tracker[t].phase := Woken;
-      tracker[t].pass := WokenPass;
+      tracker[t].phase := Waiting;
+      tracker[t].late := true;
       if !isundefined(tracker[tail].dirWay) then
-        tracker[t].dirWay := tracker[tail].dirWay;
+        tracker[t].lateWay := tracker[tail].dirWay;
       end;
     else
       tracker[t].phase := Waiting;
@@ -644,6 +648,7 @@ end;
 
 procedure Clock(issue: boolean; pick: TrackerId);
 var handoff: array[TrackerId] of boolean;
+var late: array[TrackerId] of boolean;
 var direct: boolean;
 var keep: boolean;
 var advance: boolean;
@@ -656,6 +661,7 @@ begin
   end;
   for u: TrackerId do
     handoff[u] := Active(u) & tracker[u].completing;
+    late[u] := Active(u) & tracker[u].late;
   end;
   advance := P0Advances();
 
@@ -706,10 +712,20 @@ begin
     end;
   end;
 
-  -- completions at the same edge
+  -- completions at the same edge, and the joiners of the last edge's completions
   for u: TrackerId do
     if handoff[u] then
       Complete(u);
+    end;
+  end;
+  for u: TrackerId do
+    if late[u] then
+      tracker[u].late := false;
+      Wake(u);
+      if !isundefined(tracker[u].lateWay) then
+        tracker[u].dirWay := tracker[u].lateWay;
+        undefine tracker[u].lateWay;
+      end;
     end;
   end;
 
@@ -789,7 +805,7 @@ invariant "one chain head per address"
 
 invariant "a waiting tracker has a predecessor"
   forall t: TrackerId do
-    (Active(t) & tracker[t].phase = Waiting)
+    (Active(t) & tracker[t].phase = Waiting & !tracker[t].late)
       -> exists p: TrackerId do
            Active(p) & tracker[p].ordered & !tracker[p].tail & tracker[p].next = t
          endexists
