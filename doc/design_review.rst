@@ -325,3 +325,24 @@ Findings
      - medium
      - The access and address are passed to the function as arguments.
      - register unit test, run in four states
+   * - SY-1
+     - The one-read one-write RAM wrapper picked a row of macro tiles with an indexed part-select of the registered row. With a row count that is not a power of two the select can name a row past the last tile, where simulation gives X and synthesis any value.
+     - low
+     - Rows are picked by compare with each row number, so every select value gives a defined result (zero past the last row). The single-port wrapper got the same select.
+     - ``make synth`` no longer warns about the read, and the common unit test with the macro models (130 by 600 is five rows of 128) passes
+   * - SY-2
+     - Synthesis of the large build missed 360 MHz at the slow corner. Every reported endpoint was a tracker's recorded way, reached from a tracker's valid bit through its completion, the wake of its successor and a second select by the woken tracker's index, or from the eviction address through 128 line compares, an index encode and the completion of the found tail.
+     - medium
+     - The recorded way is read by the stored predecessor index alone. An operation that joins a tail completing in the same cycle waits and wakes one cycle later from a registered copy of the completions. The victim-tail compare is registered at P4 and the deferred eviction tracker settles at P5.
+     - ``make synth TOP=dmsc_slice`` (no tracker group fails), the slice unit tests' chain and settle assertions, ``make model`` run ``pipeline``
+   * - SY-3
+     - One slice alone failed by 247 ps from the memory request unit's write response index through the pending-write table read into the failed-write table's compare and insert.
+     - medium
+     - The failed-write table applies each add or clear one cycle after it arrives. Lookups also compare the staged add, ignore an entry that a staged clear removes and see a staged overflow, so they answer as before.
+     - ``make synth TOP=dmsc_slice``, the memory request unit tests and the failed table checker's ``a_failed_poisons``
+   * - SY-4
+     - After the tracker fix, one slice alone failed by 157 ps from the P3 directory match into the P4 directory row. The removed requester's outcome selected the request decision's entry by way, removed the requester, tested for an empty entry and wrote it back by way, all behind the request decision.
+     - medium
+     - The outcome is formed for every way of the row in parallel and the entry's way only picks one.
+     - ``make synth TOP=dmsc_tag_check``, top-level tests ``host_removal`` and ``random_removal`` (small)
+
