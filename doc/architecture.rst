@@ -134,7 +134,7 @@ Budgets
    * - trackers and memory
      - 72 lines in flight per port at 200 ns is 576 for 8 ports, against 8 x 108 request trackers
    * - timing at 360 MHz
-     - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2. In the last run of ``make synth`` the worst path went from a tracker's valid bit through the tracker's completion and chain hand-off into another tracker's recorded way, at -420 ps of slack before buffering repair
+     - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2. The failing path groups and their fixes are in Timing below
 
 Ownership handoff latency
 -------------------------
@@ -219,3 +219,82 @@ These changes removed the ten cycles:
 * A line read from the line buffer while the send queue is empty is offered to the crossbar in the cycle it is read (1 cycle).
 
 Each new path starts at a register and adds a multiplexer or a gate to an existing one, and we counted levels by hand. The longest is the read offer, which takes the line buffer's read data through the crossbar and the host port's beat multiplexer into the port's output register in one cycle. It carries data only, since the offer itself comes from the read-pending register. Synthesis has not been rerun on these changes. The memory request, the P0 to P4 pass and the CompAck path are unchanged. The bound is met with no cycle to spare, so any cycle added to this path will break it.
+
+Timing
+------
+
+The block is timed at the ASAP7 slow corner with a 2778 ps clock (360 MHz), and every port has a fifth of the period taken outside the block. Slack is reported before buffering repair, with ideal clocks and wires estimated by fan-out. ``make synth`` times the large build, and ``make synth TOP=dmsc_slice`` times one slice of it, in about a sixth of the time and memory, so we iterate on the slice. Synthesis writes the path of every failing endpoint and folds them into groups that share a start and an end register, with bit and instance indices folded (``failing_groups.txt`` in the synthesis folder). The tables below list those groups.
+
+One slice before these changes (``make synth TOP=dmsc_slice``), worst slack -246.8 ps, total negative slack -79.9 ns, 730 failing endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_mem_req.b_index_reg``
+     - ``u_mem_req.u_failed_table.la_reg``
+     - 29
+     - 672
+     - -246.8
+   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
+     - ``u_tracker.g_entry[*].u_entry.record_way_reg``
+     - 43
+     - 47
+     - -138.4
+   * - ``u_mem_req.b_index_reg``
+     - ``u_mem_req.u_failed_table.valid_reg``
+     - 27
+     - 1
+     - -113.4
+   * - input ``s_snprsp_tracker``
+     - output ``error_la``
+     - 27
+     - 10
+     - -35.7
+
+The tracker group is the path that the large build also showed. A tracker's snoop targets feed its completion, the completion of the predecessor is selected by a waiting tracker's stored index to wake it, and the wake selected the source of the recorded way by a second index. The victim-tail match of a deferred eviction (128 line compares, an encode and the completion of the found tail) ended in the same register. The last group runs from port to port of the slice and takes the full input and output delays, which the slice's neighbours do not have in the large build.
+
+The changes:
+
+* The recorded way and record bit are read by the stored predecessor index alone, so only the wake depends on the completion in that cycle.
+* An operation that joins a tail completing in the same cycle no longer takes the wake at P2. It waits, and the tracker array wakes it one cycle later from a registered copy of the completions. A completed tracker keeps its record bit until it is allocated again.
+* The victim-tail compare is registered at P4 and the deferred eviction tracker settles at P5 (see the slice notes, Chains).
+* The failed-write table applies its updates one cycle later, and its lookups see the staged update.
+* The removed requester's directory outcome at P3 is formed for every way of the row in parallel and only picked by the entry's way.
+
+One slice after the first three changes (``make synth TOP=dmsc_slice``), worst slack -157.4 ps, total negative slack -17.3 ns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_pointers_reg``
+     - 37
+     - 156
+     - -157.4
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_state_reg``
+     - 36
+     - 16
+     - -72.3
+   * - ``u_data_array.read_bank_reg``
+     - ``u_send.host_lines_reg``
+     - 47
+     - 14
+     - -26.4
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_keep_reg``
+     - 34
+     - 1
+     - -3.4
+
+No tracker or failed-table group fails. The P3 groups are the removed requester's outcome behind the request decision, which the last change took apart. With it, ``make synth TOP=dmsc_tag_check`` has no failing endpoint, and its worst path, from the same P3 match into the P4 directory pointers, has 77.4 ps of slack. The send group is in the send path, from the data array's read bank into the per-host line count, and is not changed here.
