@@ -298,3 +298,56 @@ One slice after the first three changes (``make synth TOP=dmsc_slice``), worst s
      - -3.4
 
 No tracker or failed-table group fails. The P3 groups are the removed requester's outcome behind the request decision, which the last change took apart. With it, ``make synth TOP=dmsc_tag_check`` has no failing endpoint, and its worst path, from the same P3 match into the P4 directory pointers, has 77.4 ps of slack. The send group is in the send path, from the data array's read bank into the per-host line count, and is not changed here.
+
+The large build after all five changes (``make synth``), 3.73 million cells, worst slack -64.9 ps, total negative slack -2.2 ns, 71 failing endpoints. Slice registers are under ``g_slice[*].u_slice``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_pointers_reg``
+     - 34
+     - 20
+     - -64.9
+   * - ``u_data_array.read_bank_reg``
+     - ``u_line_buffer.u_high.g_macro.read_row_reg`` and ``u_low``
+     - 47
+     - 4
+     - -59.1
+   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
+     - ``u_send.u_rsp_queue.g_flop.memory``
+     - 43
+     - 28
+     - -53.5
+   * - ``u_data_array.read_bank_reg``
+     - ``u_tracker.g_entry[*].u_entry.rewrite_reg``
+     - 51
+     - 7
+     - -24.5
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_state_reg``
+     - 32
+     - 1
+     - -23.2
+   * - ``u_data_array.read_bank_reg``
+     - ``u_tracker.g_entry[*].u_entry.update_reg``
+     - 45
+     - 7
+     - -17.1
+   * - ``u_ack_xbar`` output register
+     - ``u_regs.u_error_log.slice_first_reg``
+     - 32
+     - 1
+     - -10.6
+   * - ``u_snprsp_xbar`` output register
+     - ``u_regs.u_error_log.slice_last_reg`` and ``slice_first_reg``
+     - 33
+     - 3
+     - -9.3
+
+No tracker recorded way and no failed-table register fails. The P3 directory group still misses in the large build, although one slice's tag pipeline alone meets it, so the request decision and the maintenance decision at P3 need another register stage or a shorter directory decision. The data array's read bank starts three groups, into the line buffer's read row register and into the rewrite and update requests that P6 sets in the tracker. The tracker's response readiness into the send unit's response queue and the two groups from the message crossbars into the error log complete the list. We have not yet traced the logic inside these paths.

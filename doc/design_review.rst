@@ -334,15 +334,15 @@ Findings
      - Synthesis of the large build missed 360 MHz at the slow corner. Every reported endpoint was a tracker's recorded way, reached from a tracker's valid bit through its completion, the wake of its successor and a second select by the woken tracker's index, or from the eviction address through 128 line compares, an index encode and the completion of the found tail.
      - medium
      - The recorded way is read by the stored predecessor index alone. An operation that joins a tail completing in the same cycle waits and wakes one cycle later from a registered copy of the completions. The victim-tail compare is registered at P4 and the deferred eviction tracker settles at P5.
-     - ``make synth TOP=dmsc_slice`` (no tracker group fails), the slice unit tests' chain and settle assertions, ``make model`` run ``pipeline``
+     - ``make synth`` and ``make synth TOP=dmsc_slice`` (no tracker recorded way fails), the slice unit tests' chain and settle assertions, ``make model`` run ``pipeline``
    * - SY-3
      - One slice alone failed by 247 ps from the memory request unit's write response index through the pending-write table read into the failed-write table's compare and insert.
      - medium
      - The failed-write table applies each add or clear one cycle after it arrives. Lookups also compare the staged add, ignore an entry that a staged clear removes and see a staged overflow, so they answer as before.
-     - ``make synth TOP=dmsc_slice``, the memory request unit tests and the failed table checker's ``a_failed_poisons``
+     - ``make synth`` and ``make synth TOP=dmsc_slice``, the memory request unit tests and the failed table checker's ``a_failed_poisons``
    * - SY-4
      - After the tracker fix, one slice alone failed by 157 ps from the P3 directory match into the P4 directory row. The removed requester's outcome selected the request decision's entry by way, removed the requester, tested for an empty entry and wrote it back by way, all behind the request decision.
      - medium
-     - The outcome is formed for every way of the row in parallel and the entry's way only picks one.
-     - ``make synth TOP=dmsc_tag_check``, top-level tests ``host_removal`` and ``random_removal`` (small)
+     - The outcome is formed for every way of the row in parallel and the entry's way only picks one. This is not enough in the large build, where the group still fails by 64.9 ps (known issue ``maintenance-timing``).
+     - ``make synth TOP=dmsc_tag_check`` (met, 77.4 ps), ``make synth`` (missed), top-level tests ``host_removal`` and ``random_removal`` (small)
 

@@ -49,7 +49,7 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 | Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 69.6% with silent drops (missed), 39.5% with a CleanEvict on every drop | `make test` (`large/bandwidth`) |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
-| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -420 ps before buffering repair (missed), on the design before the send path and latency changes | `make synth` |
+| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
 | Routed small build, DRC, setup and hold at both corners | clean | not run | `make pnr` |
 | Planted faults killed | 30, at most 2 waived | all 28 rows in CI killed, m02 and m09 waived; m38 is killed by the slice unit test's check of logged syndromes | `make mutants-ci` |
 
