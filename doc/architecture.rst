@@ -223,7 +223,7 @@ Each new path starts at a register and adds a multiplexer or a gate to an existi
 Timing
 ------
 
-The block is timed at the ASAP7 slow corner with a 2778 ps clock (360 MHz), and every port has a fifth of the period taken outside the block. Slack is reported before buffering repair, with ideal clocks and wires estimated by fan-out. ``make synth`` times the large build, and ``make synth TOP=dmsc_slice`` times one slice of it, in about a sixth of the time and memory, so we iterate on the slice. Synthesis writes the path of every failing endpoint and folds them into groups that share a start and an end register, with bit and instance indices folded (``failing_groups.txt`` in the synthesis folder). The tables below list those groups.
+The block is timed at the ASAP7 slow corner with a 2778 ps clock (360 MHz), and every port has a fifth of the period taken outside the block. Slack is reported before buffering repair, with ideal clocks and wires estimated by fan-out. ``make synth`` times the large build, and ``make synth TOP=dmsc_slice`` times one slice of it in about an eighth of the processor time and a fifth of the memory (200 s and 2.2 GB against 1555 s and 10.7 GB), so we iterate on the slice. Synthesis writes the path of every failing endpoint and folds them into groups that share a start and an end register, with bit and instance indices folded (``failing_groups.txt`` in the synthesis folder). The tables below list those groups.
 
 One slice before these changes (``make synth TOP=dmsc_slice``), worst slack -246.8 ps, total negative slack -79.9 ns, 730 failing endpoints:
 
@@ -266,7 +266,7 @@ The changes:
 * The failed-write table applies its updates one cycle later, and its lookups see the staged update.
 * The removed requester's directory outcome at P3 is formed for every way of the row in parallel and only picked by the entry's way.
 
-One slice after the first three changes (``make synth TOP=dmsc_slice``), worst slack -157.4 ps, total negative slack -17.3 ns:
+One slice after the first four changes (``make synth TOP=dmsc_slice``), worst slack -157.4 ps, total negative slack -17.3 ns:
 
 .. list-table::
    :header-rows: 1
@@ -297,7 +297,7 @@ One slice after the first three changes (``make synth TOP=dmsc_slice``), worst s
      - 1
      - -3.4
 
-No tracker or failed-table group fails. The P3 groups are the removed requester's outcome behind the request decision, which the last change took apart. With it, ``make synth TOP=dmsc_tag_check`` has no failing endpoint, and its worst path, from the same P3 match into the P4 directory pointers, has 77.4 ps of slack. The send group is in the send path, from the data array's read bank into the per-host line count, and is not changed here.
+No tracker or failed-table group fails. The P3 groups end in the directory row that the maintenance decision forms after the request decision, where the removed requester's outcome added a pointer remove and an empty test, which the last change took off the way select. With it, ``make synth TOP=dmsc_tag_check`` has no failing endpoint, and its worst path, from the same P3 match into the P4 directory pointers, has 77.4 ps of slack. The send group is in the send path, from the data array's read bank into the per-host line count, and is not changed here.
 
 The large build after all five changes (``make synth``), 3.73 million cells, worst slack -64.9 ps, total negative slack -2.2 ns, 71 failing endpoints. Slice registers are under ``g_slice[*].u_slice``:
 
