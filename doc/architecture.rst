@@ -66,7 +66,7 @@ A request gets a tracker when it leaves the router, and the tracker's line buffe
 
 These rules hold the pipeline together.
 
-* Ordering. At P2 an operation compares its line with every tracker ordered on a line. If another tracker is ordered on the same line, the operation joins the tail of that chain and leaves with no effect. Chains wake in order, so requests to one line complete in arrival order. A tracker that completes in the cycle an operation chains behind it hands its wake-up to that operation.
+* Ordering. At P2 an operation compares its line with every tracker ordered on a line. If another tracker is ordered on the same line, the operation joins the tail of that chain and leaves with no effect. Chains wake in order, so requests to one line complete in arrival order. When a tracker completes in the cycle an operation chains behind it, that operation wakes in the next cycle.
 * Set conflict. P0 holds an operation whose cache set or directory set matches an operation in P1 to P3. An operation therefore never reads state that an older one is about to write, and no bypass is needed.
 * Bank conflict. The tag, RRPV and directory arrays are banked by set index, each bank a single-port RAM. P0 holds an operation whose bank is written by the operation in P3 this cycle.
 * ECC replay. Tags are compared raw. A nonzero syndrome on any way makes the operation write the corrected entry and replay, which keeps the correction off the hit path.
@@ -192,7 +192,7 @@ Budgets
    * - trackers and memory
      - 72 lines in flight per port at 200 ns is 576 for 8 ports, against 8 x 108 request trackers
    * - timing at 360 MHz
-     - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2. In the last run of ``make synth`` the worst path went from a tracker's valid bit through the tracker's completion and chain hand-off into another tracker's recorded way, at -420 ps of slack before buffering repair. The slice hash sits between the request input and the host port's request queue and takes at most six levels of two-input XOR (two slices), or three levels and a 256-entry table for other counts. The host port of the large build alone (``make synth TOP=dmsc_host_port``) meets timing with 624 ps of slack, and no hash path is among its 20 worst
+     - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2. The failing path groups and their fixes are in Timing below. The slice hash sits between the request input and the host port's request queue and takes at most six levels of two-input XOR (two slices), or three levels and a 256-entry table for other counts. The host port of the large build alone (``make synth TOP=dmsc_host_port``) meets timing with 624 ps of slack, and no hash path is among its 20 worst
 
 Ownership handoff latency
 -------------------------
@@ -277,3 +277,135 @@ These changes removed the ten cycles:
 * A line read from the line buffer while the send queue is empty is offered to the crossbar in the cycle it is read (1 cycle).
 
 Each new path starts at a register and adds a multiplexer or a gate to an existing one, and we counted levels by hand. The longest was the read offer, which took the line buffer's read data, under the crossbar's arbitration, through the crossbar and the host port's beat multiplexer into the port's output register in one cycle. The line crossbar now registers the data at its slice inputs and moves it one cycle after the handshake (see Read data path). The read offer ends in that register, and the crossbar's data select and the port's beat multiplexer follow it in the next cycle under selects that were registered in the handshake cycle. Beat 0 of a line that finds the port idle is driven from the crossbar's input register to the data output, so the register has moved back rather than a cycle being added, and the trace above is unchanged. The bound is met with no cycle to spare, so any cycle added to this path will break it.
+
+Timing
+------
+
+The block is timed at the ASAP7 slow corner with a 2778 ps clock (360 MHz), and every port has a fifth of the period taken outside the block. Slack is reported before buffering repair, with ideal clocks and wires estimated by fan-out. ``make synth`` times the large build, and ``make synth TOP=dmsc_slice`` times one slice of it in about an eighth of the processor time and a fifth of the memory (200 s and 2.2 GB against 1555 s and 10.7 GB), so we iterate on the slice. Synthesis writes the path of every failing endpoint and folds them into groups that share a start and an end register, with bit and instance indices folded (``failing_groups.txt`` in the synthesis folder). The tables below list those groups.
+
+One slice before these changes (``make synth TOP=dmsc_slice``), worst slack -246.8 ps, total negative slack -79.9 ns, 730 failing endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_mem_req.b_index_reg``
+     - ``u_mem_req.u_failed_table.la_reg``
+     - 29
+     - 672
+     - -246.8
+   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
+     - ``u_tracker.g_entry[*].u_entry.record_way_reg``
+     - 43
+     - 47
+     - -138.4
+   * - ``u_mem_req.b_index_reg``
+     - ``u_mem_req.u_failed_table.valid_reg``
+     - 27
+     - 1
+     - -113.4
+   * - input ``s_snprsp_tracker``
+     - output ``error_la``
+     - 27
+     - 10
+     - -35.7
+
+The tracker group is the path that the large build also showed. A tracker's snoop targets feed its completion, the completion of the predecessor is selected by a waiting tracker's stored index to wake it, and the wake selected the source of the recorded way by a second index. The victim-tail match of a deferred eviction (128 line compares, an encode and the completion of the found tail) ended in the same register. The last group runs from port to port of the slice and takes the full input and output delays, which the slice's neighbours do not have in the large build.
+
+The changes:
+
+* The recorded way and record bit are read by the stored predecessor index alone, so only the wake depends on the completion in that cycle.
+* An operation that joins a tail completing in the same cycle no longer takes the wake at P2. It waits, and the tracker array wakes it one cycle later from a registered copy of the completions. A completed tracker keeps its record bit until it is allocated again.
+* The victim-tail compare is registered at P4 and the deferred eviction tracker settles at P5 (see the slice notes, Chains).
+* The failed-write table applies its updates one cycle later, and its lookups see the staged update.
+* The removed requester's directory outcome at P3 is formed for every way of the row in parallel and only picked by the entry's way.
+
+One slice after the first four changes (``make synth TOP=dmsc_slice``), worst slack -157.4 ps, total negative slack -17.3 ns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_pointers_reg``
+     - 37
+     - 156
+     - -157.4
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_state_reg``
+     - 36
+     - 16
+     - -72.3
+   * - ``u_data_array.read_bank_reg``
+     - ``u_send.host_lines_reg``
+     - 47
+     - 14
+     - -26.4
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_keep_reg``
+     - 34
+     - 1
+     - -3.4
+
+No tracker or failed-table group fails. The P3 groups end in the directory row that the maintenance decision forms after the request decision, where the removed requester's outcome added a pointer remove and an empty test, which the last change took off the way select. With it, ``make synth TOP=dmsc_tag_check`` has no failing endpoint, and its worst path, from the same P3 match into the P4 directory pointers, has 77.4 ps of slack. The send group is in the send path, from the data array's read bank into the per-host line count, and is not changed here.
+
+The large build after all five changes (``make synth``), 3.73 million cells, worst slack -64.9 ps, total negative slack -2.2 ns, 71 failing endpoints. Slice registers are under ``g_slice[*].u_slice``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_pointers_reg``
+     - 34
+     - 20
+     - -64.9
+   * - ``u_data_array.read_bank_reg``
+     - ``u_line_buffer.u_high.g_macro.read_row_reg`` and ``u_low``
+     - 47
+     - 4
+     - -59.1
+   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
+     - ``u_send.u_rsp_queue.g_flop.memory``
+     - 43
+     - 28
+     - -53.5
+   * - ``u_data_array.read_bank_reg``
+     - ``u_tracker.g_entry[*].u_entry.rewrite_reg``
+     - 51
+     - 7
+     - -24.5
+   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
+     - ``u_tag_pipe.u_check.p4_dir_state_reg``
+     - 32
+     - 1
+     - -23.2
+   * - ``u_data_array.read_bank_reg``
+     - ``u_tracker.g_entry[*].u_entry.update_reg``
+     - 45
+     - 7
+     - -17.1
+   * - ``u_ack_xbar`` output register
+     - ``u_regs.u_error_log.slice_first_reg``
+     - 32
+     - 1
+     - -10.6
+   * - ``u_snprsp_xbar`` output register
+     - ``u_regs.u_error_log.slice_last_reg`` and ``slice_first_reg``
+     - 33
+     - 3
+     - -9.3
+
+No tracker recorded way and no failed-table register fails. The P3 directory group still misses in the large build, although one slice's tag pipeline alone meets it, so the request decision and the maintenance decision at P3 need another register stage or a shorter directory decision. The data array's read bank starts three groups, into the line buffer's read row register and into the rewrite and update requests that P6 sets in the tracker. The tracker's response readiness into the send unit's response queue and the two groups from the message crossbars into the error log complete the list. We have not yet traced the logic inside these paths.

@@ -38,7 +38,7 @@ Findings
    * - DR-5
      - A new request for X chains behind tracker T in the cycle T's CompAck frees it, so the request is never woken, or is woken by T's next, unrelated use.
      - medium
-     - A tracker that completes in the cycle an operation chains behind it hands its wake-up to that operation.
+     - An operation that chains behind a tracker in the cycle it completes still waits, and wakes in the next cycle from a registered copy of that cycle's completions, taking the record that the completed tracker keeps until it is allocated again.
      - ``make model`` run ``pipeline``, the top-level test ``dr5_same_line_ack_sweep`` with CompAck timing swept, and the slice unit test's chain assertions
    * - DR-6
      - A dirty victim's write gets an error response and its entry is freed, so a later read returns old memory data with no poison and a flush reports success.
@@ -385,3 +385,24 @@ Findings
      - high
      - The trackers compare the same set bits as the tag pipeline, the issue stage and the line buffer.
      - checkers ``a_one_head_per_line`` and ``a_one_tail_per_line`` in the ``slice/wide`` and ``slice/manyslice`` unit tests, which fire within 3000 cycles with the old compares
+   * - SY-1
+     - The one-read one-write RAM wrapper picked a row of macro tiles with an indexed part-select of the registered row. With a row count that is not a power of two the select can name a row past the last tile, where simulation gives X and synthesis any value.
+     - low
+     - Rows are picked by compare with each row number, so every select value gives a defined result (zero past the last row). The single-port wrapper got the same select.
+     - ``make synth`` no longer warns about the read, and the common unit test with the macro models (130 by 600 is five rows of 128) passes
+   * - SY-2
+     - Synthesis of the large build missed 360 MHz at the slow corner. Every reported endpoint was a tracker's recorded way, reached from a tracker's valid bit through its completion, the wake of its successor and a second select by the woken tracker's index, or from the eviction address through 128 line compares, an index encode and the completion of the found tail.
+     - medium
+     - The recorded way is read by the stored predecessor index alone. An operation that joins a tail completing in the same cycle waits and wakes one cycle later from a registered copy of the completions. The victim-tail compare is registered at P4 and the deferred eviction tracker settles at P5.
+     - ``make synth`` and ``make synth TOP=dmsc_slice`` (no tracker recorded way fails), the slice unit tests' chain and settle assertions, ``make model`` run ``pipeline``
+   * - SY-3
+     - One slice alone failed by 247 ps from the memory request unit's write response index through the pending-write table read into the failed-write table's compare and insert.
+     - medium
+     - The failed-write table applies each add or clear one cycle after it arrives. Lookups also compare the staged add, ignore an entry that a staged clear removes and see a staged overflow, so they answer as before.
+     - ``make synth`` and ``make synth TOP=dmsc_slice``, the memory request unit tests and the failed table checker's ``a_failed_poisons``
+   * - SY-4
+     - After the tracker fix, one slice alone failed by 157 ps from the P3 directory match into the P4 directory row. The removed requester's outcome selected the request decision's entry by way, removed the requester, tested for an empty entry and wrote it back by way, all behind the request decision.
+     - medium
+     - The outcome is formed for every way of the row in parallel and the entry's way only picks one. This is not enough in the large build, where the group still fails by 64.9 ps (known issue ``maintenance-timing``).
+     - ``make synth TOP=dmsc_tag_check`` (met, 77.4 ps), ``make synth`` (missed), top-level tests ``host_removal`` and ``random_removal`` (small)
+
