@@ -329,7 +329,7 @@ Findings
      - Host A's ReadOwn of X is granted, A writes X, and A is removed before its CompAck arrives. The slice takes the CompAck as given, and the pass that takes A out of the entry leaves X clean, so X keeps the value sent to A and A's stores are lost without poison.
      - high
      - The removal table treats a ReadOwn that owes its CompAck as exclusive ownership. The pass that takes a removed requester out finds the entry exclusive for it, turns the entry to I and poisons the line. A ReadOwn decided after the fence names nobody, so its pass poisons nothing.
-     - top-level tests ``host_removal`` (small and wide) and ``random_removal`` (small, wide and fullmap)
+     - top-level tests ``host_removal`` and ``random_removal`` (small, wide, fullmap, oneslice and manyslice builds)
    * - S-3
      - After reset the tracker entries' host, chain link, record way and live mask are undefined until their first write. The send admission reads the host of every entry in every cycle, and every pass carries its entry's record way and live mask, so in four states the admission and the pipeline's copies stayed unknown, although each is used only under a valid bit. The shifted one-hot selects of the memory request unit and the writeback feeder also gave an unknown vector for an unknown index with valid low.
      - low
