@@ -66,7 +66,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
   * ``host_removal`` stops a host that holds dirty and clean unique lines, owes snoop responses as owner and as sharer, owes a CompAck, has promised snoop data, holds granted writes without data, has a WriteNoSnoop waiting in the slice and owes the SnpInv of a directory eviction of a line it owns, while other hosts have requests chained on those lines and send more in every cycle around the fence. A second directory set is held by the host's ReadOwns of lines it already owns, whose CompAcks come late, so a read of another line of that set defers its eviction. The deferred eviction must snoop the host only after the CompAck ahead of it, from its own pass, and its SnpInv is still unanswered at the fence. The host's last ReadShared and ReadOwn leave it just before the fence, and their data must never reach it, also after it is enabled again. That ReadOwn may be decided on either side of the fence, so its line may read poisoned or unchanged, and the first read settles which. Owned lines, the one whose ReadOwn owes its CompAck included, must read poisoned, the others their last write, and every request of the other hosts must complete. The host is then enabled again and runs traffic.
   * ``scrub`` injects single and double bit errors into directory entries and checks the correction, the snoops, the counts, the interrupts and the error records, down to the directory set and way of each entry, on command and by the interval. A host lets its clean copy go before the scrub that drops an entry with a double-bit tag error, because that drop leaves the copy named nowhere.
   * ``random_maint`` mixes flush, invalidate, scrub and release commands into random traffic and checks, at the end of each range command, memory against the values each line held since the command, and every host copy against its grant time.
-  * ``random_removal`` removes a random host two or three times under random traffic and enables it again after each removal. The leaving host keeps sending reads and WriteBacks, drops lines silently, and often stops answering snoops, data and CompAcks some cycles before the fence. Its CleanEvicts, WriteNoSnoops and ReadOwns are let settle first, because their outcome depends on where the fence finds them. Lines the host owned, including those it dropped silently in UC and is still named owner of and those whose CompAck it still owes, must read poisoned, and every other line its last write.
+  * ``random_removal`` removes a random host two or three times under random traffic and enables it again after each removal. The leaving host keeps sending reads and WriteBacks, drops lines silently, and often stops answering snoops, data and CompAcks some cycles before the fence. Its CleanEvicts, WriteNoSnoops and ReadOwns are let settle first, because their outcome depends on where the fence finds them. A host that stops answering first takes one more line by ReadOwn and keeps its CompAck, and the last leaving host always does so if no removal has met such a ReadOwn yet. Lines the host owned, including those it dropped silently in UC and is still named owner of and those whose CompAck it still owes, must read poisoned, and every other line its last write.
   * ``maint_reset`` resets the block part way through a walk and checks that a request sent in the cycle after the first credit pulse completes, that the maintenance registers read their reset values, and that the next command runs.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
 

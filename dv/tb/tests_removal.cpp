@@ -37,26 +37,25 @@ bool Contains(const std::vector<uint64_t>& lines, uint64_t la) {
   return std::find(lines.begin(), lines.end(), la) != lines.end();
 }
 
-// The host takes a line by ReadOwn and keeps its CompAck, which must already be held back.
+// The host takes a line by ReadOwn and keeps its CompAck. A CompAck's delay is drawn when
+// the second beat arrives, so the host holds back its CompAcks only from the first beat
+// on. Held back earlier, they would stall other hosts' requests on the host's lines long
+// enough to fill the trackers ahead of this ReadOwn.
 bool OwnWithoutAck(Environment& env, int host, const std::vector<uint64_t>& pool, Random& chooser) {
   HostModel& model = env.Host(host);
   uint64_t start = chooser.Below(pool.size());
   for (size_t i = 0; i < pool.size(); ++i) {
     uint64_t la = pool[(start + i) % pool.size()];
     if (!model.CanIssue(dmsc::kReadOwn, la)) continue;
-    model.Issue(dmsc::kReadOwn, la);
-    return env.RunUntil([&model, la]() { return model.State(la) == LineState::kUC; }, 5000,
-                        "data of a ReadOwn whose CompAck is held back");
+    int rid = model.Issue(dmsc::kReadOwn, la);
+    bool ok = env.RunUntil([&model, rid]() { return model.ResponseCycle(rid) != 0; }, 5000,
+                           "first beat of a ReadOwn that is to keep its CompAck");
+    model.settings.ack_delay_min = model.settings.ack_delay_max = kForever;
+    ok = ok && env.RunUntil([&model, la]() { return model.State(la) == LineState::kUC; }, 100,
+                            "second beat of a ReadOwn that is to keep its CompAck");
+    return ok && Expect(model.Active(rid), "host %d sent the CompAck it was to keep", host);
   }
   return Expect(false, "host %d found no line to take by ReadOwn", host);
-}
-
-bool HoldsUnique(const HostModel& host) {
-  for (uint64_t la : host.HeldLines()) {
-    LineState state = host.State(la);
-    if (state == LineState::kUC || state == LineState::kUD) return true;
-  }
-  return false;
 }
 
 }  // namespace
@@ -378,31 +377,18 @@ TB_TEST(random_removal) {
                       "CleanEvicts, WriteNoSnoops and ReadOwns to settle");
 
     // Often the host also stops answering, so that it owes snoops, data and CompAcks. Its
-    // CompAcks stop first, and it takes one more line by ReadOwn, so that a granted ReadOwn
-    // is left unacknowledged. The last leaving host always stops if none has been yet.
+    // CompAcks stop first, and it takes one more line by ReadOwn while it still answers
+    // snoops, so that a granted ReadOwn is left unacknowledged. With many hosts the leaving
+    // ones have often given up every unique line, so the last leaving host always stops if
+    // no removal has met such a ReadOwn yet, and the test always sees an owned line poisoned.
     if (chooser.Chance(0.5) || (owed_acks == 0 && round == rounds - 1)) {
-      gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
       ok = ok && OwnWithoutAck(env, removed, settings.pool, chooser);
+      gone.settings.ack_delay_min = gone.settings.ack_delay_max = kForever;
       gone.settings.snoop_delay_min = gone.settings.snoop_delay_max = kForever;
       gone.settings.snoop_data_delay_min = gone.settings.snoop_data_delay_max = kForever;
     }
     env.Run(chooser.Below(300));
 
-    // With many hosts the leaving ones have often given up every unique line by now. If no
-    // removal has found one yet, the last leaving host takes one, answering as before for that
-    // request, so the test always sees an owned line poisoned.
-    if (owned == 0 && round == rounds - 1 && !HoldsUnique(gone)) {
-      HostSettings stopped = gone.settings;
-      gone.settings = saved;
-      uint64_t start = chooser.Below(settings.pool.size());
-      for (size_t i = 0; i < settings.pool.size() && ok; ++i) {
-        uint64_t la = settings.pool[(start + i) % settings.pool.size()];
-        if (gone.State(la) != LineState::kI || !gone.CanIssue(dmsc::kReadOwn, la)) continue;
-        ok = Do(env, removed, dmsc::kReadOwn, la) && StoreRandom(env, removed, la);
-        break;
-      }
-      gone.settings = stopped;
-    }
     Departure departure = gone.Depart();
     ok = ok && Expect(departure.unsettled.empty() && departure.pending_writes.empty() && departure.open_owns.empty(),
                       "host %d left %zu CleanEvicts, %zu WriteNoSnoops and %zu ReadOwns unsettled", removed,
