@@ -76,7 +76,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
   * ``host_removal`` stops a host that holds dirty and clean unique lines, owes snoop responses as owner and as sharer, owes a CompAck, has promised snoop data, holds granted writes without data, has a WriteNoSnoop waiting in the slice and owes the SnpInv of a directory eviction of a line it owns, while other hosts have requests chained on those lines and send more in every cycle around the fence. A second directory set is held by the host's ReadOwns of lines it already owns, whose CompAcks come late, so a read of another line of that set defers its eviction. The deferred eviction must snoop the host only after the CompAck ahead of it, from its own pass, and its SnpInv is still unanswered at the fence. The host's last ReadShared and ReadOwn leave it just before the fence, and their data must never reach it, also after it is enabled again. That ReadOwn may be decided on either side of the fence, so its line may read poisoned or unchanged, and the first read settles which. Owned lines, the one whose ReadOwn owes its CompAck included, must read poisoned, the others their last write, and every request of the other hosts must complete. The host is then enabled again and runs traffic.
   * ``scrub`` injects single and double bit errors into directory entries and checks the correction, the snoops, the counts, the interrupts and the error records, down to the directory set and way of each entry, on command and by the interval. A host lets its clean copy go before the scrub that drops an entry with a double-bit tag error, because that drop leaves the copy named nowhere.
   * ``random_maint`` mixes flush, invalidate, scrub and release commands into random traffic and checks, at the end of each range command, memory against the values each line held since the command, and every host copy against its grant time.
-  * ``random_removal`` removes a random host two or three times under random traffic and enables it again after each removal. The leaving host keeps sending reads and WriteBacks, drops lines silently, and often stops answering snoops, data and CompAcks some cycles before the fence. Its CleanEvicts, WriteNoSnoops and ReadOwns are let settle first, because their outcome depends on where the fence finds them. Lines the host owned, including those it dropped silently in UC and is still named owner of and those whose CompAck it still owes, must read poisoned, and every other line its last write.
+  * ``random_removal`` removes a random host two or three times under random traffic and enables it again after each removal. The leaving host keeps sending reads and WriteBacks, drops lines silently, and often stops answering snoops, data and CompAcks some cycles before the fence. Its CleanEvicts, WriteNoSnoops and ReadOwns are let settle first, because their outcome depends on where the fence finds them. A host that stops answering first takes one more line by ReadOwn and keeps its CompAck, and the last leaving host always does so if no removal has met such a ReadOwn yet. Lines the host owned, including those it dropped silently in UC and is still named owner of and those whose CompAck it still owes, must read poisoned, and every other line its last write.
   * ``maint_reset`` resets the block part way through a walk and checks that a request sent in the cycle after the first credit pulse completes, that the maintenance registers read their reset values, and that the next command runs.
   * ``removal_owed_compack``, on the small, wide and full-map builds, removes a host that owes the CompAck of four ReadOwns, whose data came from another owner, from memory and from the cache, two of them written by the host and one with another host's ReadShared chained behind it, and of one ReadShared. Every line of the ReadOwns must read poisoned, the chained read included, and its entry must name no host but the chained reader. The ReadShared's line must keep its last write. The host is then enabled again and writes a poisoned line whole.
   * ``removal_deferred_eviction``, on the same builds, makes the host the named owner of every line of one directory set, which it has dropped silently, and has it hold every way with a ReadShared whose CompAck it never sends. A read of one more line of the set must wait, because its directory eviction is deferred into the chain of a recorded way. The host is removed while the eviction waits, and in a second round the read arrives just after the remove command. The owned lines must read poisoned, the new line must get an entry that names its reader, and every request must complete.
