@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M), from directed tests and surviving mutants (T), from the top-level corner tests (C), from the unit tests run in four states (S) and from faults in error reporting found by reading the source (E) are listed with them.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M), from directed tests and surviving mutants (T), from the top-level corner tests (C), from the unit tests run in four states (S), from faults in error reporting found by reading the source (E), from synthesis (SY) and from the review of the per-slice request offers, the line interleave and the tracker retiming (R) are listed with them.
 
 Findings
 --------
@@ -365,12 +365,12 @@ Findings
      - low
      - The four entry fields are reset, and the selects come from a decode that gates each bit with its valid. The slice bench checks the entry fields and the admission in every cycle after reset, the pipeline's copies in every valid stage and the bank write queue head whenever it is valid.
      - slice, directed, sixteen-slice and wide slice unit tests, and memory request unit tests, run in four states
-   * - T-9
+   * - T-11
      - With the slice unit models built by Verilator with ``--unroll-count 4``, the directed, odd-way and sixteen-slice benches hung. The cycle process wrote the snoop ready bits one by one in a loop of more than four passes, which stayed rolled, and only the last host's bit was updated, so snoops to the other hosts were never taken. No register relied on its start value.
      - none (test fault)
      - The bench builds the ready vector in a variable and writes it with one nonblocking assignment. The design was unchanged.
      - ``make test-model`` of ``slice/directed``, ``slice/directed/oddways`` and ``slice/manyslice`` with ``VERILATOR="verilator --unroll-count 4"``
-   * - T-10
+   * - T-12
      - The common, register, host and maintenance unit tops ended the run once every done flag was set, and no test cleared its own flag. In a compiled model a flag can start at one, so a test could be cut short when the others finished.
      - none (test fault)
      - Every test clears its flag at time zero, and the tops check the flags only from the first clock edge. The design was unchanged.
@@ -405,4 +405,23 @@ Findings
      - medium
      - The outcome is formed for every way of the row in parallel and the entry's way only picks one. This is not enough in the large build, where the group still fails by 64.9 ps (known issue ``maintenance-timing``).
      - ``make synth TOP=dmsc_tag_check`` (met, 77.4 ps), ``make synth`` (missed), top-level tests ``host_removal`` and ``random_removal`` (small)
-
+   * - R-1
+     - With the line interleave, ``wide/random_removal`` timed out on seed 1: a leaving host that had stopped answering snoops got its delays back for one ReadOwn, but the host model answered snoops in order, so the new snoop queued behind ones that were never answered. Seed 4 found no owned line, because every unique line of the leaving hosts was a ReadOwn still owing its CompAck.
+     - medium (test fault)
+     - The test holds back only the CompAck of its own ReadOwn on the host that stops answering, and such a ReadOwn counts as owned under the removal rule of MT-13.
+     - top-level test ``random_removal`` seeds 1 to 4 on the small, wide, full-map, one-slice and sixteen-slice builds
+   * - R-2
+     - The register description still gave the tag code's data bits as the line address bits above the cache set, while the tags now keep the slice bits below the set. A model written from it would compute wrong syndromes.
+     - low
+     - The tag and directory tag rows name the tag of the interface specification (Sets and tags).
+     - top-level tests ``tag_bit_errors`` and ``fault_inject_smoke``, whose syndromes come from the testbench's own tag layout
+   * - R-3
+     - The specification said a request credit returns when the request leaves its ingress queue. Eight requests of one host can leave for eight slices in one cycle, and credits return one per cycle, so the last arrives seven cycles later.
+     - low
+     - Channels and credits states that credits return one per cycle and how late the last can be.
+     - ``host`` unit test, top-level random suites with credit checks
+   * - R-4
+     - The host port checker's route assertion from the per-slice offers and the new slice hash from the interleave did not merge: one kept the old multiply hash and the other read a route signal that no longer exists.
+     - low
+     - The assertion checks each slice's offer against the interleave's hash function.
+     - the checker lint of every build and every top-level test with the checkers bound

@@ -230,7 +230,7 @@ Each host channel is valid-only. A sender may send one message per cycle on a ch
      - read data beats
      - home, as returned by the host
 
-The home returns an ingress credit when the message leaves its ingress queue. Snoop responses and snoop data are always taken from the ingress queue within a bounded time, because the trackers that wait for them hold their buffers already. The snoop channel has its own queue and credits in each host port and never waits behind requests or data.
+The home returns an ingress credit when the message leaves its ingress queue, at most one per cycle per channel. Several requests of one host can leave for different slices in one cycle, so their credits follow one per cycle and the last can reach the host up to ``min(SLICES, REQ_CREDITS) - 1`` cycles after its request left. Snoop responses and snoop data are always taken from the ingress queue within a bounded time, because the trackers that wait for them hold their buffers already. The snoop channel has its own queue and credits in each host port and never waits behind requests or data.
 
 Messages on one channel between one host and the home stay in order. There is no order between channels.
 

@@ -390,11 +390,11 @@ The syndrome of a tag, directory or data record is that of the SECDED code that 
    * - code
      - data bits, from bit 0
    * - tag address
-     - line address bits above the cache set
+     - the cache tag ``{la[41:S+C], la[S-1:0]}`` of the interface specification (Sets and tags)
    * - tag state
      - the 2-bit line state
    * - directory tag
-     - line address bits above the directory set
+     - the directory tag, formed in the same way with the directory set width
    * - directory payload
      - the 2-bit state, then the pointers
    * - data word
