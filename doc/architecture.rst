@@ -299,6 +299,39 @@ One slice after the first four changes (``make synth TOP=dmsc_slice``), worst sl
 
 No tracker or failed-table group fails. The P3 groups end in the directory row that the maintenance decision forms after the request decision, where the removed requester's outcome added a pointer remove and an empty test, which the last change took off the way select. With it, ``make synth TOP=dmsc_tag_check`` has no failing endpoint, and its worst path, from the same P3 match into the P4 directory pointers, has 77.4 ps of slack. The send group is in the send path, from the data array's read bank into the per-host line count, and is not changed here.
 
+One slice after all five changes (``make synth TOP=dmsc_slice``), worst slack -146.2 ps, total negative slack -4.3 ns, 56 failing endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - input ``s_snprsp_tracker``
+     - output ``error_la``
+     - 32
+     - 42
+     - -146.2
+   * - ``u_data_array.read_bank_reg``
+     - ``u_line_buffer.u_high.g_macro.read_row_reg`` and ``u_low``
+     - 43
+     - 2
+     - -93.9
+   * - ``u_data_array.read_bank_reg``
+     - ``u_send.host_lines_reg``
+     - 48
+     - 2
+     - -12.1
+   * - ``u_data_array.read_bank_reg``
+     - the line buffer's macros (``u_high`` and ``u_low``)
+     - 42
+     - 10
+     - -6.3
+
+The P3 group no longer fails in this run. The worst group is again the port-to-port path of the slice alone.
+
 The large build after all five changes (``make synth``), 3.73 million cells, worst slack -64.9 ps, total negative slack -2.2 ns, 71 failing endpoints. Slice registers are under ``g_slice[*].u_slice``:
 
 .. list-table::
