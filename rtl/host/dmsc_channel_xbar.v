@@ -26,7 +26,10 @@ module dmsc_channel_xbar #(
   // With DATA_LAG set, an unregistered crossbar moves the data of each transfer in the cycle
   // after its handshake, from a register per input, under the grant of the handshake cycle.
   // The arbitration and the data select then sit in different cycles.
+  // The registered form takes its data from the slots and leaves this unused.
+  // verilator lint_off UNUSEDSIGNAL
   wire [INPUTS*WIDTH-1:0] lag_data;
+  // verilator lint_on UNUSEDSIGNAL
 
   genvar lag_index;
   generate

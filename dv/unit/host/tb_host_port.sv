@@ -657,7 +657,7 @@ module tb_host_port #(
     // A request waits only for its own slice, unless an illegal request holds every offer.
     if (error_rid_queue.size() == 0) begin
       foreach (route_queue[index]) begin
-        if (route_sent_cycle[index] < cycle && !m_route_valid[route_queue[index].slice]) begin
+        if (route_sent_cycle[index] < cycle && !m_route_valid[int'(route_queue[index].slice)]) begin
           $fatal(1, "tb_host_port: no offer to slice %0d, which has a request waiting",
                  route_queue[index].slice);
         end
@@ -676,7 +676,7 @@ module tb_host_port #(
         route.la = m_route_la[slice*42+:42];
         oldest = -1;
         for (int index = 0; index < route_queue.size() && oldest < 0; index++) begin
-          if (route_queue[index].slice == slice) oldest = index;
+          if (int'(route_queue[index].slice) == slice) oldest = index;
         end
         if (oldest < 0 || route != route_queue[oldest]) begin
           $fatal(1, "tb_host_port: request %h routed to slice %0d not expected", route, slice);

@@ -1,5 +1,7 @@
 // Request router against per-host, per-slice offers and the slice queues, with fairness, work
 // conservation and host enables.
+// Integer indices below use only their low bits.
+/* verilator lint_off UNUSEDSIGNAL */
 module tb_request_router #(
     parameter HOSTS  = 5,
     parameter SLICES = 3,
