@@ -274,6 +274,7 @@ module tb_host_port #(
   int offer_percent;
   int error_percent;
   bit block_data;
+  int blocked_since;
   bit hold_host;  // the host sends nothing while its initial credits are counted
   bit draining_now;  // only snoop answers leave the host, every ready is high
 
@@ -327,6 +328,10 @@ module tb_host_port #(
     beat_check = 1'b0;
   endtask
 
+  function automatic int max_cycle(int first, int second);
+    return (first > second) ? first : second;
+  endfunction
+
   // OUTPUT CHECKS AT THE NEGATIVE EDGE
   task automatic check_host_side();
     if (m_snprsp_removed) $fatal(1, "tb_host_port: removed answer from a port never fenced");
@@ -340,9 +345,11 @@ module tb_host_port #(
         $fatal(1, "tb_host_port: snoop %h, expected %h", m_snp_msg, snoop_queue[0]);
       end
       void'(snoop_queue.pop_front());
-      if (block_data && cycle - snoop_sent_cycle[0] > 40) begin
+      // Only the wait inside the blocked segment counts, since a snoop taken before it may
+      // have waited on the earlier segment's slow credit returns.
+      if (block_data && cycle - max_cycle(snoop_sent_cycle[0], blocked_since) > 40) begin
         $fatal(1, "tb_host_port: snoop took %0d cycles while data was blocked",
-               cycle - snoop_sent_cycle[0]);
+               cycle - max_cycle(snoop_sent_cycle[0], blocked_since));
       end
       if (cycle - snoop_sent_cycle[0] > worst_snoop_latency) begin
         worst_snoop_latency = cycle - snoop_sent_cycle[0];
@@ -876,6 +883,7 @@ module tb_host_port #(
         // Data path blocked, the snoop path must keep moving.
         set_style(2);
         block_data = 1'b1;
+        blocked_since = cycle;
         snoops_before = blocked_snoops;
       end
       default: begin
