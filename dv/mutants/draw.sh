@@ -9,10 +9,19 @@ work=build/mutants/draw
 
 # A row whose line is gone leaves the table, and --add draws replacements for the
 # missing rows of each kind on lines not yet in the table. Rows are never redrawn.
+# --add-files N FILE... draws N more rows from the named files only, half of
+# them on control lines, for units written after the first draw.
 add=0
+only=()
 if [[ ${1:-} == --add ]]; then
   add=1
   [[ -e $table ]] || { echo "$table is missing"; exit 1; }
+elif [[ ${1:-} == --add-files ]]; then
+  add=1
+  [[ -e $table ]] || { echo "$table is missing"; exit 1; }
+  [[ ${2:-} =~ ^[1-9][0-9]*$ && $# -gt 2 ]] || { echo "usage: $0 --add-files COUNT FILE..."; exit 1; }
+  count=$2
+  only=("${@:3}")
 elif [[ -e $table ]]; then
   echo "$table exists: its rows are drawn once, and later draws only add rows (--add)"
   exit 1
@@ -26,6 +35,14 @@ for list in $(awk '$1 == "-f" { print $2 }' rtl/dmsc.f); do
   grep -E '^rtl/.*\.v$' "$list" | grep -v -e '^rtl/checkers/' -e '/asap7/' |
     awk -v unit="$(basename "$list" .f)" '{ print unit "\t" $1 }'
 done | sort -u -t $'\t' -k2,2 > "$work/files.tsv"
+if (( ${#only[@]} )); then
+  printf '%s\n' "${only[@]}" | awk -F '\t' 'NR == FNR { named[$1] = 1; next } $2 in named' - "$work/files.tsv" > "$work/named.tsv"
+  if (( $(wc -l < "$work/named.tsv") != ${#only[@]} )); then
+    echo "not every named file is in a unit's list"
+    exit 1
+  fi
+  mv "$work/named.tsv" "$work/files.tsv"
+fi
 
 # TESTS
 # A file's test is its unit's own test, else the unit test with the shortest
@@ -128,6 +145,10 @@ if (( add )); then
   need_control=$((per_kind - $(awk -F '\t' '$4 == "control"' "$table" | wc -l)))
   (( need_control > 0 )) || need_control=0
   need_any=$((2 * per_kind - rows - need_control))
+  if (( ${#only[@]} )); then
+    need_control=$(((count + 1) / 2))
+    need_any=$((count - need_control))
+  fi
 fi
 pick() {
   shuf --random-source="$seed" | awk -F '\t' -v count="$1" 'n < count && !seen[$2 FS $3]++ { print; n++ }'
