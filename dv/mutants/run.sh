@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 out=build/mutants
 mode=${1:-all}
+ids=" ${*:2} "
 time_limit=${MUTANT_TIMEOUT:-900}
 
 # ONE MUTANT
@@ -57,10 +58,11 @@ run_one() {
 # ROWS
 [[ -f $table ]] || { echo "FAIL $table is missing"; exit 1; }
 mkdir -p "$out"
-awk -F '\t' -v mode="$mode" '
+# Mode ids runs only the rows named after it (run.sh ids m40 m41).
+awk -F '\t' -v mode="$mode" -v ids="$ids" '
   /^#/ || $1 == "id" { next }
   NF != 10 { print "bad row " NR > "/dev/stderr"; bad = 1; next }
-  mode == "all" || $10 == "yes" { print }
+  mode == "all" || (mode == "ci" && $10 == "yes") || (mode == "ids" && index(ids, " " $1 " ")) { print }
   END { exit bad }
 ' "$table" > "$out/rows.tsv"
 if [[ ! -s $out/rows.tsv ]]; then
