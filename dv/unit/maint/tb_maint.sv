@@ -365,6 +365,7 @@ module tb_maint #(
   int router_clear_at;
   bit background_open;
   int walk_age;
+  int scrub_off_cycles;  // cycles since the scrub interval went to zero
 
   task automatic start_command(input logic [2:0] op, input int host, input logic [LA_W-1:0] first,
                                input logic [LA_W-1:0] last);
@@ -405,6 +406,13 @@ module tb_maint #(
       end
       if (walk_start && !maint_busy && walk_op != `DMSC_MAINT_SCRUB)
         error("background walk not a scrub");
+
+      // SCRUB TIMER
+      // A scrub already due when the interval goes to zero can still start two cycles later.
+      if (scrub_interval == 32'd0) scrub_off_cycles++;
+      else scrub_off_cycles = 0;
+      if (walk_start && !maint_busy && scrub_off_cycles > 4)
+        error("background scrub while the scrub timer is off");
       if (close_valid && int'(close_host) != command_host) error("waits closed for another host");
       if (walk_start) begin
         if (walk_cache) begin
@@ -475,6 +483,7 @@ module tb_maint #(
     cache_walks = 0;
     commands_done = 0;
     background_scrubs = 0;
+    scrub_off_cycles = 0;
     rst = 1'b1;
     maint_start = 1'b0;
     maint_op = 3'd0;
@@ -530,7 +539,11 @@ module tb_maint #(
           error("busy fell before done");
         if ((fence & ~(HOSTS'(1) << host)) != '0) error("fence on a host not being removed");
       end
-      if (waited >= 200000) error("command never finished");
+      // A stuck engine ends the run here rather than at the run's time limit.
+      if (waited >= 200000) begin
+        error("command never finished");
+        break;
+      end
       if (op != `DMSC_MAINT_REMOVE && fence != '0) error("fence without a removal");
       repeat (random_below(20)) @(negedge clk);
     end

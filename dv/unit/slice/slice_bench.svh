@@ -292,6 +292,12 @@
   assert property (@(posedge clk) disable iff (rst) !$isunknown(dut.u_send.tracker_open_reg))
   else fail("send admission unknown");
 
+  // The continuation pick is not reset, so its offer must be masked from the first cycle.
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {dut.u_tracker.m_new_valid, dut.u_tracker.m_cont_valid}
+  ))
+  else fail("tracker offer valid unknown");
+
   assert property (@(posedge clk) disable iff (rst) dut.u_tag_pipe.u_check.p2_valid_reg |->
       !$isunknown({dut.u_tag_pipe.u_check.p2_record_way_reg, dut.u_tag_pipe.u_check.p2_live_reg}))
   else fail("P2 record way or live mask unknown");

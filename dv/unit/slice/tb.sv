@@ -278,6 +278,8 @@ module tb;
   int ack_delay = 4;
   int ack_hold = 0;  // extra CompAck delay that keeps read trackers open
   bit keep_on_snoop_data = 0;  // sharers always answer SnpData as still shared
+  int probe_line = -1;  // line whose snooped hosts are recorded
+  bit [HOSTS-1:0] probe_snooped;
   int ready_percent = 100;
   bit allow_silent_drop = 1;
   bit store_on_own = 0;
@@ -627,6 +629,7 @@ module tb;
       for (int host = 0; host < HOSTS; host++) begin
         if (m_snp_valid[host] && m_snp_ready[host]) begin
           count_snoops_sent++;
+          if (line_of(m_snp_la) == probe_line) probe_snooped[host] = 1'b1;
           if (int'(m_snp_tracker) >= TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS &&
               int'(m_snp_tracker) < TRACKERS - MAINT_TRACKERS)
             count_evict_snoops_sent++;
@@ -881,6 +884,20 @@ module tb;
   task automatic single(int host, int line, logic [2:0] op);
     issue(host, line, op);
     drain(2000);
+  endtask
+
+  // The entry names hosts 0 to POINTERS-1, so the probe started by the next reader
+  // must snoop exactly those hosts, even one that dropped the line silently.
+  task automatic probe_read(int line);
+    probe_line    = line;
+    probe_snooped = '0;
+    single(POINTERS, line, OP_RS);
+    probe_line = -1;
+    for (int host = 0; host < HOSTS; host++) begin
+      if (probe_snooped[host] != (host < POINTERS))
+        fail($sformatf("overflow probe on line %0d: host %0d snooped %0d, named %0d", line, host,
+                       probe_snooped[host], host < POINTERS));
+    end
   endtask
 
   // Host 0 owns the line, stores into it and writes it back, so the cache holds it dirty.
@@ -1199,14 +1216,14 @@ module tb;
       for (int host = 0; host < POINTERS; host++) single(host, 49, OP_RS);
       host_state[0][49] = ST_I;
       broadcasts_before = count_broadcast_events;
-      single(POINTERS, 49, OP_RS);
+      probe_read(49);
       single((POINTERS + 1) % HOSTS, 49, OP_RO);
       wait_cycles(4);
       if (count_broadcast_events != broadcasts_before)
         fail("overflow probe after a silent drop went to broadcast");
       for (int host = 0; host < POINTERS; host++) single(host, 53, OP_RS);
       broadcasts_before = count_broadcast_events;
-      single(POINTERS, 53, OP_RS);
+      probe_read(53);
       single((POINTERS + 1) % HOSTS, 53, OP_RO);
       wait_cycles(4);
       if (count_broadcast_events == broadcasts_before)
