@@ -10,12 +10,19 @@ work=build/mutants/draw
 # A row whose line is gone leaves the table, and --add draws replacements for the
 # missing rows of each kind on lines not yet in the table. Rows are never redrawn.
 # --add-files N FILE... draws N more rows from the named files only, half of
-# them on control lines, for units written after the first draw.
+# them on control lines, for units written after the first draw. Once such rows
+# are in the table the missing rows can no longer be counted, so replacements
+# are then drawn with --add N, again half on control lines.
 add=0
+count=0
 only=()
 if [[ ${1:-} == --add ]]; then
   add=1
   [[ -e $table ]] || { echo "$table is missing"; exit 1; }
+  if [[ -n ${2:-} ]]; then
+    [[ $2 =~ ^[1-9][0-9]*$ ]] || { echo "usage: $0 --add [COUNT]"; exit 1; }
+    count=$2
+  fi
 elif [[ ${1:-} == --add-files ]]; then
   add=1
   [[ -e $table ]] || { echo "$table is missing"; exit 1; }
@@ -145,7 +152,7 @@ if (( add )); then
   need_control=$((per_kind - $(awk -F '\t' '$4 == "control"' "$table" | wc -l)))
   (( need_control > 0 )) || need_control=0
   need_any=$((2 * per_kind - rows - need_control))
-  if (( ${#only[@]} )); then
+  if (( count )); then
     need_control=$(((count + 1) / 2))
     need_any=$((count - need_control))
   fi
