@@ -52,7 +52,7 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
 | Routed small build, DRC, setup and hold at both corners | clean | not run | `make pnr` |
-| Planted faults killed | 30, at most 2 waived | all 28 rows in CI killed, m02 and m09 waived, measured before m20 and m38 were drawn again (see the known issues) | `make mutants-ci` |
+| Planted faults killed | 30, at most 2 waived | 33 of the 36 rows in CI killed, m02 and m09 waived, and m03, m13 and m24 not measured while the host unit test fails (see the known issues) | `make mutants-ci` |
 
 The figures come from `.ci/run` with seed 1 (298 tests passed, 0 failed, 28 of 28 planted faults killed). Pinned to two cores with two jobs, it took 73 minutes and 137 processor minutes, 134 of them for lint, elaboration and tests. On eight cores it takes the make rules' memory cap of five jobs: 27 minutes and 118 processor minutes on a quiet machine, and 34 minutes and 141 processor minutes while the two-core run shared the machine, so the processor time moves by about a fifth with load and stays near the 120 minutes that CI allows (listed in the known issues). The top-level runs take about 36 processor minutes, 27 of them on the large build, whose model costs about 5.3 ms per cycle, and the harness builds take most of the rest. The unit tests (about 150 processor seconds) and the planted faults (about 185) run in the simulator, and the unit testbenches are linted by Verilator in `make lint` (about 275).
 
