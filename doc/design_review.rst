@@ -375,6 +375,21 @@ Findings
      - none (test fault)
      - Every test clears its flag at time zero, and the tops check the flags only from the first clock edge. The design was unchanged.
      - common, register, host and maintenance unit tests
+   * - T-13
+     - An overflow probe that snoops every host above the lowest named one (mutant m38) passed the slice tests. The slice test's own build has as many pointers as hosts and never probes, and the wide build's probe case checked only the entry's final mode.
+     - none (test gap)
+     - The design was unchanged. The wide slice test records the hosts snooped by each probe and requires exactly the hosts the entry names, including one that dropped the line silently.
+     - ``slice/wide`` unit test, which kills m38
+   * - T-14
+     - A scrub timer that starts background scrubs while its interval is zero, or never while it is set (mutants m44 and m45), passed the maintenance test, which only required some background scrub to run.
+     - none (test gap)
+     - The design was unchanged. The maintenance test fails any background scrub that starts more than four cycles after the interval went to zero, and ends its run on a command that does not finish rather than at the run's time limit.
+     - ``maint`` unit test, which kills m44 and m45
+   * - T-15
+     - The tracker's continuation pick leaving reset valid with an unknown index (mutant m46) offers an unknown continuation in its first cycle. No functional check saw it, because no tracker is ready then.
+     - none (test gap)
+     - The design was unchanged. The slice bench requires the tracker's new and continuation offers to be known in every cycle after reset, which only the four-state run can fail.
+     - ``slice`` unit test, which kills m46
    * - H-1
      - The slice hash scaled a 16-bit fold of the line address by the slice count and kept the top bits, so every aligned block of 8192 lines went to one slice. A sequential stream loaded one slice at a time, and the block was not address-interleaved over the slices as required.
      - medium
