@@ -32,6 +32,12 @@ UNIT_SIM_RUN = poppy sim $(UNIT_SIM_FLAGS) --status $(2) -f $(1)
 # Arguments: status file. True when the run did not compile.
 UNIT_SIM_REFUSED = grep -q '^refused' $(1) 2> /dev/null
 
+# GATE-LEVEL SIMULATION
+# A netlist runs in four states from unknown values, with the cells' timing
+# checks off.
+# Arguments: file list, status file
+GATE_SIM_RUN = poppy sim --top tb --seed $(TEST_SEED) -nospecify --threads $(NPROC) --status $(2) -f $(1)
+
 # VERSIONS
 .PHONY: versions
 versions:
@@ -73,8 +79,8 @@ define EQUIVALENCE_ROUTED
 @cp $(2) $(1)/in/net.v
 @echo "$$EQCHECK_JOB" | sed -e 's|@TOP@|$(4)|' -e 's|@STAGES@|$(abspath $(5))|' > $(1)/job.yaml
 @cd $$(realpath $(1)) && if eqcheck --config job.yaml > eqcheck.log 2>&1; then \
-  echo "ok    routed netlist equal to the RTL"; \
+  echo "ok    $(4) routed netlist equal to the RTL"; \
 else \
-  tail -5 eqcheck.log; echo "FAIL  routed netlist equal to the RTL"; exit 1; \
+  tail -5 eqcheck.log; echo "FAIL  $(4) routed netlist equal to the RTL"; exit 1; \
 fi
 endef
