@@ -75,7 +75,7 @@ BEGIN { for (i = 1; i < ARGC; i++) expand(ARGV[i]); exit failed }
 endef
 export flatten
 
-.PHONY: all lint elab test test-one model synth pnr mutants mutants-ci clean FORCE
+.PHONY: all lint elab test test-one model synth pnr gate-reset mutants mutants-ci clean FORCE
 FORCE:
 
 all: lint elab test
@@ -303,7 +303,7 @@ synth: $(BUILD)/dmsc_files.txt
 PNR_UNITS ?= dmsc_tag_pipe dmsc_host_port dmsc_data_array
 PNR_DEFINES := DMSC_BUILD_PNR DMSC_ASAP7_MACROS
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+pnr: $(addprefix pnr-,$(PNR_UNITS)) gate-reset
 
 pnr-%: $(BUILD)/dmsc_files.txt FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
@@ -315,6 +315,27 @@ pnr-%: $(BUILD)/dmsc_files.txt FORCE
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -40 $(PNR_DIR)/$*/flow.log; echo "FAIL $* layout flow"; exit 1; }
 	@python3 syn/layout_check.py $(PNR_DIR)/$* $*
 	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(addprefix -D,$(PNR_DEFINES)),$*,$(PNR_DIR)/$*/netlist/stages)
+
+# GATE LEVEL
+# The whole layout build's netlist starts from unknown values and must leave
+# reset with every control output known.
+GATE_DIR := $(BUILD)/gate
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate-reset: $(BUILD)/dmsc_files.txt
+	@test -n "$(FLOW_HOME)" || { echo "FAIL gate-reset: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)/netlist
+	@$(SYNTH_CMD) $(TOP) $(GATE_DIR)/netlist syn/constraints.sdc $< "$(PNR_DEFINES)" > $(GATE_DIR)/synth.log 2>&1 \
+	  || { tail -40 $(GATE_DIR)/synth.log; echo "FAIL gate-reset synthesis"; exit 1; }
+	@printf '%s\n' +incdir+rtl $(addprefix -D,$(PNR_DEFINES)) $(CELL_MODELS) -f $(MACRO_MODELS) \
+	  $(GATE_DIR)/netlist/$(TOP).v dv/gate/tb_top_reset.sv > $(GATE_DIR)/files.f
+	@if $(call GATE_SIM_RUN,$(GATE_DIR)/files.f,$(GATE_DIR)/status) > $(GATE_DIR)/run.log 2>&1 \
+	  && grep -q '^PASS' $(GATE_DIR)/run.log; then \
+	  echo "ok    layout build netlist leaves reset with its control outputs known"; \
+	else \
+	  tail -20 $(GATE_DIR)/run.log; echo "FAIL layout build netlist leaves reset with its control outputs known"; exit 1; \
+	fi
 
 # MUTANTS
 mutants:

@@ -22,4 +22,5 @@ export PLACE_DENSITY = 0.55
 
 # HOOKS
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl

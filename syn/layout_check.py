@@ -150,7 +150,7 @@ def main():
             seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
 
     figures[:0] = [
-        ("standard cells, placed / after synthesis",
+        ("standard cells, placed / at floorplan",
          f"{metric(final, 'finish__design__instance__count__stdcell')} / "
          f"{metric(read_metrics(logs / '2_1_floorplan.json'), 'floorplan__design__instance__count__stdcell')}"),
         ("macros", metric(final, "finish__design__instance__count__macros")),
