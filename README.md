@@ -35,11 +35,39 @@ The large build has 16 hosts, 8 slices of 4 MiB and 8 memory ports. The small bu
 make lint elab test
 ```
 
-A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice. `make model` model-checks the coherence protocol. `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`. `make soak` runs the random tests on many seeds and longer runs outside CI (`SOAK_SEEDS`, `SOAK_SCALE` and `SOAK_BUILDS` set its size).
+A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice (the layout build, described below). `make model` model-checks the coherence protocol. `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`. `make soak` runs the random tests on many seeds and longer runs outside CI (`SOAK_SEEDS`, `SOAK_SCALE` and `SOAK_BUILDS` set its size).
 
 The checker lint of a build with a top-level harness reads the log of that harness's verilation, so `make lint` also verilates the harnesses and `make test` then only compiles them. Compiled unit models (`make unit-models`) are kept in `build/unit-model` and rebuilt only when what they read changes. Where ccache is installed, every model compiles through it, with its cache in `build/ccache`. `.ci/run` turns it off, because a clean checkout gains nothing from it and it cost the small harness 7% more processor time. The top-level harnesses and the compiled unit models are built by g++ at -Og, with their construction code at -O0 and the harness's own files at -O2. The Makefile and `dv/tb/tb.mk` give the measurements behind these levels.
 
 The tool flow, the tools' versions and the step each runs are described in [tools/README.rst](tools/README.rst).
+
+## Layout
+
+The layout build (`DMSC_BUILD_PNR`) is the small build with 64 KiB of cache per slice, laid out on ASAP7 at 360 MHz with its arrays on the platform's SRAM macros. Synthesized whole, it has 619,523 cells, 124,177 registers and 500 macros, far more than the 40,000 cells up to which a block is laid out whole. We therefore lay it out unit by unit. Each unit is synthesized with the layout build's defines as its own top, then placed and routed from the one set of flow settings and constraints in `syn/`.
+
+These units are laid out by `make pnr`:
+
+| Unit | Contents | Cells after synthesis | Macros |
+| --- | --- | --- | --- |
+| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 34,228 | 120 |
+| `dmsc_host_port` | one host port with its ingress, egress and snoop queues | 22,667 | 0 |
+| `dmsc_data_array` | data array of one slice with its write queue | 17,127 | 92 |
+
+The rest of the slice and of the top, and the slice and the top as a whole, have not been laid out. `PNR_UNITS` sets the units, and `make pnr-NAME` lays out one.
+
+Every port is timed against the clock with separate minimum and maximum delays. The reset is left out of the input delays until placement, because until placement's repair builds its buffer tree it is one unbuffered net to every register. Its delays are added before clock tree synthesis (`syn/reset_timing.tcl`). Hold repair runs a second time after clock tree synthesis with a larger share of buffers (`syn/hold_repair.tcl`), because the data array's write data inputs reach the write queue's macros directly and the flow's own repair ran out of buffers on them.
+
+After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`).
+
+| Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Flow time (s) |
+| --- | --- | --- | --- | --- | --- | --- |
+| `dmsc_tag_pipe` | 51,096 | 5,865 / 10,534 | 587.4 / 1,201.9 | 36.1 / 15.1 | 50,497 | 309 |
+| `dmsc_host_port` | 33,353 | 4,088 / 0 | 1,106.8 / 1,396.3 | 51.8 / 24.1 | 32,837 | 134 |
+| `dmsc_data_array` | 56,894 | 5,258 / 30,118 | 301.2 / 1,213.0 | 35.1 / 21.9 | 52,579 | 326 |
+
+The total negative slack is 0 at both corners on every unit, the router reports no DRC violation and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, whose minimum input delay of 50 ps is well below the clock tree's latency of about 160 ps at the write queue's macros. Each routed netlist was proved equal to its RTL, and the layout build's netlist left reset with every control output known. The whole run took about 22 minutes with three threads.
+
+One top-level test on the synthesized netlist has not been run.
 
 ## Measured results
 
@@ -50,7 +78,7 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -420 ps before buffering repair (missed), on the design before the send path and latency changes | `make synth` |
-| Routed small build, DRC, setup and hold at both corners | clean | not run | `make pnr` |
+| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on the three units laid out (tag pipeline, host port, data array): no DRC violation, every net routed, worst setup slack 301 ps and worst hold slack 15 ps over both corners. The slice and the top as a whole are not laid out | `make pnr` |
 | Planted faults killed | 30, at most 2 waived | all 28 rows in CI killed, m02 and m09 waived; m38 is killed by the slice unit test's check of logged syndromes | `make mutants-ci` |
 
 The figures come from `.ci/run` with seed 1 (298 tests passed, 0 failed, 28 of 28 planted faults killed). Pinned to two cores with two jobs, it took 73 minutes and 137 processor minutes, 134 of them for lint, elaboration and tests. On eight cores it takes the make rules' memory cap of five jobs: 27 minutes and 118 processor minutes on a quiet machine, and 34 minutes and 141 processor minutes while the two-core run shared the machine, so the processor time moves by about a fifth with load and stays near the 120 minutes that CI allows (listed in the known issues). The top-level runs take about 36 processor minutes, 27 of them on the large build, whose model costs about 5.3 ms per cycle, and the harness builds take most of the rest. The unit tests (about 150 processor seconds) and the planted faults (about 185) run in the simulator, and the unit testbenches are linted by Verilator in `make lint` (about 275).
