@@ -15,8 +15,6 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
-# The tag arrays' macros fill most of the core, so the utilization counts
-# them and leaves the standard cells room between the halos.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.55
 

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-# Reads the reports of one layout run and fails on a missing report or section,
-# a line it cannot read, a violation or a negative slack.
 import json
 import re
 import sys
