@@ -35,9 +35,9 @@ The large build has 16 hosts, 8 slices of 4 MiB and 8 memory ports. The small bu
 make lint elab test formal
 ```
 
-A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice (the layout build, described below). `make model` model-checks the coherence protocol. `make formal` proves the credit counters, queues, AXI ID pools and directory update at small sizes, and the trackers to a bounded depth (see the formal section of `doc/test_plan.rst`). `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`. `make soak` runs the random tests on many seeds and longer runs outside CI (`SOAK_SEEDS`, `SOAK_SCALE` and `SOAK_BUILDS` set its size).
+A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice, unit by unit (see Layout below). `make model` model-checks the coherence protocol. `make formal` proves the credit counters, queues, AXI ID pools and directory update at small sizes, and the trackers to a bounded depth (see the formal section of `doc/test_plan.rst`). `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`. `make soak` runs the random tests on many seeds and longer runs outside CI (`SOAK_SEEDS`, `SOAK_SCALE` and `SOAK_BUILDS` set its size).
 
-The checker lint of a build with a top-level harness reads the log of that harness's verilation, so `make lint` also verilates the harnesses and `make test` then only compiles them. Compiled unit models (`make unit-models`) are kept in `build/unit-model` and rebuilt only when what they read changes. Where ccache is installed, every model compiles through it, with its cache in `build/ccache`. `.ci/run` turns it off, because a clean checkout gains nothing from it and it cost the small harness 7% more processor time. The top-level harnesses and the compiled unit models are built by g++ at -Og, with their construction code at -O0 and the harness's own files at -O2. The Makefile and `dv/tb/tb.mk` give the measurements behind these levels.
+The checker lint of a build with a top-level harness reads the log of that harness's verilation, so `make lint` also verilates the harnesses and `make test` then only compiles them. Where ccache is installed, every model compiles through it, with its cache in `build/ccache`. `make coverage` measures line and branch coverage of the RTL from the small build's top-level runs and a few unit models, and fails below 90% of either (see the coverage section of `doc/test_plan.rst`).
 
 The tool flow, the tools' versions and the step each runs are described in [tools/README.rst](tools/README.rst).
 
@@ -76,15 +76,15 @@ One top-level test on the synthesized netlist has not been run.
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Read hit latency, unloaded, first data beat | 16 cycles or fewer | 11 cycles on every build | `make test` (`hit_latency`) |
-| Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 70.7% with silent drops on seed 1 (seeds 2 to 4: minimum 70.4%, median 70.6%), 41.5% with a CleanEvict on every drop | `make test` (`large/bandwidth`), `make test-one TEST=large/bandwidth TEST_SEED=2` to `4` |
-| Sequential reads, large build, 32768 consecutive cached lines, every host taking the next line | none given; the test requires 70% of host-port bandwidth | 78.4% of host-port bandwidth, 6.3 lines per cycle (seed 1) | `make test-one TEST=large/sequential_read` |
+| Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 70.0% with silent drops (seed 1), 41.1% with a CleanEvict on every drop. The margin is small (see the known issues) | `make test` (`large/bandwidth`) |
+| Sequential reads, large build, 32768 consecutive cached lines, every host taking the next line | none given; the test requires 70% of host-port bandwidth | 78.7% of host-port bandwidth (seed 1) | `make test-one TEST=large/sequential_read` |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on the three units laid out (tag pipeline, host port, data array): no DRC violation, every net routed, worst setup slack 301 ps and worst hold slack 15 ps over both corners. The slice and the top as a whole are not laid out | `make pnr` |
 | Planted faults killed | 30, at most 2 waived | 33 of the 36 rows in CI killed, m02 and m09 waived, and m03, m13 and m24 not measured while the host unit test fails (see the known issues) | `make mutants-ci` |
 
-The figures come from `.ci/run` with seed 1 (298 tests passed, 0 failed, 28 of 28 planted faults killed). Pinned to two cores with two jobs, it took 73 minutes and 137 processor minutes, 134 of them for lint, elaboration and tests. On eight cores it takes the make rules' memory cap of five jobs: 27 minutes and 118 processor minutes on a quiet machine, and 34 minutes and 141 processor minutes while the two-core run shared the machine, so the processor time moves by about a fifth with load and stays near the 120 minutes that CI allows (listed in the known issues). The top-level runs take about 36 processor minutes, 27 of them on the large build, whose model costs about 5.3 ms per cycle, and the harness builds take most of the rest. The unit tests (about 150 processor seconds) and the planted faults (about 185) run in the simulator, and the unit testbenches are linted by Verilator in `make lint` (about 275).
+Figures without a seed come from `make test`, which runs every test on seed 1.
 
 ## Known issues
 
