@@ -11,13 +11,14 @@ mode prove
 abc pdr
 
 [script]
-flop_4: read_slang -G WIDTH=4 -G DEPTH=4 --top fifo_proof fifo.sv dmsc_fifo.v dmsc_ram_1r1w.v
-flop_3: read_slang -G WIDTH=4 -G DEPTH=3 --top fifo_proof fifo.sv dmsc_fifo.v dmsc_ram_1r1w.v
-flop_8: read_slang -G WIDTH=4 -G DEPTH=8 --top fifo_proof fifo.sv dmsc_fifo.v dmsc_ram_1r1w.v
-ram_4: read_slang -G WIDTH=1025 -G DEPTH=4 --top fifo_proof fifo.sv dmsc_fifo.v dmsc_ram_1r1w.v
+flop_4: read_slang -G WIDTH=4 -G DEPTH=4 --top fifo_proof fifo.sv queue_reference.sv dmsc_fifo.v dmsc_ram_1r1w.v
+flop_3: read_slang -G WIDTH=4 -G DEPTH=3 --top fifo_proof fifo.sv queue_reference.sv dmsc_fifo.v dmsc_ram_1r1w.v
+flop_8: read_slang -G WIDTH=4 -G DEPTH=8 --top fifo_proof fifo.sv queue_reference.sv dmsc_fifo.v dmsc_ram_1r1w.v
+ram_4: read_slang -G WIDTH=1025 -G DEPTH=4 --top fifo_proof fifo.sv queue_reference.sv dmsc_fifo.v dmsc_ram_1r1w.v
 prep -top fifo_proof
 
 [files]
+queue_reference.sv
 fifo.sv
 ../../rtl/common/dmsc_fifo.v
 ../../rtl/ram/dmsc_ram_1r1w.v

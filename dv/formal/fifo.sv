@@ -46,52 +46,32 @@ module fifo_proof #(
     if (!started) assume (rst);
   end
 
-  // REFERENCE COUNT
-  wire               push = s_valid & s_ready;
-  wire               pop = m_valid & m_ready;
-  reg  [COUNT_W-1:0] count;
+  // REFERENCE
+  // Only the data lanes below CHECK_W are followed. Every lane is written and read under the
+  // same pointers and enables, so a wider compare adds state and no new case.
+  wire [COUNT_W-1:0] count;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      count <= {COUNT_W{1'b0}};
-    end else begin
-      count <= count + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
-    end
-  end
+  queue_reference #(
+      .CAPACITY(DEPTH),
+      .COUNT_W (COUNT_W),
+      .CHECK_W (CHECK_W)
+  ) u_reference (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started),
+      .push   (s_valid & s_ready),
+      .pop    (m_valid & m_ready),
+      .choose (choose),
+      .s_data (s_data[CHECK_W-1:0]),
+      .m_data (m_data[CHECK_W-1:0]),
+      .s_ready(s_ready),
+      .m_valid(m_valid),
+      .count  (count)
+  );
 
-  // TRACKED ENTRY
-  // Only the data lanes below CHECK_W are compared. Every lane is written and read under
-  // the same pointers and enables, so a wider compare adds state and no new case.
-  reg                tracking;
-  reg  [COUNT_W-1:0] ahead;  // entries to leave before the tracked one
-  reg  [CHECK_W-1:0] tracked_data;
-  wire               start = push & choose & ~tracking;
-  wire               leave = pop & tracking & (ahead == {COUNT_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tracking <= 1'b0;
-      ahead    <= {COUNT_W{1'b0}};
-    end else if (start) begin
-      tracking     <= 1'b1;
-      ahead        <= count - {{(COUNT_W - 1) {1'b0}}, pop};
-      tracked_data <= s_data[CHECK_W-1:0];
-    end else if (leave) begin
-      tracking <= 1'b0;
-    end else if (pop && tracking) begin
-      ahead <= ahead - 1'b1;
-    end
-  end
-
-  // PROPERTIES
   always @(posedge clk) begin
     if (started && !rst) begin
-      a_no_overflow : assert (count <= DEPTH);
       a_level : assert (level == count);
-      a_valid : assert (m_valid == (count != 0));
-      a_ready : assert (s_ready == (count != DEPTH));
-      a_ahead : assert (!tracking || ahead < count);
-      a_order : assert (!leave || m_data[CHECK_W-1:0] == tracked_data);
     end
   end
 

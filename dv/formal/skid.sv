@@ -41,50 +41,23 @@ module skid_proof #(
     if (!started) assume (rst);
   end
 
-  // REFERENCE COUNT
-  wire               push = s_valid & s_ready;
-  wire               pop = m_valid & m_ready;
-  reg  [COUNT_W-1:0] count;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      count <= {COUNT_W{1'b0}};
-    end else begin
-      count <= count + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
-    end
-  end
-
-  // TRACKED ENTRY
-  reg                tracking;
-  reg  [COUNT_W-1:0] ahead;  // entries to leave before the tracked one
-  reg  [  WIDTH-1:0] tracked_data;
-  wire               start = push & choose & ~tracking;
-  wire               leave = pop & tracking & (ahead == {COUNT_W{1'b0}});
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tracking <= 1'b0;
-      ahead    <= {COUNT_W{1'b0}};
-    end else if (start) begin
-      tracking     <= 1'b1;
-      ahead        <= count - {{(COUNT_W - 1) {1'b0}}, pop};
-      tracked_data <= s_data;
-    end else if (leave) begin
-      tracking <= 1'b0;
-    end else if (pop && tracking) begin
-      ahead <= ahead - 1'b1;
-    end
-  end
-
-  // PROPERTIES
-  always @(posedge clk) begin
-    if (started && !rst) begin
-      a_no_overflow : assert (count <= CAPACITY);
-      a_valid : assert (m_valid == (count != 0));
-      a_ready : assert (s_ready == (count != CAPACITY));
-      a_ahead : assert (!tracking || ahead < count);
-      a_order : assert (!leave || m_data == tracked_data);
-    end
-  end
+  // REFERENCE
+  queue_reference #(
+      .CAPACITY(CAPACITY),
+      .COUNT_W (COUNT_W),
+      .CHECK_W (WIDTH)
+  ) u_reference (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started),
+      .push   (s_valid & s_ready),
+      .pop    (m_valid & m_ready),
+      .choose (choose),
+      .s_data (s_data[WIDTH-1:0]),
+      .m_data (m_data[WIDTH-1:0]),
+      .s_ready(s_ready),
+      .m_valid(m_valid),
+      .count  ()
+  );
 
 endmodule
