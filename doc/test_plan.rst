@@ -249,13 +249,13 @@ Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as a file 
      - result
      - goal
    * - lines
-     - 99.5% (2578 of 2590)
+     - 99.0% (2676 of 2703)
      - 90%
    * - branches
-     - 98.1% (1103 of 1124)
+     - 97.9% (1125 of 1149)
      - 90%
 
-These figures come from ``make coverage`` with the units ``common``, ``directory``, ``datapath/mem_req``, ``maint`` and ``slice/wide``. The top-level runs alone reach 95.6% of lines and 92.4% of branches (``make coverage COVERAGE_UNITS=``). The ten least covered files are listed below.
+These figures come from ``make coverage`` with the units ``common``, ``directory``, ``datapath/mem_req``, ``maint`` and ``slice/wide``. On the tree before the slice interleave, the error channels and the per-slice request offers were merged, the top-level runs alone reached 95.6% of lines and 92.4% of branches (``make coverage COVERAGE_UNITS=``). The ten least covered files are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -263,36 +263,36 @@ These figures come from ``make coverage`` with the units ``common``, ``directory
    * - file
      - lines
      - branches
+   * - ``rtl/host/dmsc_slice_hash.v``
+     - 50.0% of 18
+     - 0.0% of 2
+   * - ``rtl/ram/dmsc_ram_1r1w.v``
+     - 45.5% of 11
+     - 100.0% of 4
    * - ``rtl/mem/dmsc_axi_master.v``
      - 95.3% of 43
      - 91.7% of 24
    * - ``rtl/slice/dmsc_tag_decide_maint.v``
-     - 100.0% of 223
-     - 94.4% of 54
+     - 100.0% of 236
+     - 94.2% of 52
    * - ``rtl/slice/dmsc_tag_decide.v``
-     - 98.8% of 250
-     - 95.1% of 81
+     - 98.8% of 248
+     - 94.9% of 79
    * - ``rtl/regs/dmsc_regs.v``
      - 98.7% of 149
      - 95.2% of 83
+   * - ``rtl/slice/dmsc_tag_arrays.v``
+     - 100.0% of 30
+     - 95.2% of 21
    * - ``rtl/slice/dmsc_tag_issue.v``
      - 100.0% of 102
      - 95.7% of 23
-   * - ``rtl/slice/dmsc_tag_arrays.v``
-     - 100.0% of 36
-     - 96.0% of 25
    * - ``rtl/regs/dmsc_error_log.v``
-     - 100.0% of 163
+     - 100.0% of 139
      - 96.2% of 26
-   * - ``rtl/slice/dmsc_tracker.v``
-     - 100.0% of 45
-     - 97.2% of 36
-   * - ``rtl/host/dmsc_host_port.v``
-     - 98.3% of 117
-     - 98.4% of 61
-   * - ``rtl/slice/dmsc_directory.v``
-     - 98.7% of 159
-     - 98.6% of 69
+   * - ``rtl/slice/dmsc_tag_data.v``
+     - 100.0% of 112
+     - 96.9% of 64
 
 The instrumented small harness took 284 processor seconds to build against 286 for the plain one, with the compiler cache off and two jobs on a loaded machine, so the difference is within the noise. Its 48 runs took 112 processor seconds against 66 (1.7 times). The ``slice/wide`` model took 226 processor seconds to build and run, and the other four unit models about 260 together. ``.ci/run`` does not run ``make coverage``, because CI is already close to its time limit.
 

@@ -82,6 +82,7 @@ One top-level test on the synthesized netlist has not been run.
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on the three units laid out (tag pipeline, host port, data array): no DRC violation, every net routed, worst setup slack 301 ps and worst hold slack 15 ps over both corners. The slice and the top as a whole are not laid out | `make pnr` |
+| Line and branch coverage of the RTL, checkers left out | 90% of each | 99.0% of lines (2676 of 2703) and 97.9% of branches (1125 of 1149) over the lines that Verilator counts, from the small build's top-level runs and five unit models, three exclusions with reasons | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 33 of the 36 rows in CI killed, m02 and m09 waived, and m03, m13 and m24 not measured while the host unit test fails (see the known issues) | `make mutants-ci` |
 
 Figures without a seed come from `make test`, which runs every test on seed 1.
