@@ -43,15 +43,15 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 
 ## Layout
 
-The layout build (`DMSC_BUILD_PNR`) is the small build with 64 KiB of cache per slice, laid out on ASAP7 at 360 MHz with its arrays on the platform's SRAM macros. Synthesized whole, it has 619,523 cells, 124,177 registers and 500 macros, far more than the 40,000 cells up to which a block is laid out whole. We therefore lay it out unit by unit. Each unit is synthesized with the layout build's defines as its own top, then placed and routed from the one set of flow settings and constraints in `syn/`.
+The layout build (`DMSC_BUILD_PNR`) is the small build with 64 KiB of cache per slice, laid out on ASAP7 at 360 MHz with its arrays on the platform's SRAM macros. Synthesized whole, it has 644,576 cells, 128,707 registers and 500 macros, far more than the 40,000 cells up to which a block is laid out whole. We therefore lay it out unit by unit. Each unit is synthesized with the layout build's defines as its own top, then placed and routed from the one set of flow settings and constraints in `syn/`.
 
 These units are laid out by `make pnr`:
 
 | Unit | Contents | Cells after synthesis | Macros |
 | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 34,228 | 120 |
-| `dmsc_host_port` | one host port with its ingress, egress and snoop queues | 22,667 | 0 |
-| `dmsc_data_array` | data array of one slice with its write queue | 17,127 | 92 |
+| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 38,744 | 120 |
+| `dmsc_host_port` | one host port with its ingress, egress and snoop queues | 23,765 | 0 |
+| `dmsc_data_array` | data array of one slice with its write queue | 17,906 | 92 |
 
 The rest of the slice and of the top, and the slice and the top as a whole, have not been laid out. `PNR_UNITS` sets the units, and `make pnr-NAME` lays out one.
 
@@ -61,13 +61,15 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 | Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Flow time (s) |
 | --- | --- | --- | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | 51,096 | 5,865 / 10,534 | 587.4 / 1,201.9 | 36.1 / 15.1 | 50,497 | 309 |
-| `dmsc_host_port` | 33,353 | 4,088 / 0 | 1,106.8 / 1,396.3 | 51.8 / 24.1 | 32,837 | 134 |
-| `dmsc_data_array` | 56,894 | 5,258 / 30,118 | 301.2 / 1,213.0 | 35.1 / 21.9 | 52,579 | 326 |
+| `dmsc_tag_pipe` | 57,400 | 6,693 / 10,534 | 579.1 / 1,249.9 | 41.9 / 10.4 | 55,500 | 199 |
+| `dmsc_host_port` | 34,022 | 4,161 / 0 | 1,192.7 / 1,433.4 | 42.1 / 21.0 | 33,487 | 75 |
+| `dmsc_data_array` | 56,733 | 5,249 / 30,118 | 236.2 / 1,175.0 | 36.2 / 24.6 | 54,138 | 275 |
 
 The total negative slack is 0 at both corners on every unit, the router reports no DRC violation and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, whose minimum input delay of 50 ps is well below the clock tree's latency of about 160 ps at the write queue's macros. Each routed netlist was proved equal to its RTL, and the layout build's netlist left reset with every control output known. The whole run took about 22 minutes with three threads.
 
-The tracker of one slice (`make pnr-dmsc_tracker`, 74,225 cells after synthesis, no macros) was also laid out from the same settings. It routed 87,435 nets with no DRC violation and met setup (390.3 ps slow, 1,035.5 ps fast) and hold (77.5 ps slow, 34.9 ps fast) in 275 s of flow. The proof that its routed netlist equals the RTL ended without an answer after about 7 minutes, so the tracker is not among the units of `make pnr`. The memory request unit was not reached in that run.
+Synthesis of the whole layout build, which `make pnr` runs for the reset check, reports a worst slack of -260 ps before any repair at the slow corner, on paths outside these three units, so the units that are not laid out would not all meet 360 MHz (see the timing line of the known issues).
+
+On the RTL before the final merges, the tracker of one slice (`make pnr-dmsc_tracker`, 74,225 cells after synthesis, no macros) was also laid out from the same settings. It routed 87,435 nets with no DRC violation and met setup (390.3 ps slow, 1,035.5 ps fast) and hold (77.5 ps slow, 34.9 ps fast) in 275 s of flow. The proof that its routed netlist equals the RTL ended without an answer after about 7 minutes, so the tracker is not among the units of `make pnr`. The memory request unit was not reached in that run.
 
 One top-level test on the synthesized netlist has not been run.
 
@@ -81,7 +83,7 @@ One top-level test on the synthesized netlist has not been run.
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
-| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on the three units laid out (tag pipeline, host port, data array): no DRC violation, every net routed, worst setup slack 301 ps and worst hold slack 15 ps over both corners. The slice and the top as a whole are not laid out | `make pnr` |
+| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on the three units laid out (tag pipeline, host port, data array): no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 10 ps over both corners. The slice and the top as a whole are not laid out | `make pnr` |
 | Line and branch coverage of the RTL, checkers left out | 90% of each | 99.0% of lines (2676 of 2703) and 97.9% of branches (1125 of 1149) over the lines that Verilator counts, from the small build's top-level runs and five unit models, three exclusions with reasons | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 33 of the 36 rows in CI killed, m02 and m09 waived, and m03, m13 and m24 not measured while the host unit test fails (see the known issues) | `make mutants-ci` |
 
