@@ -67,7 +67,7 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 The total negative slack is 0 at both corners on every unit, the router reports no DRC violation and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, whose minimum input delay of 50 ps is well below the clock tree's latency of about 160 ps at the write queue's macros. Each routed netlist was proved equal to its RTL, and the layout build's netlist left reset with every control output known. The whole run took about 22 minutes with three threads.
 
-Synthesis of the whole layout build, which `make pnr` runs for the reset check, reports a worst slack of -260 ps before any repair at the slow corner, on paths outside these three units, so the units that are not laid out would not all meet 360 MHz (see the timing line of the known issues).
+Synthesis of the whole layout build, which `make pnr` runs for the reset check, reports a worst slack of -260 ps before any repair at the slow corner, from the data array's read bank register into the line buffer (up to 44 levels) and from the tracker into the send unit. These paths leave the laid-out units, so the slice as a whole would not yet meet 360 MHz (see the timing line of the known issues).
 
 On the RTL before the final merges, the tracker of one slice (`make pnr-dmsc_tracker`, 74,225 cells after synthesis, no macros) was also laid out from the same settings. It routed 87,435 nets with no DRC violation and met setup (390.3 ps slow, 1,035.5 ps fast) and hold (77.5 ps slow, 34.9 ps fast) in 275 s of flow. The proof that its routed netlist equals the RTL ended without an answer after about 7 minutes, so the tracker is not among the units of `make pnr`. The memory request unit was not reached in that run.
 
