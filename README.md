@@ -85,7 +85,7 @@ One top-level test on the synthesized netlist has not been run.
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on the three units laid out (tag pipeline, host port, data array): no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 10 ps over both corners. The slice and the top as a whole are not laid out | `make pnr` |
 | Line and branch coverage of the RTL, checkers left out | 90% of each | 99.0% of lines (2676 of 2703) and 97.9% of branches (1125 of 1149) over the lines that Verilator counts, from the small build's top-level runs and five unit models, three exclusions with reasons | `make coverage` |
-| Planted faults killed | 30, at most 2 waived | 33 of the 36 rows in CI killed, m02 and m09 waived, and m03, m13 and m24 not measured while the host unit test fails (see the known issues) | `make mutants-ci` |
+| Planted faults killed | 30, at most 2 waived | 36 of the 36 rows in CI killed (38 rows drawn, m02 and m09 waived). m48 replaced m03, whose line is gone, and was run alone (`dv/mutants/run.sh ids m48`) | `make mutants-ci` |
 
 Figures without a seed come from `make test`, which runs every test on seed 1.
 
