@@ -18,6 +18,10 @@
 `define DMSC_HOME_TRACKER_LSB 0
 `define DMSC_HOME_SLICE_LSB 8
 
+// LINE ADDRESS SPLIT
+// Sets start just above the slice bits of the line address.
+`define DMSC_SET_LSB(slices) (((slices) > 1) ? $clog2(slices) : 0)
+
 // DATA
 `define DMSC_BEAT_W 256
 `define DMSC_BEAT_MASK_W 32

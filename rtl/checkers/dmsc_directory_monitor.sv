@@ -33,7 +33,7 @@ HOSTS
   localparam SLOT_W = HOST_W + 1;
   localparam VECTOR_MODE = (POINTERS >= HOSTS);
   localparam POINTER_W = VECTOR_MODE ? HOSTS : POINTERS * SLOT_W;
-  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam DTAG_W = `DMSC_LA_W - DSET_W;
   localparam STATE_W = `DMSC_DIR_STATE_W;

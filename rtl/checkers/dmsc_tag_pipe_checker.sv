@@ -21,7 +21,7 @@ module dmsc_tag_pipe_checker #(
     input [  $clog2(DIR_SETS)-1:0] write_dir_set
 );
 
-  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
 

@@ -54,7 +54,7 @@ module dmsc_maint_walker #(
   localparam MAINT_BASE = TRACKERS - MAINT_TRACKERS;
   localparam MAINT_W = (MAINT_TRACKERS > 1) ? $clog2(MAINT_TRACKERS) : 1;
   localparam WAY_W = (SCAN_WAYS > 1) ? $clog2(SCAN_WAYS) : 1;
-  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam SET_W = (CACHE_SETS > DIR_SETS) ? $clog2(CACHE_SETS) : $clog2(DIR_SETS);
   localparam COUNT_W = SET_W + 1;
   localparam [COUNT_W-1:0] CACHE_COUNT = CACHE_SETS;

@@ -202,7 +202,7 @@ module dmsc_tag_commit #(
   localparam RRPV_W = `DMSC_RRPV_W;
   localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
   localparam SCAN_SET_W = (CACHE_SETS > DIR_SETS) ? CSET_W : DSET_W;
-  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam SYNDROMES_W = (CACHE_WAYS + DIR_WAYS) * 8;
 
   reg                           p4_valid_reg;

@@ -125,7 +125,7 @@ module dmsc_tag_decide #(
     output reg [3:0] ecc_way
 );
 
-  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);

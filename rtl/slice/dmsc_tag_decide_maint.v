@@ -144,7 +144,7 @@ module dmsc_tag_decide_maint #(
 );
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
-  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);

@@ -104,7 +104,7 @@ module dmsc_tag_issue #(
   // WIDTHS
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam TRACKER_W = $clog2(TRACKERS);
-  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam DWAY_W = $clog2(DIR_WAYS);

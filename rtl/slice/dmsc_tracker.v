@@ -200,7 +200,7 @@ module dmsc_tracker #(
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
   localparam REQUEST_W = (REQUEST_POOL > 1) ? $clog2(REQUEST_POOL) : 1;
   localparam MAINT_BASE = TRACKERS - MAINT_TRACKERS;
-  localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;
+  localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
