@@ -31,23 +31,28 @@ HOSTS
   localparam WAY_W = $clog2(DIR_WAYS);
   localparam STATE_W = `DMSC_DIR_STATE_W;
 
-  wire                 write;
-  wire [    WAY_W-1:0] write_way;
-  wire [  STATE_W-1:0] write_state;
-  wire [POINTER_W-1:0] write_pointers;
-  wire                 record_valid;
-  wire [    WAY_W-1:0] record_way;
-  wire                 no_way;
-  wire                 requester_owner;
-  wire                 state_error;
-  wire [    HOSTS-1:0] snoop_targets;
-  wire                 snoop_data;
-  wire                 snoop_broadcast;
-  wire                 evict_valid;
-  wire [    WAY_W-1:0] evict_way;
-  wire [    HOSTS-1:0] evict_targets;
-  wire                 evict_owner;
-  wire                 evict_broadcast;
+  wire                          write;
+  wire [             WAY_W-1:0] write_way;
+  wire [           STATE_W-1:0] write_state;
+  wire [         POINTER_W-1:0] write_pointers;
+  wire                          record_valid;
+  wire [             WAY_W-1:0] record_way;
+  wire                          no_way;
+  wire                          requester_owner;
+  wire                          state_error;
+  wire [             HOSTS-1:0] snoop_targets;
+  wire                          snoop_data;
+  wire                          snoop_broadcast;
+  wire                          evict_valid;
+  wire [             WAY_W-1:0] evict_way;
+  wire [             HOSTS-1:0] evict_targets;
+  wire                          evict_owner;
+  wire                          evict_broadcast;
+  wire [          DIR_WAYS-1:0] row_write;
+  wire [  DIR_WAYS*STATE_W-1:0] row_state;
+  wire [DIR_WAYS*POINTER_W-1:0] row_pointers;
+  wire [          DIR_WAYS-1:0] row_snoops;
+  wire [          DIR_WAYS-1:0] row_probe;
 
   dmsc_directory #(
       .HOSTS   (HOSTS),
@@ -74,6 +79,11 @@ HOSTS
       .record_valid   (record_valid),
       .record_way     (record_way),
       .no_way         (no_way),
+      .row_write      (row_write),
+      .row_state      (row_state),
+      .row_pointers   (row_pointers),
+      .row_snoops     (row_snoops),
+      .row_probe      (row_probe),
       .requester_owner(requester_owner),
       .state_error    (state_error),
       .snoop_targets  (snoop_targets),
@@ -229,6 +239,19 @@ HOSTS
     if (no_way) begin
       a_no_way_quiet : assert (!write);
     end
+    // The row formed per way names the selected write's way and entry and nothing else.
+    a_row_way :
+    assert (row_write == (write ? ({{(DIR_WAYS - 1) {1'b0}}, 1'b1} << write_way) :
+        {DIR_WAYS{1'b0}}));
+    if (write) begin
+      a_row_entry :
+      assert (row_state[write_way*STATE_W+:STATE_W] == write_state &&
+          row_pointers[write_way*POINTER_W+:POINTER_W] == write_pointers &&
+          row_snoops[write_way] == (snoop_targets != {HOSTS{1'b0}}));
+    end
+    a_row_probe :
+    assert ((row_probe & (row_probe - 1'b1)) == {DIR_WAYS{1'b0}} &&
+        (row_probe & ~way_match) == {DIR_WAYS{1'b0}});
   end
 
 endmodule

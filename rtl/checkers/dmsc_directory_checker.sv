@@ -27,7 +27,14 @@ HOSTS
 ) : 1) + 1))-1:0] write_pointers,
     input no_way,
     input [HOSTS-1:0] snoop_targets,
-    input snoop_data
+    input snoop_data,
+    input [DIR_WAYS-1:0] row_write,
+    input [DIR_WAYS*`DMSC_DIR_STATE_W-1:0] row_state,
+    input [DIR_WAYS*((POINTERS >= HOSTS) ? HOSTS : POINTERS * (((HOSTS > 1) ? $clog2(
+HOSTS
+) : 1) + 1))-1:0] row_pointers,
+    input [DIR_WAYS-1:0] row_probe,
+    input probe_start
 );
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
@@ -150,6 +157,19 @@ HOSTS
   a_no_way_quiet :
   assert property (@(posedge clk) valid && no_way |-> !write);
 
+  // The row is formed per way, and must name the same way and entry as the selected write.
+  a_row_way :
+  assert property (@(posedge clk) valid |->
+      row_write == (write ? (DIR_WAYS'(1) << write_way) : '0));
+
+  a_row_entry :
+  assert property (@(posedge clk) valid && write |->
+      row_state[write_way*STATE_W+:STATE_W] == write_state &&
+      row_pointers[write_way*POINTER_W+:POINTER_W] == write_pointers);
+
+  a_row_probe :
+  assert property (@(posedge clk) valid |-> $onehot0(row_probe) && (|row_probe) == probe_start);
+
 endmodule
 
 bind dmsc_tag_check dmsc_directory_checker #(
@@ -174,5 +194,10 @@ bind dmsc_tag_check dmsc_directory_checker #(
     .write_pointers (u_decide.u_directory.write_pointers),
     .no_way         (u_decide.u_directory.no_way),
     .snoop_targets  (u_decide.u_directory.snoop_targets),
-    .snoop_data     (u_decide.u_directory.snoop_data)
+    .snoop_data     (u_decide.u_directory.snoop_data),
+    .row_write      (u_decide.u_directory.row_write),
+    .row_state      (u_decide.u_directory.row_state),
+    .row_pointers   (u_decide.u_directory.row_pointers),
+    .row_probe      (u_decide.u_directory.row_probe),
+    .probe_start    (u_decide.u_probe.start)
 );

@@ -395,6 +395,10 @@ module dmsc_tag_check #(
   wire [ DIR_WAYS*POINTER_W-1:0] base_dir_pointers_row;
   wire [    DIR_WAYS*DTAG_W-1:0] base_dir_tag_row;
   wire [           DIR_WAYS-1:0] base_dir_keep;
+  wire [           DIR_WAYS-1:0] base_next_write;
+  wire [  DIR_WAYS*DSTATE_W-1:0] base_next_state;
+  wire [ DIR_WAYS*POINTER_W-1:0] base_next_pointers;
+  wire [           DIR_WAYS-1:0] base_next_snoops;
   wire                           base_cmd_valid;
   wire [             CWAY_W-1:0] base_cmd_way;
   wire                           base_ctx_read;
@@ -502,6 +506,10 @@ module dmsc_tag_check #(
       .dir_pointers_row      (base_dir_pointers_row),
       .dir_tag_row           (base_dir_tag_row),
       .dir_keep              (base_dir_keep),
+      .dir_next_write        (base_next_write),
+      .dir_next_state        (base_next_state),
+      .dir_next_pointers     (base_next_pointers),
+      .dir_next_snoops       (base_next_snoops),
       .cmd_valid             (base_cmd_valid),
       .cmd_way               (base_cmd_way),
       .ctx_read              (base_ctx_read),
@@ -582,6 +590,10 @@ module dmsc_tag_check #(
       .base_dir_pointers_row(base_dir_pointers_row),
       .base_dir_tag_row     (base_dir_tag_row),
       .base_dir_keep        (base_dir_keep),
+      .base_next_write      (base_next_write),
+      .base_next_state      (base_next_state),
+      .base_next_pointers   (base_next_pointers),
+      .base_next_snoops     (base_next_snoops),
       .base_cmd_valid       (base_cmd_valid),
       .base_cmd_way         (base_cmd_way),
       .base_ctx_read        (base_ctx_read),

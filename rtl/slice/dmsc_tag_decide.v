@@ -104,6 +104,12 @@ module dmsc_tag_decide #(
     output reg [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag_row,
     output reg [                                  DIR_WAYS-1:0] dir_keep,
 
+    // NEXT ENTRY BY WAY
+    output [                  DIR_WAYS-1:0] dir_next_write,
+    output [DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_next_state,
+    output [        DIR_WAYS*POINTER_W-1:0] dir_next_pointers,
+    output [                  DIR_WAYS-1:0] dir_next_snoops,
+
     // DATA ACCESS AND P6 CONTEXT
     output reg                          cmd_valid,
     output reg [$clog2(CACHE_WAYS)-1:0] cmd_way,
@@ -262,9 +268,16 @@ module dmsc_tag_decide #(
 
   // P3 DIRECTORY
   wire dir_write;
+  // The selected next entry is read by the directory checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [DWAY_W-1:0] dir_write_way;
   wire [DSTATE_W-1:0] dir_write_state;
   wire [POINTER_W-1:0] dir_write_pointers;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DIR_WAYS-1:0] dir_row_way;
+  wire [DIR_WAYS*DSTATE_W-1:0] dir_row_state;
+  wire [DIR_WAYS*POINTER_W-1:0] dir_row_pointers;
+  wire [DIR_WAYS-1:0] dir_row_probe;
   wire dir_record_valid;
   wire [DWAY_W-1:0] dir_record_way;
   wire dir_no_way;
@@ -304,6 +317,11 @@ module dmsc_tag_decide #(
       .record_valid   (dir_record_valid),
       .record_way     (dir_record_way),
       .no_way         (dir_no_way),
+      .row_write      (dir_row_way),
+      .row_state      (dir_row_state),
+      .row_pointers   (dir_row_pointers),
+      .row_snoops     (dir_next_snoops),
+      .row_probe      (dir_row_probe),
       .requester_owner(dir_requester_owner),
       .state_error    (dir_state_error),
       .snoop_targets  (dir_targets),
@@ -374,7 +392,8 @@ module dmsc_tag_decide #(
   );
 
   // P3 DECISION
-  reg dir_direct;  // the row is written here, not from the directory's next entry
+  reg row_held;  // the held way goes to I
+  reg row_probe;  // the recorded way takes the probe result
   wire op_read_shared = (op == `DMSC_REQ_READ_SHARED);
   wire op_read_own = (op == `DMSC_REQ_READ_OWN);
   wire op_read_once = (op == `DMSC_REQ_READ_ONCE);
@@ -388,58 +407,55 @@ module dmsc_tag_decide #(
   integer way;
 
   always @* begin
-    way              = 0;
-    replay           = 1'b0;
-    rerun            = 1'b0;
-    targets          = {HOSTS{1'b0}};
-    snoop_data       = 1'b0;
-    fill             = 1'b0;
-    read_data        = 1'b0;
-    grant            = `DMSC_GRANT_I;
-    rsp_valid        = 1'b0;
-    rsp_op           = `DMSC_RSPO_COMP;
-    rsp_after        = 1'b0;
-    write_data       = 1'b0;
-    write_feed       = 1'b0;
-    write_merge      = 1'b0;
-    ack              = 1'b0;
-    record_valid     = op_record_valid;
-    record_way       = op_record_way;
-    pending_valid    = 1'b0;
-    pending_way      = hit_way;
-    evict_alloc      = 1'b0;
-    evict_defer      = 1'b0;
-    probe_start      = 1'b0;
-    dir_direct       = 1'b0;
-    defer            = 1'b0;
-    reserve          = 1'b0;
-    allocate         = 1'b0;
-    cache_write      = 1'b0;
-    cache_keep       = {CACHE_WAYS{1'b0}};
-    cache_state_row  = cache_state;
-    cache_tag_row    = cache_tag;
-    rrpv_row         = rrpv;
-    dir_row_write    = 1'b0;
-    dir_keep         = dir_state_double;
-    dir_state_row    = dir_state;
-    dir_pointers_row = dir_pointers;
-    dir_tag_row      = dir_tag;
-    cmd_valid        = 1'b0;
-    cmd_way          = hit_way;
-    ctx_read         = 1'b0;
-    ctx_victim       = 1'b0;
-    ctx_victim_la    = line_of_key({victim_tag, cache_set}, CSET_W);
-    ctx_update       = 1'b0;
-    ctx_around       = 1'b0;
-    ctx_dirty        = hit_dirty;
-    bypass_ok        = 1'b0;
-    uses_victim      = 1'b0;
-    hit_event        = 1'b0;
-    miss_event       = 1'b0;
-    evict_event      = 1'b0;
-    ecc_type         = 4'd0;
-    ecc_directory    = 1'b0;
-    ecc_way          = 4'd0;
+    way             = 0;
+    replay          = 1'b0;
+    rerun           = 1'b0;
+    targets         = {HOSTS{1'b0}};
+    snoop_data      = 1'b0;
+    fill            = 1'b0;
+    read_data       = 1'b0;
+    grant           = `DMSC_GRANT_I;
+    rsp_valid       = 1'b0;
+    rsp_op          = `DMSC_RSPO_COMP;
+    rsp_after       = 1'b0;
+    write_data      = 1'b0;
+    write_feed      = 1'b0;
+    write_merge     = 1'b0;
+    ack             = 1'b0;
+    record_valid    = op_record_valid;
+    record_way      = op_record_way;
+    pending_valid   = 1'b0;
+    pending_way     = hit_way;
+    evict_alloc     = 1'b0;
+    evict_defer     = 1'b0;
+    probe_start     = 1'b0;
+    row_held        = 1'b0;
+    row_probe       = 1'b0;
+    defer           = 1'b0;
+    reserve         = 1'b0;
+    allocate        = 1'b0;
+    cache_write     = 1'b0;
+    cache_keep      = {CACHE_WAYS{1'b0}};
+    cache_state_row = cache_state;
+    cache_tag_row   = cache_tag;
+    rrpv_row        = rrpv;
+    dir_row_write   = 1'b0;
+    cmd_valid       = 1'b0;
+    cmd_way         = hit_way;
+    ctx_read        = 1'b0;
+    ctx_victim      = 1'b0;
+    ctx_victim_la   = line_of_key({victim_tag, cache_set}, CSET_W);
+    ctx_update      = 1'b0;
+    ctx_around      = 1'b0;
+    ctx_dirty       = hit_dirty;
+    bypass_ok       = 1'b0;
+    uses_victim     = 1'b0;
+    hit_event       = 1'b0;
+    miss_event      = 1'b0;
+    evict_event     = 1'b0;
+    ecc_type        = 4'd0;
+    ecc_directory   = 1'b0;
+    ecc_way         = 4'd0;
 
     if (ecc_replay) begin
       // CORRECT AND REPLAY
@@ -456,19 +472,6 @@ module dmsc_tag_decide #(
         end else begin
           cache_state_row[way*LSTATE_W+:LSTATE_W] = cache_state_corrected[way*LSTATE_W+:LSTATE_W];
           cache_tag_row[way*CTAG_W+:CTAG_W] = cache_tag_corrected[way*CTAG_W+:CTAG_W];
-        end
-      end
-      for (way = 0; way < DIR_WAYS; way = way + 1) begin
-        dir_keep[way] = (dir_logged_way != way[DWAY_W-1:0]);
-        if (dir_tag_double[way]) begin
-          dir_state_row[way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
-          dir_pointers_row[way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
-          dir_tag_row[way*DTAG_W+:DTAG_W] = {DTAG_W{1'b0}};
-        end else begin
-          dir_state_row[way*DSTATE_W+:DSTATE_W] = dir_state_corrected[way*DSTATE_W+:DSTATE_W];
-          dir_pointers_row[way*POINTER_W+:POINTER_W] =
-              dir_pointers_corrected[way*POINTER_W+:POINTER_W];
-          dir_tag_row[way*DTAG_W+:DTAG_W] = dir_tag_corrected[way*DTAG_W+:DTAG_W];
         end
       end
       // A tag whose state is unknown is written back as if dirty, then dropped.
@@ -495,12 +498,7 @@ module dmsc_tag_decide #(
       record_valid  = dir_record_valid & (dir_record_way != op_record_way);
       record_way    = dir_record_way;
       reserve       = 1'b1;
-      dir_direct    = 1'b1;
-      if (held_live) begin
-        dir_keep[op_record_way] = 1'b0;
-        dir_state_row[op_record_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
-        dir_pointers_row[op_record_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
-      end
+      row_held      = held_live;
     end else if (first_pass && !evict && dir_state_error) begin
       // DIRECTORY STATE LOST
       // Every enabled host is invalidated, the entry goes to I, and the request runs again.
@@ -637,10 +635,7 @@ module dmsc_tag_decide #(
       // Live named hosts and the requester go back as pointers, or the entry goes to broadcast.
       if (probe) begin
         dir_row_write = 1'b1;
-        dir_direct = 1'b1;
-        dir_keep[op_record_way] = 1'b0;
-        dir_state_row[op_record_way*DSTATE_W+:DSTATE_W] = probe_state;
-        dir_pointers_row[op_record_way*POINTER_W+:POINTER_W] = probe_pointers;
+        row_probe     = 1'b1;
       end
     end else if (!first_pass) begin
       // UPDATE PASS
@@ -679,13 +674,56 @@ module dmsc_tag_decide #(
     if (!ecc_replay && cache_write) begin
       rrpv_row = rrpv_next;
     end
+  end
 
-    // The directory entry of a first pass, also after a lost state.
-    if (!ecc_replay && dir_row_write && !dir_direct) begin
-      dir_keep[dir_write_way] = 1'b0;
-      dir_state_row[dir_write_way*DSTATE_W+:DSTATE_W] = dir_write_state;
-      dir_pointers_row[dir_write_way*POINTER_W+:POINTER_W] = dir_write_pointers;
-      dir_tag_row[dir_write_way*DTAG_W+:DTAG_W] = dir_key[LA_W-1:DSET_W];
+  // DIRECTORY ROW
+  // Every way takes its own entry from the directory, so the match picks only at the end.
+  // A first pass writes its next entry, also after a lost state, unless it starts a probe.
+  // A full set writes nothing, and the directory's row already leaves it out.
+  wire first_row = ~ecc_replay & first_pass & ~evict;
+
+  assign dir_next_write = {DIR_WAYS{first_row}} & dir_row_way &
+      ~({DIR_WAYS{op_read_shared}} & dir_row_probe);
+  assign dir_next_state = dir_row_state;
+  assign dir_next_pointers = dir_row_pointers;
+
+  wire [DIR_WAYS-1:0] record_way_bit = {{(DIR_WAYS - 1) {1'b0}}, 1'b1} << op_record_way;
+  integer row_way;
+
+  always @* begin
+    for (row_way = 0; row_way < DIR_WAYS; row_way = row_way + 1) begin
+      dir_keep[row_way] = dir_state_double[row_way];
+      dir_state_row[row_way*DSTATE_W+:DSTATE_W] = dir_state[row_way*DSTATE_W+:DSTATE_W];
+      dir_pointers_row[row_way*POINTER_W+:POINTER_W] = dir_pointers[row_way*POINTER_W+:POINTER_W];
+      dir_tag_row[row_way*DTAG_W+:DTAG_W] = dir_tag[row_way*DTAG_W+:DTAG_W];
+      if (ecc_replay) begin
+        dir_keep[row_way] = (dir_logged_way != row_way[DWAY_W-1:0]);
+        if (dir_tag_double[row_way]) begin
+          dir_state_row[row_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
+          dir_pointers_row[row_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
+          dir_tag_row[row_way*DTAG_W+:DTAG_W] = {DTAG_W{1'b0}};
+        end else begin
+          dir_state_row[row_way*DSTATE_W+:DSTATE_W] =
+              dir_state_corrected[row_way*DSTATE_W+:DSTATE_W];
+          dir_pointers_row[row_way*POINTER_W+:POINTER_W] =
+              dir_pointers_corrected[row_way*POINTER_W+:POINTER_W];
+          dir_tag_row[row_way*DTAG_W+:DTAG_W] = dir_tag_corrected[row_way*DTAG_W+:DTAG_W];
+        end
+      end else if (row_held && record_way_bit[row_way]) begin
+        dir_keep[row_way] = 1'b0;
+        dir_state_row[row_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
+        dir_pointers_row[row_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
+      end else if (row_probe && record_way_bit[row_way]) begin
+        dir_keep[row_way] = 1'b0;
+        dir_state_row[row_way*DSTATE_W+:DSTATE_W] = probe_state;
+        dir_pointers_row[row_way*POINTER_W+:POINTER_W] = probe_pointers;
+      end else if (dir_next_write[row_way]) begin
+        dir_keep[row_way] = 1'b0;
+        dir_state_row[row_way*DSTATE_W+:DSTATE_W] = dir_row_state[row_way*DSTATE_W+:DSTATE_W];
+        dir_pointers_row[row_way*POINTER_W+:POINTER_W] =
+            dir_row_pointers[row_way*POINTER_W+:POINTER_W];
+        dir_tag_row[row_way*DTAG_W+:DTAG_W] = dir_key[LA_W-1:DSET_W];
+      end
     end
   end
 

@@ -75,6 +75,10 @@ module dmsc_tag_decide_maint #(
     input [                        DIR_WAYS*POINTER_W-1:0] base_dir_pointers_row,
     input [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] base_dir_tag_row,
     input [                                  DIR_WAYS-1:0] base_dir_keep,
+    input [                                  DIR_WAYS-1:0] base_next_write,
+    input [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] base_next_state,
+    input [                        DIR_WAYS*POINTER_W-1:0] base_next_pointers,
+    input [                                  DIR_WAYS-1:0] base_next_snoops,
     input                                                  base_cmd_valid,
     input [                        $clog2(CACHE_WAYS)-1:0] base_cmd_way,
     input                                                  base_ctx_read,
@@ -329,24 +333,28 @@ module dmsc_tag_decide_maint #(
   // the request would leave it, without the requester. An entry left unwritten would keep
   // naming an owner that the request's SnpInv has invalidated. A request that snoops
   // nobody leaves the entry as it is, so an owner's entry stays for the walk to poison.
-  // Each way's outcome is formed from the request decision's row and the entry's way picks
-  // one, which keeps the pointer remove and the empty test off the way select.
+  // Every way forms its outcome from the entry the request would leave there, and the
+  // match picks one at the end.
+  reg [DIR_WAYS-1:0] lowest_match;
+  reg match_below;
   reg [DIR_WAYS*DSTATE_W-1:0] outcome_state_row;
   reg [DIR_WAYS*POINTER_W-1:0] outcome_pointers_row;
   reg [DIR_WAYS-1:0] outcome_way_write;
   reg [POINTER_W-1:0] outcome_pointers;
   reg [DSTATE_W-1:0] outcome_state;
   integer outcome_way;
-  integer written_way;
-  wire outcome_allowed = base_dir_row_write & (|base_targets) & entry_found & ~entry_lost;
   wire outcome_write = |outcome_way_write;
 
   always @* begin
+    match_below = 1'b0;
     for (outcome_way = 0; outcome_way < DIR_WAYS; outcome_way = outcome_way + 1) begin
-      outcome_state = base_dir_state_row[outcome_way*DSTATE_W+:DSTATE_W];
-      outcome_pointers = remove(base_dir_pointers_row[outcome_way*POINTER_W+:POINTER_W], requester);
-      outcome_way_write[outcome_way] = outcome_allowed & (entry_way == outcome_way[DWAY_W-1:0]) &
-          (outcome_state != `DMSC_DIR_BROADCAST);
+      lowest_match[outcome_way] = dir_match[outcome_way] & ~match_below;
+      match_below = match_below | dir_match[outcome_way];
+      outcome_state = base_next_state[outcome_way*DSTATE_W+:DSTATE_W];
+      outcome_pointers = remove(base_next_pointers[outcome_way*POINTER_W+:POINTER_W], requester);
+      outcome_way_write[outcome_way] = lowest_match[outcome_way] &
+          ~dir_state_double[outcome_way] & base_next_write[outcome_way] &
+          base_next_snoops[outcome_way] & (outcome_state != `DMSC_DIR_BROADCAST);
       if (expand(outcome_pointers) == {HOSTS{1'b0}}) begin
         outcome_state_row[outcome_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
         outcome_pointers_row[outcome_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
@@ -357,114 +365,161 @@ module dmsc_tag_decide_maint #(
     end
   end
 
+  // LINE ACTION BY WAY
+  // Every way forms the entry a line action would leave if it held the line, and the
+  // entry's way picks one. With no entry found, the encoder's index stands for the entry.
+  localparam UNFOUND = (1 << DWAY_W) - 1;
+
+  reg [DIR_WAYS-1:0] action_way_write;
+  reg [DIR_WAYS*DSTATE_W-1:0] action_state_row;
+  reg [DIR_WAYS*POINTER_W-1:0] action_pointers_row;
+  reg [DSTATE_W-1:0] action_state;
+  reg [POINTER_W-1:0] action_pointers;
+  reg [HOSTS-1:0] action_holders;
+  reg [POINTER_W-1:0] action_requester_without;
+  reg [POINTER_W-1:0] action_host_without;
+  reg action_lost;
+  reg action_entry;
+  reg action_write;
+  reg action_share;
+  reg action_clear;
+  integer action_way;
+
+  always @* begin
+    for (action_way = 0; action_way < DIR_WAYS; action_way = action_way + 1) begin
+      action_entry = lowest_match[action_way];
+      action_state = action_entry ? dir_state[action_way*DSTATE_W+:DSTATE_W] : `DMSC_DIR_I;
+      action_pointers = dir_pointers[action_way*POINTER_W+:POINTER_W];
+      action_lost = action_entry & dir_state_double[action_way];
+      action_holders = expand(action_pointers);
+      action_requester_without = remove(action_pointers, requester);
+      action_host_without = remove(action_pointers, mode_host);
+      action_write = 1'b0;
+      action_share = 1'b0;
+      action_clear = 1'b0;
+      action_pointers_row[action_way*POINTER_W+:POINTER_W] = action_pointers;
+      if (forget) begin
+        action_write = action_entry & ~action_lost & (action_state != `DMSC_DIR_BROADCAST) &
+            (|(action_holders & host_bit(requester)));
+        action_clear = (action_state == `DMSC_DIR_EXCLUSIVE) |
+            (expand(action_requester_without) == {HOSTS{1'b0}});
+        action_pointers_row[action_way*POINTER_W+:POINTER_W] = action_requester_without;
+      end else if (!scan && mode_cache) begin
+        action_write = 1'b0;
+      end else if (!scan && action_lost) begin
+        action_write = 1'b1;
+        action_clear = 1'b1;
+      end else if (!scan && op_flush && (action_state == `DMSC_DIR_EXCLUSIVE)) begin
+        action_write = 1'b1;
+        action_share = 1'b1;
+      end else if (!scan && op_invalidate && (action_state != `DMSC_DIR_I)) begin
+        action_write = 1'b1;
+        action_clear = 1'b1;
+      end else if (!scan && op_remove && (action_state != `DMSC_DIR_BROADCAST)) begin
+        action_write = |(action_holders & host_bit(mode_host));
+        action_clear = (action_state == `DMSC_DIR_EXCLUSIVE) |
+            (expand(action_host_without) == {HOSTS{1'b0}});
+        action_pointers_row[action_way*POINTER_W+:POINTER_W] = action_host_without;
+      end
+      action_way_write[action_way] = action_write &
+          (action_entry | (~entry_found & (action_way == UNFOUND)));
+      action_state_row[action_way*DSTATE_W+:DSTATE_W] = action_share ? `DMSC_DIR_SHARED :
+          dir_state[action_way*DSTATE_W+:DSTATE_W];
+      if (action_clear) begin
+        action_state_row[action_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
+        action_pointers_row[action_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
+      end
+    end
+  end
+
   always @* begin
     // PASS THROUGH
-    replay           = base_replay;
-    rerun            = base_rerun;
-    targets          = base_targets;
-    snoop_data       = base_snoop_data;
-    broadcast        = base_broadcast;
-    fill             = base_fill;
-    read_data        = base_read_data;
-    write_data       = base_write_data;
-    rsp_valid        = base_rsp_valid;
-    ack              = base_ack;
-    record_valid     = base_record_valid;
-    record_way       = base_record_way;
-    pending_valid    = base_pending_valid;
-    evict_alloc      = base_evict_alloc;
-    defer            = base_defer;
-    probe_start      = base_probe_start;
-    reserve          = base_reserve;
-    poison           = 1'b0;
-    entry_cleared    = 1'b0;
-    cache_write      = base_cache_write;
-    cache_state_row  = base_cache_state_row;
-    cache_tag_row    = base_cache_tag_row;
-    cache_keep       = base_cache_keep;
-    rrpv_row         = base_rrpv_row;
-    dir_row_write    = base_dir_row_write;
-    dir_state_row    = base_dir_state_row;
-    dir_pointers_row = base_dir_pointers_row;
-    dir_tag_row      = base_dir_tag_row;
-    dir_keep         = base_dir_keep;
-    cmd_valid        = base_cmd_valid;
-    cmd_way          = base_cmd_way;
-    ctx_read         = base_ctx_read;
-    ctx_victim       = base_ctx_victim;
-    ctx_victim_la    = base_ctx_victim_la;
-    ctx_update       = base_ctx_update;
-    ctx_around       = base_ctx_around;
-    bypass_ok        = base_bypass_ok;
-    uses_victim      = base_uses_victim;
-    hit_event        = base_hit_event;
-    miss_event       = base_miss_event;
-    evict_event      = base_evict_event;
-    ecc_type         = base_ecc_type;
-    ecc_directory    = base_ecc_directory;
-    ecc_way          = base_ecc_way;
+    replay          = base_replay;
+    rerun           = base_rerun;
+    targets         = base_targets;
+    snoop_data      = base_snoop_data;
+    broadcast       = base_broadcast;
+    fill            = base_fill;
+    read_data       = base_read_data;
+    write_data      = base_write_data;
+    rsp_valid       = base_rsp_valid;
+    ack             = base_ack;
+    record_valid    = base_record_valid;
+    record_way      = base_record_way;
+    pending_valid   = base_pending_valid;
+    evict_alloc     = base_evict_alloc;
+    defer           = base_defer;
+    probe_start     = base_probe_start;
+    reserve         = base_reserve;
+    poison          = 1'b0;
+    entry_cleared   = 1'b0;
+    cache_write     = base_cache_write;
+    cache_state_row = base_cache_state_row;
+    cache_tag_row   = base_cache_tag_row;
+    cache_keep      = base_cache_keep;
+    rrpv_row        = base_rrpv_row;
+    dir_row_write   = base_dir_row_write;
+    cmd_valid       = base_cmd_valid;
+    cmd_way         = base_cmd_way;
+    ctx_read        = base_ctx_read;
+    ctx_victim      = base_ctx_victim;
+    ctx_victim_la   = base_ctx_victim_la;
+    ctx_update      = base_ctx_update;
+    ctx_around      = base_ctx_around;
+    bypass_ok       = base_bypass_ok;
+    uses_victim     = base_uses_victim;
+    hit_event       = base_hit_event;
+    miss_event      = base_miss_event;
+    evict_event     = base_evict_event;
+    ecc_type        = base_ecc_type;
+    ecc_directory   = base_ecc_directory;
+    ecc_way         = base_ecc_way;
 
     if (requester_removed) begin
       dir_row_write = outcome_write;
-      evict_alloc = 1'b0;
-      probe_start = 1'b0;
-      dir_state_row = dir_state;
-      dir_pointers_row = dir_pointers;
-      dir_tag_row = dir_tag;
-      dir_keep = dir_state_double;
-      for (written_way = 0; written_way < DIR_WAYS; written_way = written_way + 1) begin
-        if (outcome_way_write[written_way]) begin
-          dir_keep[written_way] = 1'b0;
-          dir_state_row[written_way*DSTATE_W+:DSTATE_W] = outcome_state_row[written_way*DSTATE_W+:DSTATE_W];
-          dir_pointers_row[written_way*POINTER_W+:POINTER_W] =
-              outcome_pointers_row[written_way*POINTER_W+:POINTER_W];
-        end
-      end
+      evict_alloc   = 1'b0;
+      probe_start   = 1'b0;
     end
 
     if (take) begin
       // NO EFFECT UNLESS CHOSEN BELOW
-      replay           = 1'b0;
-      rerun            = 1'b0;
-      targets          = {HOSTS{1'b0}};
-      snoop_data       = 1'b0;
-      broadcast        = 1'b0;
-      fill             = 1'b0;
-      read_data        = 1'b0;
-      write_data       = 1'b0;
-      rsp_valid        = 1'b0;
-      ack              = 1'b0;
-      record_valid     = 1'b0;
-      pending_valid    = 1'b0;
-      evict_alloc      = 1'b0;
-      defer            = 1'b0;
-      probe_start      = 1'b0;
-      reserve          = 1'b0;
-      cache_write      = 1'b0;
-      cache_state_row  = cache_state;
-      cache_tag_row    = cache_tag;
-      cache_keep       = {CACHE_WAYS{1'b0}};
-      rrpv_row         = rrpv;
-      dir_row_write    = 1'b0;
-      dir_state_row    = dir_state;
-      dir_pointers_row = dir_pointers;
-      dir_tag_row      = dir_tag;
-      dir_keep         = dir_state_double;
-      cmd_valid        = 1'b0;
-      cmd_way          = hit_way;
-      ctx_read         = 1'b0;
-      ctx_victim       = 1'b0;
-      ctx_victim_la    = la;
-      ctx_update       = 1'b0;
-      ctx_around       = 1'b0;
-      bypass_ok        = 1'b0;
-      uses_victim      = 1'b0;
-      hit_event        = 1'b0;
-      miss_event       = 1'b0;
-      evict_event      = 1'b0;
-      ecc_type         = 4'd0;
-      ecc_directory    = 1'b0;
-      ecc_way          = 4'd0;
+      replay          = 1'b0;
+      rerun           = 1'b0;
+      targets         = {HOSTS{1'b0}};
+      snoop_data      = 1'b0;
+      broadcast       = 1'b0;
+      fill            = 1'b0;
+      read_data       = 1'b0;
+      write_data      = 1'b0;
+      rsp_valid       = 1'b0;
+      ack             = 1'b0;
+      record_valid    = 1'b0;
+      pending_valid   = 1'b0;
+      evict_alloc     = 1'b0;
+      defer           = 1'b0;
+      probe_start     = 1'b0;
+      reserve         = 1'b0;
+      cache_write     = 1'b0;
+      cache_state_row = cache_state;
+      cache_tag_row   = cache_tag;
+      cache_keep      = {CACHE_WAYS{1'b0}};
+      rrpv_row        = rrpv;
+      dir_row_write   = 1'b0;
+      cmd_valid       = 1'b0;
+      cmd_way         = hit_way;
+      ctx_read        = 1'b0;
+      ctx_victim      = 1'b0;
+      ctx_victim_la   = la;
+      ctx_update      = 1'b0;
+      ctx_around      = 1'b0;
+      bypass_ok       = 1'b0;
+      uses_victim     = 1'b0;
+      hit_event       = 1'b0;
+      miss_event      = 1'b0;
+      evict_event     = 1'b0;
+      ecc_type        = 4'd0;
+      ecc_directory   = 1'b0;
+      ecc_way         = 4'd0;
 
       if (forget) begin
         // REQUESTER FORGOTTEN
@@ -472,14 +527,7 @@ module dmsc_tag_decide_maint #(
         // exclusive grant may have reached the host and been written, so its line is poisoned.
         if (entry_found && !entry_lost && !entry_broadcast && requester_named) begin
           dir_row_write = 1'b1;
-          dir_keep[entry_way] = 1'b0;
-          if (entry_exclusive || (expand(requester_without) == {HOSTS{1'b0}})) begin
-            entry_cleared = 1'b1;
-            dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
-            dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
-          end else begin
-            dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = requester_without;
-          end
+          entry_cleared = entry_exclusive | (expand(requester_without) == {HOSTS{1'b0}});
           poison = entry_exclusive;
         end
       end else if (!scan && mode_cache && hit_pending) begin
@@ -507,9 +555,6 @@ module dmsc_tag_decide_maint #(
         broadcast = 1'b1;
         entry_cleared = 1'b1;
         dir_row_write = 1'b1;
-        dir_keep[entry_way] = 1'b0;
-        dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
-        dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
         ecc_type = ERROR_STATE;
         ecc_directory = 1'b1;
         ecc_way = log_dir_way(entry_way);
@@ -521,30 +566,21 @@ module dmsc_tag_decide_maint #(
         record_valid = 1'b1;
         record_way = entry_way;
         dir_row_write = 1'b1;
-        dir_keep[entry_way] = 1'b0;
-        dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_SHARED;
       end else if (!scan && op_invalidate && entry_live) begin
         // INVALIDATE ENTRY
         targets = entry_broadcast ? host_enable : entry_holders;
         broadcast = entry_broadcast;
         entry_cleared = 1'b1;
         dir_row_write = 1'b1;
-        dir_keep[entry_way] = 1'b0;
-        dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
-        dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
       end else if (!scan && op_remove && !entry_broadcast && host_named) begin
         // REMOVED HOST
         // A line the host owned may have been dirty, so it is poisoned by an update pass.
         dir_row_write = 1'b1;
-        dir_keep[entry_way] = 1'b0;
         if (entry_exclusive || (expand(entry_without) == {HOSTS{1'b0}})) begin
           entry_cleared = 1'b1;
-          dir_state_row[entry_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
-          dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
         end else begin
-          dir_pointers_row[entry_way*POINTER_W+:POINTER_W] = entry_without;
           record_valid = 1'b1;
-          record_way = entry_way;
+          record_way   = entry_way;
         end
         poison = entry_exclusive;
       end
@@ -556,6 +592,36 @@ module dmsc_tag_decide_maint #(
       if (!scan && entry_found && !entry_lost && entry_live && !entry_cleared) begin
         record_valid = 1'b1;
         record_way   = entry_way;
+      end
+    end
+  end
+
+  // DIRECTORY ROW
+  // A line action or a removed requester writes only its chosen way over the row as read.
+  integer row_way;
+
+  always @* begin
+    dir_state_row    = base_dir_state_row;
+    dir_pointers_row = base_dir_pointers_row;
+    dir_tag_row      = base_dir_tag_row;
+    dir_keep         = base_dir_keep;
+    if (take || requester_removed) begin
+      dir_state_row    = dir_state;
+      dir_pointers_row = dir_pointers;
+      dir_tag_row      = dir_tag;
+      dir_keep         = dir_state_double;
+      for (row_way = 0; row_way < DIR_WAYS; row_way = row_way + 1) begin
+        if (take && action_way_write[row_way]) begin
+          dir_keep[row_way] = 1'b0;
+          dir_state_row[row_way*DSTATE_W+:DSTATE_W] = action_state_row[row_way*DSTATE_W+:DSTATE_W];
+          dir_pointers_row[row_way*POINTER_W+:POINTER_W] =
+              action_pointers_row[row_way*POINTER_W+:POINTER_W];
+        end else if (!take && outcome_way_write[row_way]) begin
+          dir_keep[row_way] = 1'b0;
+          dir_state_row[row_way*DSTATE_W+:DSTATE_W] = outcome_state_row[row_way*DSTATE_W+:DSTATE_W];
+          dir_pointers_row[row_way*POINTER_W+:POINTER_W] =
+              outcome_pointers_row[row_way*POINTER_W+:POINTER_W];
+        end
       end
     end
   end

@@ -70,6 +70,15 @@ module tb;
   logic [            HOSTS-1:0] evict_targets;
   logic                         evict_owner;
   logic                         evict_broadcast;
+  logic [         DIR_WAYS-1:0] row_write;
+  logic [ DIR_WAYS*STATE_W-1:0] row_state;
+  logic [ DIR_WAYS*FIELD_W-1:0] row_pointers;
+  logic [         DIR_WAYS-1:0] row_snoops;
+  logic [         DIR_WAYS-1:0] row_probe;
+  logic                         probe_start;
+  logic [            HOSTS-1:0] probe_named;
+  logic [          STATE_W-1:0] probe_state;
+  logic [          FIELD_W-1:0] probe_pointers;
 
   dmsc_directory #(
       .HOSTS   (HOSTS),
@@ -96,6 +105,11 @@ module tb;
       .record_valid   (record_valid),
       .record_way     (record_way),
       .no_way         (no_way),
+      .row_write      (row_write),
+      .row_state      (row_state),
+      .row_pointers   (row_pointers),
+      .row_snoops     (row_snoops),
+      .row_probe      (row_probe),
       .requester_owner(requester_owner),
       .state_error    (state_error),
       .snoop_targets  (snoop_targets),
@@ -106,6 +120,25 @@ module tb;
       .evict_targets  (evict_targets),
       .evict_owner    (evict_owner),
       .evict_broadcast(evict_broadcast)
+  );
+
+  // The directory's per-way probe start is checked against the probe unit itself.
+  dmsc_directory_probe #(
+      .HOSTS   (HOSTS),
+      .POINTERS(POINTERS),
+      .DIR_WAYS(DIR_WAYS)
+  ) u_probe (
+      .op_host        (op_host),
+      .way_match      (way_match),
+      .way_state      (way_state),
+      .way_pointers   (way_pointers),
+      .way_state_error(way_state_error),
+      .start          (probe_start),
+      .named          (probe_named),
+      .record_way     (op_record_way),
+      .live           (host_enable),
+      .next_state     (probe_state),
+      .next_pointers  (probe_pointers)
   );
 
   // BOUND PROPERTIES
@@ -135,7 +168,12 @@ module tb;
       .write_pointers (write_pointers),
       .no_way         (no_way),
       .snoop_targets  (snoop_targets),
-      .snoop_data     (snoop_data)
+      .snoop_data     (snoop_data),
+      .row_write      (row_write),
+      .row_state      (row_state),
+      .row_pointers   (row_pointers),
+      .row_probe      (row_probe),
+      .probe_start    (probe_start)
   );
 
   // SET UNDER TEST
@@ -615,6 +653,8 @@ module tb;
     // request snoops
     if (snoop_targets != expect_targets)
       mismatch("snoop_targets", $sformatf("snoop_targets %h, expected %h", snoop_targets, expect_targets));
+    if (write && row_snoops[write_way] != (snoop_targets != '0))
+      mismatch("row_snoops", $sformatf("row_snoops %b for way %0d, targets %h", row_snoops, write_way, snoop_targets));
     if (expect_targets != '0 && snoop_data != expect_data)
       mismatch("snoop_data", $sformatf("snoop_data %0d, expected %0d", snoop_data, expect_data));
     if (expect_targets != '0 && snoop_broadcast != expect_broadcast)
