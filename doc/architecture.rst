@@ -442,3 +442,37 @@ The large build after all five changes (``make synth``), 3.73 million cells, wor
      - -9.3
 
 No tracker recorded way and no failed-table register fails. The P3 directory group still misses in the large build, although one slice's tag pipeline alone meets it, so the request decision and the maintenance decision at P3 need another register stage or a shorter directory decision. The data array's read bank starts three groups, into the line buffer's read row register and into the rewrite and update requests that P6 sets in the tracker. The tracker's response readiness into the send unit's response queue and the two groups from the message crossbars into the error log complete the list. We have not yet traced the logic inside these paths.
+
+Per-way directory row
+~~~~~~~~~~~~~~~~~~~~~
+
+On a later tree, one slice (``make synth TOP=dmsc_slice``) failed worst from ``u_tag_pipe.u_check.p3_dir_match_reg`` into ``u_tag_pipe.u_commit.p4_dir_pointers_reg`` (-187.4 ps, 41 levels, 152 endpoints) and into ``p4_dir_state_reg`` (-164.0 ps, 39 levels, 15 endpoints). The path encoded the match, selected the hit way's pointers, added the requester, ran the request's case, decoded the written way into the row, and then removed a removed requester, tested the entry for empty and picked the maintenance row, all in series. We kept the stages and moved every select to the end:
+
+* The directory forms the next entry of every way as if that way held the line, and one more for a miss, each from the way's own state and pointers. The lowest match picks among finished entries, and each way of the row takes its own entry, so the written way is never decoded.
+* Whether the request writes a way comes from that way's own write and probe start and from the registered pass, so the request decision's branch chain stays off the row. A full set never writes, because the directory's row already leaves out a miss without a way.
+* The removed requester's outcome is formed per way from the request's entry for that way, and the line actions of maintenance passes per way from the entry as read. The registered pass kind picks the line action, the outcome or the request row.
+
+Every pass still decides on the set registered at P3 and writes it at P4, so the set conflict hold at P0 covers back-to-back passes on one set as before, and the read hit and the ownership handoff keep their cycles. The large build now forms nine next entries per slice (eight ways and a miss). One slice grew from 380,908 to 383,538 cells.
+
+One slice after this change (``make synth TOP=dmsc_slice``), worst slack -175.1 ps, total negative slack -6.2 ns, 46 failing endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - input ``s_snprsp_tracker``
+     - output ``error_la``
+     - 28
+     - 42
+     - -175.1
+   * - ``u_data_array.read_bank_reg``
+     - ``u_send.u_data_queue.g_flop.memory``
+     - 43
+     - 4
+     - -10.5
+
+No P3 group fails. The worst group is the slice's port-to-port path, which takes the full input and output delays that its neighbours do not have in the large build. The large build has not been synthesized again on this tree.

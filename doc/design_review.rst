@@ -420,6 +420,11 @@ Findings
      - medium
      - The outcome is formed for every way of the row in parallel and the entry's way only picks one. This is not enough in the large build, where the group still fails by 64.9 ps (known issue ``maintenance-timing``).
      - ``make synth TOP=dmsc_tag_check`` (met, 77.4 ps), ``make synth`` (missed), top-level tests ``host_removal`` and ``random_removal`` (small)
+   * - SY-5
+     - On a later tree one slice failed by 187 ps from the P3 directory match into the P4 directory pointers (41 levels) and by 164 ps into the directory state. The match was encoded and the hit way's entry selected before the pointer add and the request's case, the written way was decoded into the row, and the removed requester's outcome and the maintenance row were built from that row.
+     - medium
+     - The directory forms the next entry of every way and of a miss in parallel, the request row takes each way's own entry under a per-way write from the way's own write and probe start, and the removed requester's outcome and the line actions are formed per way. The registered pass kind and the lowest match pick at the end, with no stage added. The directory checker compares the per-way row, write way and probe start with the selected write and the probe unit.
+     - ``make synth TOP=dmsc_slice`` (no P3 group fails), directory proof (``a_row_way``, ``a_row_entry``, ``a_row_probe``), ``directory`` and ``slice`` unit tests, top-level tests ``random_mix``, ``random_maint``, ``host_removal``, ``random_removal``, ``scrub``, ``ownership_contention`` and ``hit_latency``
    * - R-1
      - With the line interleave, ``wide/random_removal`` timed out on seed 1: a leaving host that had stopped answering snoops got its delays back for one ReadOwn, but the host model answered snoops in order, so the new snoop queued behind ones that were never answered. Seed 4 found no owned line, because every unique line of the leaving hosts was a ReadOwn still owing its CompAck.
      - medium (test fault)

@@ -36,7 +36,7 @@ Units
    * - ``dmsc_tag_arrays``
      - banked tag, RRPV and directory RAMs, the two SECDED codes per entry, the init walker
    * - ``dmsc_directory``
-     - entry decode, pointer add and remove, next entry, snoop targets and directory victim choice
+     - entry decode, pointer add and remove, the next entry of every way and of a miss, snoop targets and directory victim choice
    * - ``dmsc_directory_defer``
      - victim choice among recorded ways and the holders of a held way, for deferred evictions
    * - ``dmsc_directory_probe``

@@ -159,7 +159,7 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
    * - ``directory``
      - ``dmsc_directory``
      - 3 hosts and 2 pointers, 4 and 1, 5 and 3, 4 hosts full map, 2 ways
-     - next entry legal, every holder named or the entry in broadcast mode, an exclusive entry with no holder but its owner, the hit way written, no change without a first pass or a way, an unreadable entry cleared with a snoop to every enabled host
+     - next entry legal, every holder named or the entry in broadcast mode, an exclusive entry with no holder but its owner, the hit way written, no change without a first pass or a way, an unreadable entry cleared with a snoop to every enabled host, the row formed per way naming the same way and entry as the selected write
      - smtbmc yices
      - complete at one step
      - 1.6 to 2.5 each
