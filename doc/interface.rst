@@ -548,7 +548,9 @@ A read that finds a single-bit data error, or a double-bit error in a dirty line
 
 A flush that writes a dirty line with a data error to memory leaves the line cached in the same way. Memory receives the corrected words and the poisoned ones, and the cached copy is written back with the same words before the next request to the line is served.
 
-A word can take a second upset between the read that found its first error and the write back of the line. The write back logs the words whose error its read did not find, as one record in the same way as a read. The record is type 7 when one of them is a new double-bit error in a dirty line, which is written poisoned, and type 3 otherwise. A clean line that has gained a double-bit error is not written back and not logged at that point. It stays in the cache, and the next read of the line logs it as type 6 and serves the read from memory.
+A word can take a second upset between the read that found its first error and the write back of the line. The write back reads the line again and logs the words whose error its read did not find, as one record in the same way as a read, with the line's address, cache set and way and the syndrome of the lowest word it reports. The record is type 7 when one of them is a new double-bit error in a dirty line, which is written poisoned, and type 3 when all of them are single-bit errors.
+
+When a clean line has gained a double-bit error since its read, the write back logs the record as type 6 and counts it once in ``ERR_COUNT_UNCORRECTED``, like a read that finds the error. The line is not written back. It is invalidated, and the slice reads it once more from memory without caching it again, as it does for a read that finds the error. No poison is written for such a line and none reaches a host, since memory holds the line's data. The next request to the line misses and is served from memory, also when the line is evicted or never read again before it.
 
 A pass through the tag pipeline reads one cache set and one directory set. When several entries of those rows have errors, the pass logs one of them and corrects only that entry. It takes an uncorrectable address tag first (a cache tag before a directory tag), then a lost tag state, then a corrected tag, then a corrected directory entry, and the lowest way among equals. The pass is then repeated, so every failing entry is logged by a pass of its own. A data record covers the whole line read by a pass, so several failing words of one line give one record.
 
