@@ -58,7 +58,7 @@ module tracker_proof #(
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
   localparam LA_W = `DMSC_LA_W;
   localparam OP_W = `DMSC_REQ_OP_W;
-  localparam STAGES = 6;
+  localparam STAGES = 7;
   localparam KIND_FIRST = 1'b0;
   localparam COUNT_W = $clog2(BOUND + 1) + 1;
 
@@ -327,7 +327,7 @@ module tracker_proof #(
     end
   end
 
-  // PIPELINE P1 TO P6
+  // PIPELINE P1 TO P7
   // A new pass that joins a chain at P2 is dropped there.
   reg [   STAGES:1] stage_valid;
   reg [   STAGES:1] stage_new;
@@ -360,8 +360,8 @@ module tracker_proof #(
   assign order_tracker   = stage_tracker[2];
   assign dec_valid       = stage_valid[4];
   assign dec_tracker     = stage_tracker[4];
-  assign p6_done_valid   = stage_valid[6];
-  assign p6_done_tracker = stage_tracker[6];
+  assign p6_done_valid   = stage_valid[7];
+  assign p6_done_tracker = stage_tracker[7];
 
   // REQUESTS
   always @* begin

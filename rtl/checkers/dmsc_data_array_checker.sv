@@ -70,14 +70,14 @@ module dmsc_data_array_checker #(
 
   // FIXED READ LATENCY
   a_read_latency :
-  assert property (@(posedge clk) disable iff (rst) s_cmd_valid && !s_cmd_write |-> ##2 m_rd_valid &&
+  assert property (@(posedge clk) disable iff (rst) s_cmd_valid && !s_cmd_write |-> ##3 m_rd_valid &&
       m_rd_tag == $past(
-      s_cmd_tag, 2
+      s_cmd_tag, 3
   ));
 
   a_read_only_from_command :
   assert property (@(posedge clk) disable iff (rst) m_rd_valid |-> $past(
-      s_cmd_valid && !s_cmd_write, 2
+      s_cmd_valid && !s_cmd_write, 3
   ));
 
   // LINE HAZARD

@@ -2,13 +2,13 @@
 module dmsc_line_buffer_checker (
     input clk,
     input rst,
-    input p6_write,
-    input p5_read,
+    input p7_write,
+    input p6_read,
     input dat_wins,
     input fill_wins,
     input feed_go,
     input send_go,
-    input p6_bwq_valid,
+    input p7_bwq_valid,
     input update_queue_ready,
     input fill_push,
     input feed_data_reg,
@@ -17,15 +17,15 @@ module dmsc_line_buffer_checker (
 
   // PORTS
   a_one_writer :
-  assert property (@(posedge clk) disable iff (rst) $onehot0({p6_write, dat_wins, fill_wins}));
+  assert property (@(posedge clk) disable iff (rst) $onehot0({p7_write, dat_wins, fill_wins}));
 
   a_one_reader :
-  assert property (@(posedge clk) disable iff (rst) $onehot0({p5_read, feed_go, send_go}));
+  assert property (@(posedge clk) disable iff (rst) $onehot0({p6_read, feed_go, send_go}));
 
   // BANK WRITE QUEUES
   // Update space is reserved at P0 and fill space is checked before a push, so no line is lost.
   a_update_space :
-  assert property (@(posedge clk) disable iff (rst) p6_bwq_valid |-> update_queue_ready);
+  assert property (@(posedge clk) disable iff (rst) p7_bwq_valid |-> update_queue_ready);
 
   a_fill_space :
   assert property (@(posedge clk) disable iff (rst) fill_push || feed_data_reg |-> fill_queue_ready);

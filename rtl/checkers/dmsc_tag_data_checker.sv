@@ -14,9 +14,9 @@ module dmsc_tag_data_checker #(
     input                                                           evict_job,
     input                                                           m_victim_valid,
     input                                                           m_bwq_valid,
-    input                                                           p6_valid_reg,
-    input                                                           p6_read_reg,
-    input                                                           p6_flush_reg,
+    input                                                           p7_valid_reg,
+    input                                                           p7_read_reg,
+    input                                                           p7_flush_reg,
     input                                                           rewrite_now,
     input                                                           rewrite_check,
     input [                                   `DMSC_LINE_WORDS-1:0] seen_any,
@@ -55,7 +55,7 @@ module dmsc_tag_data_checker #(
       (seen_double & ~seen_any) == '0);
 
   a_flush_is_no_read :
-  assert property (@(posedge clk) disable iff (rst) p6_valid_reg |-> !(p6_flush_reg && p6_read_reg));
+  assert property (@(posedge clk) disable iff (rst) p7_valid_reg |-> !(p7_flush_reg && p7_read_reg));
 
   // Cover the paths that the unit test must reach.
   c_victim_written :
@@ -65,7 +65,7 @@ module dmsc_tag_data_checker #(
   c_eviction_snoop :
   cover property (@(posedge clk) disable iff (rst) evict_job);
   c_flush_rewrite :
-  cover property (@(posedge clk) disable iff (rst) rewrite_now && p6_flush_reg);
+  cover property (@(posedge clk) disable iff (rst) rewrite_now && p7_flush_reg);
   c_rewrite_logs :
   cover property (@(posedge clk) disable iff (rst) rewrite_check && logged_words != '0);
   c_two_channels :

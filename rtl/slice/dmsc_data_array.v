@@ -21,7 +21,7 @@ module dmsc_data_array #(
     input [      `DMSC_LINE_W-1:0] s_cmd_data,
     input [  `DMSC_LINE_WORDS-1:0] s_cmd_poison,
 
-    // P6 READ RESULT
+    // P7 READ RESULT
     output                          m_rd_valid,
     output [             TAG_W-1:0] m_rd_tag,
     output [      `DMSC_LINE_W-1:0] m_rd_data,
@@ -292,9 +292,14 @@ module dmsc_data_array #(
     end
   end
 
-  wire [STORE_LINE_W-1:0] read_store = bank_read_data[read_bank_reg];
+  wire [ STORE_LINE_W-1:0] read_store = bank_read_data[read_bank_reg];
 
-  // CORRECT
+  // P6 CORRECT
+  wire [       LINE_W-1:0] correct_data;
+  wire [        WORDS-1:0] correct_poison;
+  wire [        WORDS-1:0] correct_single;
+  wire [        WORDS-1:0] correct_double;
+  wire [WORDS*CHECK_W-1:0] correct_syndromes;
 
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_decode
@@ -307,17 +312,61 @@ module dmsc_data_array #(
           .data        (stored[CODE_DATA_W-1:0]),
           .check       (stored[STORE_WORD_W-1:CODE_DATA_W]),
           .corrected   (corrected),
-          .syndrome    (m_rd_syndromes[word*CHECK_W+:CHECK_W]),
-          .single_error(m_rd_single[word]),
-          .double_error(m_rd_double[word])
+          .syndrome    (correct_syndromes[word*CHECK_W+:CHECK_W]),
+          .single_error(correct_single[word]),
+          .double_error(correct_double[word])
       );
 
-      assign m_rd_data[word*WORD_W+:WORD_W] = corrected[WORD_W-1:0];
-      assign m_rd_poison[word] = corrected[WORD_W];
+      assign correct_data[word*WORD_W+:WORD_W] = corrected[WORD_W-1:0];
+      assign correct_poison[word] = corrected[WORD_W];
     end
   endgenerate
 
-  assign m_rd_valid = read_valid_reg;
-  assign m_rd_tag   = read_tag_reg;
+  // P7 READ RESULT
+  // The corrected line is registered before any consumer sees it, because the check and
+  // correction fill P6.
+  reg                     result_valid_reg;
+  reg [        TAG_W-1:0] result_tag_reg;
+  reg [       LINE_W-1:0] result_data_reg;
+  reg [        WORDS-1:0] result_poison_reg;
+  reg [        WORDS-1:0] result_single_reg;
+  reg [        WORDS-1:0] result_double_reg;
+  reg [WORDS*CHECK_W-1:0] result_syndromes_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      result_valid_reg <= 1'b0;
+    end else begin
+      result_valid_reg <= read_valid_reg;
+    end
+  end
+
+  // The classes are reset, so they are known before the first read.
+  always @(posedge clk) begin
+    if (rst) begin
+      result_single_reg <= {WORDS{1'b0}};
+      result_double_reg <= {WORDS{1'b0}};
+    end else if (read_valid_reg) begin
+      result_single_reg <= correct_single;
+      result_double_reg <= correct_double;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_valid_reg) begin
+      result_tag_reg       <= read_tag_reg;
+      result_data_reg      <= correct_data;
+      result_poison_reg    <= correct_poison;
+      result_syndromes_reg <= correct_syndromes;
+    end
+  end
+
+  assign m_rd_valid     = result_valid_reg;
+  assign m_rd_tag       = result_tag_reg;
+  assign m_rd_data      = result_data_reg;
+  assign m_rd_poison    = result_poison_reg;
+  assign m_rd_single    = result_single_reg;
+  assign m_rd_double    = result_double_reg;
+  assign m_rd_syndromes = result_syndromes_reg;
 
 endmodule

@@ -9,11 +9,11 @@ module dmsc_line_buffer #(
     input clk,
     input rst,
 
-    // P6 WRITE, FULL LINE
-    input                        p6_write,
-    input [$clog2(TRACKERS)-1:0] p6_index,
-    input [    `DMSC_LINE_W-1:0] p6_data,
-    input [`DMSC_LINE_WORDS-1:0] p6_poison,
+    // P7 WRITE, FULL LINE
+    input                        p7_write,
+    input [$clog2(TRACKERS)-1:0] p7_index,
+    input [    `DMSC_LINE_W-1:0] p7_data,
+    input [`DMSC_LINE_WORDS-1:0] p7_poison,
 
     // HOST DATA BEATS
     input                           s_dat_valid,
@@ -50,9 +50,9 @@ module dmsc_line_buffer #(
     input [TRACKERS*$clog2(CACHE_WAYS)-1:0] tracker_way,
     input [TRACKERS*$clog2(CACHE_SETS)-1:0] tracker_set,
 
-    // READ PORT: P5 FIRST, THEN THE WRITEBACK FEEDER, THEN THE SEND SCHEDULER
-    input                          p5_read,
-    input  [ $clog2(TRACKERS)-1:0] p5_index,
+    // READ PORT: P6 FIRST, THEN THE WRITEBACK FEEDER, THEN THE SEND SCHEDULER
+    input                          p6_read,
+    input  [ $clog2(TRACKERS)-1:0] p6_index,
     input                          feed_request,
     input  [ $clog2(TRACKERS)-1:0] feed_index,
     input                          send_request,
@@ -62,13 +62,13 @@ module dmsc_line_buffer #(
     output [`DMSC_LINE_MASK_W-1:0] read_mask,
     output [ `DMSC_LINE_WORDS-1:0] read_poison,
 
-    // BANK WRITE QUEUE, P6 UPDATES AND FILLS OR FEEDS
-    input                           p6_bwq_valid,
-    input  [$clog2(CACHE_SETS)-1:0] p6_bwq_set,
-    input  [$clog2(CACHE_WAYS)-1:0] p6_bwq_way,
-    input  [  $clog2(TRACKERS)-1:0] p6_bwq_tag,
-    input  [      `DMSC_LINE_W-1:0] p6_bwq_data,
-    input  [  `DMSC_LINE_WORDS-1:0] p6_bwq_poison,
+    // BANK WRITE QUEUE, P7 UPDATES AND FILLS OR FEEDS
+    input                           p7_bwq_valid,
+    input  [$clog2(CACHE_SETS)-1:0] p7_bwq_set,
+    input  [$clog2(CACHE_WAYS)-1:0] p7_bwq_way,
+    input  [  $clog2(TRACKERS)-1:0] p7_bwq_tag,
+    input  [      `DMSC_LINE_W-1:0] p7_bwq_data,
+    input  [  `DMSC_LINE_WORDS-1:0] p7_bwq_poison,
     output [                   3:0] update_free,
     output                          feed_pushed,
     output [  $clog2(TRACKERS)-1:0] feed_pushed_index,
@@ -165,11 +165,11 @@ module dmsc_line_buffer #(
   reg [TRACKER_W-1:0] feed_data_index_reg;
 
   // WRITE PORT
-  // P6 owns the write port in its cycle. Host beats and fills alternate for the rest, and
+  // P7 owns the write port in its cycle. Host beats and fills alternate for the rest, and
   // a fill that must also reach the cache waits for bank write queue space.
   reg alternate_reg;
-  wire fill_can = fill_valid & ~p6_write & ~feed_data_reg & (fill_queue_ready | ~fill_cache);
-  wire dat_can = dat_valid & ~p6_write;
+  wire fill_can = fill_valid & ~p7_write & ~feed_data_reg & (fill_queue_ready | ~fill_cache);
+  wire dat_can = dat_valid & ~p7_write;
   wire dat_wins = dat_can & (~fill_can | alternate_reg);
   wire fill_wins = fill_can & ~dat_wins;
 
@@ -189,13 +189,13 @@ module dmsc_line_buffer #(
     end
   end
 
-  wire write_low = p6_write | (fill_wins & ~fill_locked) | (beat_taken & ~beat_head_beat);
-  wire write_high = p6_write | (fill_wins & ~fill_locked) | (beat_taken & beat_head_beat);
-  wire [TRACKER_W-1:0] write_index = p6_write ? p6_index : fill_wins ? fill_tracker :
+  wire write_low = p7_write | (fill_wins & ~fill_locked) | (beat_taken & ~beat_head_beat);
+  wire write_high = p7_write | (fill_wins & ~fill_locked) | (beat_taken & beat_head_beat);
+  wire [TRACKER_W-1:0] write_index = p7_write ? p7_index : fill_wins ? fill_tracker :
       beat_head_tracker[TRACKER_W-1:0];
-  wire [LINE_W-1:0] full_data = p6_write ? p6_data : fill_data;
-  wire [WORDS-1:0] full_poison = p6_write ? p6_poison : fill_poison;
-  wire full_line = p6_write | fill_wins;
+  wire [LINE_W-1:0] full_data = p7_write ? p7_data : fill_data;
+  wire [WORDS-1:0] full_poison = p7_write ? p7_poison : fill_poison;
+  wire full_line = p7_write | fill_wins;
   wire [HALF_W-1:0] low_half = full_line ?
       {full_poison[BEAT_WORDS-1:0], {BEAT_MASK_W{1'b1}}, full_data[BEAT_W-1:0]} :
       {dat_poison, dat_mask, dat_data};
@@ -206,11 +206,11 @@ module dmsc_line_buffer #(
   // READ PORT
   // A feed pushes in the cycle after its grant, while the queue's ready still shows the slot
   // that push takes, so no feed is granted in the cycle of the previous feed's push.
-  wire feed_go = feed_request & ~p5_read & fill_queue_ready & ~feed_data_reg &
+  wire feed_go = feed_request & ~p6_read & fill_queue_ready & ~feed_data_reg &
       ~(fill_wins & fill_cache);
-  wire send_go = send_request & ~p5_read & ~feed_go;
-  wire read_enable = p5_read | feed_go | send_go;
-  wire [TRACKER_W-1:0] read_index = p5_read ? p5_index : feed_go ? feed_index : send_index;
+  wire send_go = send_request & ~p6_read & ~feed_go;
+  wire read_enable = p6_read | feed_go | send_go;
+  wire [TRACKER_W-1:0] read_index = p6_read ? p6_index : feed_go ? feed_index : send_index;
 
   assign send_grant = send_go;
 
@@ -295,9 +295,9 @@ module dmsc_line_buffer #(
   ) u_update_queue (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(p6_bwq_valid),
+      .s_valid(p7_bwq_valid),
       .s_ready(update_queue_ready),
-      .s_data ({p6_bwq_set, p6_bwq_way, p6_bwq_tag, p6_bwq_poison, p6_bwq_data}),
+      .s_data ({p7_bwq_set, p7_bwq_way, p7_bwq_tag, p7_bwq_poison, p7_bwq_data}),
       .m_valid(update_queue_valid),
       .m_ready(m_bwq_ready),
       .m_data (update_queue_head),

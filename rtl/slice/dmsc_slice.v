@@ -283,7 +283,7 @@ module dmsc_slice #(
   wire [                  CWAY_W-1:0] cmd_way;
   wire [               TRACKER_W-1:0] cmd_tag;
   wire                                rd_valid;
-  // The pipeline carries its own context to P6, so the pass-through tag is unused.
+  // The pipeline carries its own context to P7, so the pass-through tag is unused.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [               TRACKER_W-1:0] rd_tag;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -293,31 +293,31 @@ module dmsc_slice #(
   wire [                   WORDS-1:0] rd_double;
   wire [                 WORDS*8-1:0] rd_syndromes;
 
-  // P6 AND LINE BUFFER
-  wire                                p5_read;
-  wire [               TRACKER_W-1:0] p5_index;
+  // P6 AND P7 LINE BUFFER
+  wire                                p6_read;
+  wire [               TRACKER_W-1:0] p6_index;
   wire [                  LINE_W-1:0] lb_data;
   wire [                  MASK_W-1:0] lb_mask;
   wire [                   WORDS-1:0] lb_poison;
-  wire                                p6_done_valid;
-  wire [               TRACKER_W-1:0] p6_done_tracker;
-  wire                                p6_data_valid;
-  wire                                p6_refetch;
-  wire                                p6_rewrite;
-  wire                                p6_bypass;
-  wire [                  LINE_W-1:0] p6_data;
-  wire [                   WORDS-1:0] p6_poison;
+  wire                                p7_done_valid;
+  wire [               TRACKER_W-1:0] p7_done_tracker;
+  wire                                p7_data_valid;
+  wire                                p7_refetch;
+  wire                                p7_rewrite;
+  wire                                p7_bypass;
+  wire [                  LINE_W-1:0] p7_data;
+  wire [                   WORDS-1:0] p7_poison;
   wire                                victim_valid;
   wire [                    LA_W-1:0] victim_la;
   wire [                  LINE_W-1:0] victim_data;
   wire [                  MASK_W-1:0] victim_strb;
   wire [                   WORDS-1:0] victim_poison;
-  wire                                p6_bwq_valid;
-  wire [                  CSET_W-1:0] p6_bwq_set;
-  wire [                  CWAY_W-1:0] p6_bwq_way;
-  wire [               TRACKER_W-1:0] p6_bwq_tag;
-  wire [                  LINE_W-1:0] p6_bwq_data;
-  wire [                   WORDS-1:0] p6_bwq_poison;
+  wire                                p7_bwq_valid;
+  wire [                  CSET_W-1:0] p7_bwq_set;
+  wire [                  CWAY_W-1:0] p7_bwq_way;
+  wire [               TRACKER_W-1:0] p7_bwq_tag;
+  wire [                  LINE_W-1:0] p7_bwq_data;
+  wire [                   WORDS-1:0] p7_bwq_poison;
 
   // BEATS, FILLS AND FEEDS
   wire                                beat_head_valid;
@@ -478,8 +478,8 @@ module dmsc_slice #(
       .fill_to_cache       (fill_to_cache),
       .feed_pushed         (feed_pushed),
       .feed_pushed_index   (feed_pushed_index),
-      .update_pushed       (p6_bwq_valid),
-      .update_pushed_index (p6_bwq_tag),
+      .update_pushed       (p7_bwq_valid),
+      .update_pushed_index (p7_bwq_tag),
       .bank_done           (bwq_done_valid),
       .bank_done_index     (bwq_done_tag),
       .m_new_valid         (new_valid),
@@ -550,11 +550,11 @@ module dmsc_slice #(
       .evict_alloc_defer   (evict_alloc_defer),
       .evict_alloc_way     (evict_alloc_way),
       .evict_free          (evict_free),
-      .p6_done_valid       (p6_done_valid),
-      .p6_done_tracker     (p6_done_tracker),
-      .p6_data_valid       (p6_data_valid),
-      .p6_refetch          (p6_refetch),
-      .p6_rewrite          (p6_rewrite),
+      .p6_done_valid       (p7_done_valid),
+      .p6_done_tracker     (p7_done_tracker),
+      .p6_data_valid       (p7_data_valid),
+      .p6_refetch          (p7_refetch),
+      .p6_rewrite          (p7_rewrite),
       .bypass_sent         (bypass_sent),
       .fill_sent           (fill_sent),
       .send_data_ready     (send_data_ready),
@@ -709,30 +709,30 @@ module dmsc_slice #(
       .s_rd_single          (rd_single),
       .s_rd_double          (rd_double),
       .s_rd_syndromes       (rd_syndromes),
-      .lb_read_valid        (p5_read),
-      .lb_read_index        (p5_index),
+      .lb_read_valid        (p6_read),
+      .lb_read_index        (p6_index),
       .lb_read_data         (lb_data),
       .lb_read_mask         (lb_mask),
       .lb_read_poison       (lb_poison),
-      .p6_done_valid        (p6_done_valid),
-      .p6_done_tracker      (p6_done_tracker),
-      .p6_data_valid        (p6_data_valid),
-      .p6_refetch           (p6_refetch),
-      .p6_rewrite           (p6_rewrite),
-      .p6_bypass            (p6_bypass),
-      .p6_data              (p6_data),
-      .p6_poison            (p6_poison),
+      .p7_done_valid        (p7_done_valid),
+      .p7_done_tracker      (p7_done_tracker),
+      .p7_data_valid        (p7_data_valid),
+      .p7_refetch           (p7_refetch),
+      .p7_rewrite           (p7_rewrite),
+      .p7_bypass            (p7_bypass),
+      .p7_data              (p7_data),
+      .p7_poison            (p7_poison),
       .m_victim_valid       (victim_valid),
       .m_victim_la          (victim_la),
       .m_victim_data        (victim_data),
       .m_victim_strb        (victim_strb),
       .m_victim_poison      (victim_poison),
-      .m_bwq_valid          (p6_bwq_valid),
-      .m_bwq_set            (p6_bwq_set),
-      .m_bwq_way            (p6_bwq_way),
-      .m_bwq_tag            (p6_bwq_tag),
-      .m_bwq_data           (p6_bwq_data),
-      .m_bwq_poison         (p6_bwq_poison),
+      .m_bwq_valid          (p7_bwq_valid),
+      .m_bwq_set            (p7_bwq_set),
+      .m_bwq_way            (p7_bwq_way),
+      .m_bwq_tag            (p7_bwq_tag),
+      .m_bwq_data           (p7_bwq_data),
+      .m_bwq_poison         (p7_bwq_poison),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_evict          (event_evict),
@@ -754,10 +754,10 @@ module dmsc_slice #(
   ) u_line_buffer (
       .clk               (clk),
       .rst               (rst),
-      .p6_write          (p6_data_valid & ~tracker_locked[p6_done_tracker]),
-      .p6_index          (p6_done_tracker),
-      .p6_data           (p6_data),
-      .p6_poison         (p6_poison),
+      .p7_write          (p7_data_valid & ~tracker_locked[p7_done_tracker]),
+      .p7_index          (p7_done_tracker),
+      .p7_data           (p7_data),
+      .p7_poison         (p7_poison),
       .s_dat_valid       (s_dat_valid),
       .s_dat_ready       (s_dat_ready),
       .s_dat_host        (s_dat_host),
@@ -787,8 +787,8 @@ module dmsc_slice #(
       .tracker_fill_cache(tracker_fill_cache),
       .tracker_way       (tracker_way),
       .tracker_set       (tracker_set),
-      .p5_read           (p5_read),
-      .p5_index          (p5_index),
+      .p6_read           (p6_read),
+      .p6_index          (p6_index),
       .feed_request      (feed_request),
       .feed_index        (feed_index),
       .send_request      (send_request),
@@ -797,12 +797,12 @@ module dmsc_slice #(
       .read_data         (lb_data),
       .read_mask         (lb_mask),
       .read_poison       (lb_poison),
-      .p6_bwq_valid      (p6_bwq_valid),
-      .p6_bwq_set        (p6_bwq_set),
-      .p6_bwq_way        (p6_bwq_way),
-      .p6_bwq_tag        (p6_bwq_tag),
-      .p6_bwq_data       (p6_bwq_data),
-      .p6_bwq_poison     (p6_bwq_poison),
+      .p7_bwq_valid      (p7_bwq_valid),
+      .p7_bwq_set        (p7_bwq_set),
+      .p7_bwq_way        (p7_bwq_way),
+      .p7_bwq_tag        (p7_bwq_tag),
+      .p7_bwq_data       (p7_bwq_data),
+      .p7_bwq_poison     (p7_bwq_poison),
       .update_free       (update_free),
       .feed_pushed       (feed_pushed),
       .feed_pushed_index (feed_pushed_index),
@@ -865,11 +865,11 @@ module dmsc_slice #(
       .lb_grant            (send_grant),
       .lb_data             (lb_data),
       .lb_poison           (lb_poison),
-      .p6_valid            (p6_data_valid),
-      .p6_bypass_ok        (p6_bypass),
-      .p6_tracker          (p6_done_tracker),
-      .p6_data             (p6_data),
-      .p6_poison           (p6_poison),
+      .p6_valid            (p7_data_valid),
+      .p6_bypass_ok        (p7_bypass),
+      .p6_tracker          (p7_done_tracker),
+      .p6_data             (p7_data),
+      .p6_poison           (p7_poison),
       .bypass_sent         (bypass_sent),
       .fill_taken          (fill_taken),
       .fill_tracker        (fill_index),

@@ -1,4 +1,4 @@
-// Tag pipeline P4 to P6: eviction and snoop starts, data array access, the P6 merge and error reports.
+// Tag pipeline P4 to P7: eviction and snoop starts, data array access, the P7 merge and error reports.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tag_data #(
@@ -59,11 +59,13 @@ module dmsc_tag_data #(
     input                          p4_poison,
     input                          p4_failed,
 
-    // P5 AND P6 STATE
+    // P5 TO P7 STATE
     output p5_valid,
     output p5_update,
     output p6_valid,
     output p6_update,
+    output p7_valid,
+    output p7_update,
 
     // EVICTION TRACKER ALLOCATION AT P4
     output                        evict_alloc_valid,
@@ -88,7 +90,7 @@ module dmsc_tag_data #(
     output [$clog2(TRACKERS)-1:0] m_miss_tracker,
     output [      `DMSC_LA_W-1:0] m_miss_la,
 
-    // DATA ARRAY COMMAND AT P4, RESULT AT P6
+    // DATA ARRAY COMMAND AT P4, RESULT AT P7
     output                          m_cmd_valid,
     output                          m_cmd_write,
     output [$clog2(CACHE_SETS)-1:0] m_cmd_set,
@@ -101,22 +103,22 @@ module dmsc_tag_data #(
     input  [  `DMSC_LINE_WORDS-1:0] s_rd_double,
     input  [`DMSC_LINE_WORDS*8-1:0] s_rd_syndromes,
 
-    // LINE BUFFER READ AT P5, DATA AT P6
+    // LINE BUFFER READ AT P6, DATA AT P7
     output                         lb_read_valid,
     output [ $clog2(TRACKERS)-1:0] lb_read_index,
     input  [     `DMSC_LINE_W-1:0] lb_read_data,
     input  [`DMSC_LINE_MASK_W-1:0] lb_read_mask,
     input  [ `DMSC_LINE_WORDS-1:0] lb_read_poison,
 
-    // P6 RESULTS
-    output                          p6_done_valid,
-    output [  $clog2(TRACKERS)-1:0] p6_done_tracker,
-    output                          p6_data_valid,
-    output                          p6_refetch,
-    output                          p6_rewrite,
-    output                          p6_bypass,
-    output [      `DMSC_LINE_W-1:0] p6_data,
-    output [  `DMSC_LINE_WORDS-1:0] p6_poison,
+    // P7 RESULTS
+    output                          p7_done_valid,
+    output [  $clog2(TRACKERS)-1:0] p7_done_tracker,
+    output                          p7_data_valid,
+    output                          p7_refetch,
+    output                          p7_rewrite,
+    output                          p7_bypass,
+    output [      `DMSC_LINE_W-1:0] p7_data,
+    output [  `DMSC_LINE_WORDS-1:0] p7_poison,
     output                          m_victim_valid,
     output [        `DMSC_LA_W-1:0] m_victim_la,
     output [      `DMSC_LINE_W-1:0] m_victim_data,
@@ -257,7 +259,7 @@ module dmsc_tag_data #(
   assign m_cmd_way = p4_cmd_way;
   assign m_cmd_tag = p4_tracker;
 
-  // P4 TO P5 TO P6
+  // P4 TO P7
   reg                 p5_valid_reg;
   reg                 p5_update_reg;
   reg                 p6_valid_reg;
@@ -293,17 +295,39 @@ module dmsc_tag_data #(
   reg                 p6_poison_reg;
   reg                 p6_failed_reg;
 
+  reg                 p7_valid_reg;
+  reg                 p7_update_reg;
+  reg [TRACKER_W-1:0] p7_tracker_reg;
+  reg [     LA_W-1:0] p7_la_reg;
+  reg [   CWAY_W-1:0] p7_way_reg;
+  reg                 p7_read_reg;
+  reg                 p7_victim_reg;
+  reg [     LA_W-1:0] p7_victim_la_reg;
+  reg                 p7_around_reg;
+  reg                 p7_merge_reg;
+  reg                 p7_rewrite_reg;
+  reg                 p7_flush_reg;
+  reg                 p7_dirty_reg;
+  reg                 p7_bypass_ok_reg;
+  reg                 p7_scan_reg;
+  reg                 p7_poison_reg;
+  reg                 p7_failed_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       p5_valid_reg  <= 1'b0;
       p5_update_reg <= 1'b0;
       p6_valid_reg  <= 1'b0;
       p6_update_reg <= 1'b0;
+      p7_valid_reg  <= 1'b0;
+      p7_update_reg <= 1'b0;
     end else begin
       p5_valid_reg  <= p4_valid;
       p5_update_reg <= p4_valid & p4_ctx_update;
       p6_valid_reg  <= p5_valid_reg;
       p6_update_reg <= p5_valid_reg & p5_update_reg;
+      p7_valid_reg  <= p6_valid_reg;
+      p7_update_reg <= p6_valid_reg & p6_update_reg;
     end
   end
 
@@ -342,18 +366,35 @@ module dmsc_tag_data #(
       p6_poison_reg    <= p5_poison_reg;
       p6_failed_reg    <= p5_failed_reg;
     end
+    if (p6_valid_reg) begin
+      p7_tracker_reg   <= p6_tracker_reg;
+      p7_la_reg        <= p6_la_reg;
+      p7_way_reg       <= p6_way_reg;
+      p7_read_reg      <= p6_read_reg;
+      p7_victim_reg    <= p6_victim_reg;
+      p7_victim_la_reg <= p6_victim_la_reg;
+      p7_around_reg    <= p6_around_reg;
+      p7_merge_reg     <= p6_merge_reg;
+      p7_rewrite_reg   <= p6_rewrite_reg;
+      p7_flush_reg     <= p6_flush_reg;
+      p7_dirty_reg     <= p6_dirty_reg;
+      p7_bypass_ok_reg <= p6_bypass_ok_reg;
+      p7_scan_reg      <= p6_scan_reg;
+      p7_poison_reg    <= p6_poison_reg;
+      p7_failed_reg    <= p6_failed_reg;
+    end
   end
 
-  // P5 LINE BUFFER READ
-  assign lb_read_valid = p5_valid_reg & (p5_update_reg | p5_around_reg);
-  assign lb_read_index = p5_tracker_reg;
+  // P6 LINE BUFFER READ
+  assign lb_read_valid = p6_valid_reg & (p6_update_reg | p6_around_reg);
+  assign lb_read_index = p6_tracker_reg;
 
-  // P6 MERGE
+  // P7 MERGE
   // A word's poison is replaced only when the write covers all eight bytes of it. A rewrite
   // takes no byte from the line buffer.
   wire [WORDS-1:0] array_poison = s_rd_poison | s_rd_double;
-  wire [MASK_W-1:0] merge_mask = p6_rewrite_reg ? {MASK_W{1'b0}} :
-      p6_merge_reg ? lb_read_mask : {MASK_W{1'b1}};
+  wire [MASK_W-1:0] merge_mask = p7_rewrite_reg ? {MASK_W{1'b0}} :
+      p7_merge_reg ? lb_read_mask : {MASK_W{1'b1}};
   reg [LINE_W-1:0] merged_data;
   reg [WORDS-1:0] merged_poison;
   integer byte_index;
@@ -387,56 +428,56 @@ module dmsc_tag_data #(
       .DEPTH(TRACKERS)
   ) u_seen_ram (
       .clk          (clk),
-      .read_enable  (p5_valid_reg & p5_rewrite_reg & p5_update_reg),
-      .read_address (p5_tracker_reg),
+      .read_enable  (p6_valid_reg & p6_rewrite_reg & p6_update_reg),
+      .read_address (p6_tracker_reg),
       .read_data    (seen_errors),
       .write_enable (rewrite_write),
-      .write_address(p6_tracker_reg),
+      .write_address(p7_tracker_reg),
       .write_data   ({s_rd_double, s_rd_single | s_rd_double})
   );
 
-  // P6 RESULTS
+  // P7 RESULTS
   // A read that finds a double-bit error on a clean line drops the data, and its tracker
   // takes a refetch pass that invalidates the way and reads the line from memory. Any other
   // data error on a read makes the tracker take a rewrite pass, which writes the corrected
   // words, and the poison of a dirty line, back into the cache. A flush that leaves the line
   // cached takes a rewrite pass too, because its data went only to memory.
   wire read_error = s_rd_valid & ((|s_rd_single) | (|s_rd_double));
-  wire refetch_now = p6_valid_reg & p6_read_reg & s_rd_valid & (|s_rd_double) & ~p6_dirty_reg;
-  wire rewrite_now = p6_valid_reg & (p6_read_reg | p6_flush_reg) & read_error & ~refetch_now;
+  wire refetch_now = p7_valid_reg & p7_read_reg & s_rd_valid & (|s_rd_double) & ~p7_dirty_reg;
+  wire rewrite_now = p7_valid_reg & (p7_read_reg | p7_flush_reg) & read_error & ~refetch_now;
 
   assign rewrite_write = rewrite_now;
 
-  assign p6_done_valid = p6_valid_reg & ~p6_scan_reg;
-  assign p6_done_tracker = p6_tracker_reg;
-  assign p6_data_valid = p6_valid_reg & p6_read_reg & ~refetch_now;
-  assign p6_refetch = refetch_now;
-  assign p6_rewrite = rewrite_now;
-  assign p6_bypass = p6_bypass_ok_reg & ~refetch_now;
-  assign p6_data = s_rd_data;
+  assign p7_done_valid = p7_valid_reg & ~p7_scan_reg;
+  assign p7_done_tracker = p7_tracker_reg;
+  assign p7_data_valid = p7_valid_reg & p7_read_reg & ~refetch_now;
+  assign p7_refetch = refetch_now;
+  assign p7_rewrite = rewrite_now;
+  assign p7_bypass = p7_bypass_ok_reg & ~refetch_now;
+  assign p7_data = s_rd_data;
   // A read of a line whose write to memory failed returns every word poisoned.
-  assign p6_poison = array_poison | {WORDS{p6_failed_reg}};
+  assign p7_poison = array_poison | {WORDS{p7_failed_reg}};
 
-  assign m_victim_valid = p6_valid_reg & (p6_victim_reg | p6_around_reg);
-  assign m_victim_la = p6_around_reg ? p6_la_reg : p6_victim_la_reg;
-  assign m_victim_data = p6_around_reg ? lb_read_data : s_rd_data;
-  assign m_victim_strb = p6_around_reg ? lb_read_mask : {MASK_W{1'b1}};
-  assign m_victim_poison = p6_around_reg ? lb_read_poison : array_poison;
+  assign m_victim_valid = p7_valid_reg & (p7_victim_reg | p7_around_reg);
+  assign m_victim_la = p7_around_reg ? p7_la_reg : p7_victim_la_reg;
+  assign m_victim_data = p7_around_reg ? lb_read_data : s_rd_data;
+  assign m_victim_strb = p7_around_reg ? lb_read_mask : {MASK_W{1'b1}};
+  assign m_victim_poison = p7_around_reg ? lb_read_poison : array_poison;
 
   // REWRITE CHECK
   // Only words whose error is new since the read count here. A clean line that has gained a
   // double-bit error since its read is left for the next read to refetch and log, since
   // writing it would turn the error into poison. A flushed line keeps the double-bit errors
   // its flush found, which memory already holds as poison, so they are written poisoned.
-  wire rewrite_check = p6_valid_reg & p6_rewrite_reg & p6_update_reg & s_rd_valid;
+  wire rewrite_check = p7_valid_reg & p7_rewrite_reg & p7_update_reg & s_rd_valid;
   wire [WORDS-1:0] new_double = s_rd_double & ~seen_double;
   wire [WORDS-1:0] new_single = s_rd_single & ~seen_any;
-  wire rewrite_skip = rewrite_check & (|new_double) & ~p6_dirty_reg;
+  wire rewrite_skip = rewrite_check & (|new_double) & ~p7_dirty_reg;
 
-  assign m_bwq_valid = p6_valid_reg & p6_update_reg & ~rewrite_skip;
-  assign m_bwq_set   = p6_la_reg[SET_LSB+:CSET_W];
-  assign m_bwq_way   = p6_way_reg;
-  assign m_bwq_tag   = p6_tracker_reg;
+  assign m_bwq_valid = p7_valid_reg & p7_update_reg & ~rewrite_skip;
+  assign m_bwq_set   = p7_la_reg[SET_LSB+:CSET_W];
+  assign m_bwq_way   = p7_way_reg;
+  assign m_bwq_tag   = p7_tracker_reg;
   assign m_bwq_data  = merged_data;
   // A line whose dirty data was lost to a removed host is written with every word poisoned,
   // except the words that a later write on the same tracker covers in full.
@@ -444,12 +485,12 @@ module dmsc_tag_data #(
 
   always @* begin
     for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
-      lost_poison[word_index] = ~(p6_merge_reg & (&merge_mask[word_index*8+:8])) |
+      lost_poison[word_index] = ~(p7_merge_reg & (&merge_mask[word_index*8+:8])) |
           lb_read_poison[word_index];
     end
   end
 
-  assign m_bwq_poison = p6_poison_reg ? lost_poison : merged_poison;
+  assign m_bwq_poison = p7_poison_reg ? lost_poison : merged_poison;
 
   // EVENTS
   assign event_hit = p4_valid & p4_hit_event;
@@ -459,8 +500,8 @@ module dmsc_tag_data #(
   // DATA ERROR CHANNEL
   // A read, victim or merge reports every error it finds. A rewrite reports only the words
   // whose error is new since its read, and nothing for a clean line it leaves to be refetched.
-  wire data_read_used = p6_valid_reg & s_rd_valid &
-      (p6_read_reg | p6_victim_reg | (p6_update_reg & p6_merge_reg));
+  wire data_read_used = p7_valid_reg & s_rd_valid &
+      (p7_read_reg | p7_victim_reg | (p7_update_reg & p7_merge_reg));
   wire [WORDS-1:0] rewrite_double = rewrite_skip ? {WORDS{1'b0}} : new_double;
   wire [WORDS-1:0] rewrite_single = rewrite_skip ? {WORDS{1'b0}} : new_single;
   wire [WORDS-1:0] logged_double = data_read_used ? s_rd_double :
@@ -468,8 +509,8 @@ module dmsc_tag_data #(
   wire [WORDS-1:0] logged_single = data_read_used ? s_rd_single :
       rewrite_check ? rewrite_single : {WORDS{1'b0}};
   wire [WORDS-1:0] logged_words = logged_double | logged_single;
-  wire [LA_W-1:0] data_la = p6_victim_reg ? p6_victim_la_reg : p6_la_reg;
-  wire data_dirty = p6_dirty_reg | p6_victim_reg | p6_update_reg;
+  wire [LA_W-1:0] data_la = p7_victim_reg ? p7_victim_la_reg : p7_la_reg;
+  wire data_dirty = p7_dirty_reg | p7_victim_reg | p7_update_reg;
   wire [WORD_INDEX_W-1:0] logged_word;
   // The encoder is read only while a word is logged.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -484,7 +525,7 @@ module dmsc_tag_data #(
       .found  (logged_found)
   );
 
-  // The report is registered, because the decode and the word choice already fill P6.
+  // The report is registered, because the word choice and the class follow the read register.
   reg        data_error_valid_reg;
   reg [ 3:0] data_error_type_reg;
   reg [41:0] data_error_la_reg;
@@ -506,8 +547,8 @@ module dmsc_tag_data #(
           (data_dirty ? ERROR_DATA_DIRTY : ERROR_DATA_CLEAN) : ERROR_DATA_CORRECTED;
       data_error_la_reg <= data_la;
       data_error_syndrome_reg <= s_rd_syndromes[logged_word*8+:8];
-      data_error_set_reg <= set_field(p6_la_reg[SET_LSB+:CSET_W]);
-      data_error_way_reg <= way_field(p6_way_reg);
+      data_error_set_reg <= set_field(p7_la_reg[SET_LSB+:CSET_W]);
+      data_error_way_reg <= way_field(p7_way_reg);
     end
   end
 
@@ -531,5 +572,7 @@ module dmsc_tag_data #(
   assign p5_update = p5_update_reg;
   assign p6_valid = p6_valid_reg;
   assign p6_update = p6_update_reg;
+  assign p7_valid = p7_valid_reg;
+  assign p7_update = p7_update_reg;
 
 endmodule

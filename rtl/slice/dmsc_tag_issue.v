@@ -77,6 +77,8 @@ module dmsc_tag_issue #(
     input                          p5_update,
     input                          p6_valid,
     input                          p6_update,
+    input                          p7_valid,
+    input                          p7_update,
 
     // P1 OPERATION
     output                                         p1_valid,
@@ -212,7 +214,8 @@ module dmsc_tag_issue #(
       {{(BWQ_W - 1) {1'b0}}, p3_valid & p3_kind} +
       {{(BWQ_W - 1) {1'b0}}, p4_valid & p4_update} +
       {{(BWQ_W - 1) {1'b0}}, p5_valid & p5_update} +
-      {{(BWQ_W - 1) {1'b0}}, p6_valid & p6_update};
+      {{(BWQ_W - 1) {1'b0}}, p6_valid & p6_update} +
+      {{(BWQ_W - 1) {1'b0}}, p7_valid & p7_update};
   wire bwq_ok = (bwq_free > update_claims);
 
   wire victim_ok = (victim_tokens_reg != {TOKEN_W{1'b0}});

@@ -1,4 +1,4 @@
-// Tag pipeline P0 to P6, built from the issue, check and data stages around the tag arrays.
+// Tag pipeline P0 to P7, built from the issue, check and data stages around the tag arrays.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tag_pipe #(
@@ -141,7 +141,7 @@ module dmsc_tag_pipe #(
     output [$clog2(TRACKERS)-1:0] m_miss_tracker,
     output [      `DMSC_LA_W-1:0] m_miss_la,
 
-    // DATA ARRAY COMMAND AT P4, RESULT AT P6
+    // DATA ARRAY COMMAND AT P4, RESULT AT P7
     output                          m_cmd_valid,
     output                          m_cmd_write,
     output [$clog2(CACHE_SETS)-1:0] m_cmd_set,
@@ -154,22 +154,22 @@ module dmsc_tag_pipe #(
     input  [  `DMSC_LINE_WORDS-1:0] s_rd_double,
     input  [`DMSC_LINE_WORDS*8-1:0] s_rd_syndromes,
 
-    // LINE BUFFER READ AT P5, DATA AT P6
+    // LINE BUFFER READ AT P6, DATA AT P7
     output                         lb_read_valid,
     output [ $clog2(TRACKERS)-1:0] lb_read_index,
     input  [     `DMSC_LINE_W-1:0] lb_read_data,
     input  [`DMSC_LINE_MASK_W-1:0] lb_read_mask,
     input  [ `DMSC_LINE_WORDS-1:0] lb_read_poison,
 
-    // P6 RESULTS
-    output                          p6_done_valid,
-    output [  $clog2(TRACKERS)-1:0] p6_done_tracker,
-    output                          p6_data_valid,
-    output                          p6_refetch,
-    output                          p6_rewrite,
-    output                          p6_bypass,
-    output [      `DMSC_LINE_W-1:0] p6_data,
-    output [  `DMSC_LINE_WORDS-1:0] p6_poison,
+    // P7 RESULTS
+    output                          p7_done_valid,
+    output [  $clog2(TRACKERS)-1:0] p7_done_tracker,
+    output                          p7_data_valid,
+    output                          p7_refetch,
+    output                          p7_rewrite,
+    output                          p7_bypass,
+    output [      `DMSC_LINE_W-1:0] p7_data,
+    output [  `DMSC_LINE_WORDS-1:0] p7_poison,
     output                          m_victim_valid,
     output [        `DMSC_LA_W-1:0] m_victim_la,
     output [      `DMSC_LINE_W-1:0] m_victim_data,
@@ -186,7 +186,7 @@ module dmsc_tag_pipe #(
     output        event_hit,
     output        event_miss,
     output        event_evict,
-    // Channel 0 is the P6 data error and channel 1 the P4 tag or directory error.
+    // Channel 0 is the P7 data error and channel 1 the P4 tag or directory error.
     output [ 1:0] error_valid,
     output [ 7:0] error_type,
     output [83:0] error_la,
@@ -373,6 +373,8 @@ module dmsc_tag_pipe #(
   wire                           p5_update;
   wire                           p6_valid;
   wire                           p6_update;
+  wire                           p7_valid;
+  wire                           p7_update;
 
   wire [         CACHE_WAYS-1:0] arr_cache_match;
   wire [         CACHE_WAYS-1:0] arr_cache_valid;
@@ -463,6 +465,8 @@ module dmsc_tag_pipe #(
       .p5_update          (p5_update),
       .p6_valid           (p6_valid),
       .p6_update          (p6_update),
+      .p7_valid           (p7_valid),
+      .p7_update          (p7_update),
       .p1_valid           (p1_valid),
       .p1_kind            (p1_kind),
       .p1_tracker         (p1_tracker),
@@ -870,7 +874,7 @@ module dmsc_tag_pipe #(
       .p4_failed          (p4_failed)
   );
 
-  // P4 TO P6 DATA STAGE
+  // P4 TO P7 DATA STAGE
   dmsc_tag_data #(
       .SLICES        (SLICES),
       .HOSTS         (HOSTS),
@@ -929,6 +933,8 @@ module dmsc_tag_pipe #(
       .p5_update            (p5_update),
       .p6_valid             (p6_valid),
       .p6_update            (p6_update),
+      .p7_valid             (p7_valid),
+      .p7_update            (p7_update),
       .evict_alloc_valid    (evict_alloc_valid),
       .evict_alloc_index    (evict_alloc_index),
       .evict_alloc_la       (evict_alloc_la),
@@ -962,14 +968,14 @@ module dmsc_tag_pipe #(
       .lb_read_data         (lb_read_data),
       .lb_read_mask         (lb_read_mask),
       .lb_read_poison       (lb_read_poison),
-      .p6_done_valid        (p6_done_valid),
-      .p6_done_tracker      (p6_done_tracker),
-      .p6_data_valid        (p6_data_valid),
-      .p6_refetch           (p6_refetch),
-      .p6_rewrite           (p6_rewrite),
-      .p6_bypass            (p6_bypass),
-      .p6_data              (p6_data),
-      .p6_poison            (p6_poison),
+      .p7_done_valid        (p7_done_valid),
+      .p7_done_tracker      (p7_done_tracker),
+      .p7_data_valid        (p7_data_valid),
+      .p7_refetch           (p7_refetch),
+      .p7_rewrite           (p7_rewrite),
+      .p7_bypass            (p7_bypass),
+      .p7_data              (p7_data),
+      .p7_poison            (p7_poison),
       .m_victim_valid       (m_victim_valid),
       .m_victim_la          (m_victim_la),
       .m_victim_data        (m_victim_data),

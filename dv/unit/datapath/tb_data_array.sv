@@ -250,7 +250,7 @@ module tb;
     inject_address = $bits(inject_address)'(bank_address_of(line));
   endtask
 
-  // Results appear two cycles after their command, so a queue with a due cycle checks
+  // Results appear three cycles after their command, so a queue with a due cycle checks
   // both the value and the fixed latency.
   int read_due[$];
 
@@ -306,7 +306,7 @@ module tb;
   endtask
 
   task automatic accept_inputs();
-    if (s_cmd_valid && !s_cmd_write) read_due.push_back(cycle + 2);
+    if (s_cmd_valid && !s_cmd_write) read_due.push_back(cycle + 3);
     if (s_bwq_valid && s_bwq_ready) begin
       int line;
       line = line_of(s_bwq_set, s_bwq_way);
