@@ -17,8 +17,13 @@ module dmsc_tag_data_checker #(
     input                                                           p7_valid_reg,
     input                                                           p7_read_reg,
     input                                                           p7_flush_reg,
+    input                                                           p7_dirty_reg,
     input                                                           rewrite_now,
     input                                                           rewrite_check,
+    input                                                           rewrite_drop,
+    input                                                           refetch_now,
+    input [                                   `DMSC_LINE_WORDS-1:0] new_double,
+    input [                                   `DMSC_LINE_WORDS-1:0] logged_double,
     input [                                   `DMSC_LINE_WORDS-1:0] seen_any,
     input [                                   `DMSC_LINE_WORDS-1:0] seen_double,
     input [                                   `DMSC_LINE_WORDS-1:0] logged_words,
@@ -57,6 +62,16 @@ module dmsc_tag_data_checker #(
   a_flush_is_no_read :
   assert property (@(posedge clk) disable iff (rst) p7_valid_reg |-> !(p7_flush_reg && p7_read_reg));
 
+  // A rewrite that finds a new double-bit word in a clean line logs it as uncorrectable,
+  // writes nothing and sends its tracker to refetch the line.
+  a_clean_double_dropped :
+  assert property (@(posedge clk) disable iff (rst) rewrite_drop |-> refetch_now && !m_bwq_valid &&
+      logged_double == new_double && new_double != '0 && !p7_dirty_reg);
+
+  a_clean_double_logged :
+  assert property (@(posedge clk) disable iff (rst) rewrite_drop |=> data_error_valid &&
+      data_error_type == 4'd6);
+
   // Cover the paths that the unit test must reach.
   c_victim_written :
   cover property (@(posedge clk) disable iff (rst) m_victim_valid);
@@ -66,6 +81,8 @@ module dmsc_tag_data_checker #(
   cover property (@(posedge clk) disable iff (rst) evict_job);
   c_flush_rewrite :
   cover property (@(posedge clk) disable iff (rst) rewrite_now && p7_flush_reg);
+  c_rewrite_drop :
+  cover property (@(posedge clk) disable iff (rst) rewrite_drop);
   c_rewrite_logs :
   cover property (@(posedge clk) disable iff (rst) rewrite_check && logged_words != '0);
   c_two_channels :

@@ -24,8 +24,6 @@ module dmsc_tracker_entry_checker #(
     input             snoop_data_announced,
     input             refetch_reg,
     input             update_reg,
-    input             read_reg,
-    input             line_ready_reg,
     input             p6_refetch,
     input             p6_data,
     input             probe_reg,
@@ -44,11 +42,10 @@ module dmsc_tracker_entry_checker #(
   assert property (@(posedge clk) disable iff (rst) complete |-> !in_pipe_reg && !waiting_reg);
 
   // REFETCH
-  // A refetch belongs to a read whose line is not yet in the buffer, and it keeps the update
-  // pass that carries it requested.
-  a_refetch_read :
-  assert property (@(posedge clk) disable iff (rst) refetch_reg |->
-      valid_reg && read_reg && update_reg && !line_ready_reg);
+  // A refetch keeps the update pass that carries it requested. One that a rewrite pass asks
+  // for can come after the read's line reached the buffer or the host.
+  a_refetch_pass :
+  assert property (@(posedge clk) disable iff (rst) refetch_reg |-> valid_reg && update_reg);
 
   a_refetch_drops_data :
   assert property (@(posedge clk) disable iff (rst) p6_refetch |-> !p6_data);

@@ -436,6 +436,17 @@ module dmsc_tag_data #(
       .write_data   ({s_rd_double, s_rd_single | s_rd_double})
   );
 
+  // REWRITE CHECK
+  // Only words whose error is new since the read count here. A clean line that has gained a
+  // double-bit error since its read is dropped and refetched like a read that finds one,
+  // since writing it would turn the error into poison. A flushed line keeps the double-bit
+  // errors its flush found, which memory already holds as poison, so they are written
+  // poisoned.
+  wire rewrite_check = p7_valid_reg & p7_rewrite_reg & p7_update_reg & s_rd_valid;
+  wire [WORDS-1:0] new_double = s_rd_double & ~seen_double;
+  wire [WORDS-1:0] new_single = s_rd_single & ~seen_any;
+  wire rewrite_drop = rewrite_check & (|new_double) & ~p7_dirty_reg;
+
   // P7 RESULTS
   // A read that finds a double-bit error on a clean line drops the data, and its tracker
   // takes a refetch pass that invalidates the way and reads the line from memory. Any other
@@ -443,7 +454,8 @@ module dmsc_tag_data #(
   // words, and the poison of a dirty line, back into the cache. A flush that leaves the line
   // cached takes a rewrite pass too, because its data went only to memory.
   wire read_error = s_rd_valid & ((|s_rd_single) | (|s_rd_double));
-  wire refetch_now = p7_valid_reg & p7_read_reg & s_rd_valid & (|s_rd_double) & ~p7_dirty_reg;
+  wire read_drop = p7_valid_reg & p7_read_reg & s_rd_valid & (|s_rd_double) & ~p7_dirty_reg;
+  wire refetch_now = read_drop | rewrite_drop;
   wire rewrite_now = p7_valid_reg & (p7_read_reg | p7_flush_reg) & read_error & ~refetch_now;
 
   assign rewrite_write = rewrite_now;
@@ -464,21 +476,12 @@ module dmsc_tag_data #(
   assign m_victim_strb = p7_around_reg ? lb_read_mask : {MASK_W{1'b1}};
   assign m_victim_poison = p7_around_reg ? lb_read_poison : array_poison;
 
-  // REWRITE CHECK
-  // Only words whose error is new since the read count here. A clean line that has gained a
-  // double-bit error since its read is left for the next read to refetch and log, since
-  // writing it would turn the error into poison. A flushed line keeps the double-bit errors
-  // its flush found, which memory already holds as poison, so they are written poisoned.
-  wire rewrite_check = p7_valid_reg & p7_rewrite_reg & p7_update_reg & s_rd_valid;
-  wire [WORDS-1:0] new_double = s_rd_double & ~seen_double;
-  wire [WORDS-1:0] new_single = s_rd_single & ~seen_any;
-  wire rewrite_skip = rewrite_check & (|new_double) & ~p7_dirty_reg;
-
-  assign m_bwq_valid = p7_valid_reg & p7_update_reg & ~rewrite_skip;
-  assign m_bwq_set   = p7_la_reg[SET_LSB+:CSET_W];
-  assign m_bwq_way   = p7_way_reg;
-  assign m_bwq_tag   = p7_tracker_reg;
-  assign m_bwq_data  = merged_data;
+  // BANK UPDATE
+  assign m_bwq_valid = p7_valid_reg & p7_update_reg & ~rewrite_drop;
+  assign m_bwq_set = p7_la_reg[SET_LSB+:CSET_W];
+  assign m_bwq_way = p7_way_reg;
+  assign m_bwq_tag = p7_tracker_reg;
+  assign m_bwq_data = merged_data;
   // A line whose dirty data was lost to a removed host is written with every word poisoned,
   // except the words that a later write on the same tracker covers in full.
   reg [WORDS-1:0] lost_poison;
@@ -499,18 +502,17 @@ module dmsc_tag_data #(
 
   // DATA ERROR CHANNEL
   // A read, victim or merge reports every error it finds. A rewrite reports only the words
-  // whose error is new since its read, and nothing for a clean line it leaves to be refetched.
+  // whose error is new since its read, and its class follows the line's own state, because
+  // a rewrite leaves a clean line clean.
   wire data_read_used = p7_valid_reg & s_rd_valid &
       (p7_read_reg | p7_victim_reg | (p7_update_reg & p7_merge_reg));
-  wire [WORDS-1:0] rewrite_double = rewrite_skip ? {WORDS{1'b0}} : new_double;
-  wire [WORDS-1:0] rewrite_single = rewrite_skip ? {WORDS{1'b0}} : new_single;
   wire [WORDS-1:0] logged_double = data_read_used ? s_rd_double :
-      rewrite_check ? rewrite_double : {WORDS{1'b0}};
+      rewrite_check ? new_double : {WORDS{1'b0}};
   wire [WORDS-1:0] logged_single = data_read_used ? s_rd_single :
-      rewrite_check ? rewrite_single : {WORDS{1'b0}};
+      rewrite_check ? new_single : {WORDS{1'b0}};
   wire [WORDS-1:0] logged_words = logged_double | logged_single;
   wire [LA_W-1:0] data_la = p7_victim_reg ? p7_victim_la_reg : p7_la_reg;
-  wire data_dirty = p7_dirty_reg | p7_victim_reg | p7_update_reg;
+  wire data_dirty = p7_dirty_reg | p7_victim_reg | (p7_update_reg & ~p7_rewrite_reg);
   wire [WORD_INDEX_W-1:0] logged_word;
   // The encoder is read only while a word is logged.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -1187,6 +1187,26 @@ module tb;
     single(2 % HOSTS, 78, OP_ONCE);
     single(3 % HOSTS, 78, OP_ONCE);
 
+    // CLEAN LINE UPSET BEFORE THE REWRITE
+    // A clean line's word with a corrected error gains a second flip between the read and its
+    // rewrite pass. The rewrite logs the double-bit word and drops the line, and the line is
+    // read again from memory at once, so no later read is needed to find the error.
+    single(0, 82, OP_ONCE);
+    if (!flip_data_word(82, 1, 7, -1)) fail("line 82 not cached for the clean upset test");
+    expect_error(4'd3, hsiao_column(8, 7));
+    expect_error(4'd6, hsiao_column(8, 7) ^ hsiao_column(8, 13));
+    upset_line = 82;
+    upset_word = 1;
+    upset_bit  = 13;
+    reads_before = count_memory_reads;
+    single(1 % HOSTS, 82, OP_ONCE);
+    wait_cycles(100);
+    if (upset_line >= 0) fail("line 82 read reported no error");
+    if (expected_errors.size() != 0) fail("rewrite of line 82 did not log its double-bit word");
+    if (cache_way_of(82) >= 0) fail("clean line with a double-bit word is still cached");
+    if (count_memory_reads != reads_before + 1) fail("dropped line 82 was not read from memory");
+    single(2 % HOSTS, 82, OP_ONCE);
+
     if (expected_errors.size() != 0)
       fail($sformatf("%0d expected error reports missing", expected_errors.size()));
     if (errors == 0) $display("error channels done");
