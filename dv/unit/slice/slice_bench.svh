@@ -23,7 +23,7 @@
   localparam SET_GROUPS = 4;  // lines that share a cache set and a directory set
   localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;  // set index above the slice bits
   localparam STRIDE = 4096 << SET_LSB;  // above every build's set count
-  localparam HIT_BUDGET = 8;  // slice acceptance to m_dat_valid
+  localparam HIT_BUDGET = 9;  // slice acceptance to m_dat_valid, P0 to P7 and the send queue
   localparam WATCHDOG = 20000;
 
   localparam [2:0] OP_RS = `DMSC_REQ_READ_SHARED;
