@@ -62,7 +62,9 @@ A request gets a tracker when it leaves the router, and the tracker's line buffe
    * - P5 data
      - data array access
    * - P6 correct
-     - data SECDED correction, line to the tracker's line buffer or the victim buffer
+     - bank select and data SECDED correction into the data array's read register
+   * - P7 deliver
+     - line to the tracker's line buffer, the send queue or the victim buffer, merged line to the bank write queue
 
 These rules hold the pipeline together.
 
@@ -74,11 +76,11 @@ These rules hold the pipeline together.
 * Data-only writes. Fill data and WriteBack data whose tag was written in the first pass go to the data array through a bank write queue, which writes any bank that P5 does not use in that cycle. Dirty snoop data and merged writes take a second pass.
 * No stall after P0. Everything a pass can need (victim buffer entry, miss queue slot, snoop job slot) is reserved at P0 or held per tracker.
 
-The line buffer of a slice is two 256-bit halves, each a one-read one-write RAM of one entry per tracker with byte mask and poison. A host beat writes one half, so no write mask is needed. P6 owns the write port in its cycle. A host beat or a fill is written in the cycle it arrives when the port is free, and otherwise waits in a skid.
+The line buffer of a slice is two 256-bit halves, each a one-read one-write RAM of one entry per tracker with byte mask and poison. A host beat writes one half, so no write mask is needed. P7 owns the write port in its cycle. A host beat or a fill is written in the cycle it arrives when the port is free, and otherwise waits in a skid.
 
 The send scheduler reads a line from the buffer for a host only while that host's port has at least two free line slots and fewer than two of the host's lines wait in the slice output queue. Every host port publishes its line queue space to all slices, and each slice registers that view per tracker to keep the host select off the arbiter path. A line for a busy host therefore stays in the line buffer while lines for other hosts pass it, and the output queue holds lines that can leave. Three paths skip the buffer read:
 
-* a hit goes from P6 to the output queue,
+* a hit goes from P7 to the output queue,
 * a fill whose tracker waits for nothing else goes to the output queue in the cycle it is written to the buffer,
 * a line read while the output queue is empty is offered to the crossbar in the cycle it is read, and queued only if the crossbar refuses it.
 
@@ -136,6 +138,10 @@ The select terms grow with the product of hosts and slices, which the parameter 
 Read data path
 --------------
 
+The data array registers its read result. At P6 the bank output is selected by the registered bank, and every word is checked and corrected. The corrected line, its poison bits and each word's single-bit and double-bit flags and syndrome are registered at the end of P6. At P7 the pass merges that line with the line buffer row, which it reads at P6, writes the tracker's line buffer or sends a hit to the send queue, pushes a victim or a merged line, and reports its errors. Every consumer of the read therefore starts from a register, and the bank select and the check stay in a cycle of their own. A read hit takes one cycle more than before, and one line can still be read every cycle.
+
+Nothing can change a line between its read and P7 that the pass would miss. The array is read at P5 as before, and the register only delays what the pass does with the result. A line with a queued bank write is never read, because the pass pushes its write in the cycle it leaves the pipeline and its tracker completes only after the write is done. The line buffer write at P7 is held off for a tracker whose snoop data has begun to arrive, so a snoop beat written at P6 or P7 is never overwritten. A victim or a write around the cache takes its write table entry at P7. A request for the same line enters P0 no earlier than the cycle its evicting pass reaches P4, so its miss reaches the memory request unit's lookup five cycles after that P4 or later, while the entry is in place from the fourth.
+
 The line crossbar from the slices to the host ports moves a line's data in the cycle after its handshake. Each slice input has a register that takes the offered line whenever the slice offers one, and each host output selects, by the grant registered at the handshake, among those registers. A line read from the line buffer while the slice's send queue is empty is still offered in the cycle it is read, but the read data now ends in the crossbar's input register. The crossbar's arbitration works on the offer's host, which comes from registers, and no longer steers the line data in the same cycle.
 
 The host port makes its send decision in the handshake cycle, from the crossbar's valid and its own credits, and registers it. When nothing is queued or arriving, beat 0 of a line taken in a cycle is driven in the next cycle from the crossbar's data through the port's beat multiplexer to the data output. The crossbar's input register thus stands in for the port's output register on that beat, and the beat leaves in the same cycle as before. Every other beat, beat 1 of such a line included, is loaded into the port's output register from the arriving data or the line queue. A line is queued only while it still has a beat to send.
@@ -182,7 +188,7 @@ Budgets
    * - target
      - budget
    * - read hit, unloaded, acceptance to first data beat, 16 cycles or fewer
-     - ingress 1, router 1, P0 to P6 7, send and crossbar handshake 2, and beat 0 leaves from the crossbar's input register in the next cycle, so the first beat leaves in cycle 11
+     - ingress 1, router 1, P0 to P7 8, send and crossbar handshake 2, and beat 0 leaves from the crossbar's input register in the next cycle, so the first beat leaves in cycle 12
    * - 70% of aggregate host-port bandwidth, uniform random ReadShared, 90% hits, large build
      - 16 ports at one 256-bit beat per cycle carry 8 lines per cycle, so 70% is 5.6 lines per cycle, or 0.7 per slice. Reads and misses take one pass each, so the pipeline runs at about 0.7 and conflict stalls must stay under about 0.25 of cycles. Each read returns a CompAck and each directory eviction about one snoop response, so CompAck and snoop responses use separate paths into each slice, each taking one message per cycle. Each host port offers every slice its own oldest request, so no request waits behind one for another slice
    * - zero broadcast snoops while no line has more than ``POINTERS`` sharers
@@ -442,3 +448,7 @@ The large build after all five changes (``make synth``), 3.73 million cells, wor
      - -9.3
 
 No tracker recorded way and no failed-table register fails. The P3 directory group still misses in the large build, although one slice's tag pipeline alone meets it, so the request decision and the maintenance decision at P3 need another register stage or a shorter directory decision. The data array's read bank starts three groups, into the line buffer's read row register and into the rewrite and update requests that P6 sets in the tracker. The tracker's response readiness into the send unit's response queue and the two groups from the message crossbars into the error log complete the list. We have not yet traced the logic inside these paths.
+
+The data array's read bank register started the worst groups of the large build when the word check and correction and everything that consumed the read shared the cycle after it (40 to 53 levels, into the line buffer's read row, macros and update queue, the send unit's line counts and data queue, the tracker's update, rewrite, refetch and snoop beat flags, and the data error syndrome). The corrected line and its word flags are now registered at the end of P6, and their consumers moved to P7 (see Read data path). The data array alone (``make synth TOP=dmsc_data_array``, large build parameters) meets 360 MHz with 237.7 ps of worst slack, on the path from the read bank register through the bank select and the check into a word's single-bit flag, 27 cells deep.
+
+One slice with the read register (``make synth TOP=dmsc_slice``) has no failing endpoint that starts in the data array or its read register. It reports a worst slack of -620.9 ps, a total negative slack of -114.1 ns and 437 failing endpoints. Most of them start at the tracker array's continuation candidate register and end in the continuation arbiter's mask and the tracker entries' flags (-620.9 ps to -11.1 ps, 24 to 49 levels), a path that, as the RTL reads, runs through the P0 set conflict check into the continuation ready and that this change does not touch. The others are the port-to-port group into ``error_la`` (-343.8 ps), a tracker's fresh flag into its recorded way (-253.2 ps), the tracker's snoop targets into the send unit's line counts and response queue (-224.0 ps and -190.4 ps) and the memory request unit's write response index into the miss queue (-44.0 ps). A run of the same slice on the tree before the change did not finish, so the two have not been compared. The large build has not been synthesized since the change.

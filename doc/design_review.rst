@@ -355,6 +355,11 @@ Findings
      - medium
      - The read keeps the error class of each word per tracker, and the rewrite pass logs every word whose error is new since the read.
      - slice unit test (second flip in the same word when the read reports, then a type 7 record and a poisoned word on the next reads)
+   * - E-5
+     - A clean line's word with a corrected error gains a second flip between the read and its rewrite pass. The rewrite neither writes nor logs the line, and if the line is evicted before another read, the double-bit error is never logged or counted.
+     - medium
+     - The rewrite logs the new double-bit word as uncorrectable on a clean line, writes nothing and sends its tracker to the refetch pass that a read finding the word would take, so the line leaves the cache and the next request reads memory. The tag pipeline's checker asserts the record, the refetch and the missing bank write.
+     - slice unit test (second flip in the word when the read reports, then a type 6 record with the syndrome of both flips, the line no longer cached and one memory read before the next request)
    * - MT-13
      - Host A's ReadOwn of X is granted, A writes X, and A is removed before its CompAck arrives. The slice takes the CompAck as given, and the pass that takes A out of the entry leaves X clean, so X keeps the value sent to A and A's stores are lost without poison.
      - high
@@ -420,6 +425,11 @@ Findings
      - medium
      - The outcome is formed for every way of the row in parallel and the entry's way only picks one. This is not enough in the large build, where the group still fails by 64.9 ps (known issue ``maintenance-timing``).
      - ``make synth TOP=dmsc_tag_check`` (met, 77.4 ps), ``make synth`` (missed), top-level tests ``host_removal`` and ``random_removal`` (small)
+   * - SY-5
+     - The large build and the layout build missed 360 MHz from the data array's read bank register. The bank select, the word check and correction, and the line buffer write, the hit bypass, the update merge, the tracker's refetch and rewrite flags and the error report that consumed the read all sat in the cycle after it (40 to 53 levels, -211.8 ps in the large build and -260 ps in the layout build).
+     - medium
+     - The data array registers the corrected line, its poison and each word's flags and syndrome at the end of P6, and every consumer moved to a new stage P7 with its control. The line buffer is read at P6 for merges, the update slot claims at P0 count P7, and a read hit takes 12 cycles instead of 11. The two-host ownership miss does not use the array read and stays at 80 cycles.
+     - ``make synth TOP=dmsc_data_array`` (met, 237.7 ps), ``make synth TOP=dmsc_slice`` (no failing endpoint from the data array), data array unit tests, slice unit tests, top-level ``hit_latency``, ``ownership_contention`` and ``random_mix`` on the small and wide builds
    * - R-1
      - With the line interleave, ``wide/random_removal`` timed out on seed 1: a leaving host that had stopped answering snoops got its delays back for one ReadOwn, but the host model answered snoops in order, so the new snoop queued behind ones that were never answered. Seed 4 found no owned line, because every unique line of the leaving hosts was a ReadOwn still owing its CompAck.
      - medium (test fault)

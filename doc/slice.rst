@@ -18,7 +18,7 @@ Units
    * - ``dmsc_tracker_entry``
      - state of one tracker: request, chain links, pass requests, snoop targets, data and response waits
    * - ``dmsc_tag_pipe``
-     - the tag pipeline, P0 to P6, connecting the three stage units below to the tag arrays
+     - the tag pipeline, P0 to P7, connecting the three stage units below to the tag arrays
    * - ``dmsc_tag_issue``
      - P0: set and bank conflict check, resource reservation, victim buffer tokens, source select
    * - ``dmsc_tag_check``
@@ -26,7 +26,7 @@ Units
    * - ``dmsc_tag_commit``
      - P4: the registered decision, the tag and directory array write, the syndrome of the logged entry
    * - ``dmsc_tag_data``
-     - P4 to P6: eviction tracker allocation, snoop job and miss starts, data array access, the P6 merge, events and error reports
+     - P4 to P7: eviction tracker allocation, snoop job and miss starts, data array access, the P7 merge, events and error reports
    * - ``dmsc_tag_decide``
      - the P3 decision: lookup, ECC replay, directory update, cache and directory victims, snoop plan
    * - ``dmsc_tag_decide_maint``
@@ -46,7 +46,7 @@ Units
    * - ``dmsc_line_buffer``
      - the two line buffer halves, the host data skid, the bank write queues toward the data array
    * - ``dmsc_send``
-     - the send scheduler for read data and responses, with per-host admission, the P6 bypass for hits and the fill bypass
+     - the send scheduler for read data and responses, with per-host admission, the P7 bypass for hits and the fill bypass
 
 Trackers
 --------
@@ -69,7 +69,7 @@ An entry is not a single state variable. It is a set of flags, each cleared by t
      - completion of the predecessor
    * - in pipe
      - issue at P0
-     - leaving P6, or joining a chain
+     - leaving P7, or joining a chain
    * - first pass
      - acceptance, replay, or a directory state error
      - the decision at P4
@@ -149,12 +149,15 @@ New requests pass through a two-entry register stage in front of P0, so the set 
      - tag, RRPV and directory write, data array command, snoop job, miss, tracker decision, eviction tracker allocation
    * - P5
      - nothing
-     - data array access, line buffer read for update passes
+     - data array access
    * - P6
-     - data array result, line buffer data
+     - data array bank output
+     - bank select, SECDED check and correction into the data array's read register, line buffer read for update passes
+   * - P7
+     - corrected line and its word classes, line buffer data
      - line buffer write or bypass send, victim buffer push, merged line into the bank write queue
 
-Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. P4 chooses among the free eviction trackers of the cycle before, less the one it allocated in that cycle, so the choice starts from registers. A tracker freed in that cycle is seen a cycle late, which the claims allow for, since they count only trackers that were free at P0. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P6.
+Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. P4 chooses among the free eviction trackers of the cycle before, less the one it allocated in that cycle, so the choice starts from registers. A tracker freed in that cycle is seen a cycle late, which the claims allow for, since they count only trackers that were free at P0. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P7.
 
 Pass kinds
 ----------
@@ -162,7 +165,7 @@ Pass kinds
 There are two kinds of pass.
 
 * A first pass runs the request's coherence action: lookup, directory update, snoop plan, cache allocation on a read miss or a granted WriteBack, and the miss request.
-* An update pass writes the tracker's line buffer into the cache. It is taken for dirty snoop data (full line), for WriteNoSnoop data (merged under the byte mask) and for a WriteBack whose first pass found every way pending. A hit reads the old line at P5 and the merged line goes to the bank write queue at P6. A miss allocates a way for a full line, or writes a merged line around the cache to memory.
+* An update pass writes the tracker's line buffer into the cache. It is taken for dirty snoop data (full line), for WriteNoSnoop data (merged under the byte mask) and for a WriteBack whose first pass found every way pending. A hit reads the old line at P5 and the merged line goes to the bank write queue at P7. A miss allocates a way for a full line, or writes a merged line around the cache to memory.
 
 Two update passes take nothing from the line buffer. A refetch pass drops a clean line whose data is uncorrectable, and a rewrite pass writes a line back after its read found a data error (see Errors).
 
@@ -187,13 +190,13 @@ Errors
 
 A nonzero syndrome in any tag entry, or in a directory entry during a first pass, makes the pass write the corrected entry and replay. The pass logs one failing entry and writes only that one, so a row with several failing entries takes one replay for each, and each is logged. The record's syndrome is taken at P4 from the per-way syndromes that the arrays return, by the way the record names. A tag whose address code is uncorrectable is dropped and reported as fatal. A tag whose state code is uncorrectable is written back as dirty and dropped, one such way per pass. A directory entry whose state code is uncorrectable is handled by the request that hits it: every enabled host gets SnpInv, the entry is written as I, and the request runs its first pass again once the snoops are answered. A directory entry that no request hits keeps its stored bits and is treated as a broadcast entry when it is chosen as a victim.
 
-Data words of a dirty line with an uncorrectable error are returned with their poison bit set. At P6 a read that finds a correctable word, or an uncorrectable word in a dirty line, marks its tracker for a rewrite pass, unless dirty snoop data has already replaced the line. The rewrite pass is an update pass. On a hit it marks the way pending and reads the line again at P5, and at P6 the corrected line, with the poison of every uncorrectable word, goes to the update bank write queue with no byte from the line buffer. The line state is not changed, and a line that has left the cache since the read needs nothing. The read's data is sent as usual, and the tracker completes after the bank write, so the line's next request finds the corrected word. A flush action pass that writes a dirty line with a data error to memory and keeps it cached asks for a rewrite pass in the same way.
+Data words of a dirty line with an uncorrectable error are returned with their poison bit set. At P7 a read that finds a correctable word, or an uncorrectable word in a dirty line, marks its tracker for a rewrite pass, unless dirty snoop data has already replaced the line. The rewrite pass is an update pass. On a hit it marks the way pending and reads the line again at P5, and at P7 the corrected line, with the poison of every uncorrectable word, goes to the update bank write queue with no byte from the line buffer. The line state is not changed, and a line that has left the cache since the read needs nothing. The read's data is sent as usual, and the tracker completes after the bank write, so the line's next request finds the corrected word. A flush action pass that writes a dirty line with a data error to memory and keeps it cached asks for a rewrite pass in the same way.
 
-The pass that asks for a rewrite stores the error class of each word (none, corrected, uncorrectable) in a small RAM indexed by tracker, and the rewrite pass reads it back at P5. The rewrite reports only the words whose error is new since the read, so a second upset between the two passes is logged once and the read's errors are not logged again. A clean line that has gained an uncorrectable word since the read is not written and not reported, and the next read refetches it and reports it. Words that the flush found uncorrectable are the exception, because memory already holds them poisoned, and they are written with their poison.
+The pass that asks for a rewrite stores the error class of each word (none, corrected, uncorrectable) in a small RAM indexed by tracker, and the rewrite pass reads it back at P6. The rewrite reports only the words whose error is new since the read, so a second upset between the two passes is logged once and the read's errors are not logged again. A clean line that has gained an uncorrectable word since the read is not written. The rewrite reports it as uncorrectable on a clean line and sends its tracker to a refetch pass, as a read that finds the word would, so the line leaves the cache at once and no poison is written. Words that the flush found uncorrectable are the exception, because memory already holds them poisoned, and they are written with their poison.
 
-Each slice reports its errors on three channels: the data channel, registered one cycle after P6, the tag and directory channel from P4, and the protocol channel from the tracker's message checks. The three can carry a record in the same cycle.
+Each slice reports its errors on three channels: the data channel, registered one cycle after P7, the tag and directory channel from P4, and the protocol channel from the tracker's message checks. The three can carry a record in the same cycle.
 
-A read that finds an uncorrectable word in a clean line drops the data at P6 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory.
+A read that finds an uncorrectable word in a clean line drops the data at P7 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory. A refetch that a rewrite pass asks for takes the same pass. Its read has usually been answered already, and then the fill only reaches the line buffer.
 
 The input ``release_failed`` clears the failed-write table and its overflow flag in one cycle. The maintenance engine drives it in the cycle after the release command starts and reports the command done in the same cycle.
 
@@ -243,7 +246,7 @@ The snoop engine counts the snoops it sends in each cycle, and each job carries 
 Unit test
 ---------
 
-The unit test in ``dv/unit/slice`` drives one slice with a host cache model per host, a memory model with out-of-order returns and an independent coherence model. Every read is checked against the last write in the line's coherence order, the single-writer invariant is checked every cycle and a watchdog bounds every request. The test runs directed flows first, then random traffic on 96 lines that share four cache sets and four directory sets, then writes back and reads every line. It also measures the read hit latency from acceptance to ``m_dat_valid``, which is 8 cycles.
+The unit test in ``dv/unit/slice`` drives one slice with a host cache model per host, a memory model with out-of-order returns and an independent coherence model. Every read is checked against the last write in the line's coherence order, the single-writer invariant is checked every cycle and a watchdog bounds every request. The test runs directed flows first, then random traffic on 96 lines that share four cache sets and four directory sets, then writes back and reads every line. It also measures the read hit latency from acceptance to ``m_dat_valid``, which is 9 cycles.
 
 The directed test in ``dv/unit/slice/directed`` uses the same host and memory models with fixed cases and checks the directory and cache contents after each one: the owner-to-reader handoff, broadcast victims with and without a recorded broadcast way, the deferred eviction of an all-recorded set, and a WriteBack granted on a hit while misses take the other ways of its set.
 

@@ -107,7 +107,7 @@ The queues are checked by following one entry. The harness picks an arbitrary pu
 
 The directory proof is an induction over one update. Given a legal entry, a set of hosts that may hold the line inside what the entry names, and a request from an enabled host, the harness applies the snoops and the request to that set and checks the next entry. A legal entry has distinct valid pointers to existing hosts, at least one of them when shared, exactly one in the first slot when exclusive, and none in I or broadcast mode. The decision has no state, so one step is a complete proof.
 
-The tracker proof drives ``dmsc_tracker`` through its ports only, from a model of the tag pipeline. New requests enter P1 at once or through one staging register, P2 orders each new pass from the tracker's own chain outputs and drops a pass that joins a chain, P4 decides with free snoop targets, fill, response and CompAck, and P6 reports the pass done. Snoop responses, fills, response sends and deliveries, and CompAcks come at arbitrary times, but only for what a tracker waits on. Evictions, maintenance, write and snoop data, read data, replays and host removal are held off. The latency bound counts only the cycles in which a request is the oldest busy one on its line and waits on nothing outside the trackers, and it must stay at 9 or below. The proof is bounded at 15 cycles after reset, which is what fits in about two minutes of processor time. Within that depth a bound of 8 fails at cycle 14, and a tracker copy whose chain compare never hits fails at cycle 8. Chains longer than two requests and the latency of requests that wait behind others are only reached in simulation.
+The tracker proof drives ``dmsc_tracker`` through its ports only, from a model of the tag pipeline. New requests enter P1 at once or through one staging register, P2 orders each new pass from the tracker's own chain outputs and drops a pass that joins a chain, P4 decides with free snoop targets, fill, response and CompAck, and P7 reports the pass done. Snoop responses, fills, response sends and deliveries, and CompAcks come at arbitrary times, but only for what a tracker waits on. Evictions, maintenance, write and snoop data, read data, replays and host removal are held off. The latency bound counts only the cycles in which a request is the oldest busy one on its line and waits on nothing outside the trackers, and it must stay at 9 or below. The proof is bounded at 15 cycles after reset, which is what fits in about two minutes of processor time. Within that depth a bound of 8 fails at cycle 14, and a tracker copy whose chain compare never hits fails at cycle 8. Chains longer than two requests and the latency of requests that wait behind others are only reached in simulation.
 
 Each property is also a concurrent assertion in the bound checkers, so the unit and top-level tests check it too. The directory checker takes the most that a legal entry allows as the holder set, which covers every smaller one. The ``directory`` unit testbench pulses a clock for it once per pass.
 

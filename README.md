@@ -67,7 +67,7 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 The total negative slack is 0 at both corners on every unit, the router reports no DRC violation and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, whose minimum input delay of 50 ps is well below the clock tree's latency of about 160 ps at the write queue's macros. Each routed netlist was proved equal to its RTL, and the layout build's netlist left reset with every control output known. The whole run took about 22 minutes with three threads.
 
-Synthesis of the whole layout build, which `make pnr` runs for the reset check, reports a worst slack of -260 ps before any repair at the slow corner, from the data array's read bank register into the line buffer (up to 44 levels) and from the tracker into the send unit. These paths leave the laid-out units, so the slice as a whole would not yet meet 360 MHz (see the timing line of the known issues).
+Synthesis of the whole layout build, which `make pnr` runs for the reset check, reported a worst slack of -260 ps before any repair at the slow corner, from the data array's read bank register into the line buffer (up to 44 levels) and from the tracker into the send unit. The data array now registers its corrected line before the line buffer sees it, and `make pnr` has not been run since. These paths leave the laid-out units, so the slice as a whole would not yet meet 360 MHz (see the timing line of the known issues).
 
 On the RTL before the final merges, the tracker of one slice (`make pnr-dmsc_tracker`, 74,225 cells after synthesis, no macros) was also laid out from the same settings. It routed 87,435 nets with no DRC violation and met setup (390.3 ps slow, 1,035.5 ps fast) and hold (77.5 ps slow, 34.9 ps fast) in 275 s of flow. The proof that its routed netlist equals the RTL ended without an answer after about 7 minutes, so the tracker is not among the units of `make pnr`. The memory request unit was not reached in that run.
 
@@ -77,7 +77,7 @@ One top-level test on the synthesized netlist has not been run.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Read hit latency, unloaded, first data beat | 16 cycles or fewer | 11 cycles on every build | `make test` (`hit_latency`) |
+| Read hit latency, unloaded, first data beat | 16 cycles or fewer | 12 cycles on the small and wide builds | `make test-one TEST=small/hit_latency` and `wide/hit_latency` |
 | Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 70.0% with silent drops (seed 1), 41.1% with a CleanEvict on every drop. The margin is small (see the known issues) | `make test` (`large/bandwidth`) |
 | Sequential reads, large build, 32768 consecutive cached lines, every host taking the next line | none given; the test requires 70% of host-port bandwidth | 78.7% of host-port bandwidth (seed 1) | `make test-one TEST=large/sequential_read` |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
