@@ -31,7 +31,7 @@ Unit tests
      - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
    * - ``slice``, ``slice/wide``, ``slice/manyslice``, ``slice/oddways``
      - whole slice
-     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, data and tag errors reported in one cycle and CompAcks that no tracker expects beside a data error (every one counted), two failing entries in one set (way and syndrome of each record), a flush of a dirty line with a corrected word, and a second upset of a word before its rewrite, the full directory set, the overflow probe. ``slice/oddways`` has 12 cache ways and 6 directory ways
+     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, data and tag errors reported in one cycle and CompAcks that no tracker expects beside a data error (every one counted), two failing entries in one set (way and syndrome of each record), a flush of a dirty line with a corrected word, and a second upset of a word before its rewrite on a dirty and on a clean line, the full directory set, the overflow probe. ``slice/oddways`` has 12 cache ways and 6 directory ways
      - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, the full directory set, the overflow probe, and in four states no unknown in the tracker entries' host, chain link, record way and live mask or the send admission after reset, nor in the pipeline's record way and live mask or the bank write queue head while valid. ``slice/oddways`` has 12 cache ways and 6 directory ways
    * - ``slice/directed``, ``slice/directed/small``, ``slice/directed/oddways``
      - whole slice
@@ -210,6 +210,8 @@ Cover points
      - ``slice`` unit test
    * - a second upset of a word between a read and its rewrite, logged once as uncorrectable and written poisoned
      - ``slice`` unit test
+   * - a second upset that turns a clean line's corrected word into a double-bit error before its rewrite, logged by the rewrite as type 6 with the syndrome of both flips, the line dropped and read once more from memory
+     - ``slice`` unit test (a top-level test is not yet written)
    * - every request tracker of every slice busy on misses to slow memory while WriteBacks and snoop data arrive, with no memory port given more misses than it may have reads outstanding, and no port past that limit
      - ``trackers_full_writebacks``
    * - a request sent in the first cycle allowed after reset, and after a reset in mid-traffic
