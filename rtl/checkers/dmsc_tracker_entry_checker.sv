@@ -26,6 +26,8 @@ module dmsc_tracker_entry_checker #(
     input             update_reg,
     input             p6_refetch,
     input             p6_data,
+    input             send_data_ready,
+    input             send_fill_ready,
     input             probe_reg,
     input             dirty_reg
 );
@@ -49,6 +51,10 @@ module dmsc_tracker_entry_checker #(
 
   a_refetch_drops_data :
   assert property (@(posedge clk) disable iff (rst) p6_refetch |-> !p6_data);
+
+  // A read leaves from the line buffer or with its fill, never both.
+  a_one_read_source :
+  assert property (@(posedge clk) disable iff (rst) !(send_data_ready && send_fill_ready));
 
   // OVERFLOW PROBE
   // Only sharers are probed, so no data comes back, and the result pass stays requested.

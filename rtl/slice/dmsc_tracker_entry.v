@@ -235,9 +235,9 @@ module dmsc_tracker_entry #(
   // The read of an overflow probe leaves at once, since the probe only thins the pointers.
   assign send_data_ready = valid_reg & read_reg & line_ready_reg & (snoop_done | probe_reg) &
       ~first_reg;
-  // A miss that waits only for its fill may take the fill straight to the send queue.
-  assign send_fill_ready = valid_reg & read_reg & fill_reg & snoop_done & ~first_reg & ~dirty_reg &
-      (snoop_beats_reg == 2'b00);
+  // A miss that waits only for its fill, with no line in the buffer, may send the fill at once.
+  assign send_fill_ready = valid_reg & read_reg & fill_reg & ~line_ready_reg & snoop_done &
+      ~first_reg & ~dirty_reg & (snoop_beats_reg == 2'b00);
   assign send_rsp_ready = valid_reg & rsp_reg &
       (~rsp_after_reg | (settled & ~update_reg & ~in_pipe_reg));
   assign feed_ready = valid_reg & feed_reg & ~in_pipe_reg;
