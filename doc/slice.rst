@@ -196,7 +196,7 @@ The pass that asks for a rewrite stores the error class of each word (none, corr
 
 Each slice reports its errors on three channels: the data channel, registered one cycle after P7, the tag and directory channel from P4, and the protocol channel from the tracker's message checks. The three can carry a record in the same cycle.
 
-A read that finds an uncorrectable word in a clean line drops the data at P7 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory. A refetch that a rewrite pass asks for takes the same pass. Its read has usually been answered already, and then the fill only reaches the line buffer.
+A read that finds an uncorrectable word in a clean line drops the data at P7 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory. A refetch that a rewrite pass asks for takes the same pass. The read's line is then already in the line buffer, so the read leaves from there if it has not left yet, and the fill only reaches the buffer.
 
 The input ``release_failed`` clears the failed-write table and its overflow flag in one cycle. The maintenance engine drives it in the cycle after the release command starts and reports the command done in the same cycle.
 
