@@ -358,7 +358,7 @@ Findings
    * - E-5
      - A clean line's word with a corrected error gains a second flip between the read and its rewrite pass. The rewrite neither writes nor logs the line, and if the line is evicted before another read, the double-bit error is never logged or counted.
      - medium
-     - The rewrite logs the new double-bit word as uncorrectable on a clean line, writes nothing and sends its tracker to the refetch pass that a read finding the word would take, so the line leaves the cache and the next request reads memory. The tag pipeline's checker asserts the record, the refetch and the missing bank write.
+     - The rewrite logs the new double-bit word as uncorrectable on a clean line, writes nothing and sends its tracker to the refetch pass that a read finding the word would take, so the line leaves the cache and the next request reads memory. A read still waiting in the line buffer leaves from there, and the refetch fill is not sent. The tag pipeline's checker asserts the record, the refetch and the missing bank write, and the tracker entry's checker that a read has one source.
      - slice unit test (second flip in the word when the read reports, then a type 6 record with the syndrome of both flips, the line no longer cached and one memory read before the next request)
    * - MT-13
      - Host A's ReadOwn of X is granted, A writes X, and A is removed before its CompAck arrives. The slice takes the CompAck as given, and the pass that takes A out of the entry leaves X clean, so X keeps the value sent to A and A's stores are lost without poison.
