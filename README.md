@@ -77,7 +77,7 @@ One top-level test on the synthesized netlist has not been run.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Read hit latency, unloaded, first data beat | 16 cycles or fewer | 12 cycles on the small and wide builds | `make test-one TEST=small/hit_latency` and `wide/hit_latency` |
+| Read hit latency, unloaded, first data beat | 16 cycles or fewer | 12 cycles on the small, wide and full-map builds | `make test-one TEST=small/hit_latency`, `wide/hit_latency` and `fullmap/hit_latency` |
 | Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 70.0% with silent drops (seed 1), 41.1% with a CleanEvict on every drop. The margin is small (see the known issues) | `make test` (`large/bandwidth`) |
 | Sequential reads, large build, 32768 consecutive cached lines, every host taking the next line | none given; the test requires 70% of host-port bandwidth | 78.7% of host-port bandwidth (seed 1) | `make test-one TEST=large/sequential_read` |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
