@@ -138,7 +138,7 @@ The select terms grow with the product of hosts and slices, which the parameter 
 Read data path
 --------------
 
-The data array registers its read result. At P6 the bank output is selected by the registered bank, and every word is checked and corrected. The corrected line, its poison bits and each word's single-bit and double-bit flags and syndrome are registered at the end of P6. At P7 the pass merges that line with the line buffer row, which it reads at P6, writes the tracker's line buffer or sends a hit to the send queue, pushes a victim or a merged line, and reports its errors. Every consumer of the read therefore starts from a register, and the bank select and the check stay in a cycle of their own. A read hit takes one cycle more than before, and one line can still be read every cycle.
+The data array registers its read result. At P6 the bank output is selected by the registered bank, and every word is checked and corrected. The corrected line, its poison bits and each word's single-bit and double-bit flags and syndrome are registered at the end of P6. At P7 the pass merges that line with the line buffer row, which it reads at P6, writes the tracker's line buffer or sends a hit to the send queue, pushes a victim or a merged line, and reports its errors. Every consumer of the read therefore starts from a register, and the bank select and the check stay in a cycle of their own. The register costs a read hit one cycle (see Budgets), and the array still takes one read every cycle.
 
 Nothing can change a line between its read and P7 that the pass would miss. The array is read at P5 as before, and the register only delays what the pass does with the result. A line with a queued bank write is never read, because the pass pushes its write in the cycle it leaves the pipeline and its tracker completes only after the write is done. The line buffer write at P7 is held off for a tracker whose snoop data has begun to arrive, so a snoop beat written at P6 or P7 is never overwritten. A victim or a write around the cache takes its write table entry at P7. A request for the same line enters P0 no earlier than the cycle its evicting pass reaches P4, so its miss reaches the memory request unit's lookup five cycles after that P4 or later, while the entry is in place from the fourth.
 
