@@ -24,10 +24,10 @@ module dmsc_tracker_entry_checker #(
     input             snoop_data_announced,
     input             refetch_reg,
     input             update_reg,
-    input             read_reg,
-    input             line_ready_reg,
     input             p6_refetch,
     input             p6_data,
+    input             send_data_ready,
+    input             send_fill_ready,
     input             probe_reg,
     input             dirty_reg
 );
@@ -44,14 +44,17 @@ module dmsc_tracker_entry_checker #(
   assert property (@(posedge clk) disable iff (rst) complete |-> !in_pipe_reg && !waiting_reg);
 
   // REFETCH
-  // A refetch belongs to a read whose line is not yet in the buffer, and it keeps the update
-  // pass that carries it requested.
-  a_refetch_read :
-  assert property (@(posedge clk) disable iff (rst) refetch_reg |->
-      valid_reg && read_reg && update_reg && !line_ready_reg);
+  // A refetch keeps the update pass that carries it requested. One that a rewrite pass asks
+  // for can come after the read's line reached the buffer or the host.
+  a_refetch_pass :
+  assert property (@(posedge clk) disable iff (rst) refetch_reg |-> valid_reg && update_reg);
 
   a_refetch_drops_data :
   assert property (@(posedge clk) disable iff (rst) p6_refetch |-> !p6_data);
+
+  // A read leaves from the line buffer or with its fill, never both.
+  a_one_read_source :
+  assert property (@(posedge clk) disable iff (rst) !(send_data_ready && send_fill_ready));
 
   // OVERFLOW PROBE
   // Only sharers are probed, so no data comes back, and the result pass stays requested.
