@@ -31,7 +31,9 @@ $(SOAK_OUT)/$(1)/$(2).$(3).result: $(TB_OUT)/$(1)/build.status
 	@mkdir -p $$(@D)
 	@if ! grep -qx ok $$<; then echo "FAIL $(1)/$(2) seed $(3) build error"; \
 	elif timeout $(SOAK_TIMEOUT) $(TB_OUT)/$(1)/obj/dmsc_tb +test=$(2) +run_scale=$(SOAK_SCALE) \
-	    +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) > $$(@D)/$(2).$(3).log 2>&1 \
+	    +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
+	    $(if $(filter $(1),$(TB_COVERAGE_BUILDS)),+verilator+coverage+file+$$(@D)/$(2).$(3).dat) \
+	    > $$(@D)/$(2).$(3).log 2>&1 \
 	    && grep -q '^RESULT PASS' $$(@D)/$(2).$(3).log; then \
 	  echo "PASS $(1)/$(2) seed $(3)"; \
 	else \

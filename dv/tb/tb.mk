@@ -18,7 +18,17 @@ TB_BUILD_JOBS ?= $(NPROC)
 TB_IN_JOBSERVER = $(findstring jobserver,$(MAKEFLAGS))
 TB_JOBS_FLAG = $(if $(TB_IN_JOBSERVER),,-j$(NPROC))
 TB_BUILD_JOBS_FLAG = $(if $(TB_IN_JOBSERVER),,-j$(TB_BUILD_JOBS))
-TB_COVERAGE ?=
+
+# Line, branch and cover property counts are kept by the harnesses of the builds
+# whose data make coverage reads. The small build runs the most tests. The other
+# harnesses are built without them, because a counter on every line slows every
+# run and the large build's runs are already the longest in CI.
+# The counters keep Verilator from splitting some always blocks, so these
+# harnesses report a combinational loop through the tag decision that the plain
+# design does not have. The warning is left out here, and make lint still looks
+# for loops in every build without the counters.
+TB_COVERAGE ?= --coverage-line --coverage-user -Wno-UNOPTFLAT
+TB_COVERAGE_BUILDS ?= small
 
 TB_DIR := dv/tb
 TB_OUT := $(BUILD)/tb
@@ -92,7 +102,7 @@ TB_SPLIT_FLAGS := --output-split-cfuncs 1000
 
 TB_VERILATOR_FLAGS := --cc --exe -Wall -Wno-fatal --assert --quiet --output-groups 4 $(TB_SPLIT_FLAGS) \
   --x-assign unique --x-initial unique --top-module dmsc_top --prefix Vdmsc_top \
-  $(TB_COVERAGE) $(wildcard rtl/lint_waivers.vlt rtl/simulation.vlt)
+  $(wildcard rtl/lint_waivers.vlt rtl/simulation.vlt)
 TB_CXX_FLAGS := -std=c++17 -I$(abspath dv/include) -I$(abspath $(TB_DIR))
 
 # The generated model is large and mostly straight-line code, so a light
@@ -133,6 +143,7 @@ $(TB_OUT)/$(1)/dmsc_config_gen.h: rtl/dmsc_config.vh
 	  -e 's/^`else/#else/' -e 's/^`endif/#endif/' -e 's/^`define/#define/' $$< > $$@
 
 TB_VERILATE_$(1) = $(VERILATOR) $(TB_VERILATOR_FLAGS) $(if $(TB_DEFINE_$(1)),+define+$(TB_DEFINE_$(1))) \
+  $(if $(filter $(1),$(TB_COVERAGE_BUILDS)),$(TB_COVERAGE)) \
   -CFLAGS "$(TB_CXX_FLAGS) -I$(abspath $(TB_OUT)/$(1)) $(if $(TB_DEFINE_$(1)),-D$(TB_DEFINE_$(1)))" \
   -f rtl/dmsc.f $(addprefix -f ,$(TB_CHECKER_LISTS)) $(abspath $(TB_SOURCES)) --Mdir $(TB_OUT)/$(1)/obj -o dmsc_tb
 
@@ -156,12 +167,19 @@ endef
 $(foreach build,$(TB_BUILDS),$(eval $(call tb_build_rules,$(build))))
 
 # RUNS
-# A run passes only when the harness exits 0 and prints its own pass line.
+# A run passes only when the harness exits 0 and prints its own pass line. A run
+# of a build with coverage writes its counts beside its result, and the counts of
+# an earlier run are removed first so that a crash leaves none behind.
+tb_coverage_file = $(TB_OUT)/$(1)/run/$(2).dat
+tb_coverage_args = $(if $(filter $(1),$(TB_COVERAGE_BUILDS)),+verilator+coverage+file+$(call tb_coverage_file,$(1),$(2)))
+
 define tb_run
-@mkdir -p $(TB_OUT)/$(1)/run; if ! grep -qx ok $(TB_OUT)/$(1)/build.status; then \
+@mkdir -p $(TB_OUT)/$(1)/run; rm -f $(call tb_coverage_file,$(1),$(2)); \
+if ! grep -qx ok $(TB_OUT)/$(1)/build.status; then \
   echo "FAIL $(1)/$(2) build error, see $(TB_OUT)/$(1)/verilate.log and build.log"; \
 else \
-  timeout $(TB_TIMEOUT) $(TB_OUT)/$(1)/obj/dmsc_tb $(3) $(TB_RUN_ARGS) > $(TB_OUT)/$(1)/run/$(2).log 2>&1; \
+  timeout $(TB_TIMEOUT) $(TB_OUT)/$(1)/obj/dmsc_tb $(3) $(TB_RUN_ARGS) $(call tb_coverage_args,$(1),$(2)) \
+    > $(TB_OUT)/$(1)/run/$(2).log 2>&1; \
   status=$$$$?; \
   if [ $$$$status -eq 124 ]; then echo "FAIL $(1)/$(2) time-out, see $(TB_OUT)/$(1)/run/$(2).log"; \
   elif [ $$$$status -ne 0 ] || ! grep -q '^RESULT PASS' $(TB_OUT)/$(1)/run/$(2).log; then echo "FAIL $(1)/$(2)"; \
