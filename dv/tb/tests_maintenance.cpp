@@ -363,6 +363,64 @@ TB_TEST(random_maint) {
   return ok && env.Quiesce(20000) && Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
 }
 
+// REFUSED COMMANDS
+// A command written while another is busy, and an opcode of 0, 6 or 7, change nothing and
+// are each logged and counted as a protocol error of the register interface.
+TB_TEST(maint_refused) {
+  if (!BringUp(env)) return false;
+  MaintenanceDriver maint(env);
+  uint64_t base = RangeBase(env);
+  LineRange range{base, base + 47};
+  RangeLines lines;
+  bool ok = PrepareRange(env, base, &lines);
+  ok = ok && env.ApbWrite(DMSC_ERR_CONTROL, DMSC_ERR_CONTROL_CLEAR) && env.ApbWrite(DMSC_IRQ_STATUS, DMSC_IRQ_ALL);
+
+  // An invalidate written while a flush is busy
+  ok = ok && maint.Command(DMSC_MAINT_OP_FLUSH_RANGE, range) && ExpectBusy(env, "flush");
+  ok = ok && maint.Start(DMSC_MAINT_OP_INVALIDATE_RANGE);
+  ok = ok && maint.WaitDone(WalkLimit(env), "flush with a refused invalidate") &&
+       CheckEnd(env, maint, false, "flush with a refused invalidate");
+  ok = ok && MemoryMatchesModel(env, lines.all, "after flush");
+  ok = ok && NoUniqueCopy(env, lines.all, false, "after flush");
+
+  // Opcodes that name no command, with the engine idle
+  const uint32_t kUnused[] = {0, 6, 7};
+  for (uint32_t op : kUnused) {
+    uint32_t status = 0;
+    ok = ok && maint.Start(op) && maint.Status(&status) &&
+         Expect(status == DMSC_MAINT_STATUS_DONE, "MAINT_STATUS 0x%x after opcode %u, expected only done", status, op);
+  }
+
+  // One register interface record per refusal
+  uint32_t irq = 0;
+  uint32_t corrected = 0;
+  uint32_t uncorrected = 0;
+  uint32_t other = 0;
+  ok = ok && ReadErrorCounts(env, &corrected, &uncorrected, &other) &&
+       Expect(corrected == 0 && uncorrected == 0 && other == 4,
+              "error counts %u corrected, %u uncorrected, %u other, expected 4 other", corrected, uncorrected, other);
+  for (bool first : {true, false}) {
+    ErrorRecord record;
+    ok = ok && ReadErrorRecord(env, first, &record) &&
+         Expect(record.Type() == 10 && record.Source() == 0 && record.Set() == 0xFFFF && record.Way() == 0 &&
+                    record.address == 0 && record.syndrome == 0,
+                "%s record info 0x%08x address %" PRIx64 " syndrome 0x%x, expected the register interface",
+                first ? "first" : "last", record.info, record.address, record.syndrome);
+  }
+  ok = ok && env.ApbRead(DMSC_IRQ_STATUS, &irq) &&
+       Expect((irq & DMSC_IRQ_PROTOCOL) != 0 && (irq & (DMSC_IRQ_CORRECTED | DMSC_IRQ_UNCORRECTABLE | DMSC_IRQ_FATAL |
+                                                        DMSC_IRQ_MEMORY | DMSC_IRQ_LOG_OVERFLOW)) == 0,
+              "IRQ_STATUS 0x%x, expected the protocol error alone", irq);
+  ok = ok && env.ApbWrite(DMSC_ERR_CONTROL, DMSC_ERR_CONTROL_CLEAR) && env.ApbWrite(DMSC_IRQ_STATUS, DMSC_IRQ_ALL);
+
+  // The engine still takes a command
+  ok = ok && maint.Run(DMSC_MAINT_OP_INVALIDATE_RANGE, range, WalkLimit(env), "invalidate after the refusals") &&
+       CheckEnd(env, maint, false, "invalidate after the refusals");
+  ok = ok && MemoryMatchesModel(env, lines.all, "after invalidate");
+  ok = ok && NoUniqueCopy(env, lines.all, true, "after invalidate");
+  return ok && env.Quiesce(5000);
+}
+
 // RESET DURING A WALK
 TB_TEST(maint_reset) {
   env.options.check_reset_outputs = true;
