@@ -77,6 +77,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
   * ``scrub`` injects single and double bit errors into directory entries and checks the correction, the snoops, the counts, the interrupts and the error records, down to the directory set and way of each entry, on command and by the interval. A host lets its clean copy go before the scrub that drops an entry with a double-bit tag error, because that drop leaves the copy named nowhere.
   * ``random_maint`` mixes flush, invalidate, scrub and release commands into random traffic and checks, at the end of each range command, memory against the values each line held since the command, and every host copy against its grant time.
   * ``random_removal`` removes a random host two or three times under random traffic and enables it again after each removal. The leaving host keeps sending reads and WriteBacks, drops lines silently, and often stops answering snoops, data and CompAcks some cycles before the fence. Its CleanEvicts, WriteNoSnoops and ReadOwns are let settle first, because their outcome depends on where the fence finds them. A host that stops answering first takes one more line by ReadOwn and keeps its CompAck, and the last leaving host always does so if no removal has met such a ReadOwn yet. Lines the host owned, including those it dropped silently in UC and is still named owner of and those whose CompAck it still owes, must read poisoned, and every other line its last write.
+  * ``maint_refused``, on the small build, writes an invalidate while a flush is busy, then the unused opcodes 0, 6 and 7 with the engine idle. Each must change nothing and leave ``MAINT_STATUS`` showing done alone, and each must be counted as an other error with a first and last record of the register interface (type 10, set 0xFFFF) and only the protocol interrupt. The flush must end as usual and a later invalidate must run.
   * ``maint_reset`` resets the block part way through a walk and checks that a request sent in the cycle after the first credit pulse completes, that the maintenance registers read their reset values, and that the next command runs.
   * ``removal_owed_compack``, on the small, wide and full-map builds, removes a host that owes the CompAck of four ReadOwns, whose data came from another owner, from memory and from the cache, two of them written by the host and one with another host's ReadShared chained behind it, and of one ReadShared. Every line of the ReadOwns must read poisoned, the chained read included, and its entry must name no host but the chained reader. The ReadShared's line must keep its last write. The host is then enabled again and writes a poisoned line whole.
   * ``removal_deferred_eviction``, on the same builds, makes the host the named owner of every line of one directory set, which it has dropped silently, and has it hold every way with a ReadShared whose CompAck it never sends. A read of one more line of the set must wait, because its directory eviction is deferred into the chain of a recorded way. The host is removed while the eviction waits, and in a second round the read arrives just after the remove command. The owned lines must read poisoned, the new line must get an entry that names its reader, and every request must complete.
@@ -228,6 +229,8 @@ Cover points
      - ``removal_owed_compack``
    * - a deferred directory eviction whose own pass finds a removed owner
      - ``removal_deferred_eviction``
+   * - a maintenance command refused while another is busy, and one with an unused opcode
+     - ``maint_refused``
    * - the slice named by the home ID of every line of a sequential and three strided streams
      - ``slice_spread``
 
@@ -236,11 +239,27 @@ The specification gives no numeric bound on request completion, only that it is 
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL under ``rtl/``. The bound checkers in ``rtl/checkers`` and the testbenches are left out. The small harness is built again with Verilator's ``--coverage-line`` in ``build/coverage``, so the harnesses of ``make test`` are not touched, and every top-level test of the small build runs on it with seed 1. The unit tests named by ``COVERAGE_UNITS`` are built as compiled models with the same option and add what the small build cannot reach. The small build keeps a full host vector in each directory entry, so the pointer mode and the overflow probe come from ``slice/wide``. The data of the passing runs is merged by ``verilator_coverage``, and the annotated sources and the report are written to ``build/coverage``.
+``make coverage`` reports line and branch coverage of the RTL under ``rtl/`` and the cover points of the bound checkers. It reads the data that ``make test`` leaves, so no harness is built a second time. The small harness is verilated with ``--coverage-line --coverage-user`` (``TB_COVERAGE`` and ``TB_COVERAGE_BUILDS`` in ``dv/tb/tb.mk``), and each of its top-level runs writes its counts beside its result. The small build keeps a full host vector in each directory entry, so the pointer mode, the overflow probe and broadcast entries come from the ``slice/wide`` unit test, which ``make coverage`` builds as a compiled model with the same options (``COVERAGE_UNITS``). The other harnesses are built without counters, because they slow every run and the large build's runs are already the longest in CI. ``.ci/run`` runs ``make coverage`` after ``make test``, and ``make coverage-runs`` runs only the top-level tests that the report reads. The data of the passing runs is merged by ``verilator_coverage``, and the annotated sources and the report are written to ``build/coverage``.
 
-A line is covered when a statement block that spans it ran in some instance. Verilator places no point on a continuous assignment, so such a line counts only through the arms of its conditional operators. Every arm of an ``if``, ``case`` or conditional operator is a branch, and an ``if`` without ``else`` has an empty ``else`` arm. The target fails when lines or branches fall below 90%, when no passing run wrote data, when the data holds no point, and when an exclusion matches no point.
+The checkers in ``rtl/checkers`` and the testbenches are left out of the line and branch figures. A line is covered when a statement block that spans it ran in some instance. Verilator places no point on a continuous assignment, so such a line counts only through the arms of its conditional operators. Every arm of an ``if``, ``case`` or conditional operator is a branch, and an ``if`` without ``else`` has an empty ``else`` arm.
 
-Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as a file with an optional line range, followed by the reason. Only code that no shipped build can reach, a defensive default or a simulation-only model may be listed. The list holds the SECDED width functions, which are evaluated only at elaboration, and the fault injection exports of the two RAM wrappers.
+The cover points are the labelled cover properties of the checkers in ``rtl/checkers/cover_checkers.f``. Each is counted over every instance and run, and the report lists its hits. They read the ports, the tracker valid vector, the error log's inputs and, like the directory checker, the inputs and outputs of the directory decision at P3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker, bound in
+     - cover points
+   * - ``dmsc_directory_cover``, tag check
+     - each of the six request types meeting its line in state I (or missing), S, broadcast and exclusive, an S entry overflowing into broadcast, and a broadcast entry going back to pointers or to an owner
+   * - ``dmsc_tracker_cover``, tracker
+     - every request tracker of a slice busy, every eviction tracker busy, every maintenance tracker busy
+   * - ``dmsc_error_cover``, error log
+     - each slice error type from 1 to 7, a memory read and a memory write error, a host protocol error, a refused maintenance command, each interrupt class and the log overflow
+   * - ``dmsc_top_cover``, top
+     - a WbCancel, a flush, invalidate, scrub and host removal running and a release of failed writes started within 16 cycles of a request, and a fence that finds its host owing a snoop response, data or a CompAck
+
+The target fails when lines or branches fall below 90%, when a cover point is missed or absent from the data, when a passing run left no data, when the data holds no point, and when an exclusion matches no point. Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as a file with an optional line range, or a checker file and a cover label, followed by the reason. Only code that no shipped build can reach, a defensive default or a simulation-only model may be listed. The list holds the SECDED width functions, which are evaluated only at elaboration, and the fault injection exports of the two RAM wrappers. Two cover points are waived, WriteBack and CleanEvict meeting a line in broadcast mode. Broadcast entries exist only where the pointers are fewer than the hosts, and neither the small build's runs nor the ``slice/wide`` unit test sends those requests to such a line, so both are still to be reached by a test.
 
 .. list-table::
    :header-rows: 1
@@ -249,13 +268,16 @@ Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as a file 
      - result
      - goal
    * - lines
-     - 99.0% (2676 of 2703)
+     - 98.7% (2669 of 2703)
      - 90%
    * - branches
-     - 97.9% (1125 of 1149)
+     - 96.9% (1113 of 1149)
      - 90%
+   * - cover points
+     - 53 of 55 hit, 2 waived
+     - every one hit or waived
 
-These figures come from ``make coverage`` with the units ``common``, ``directory``, ``datapath/mem_req``, ``maint`` and ``slice/wide``. On the tree before the slice interleave, the error channels and the per-slice request offers were merged, the top-level runs alone reached 95.6% of lines and 92.4% of branches (``make coverage COVERAGE_UNITS=``). The ten least covered files are listed below.
+These figures come from ``make coverage`` on this tree, from the 56 small-build runs of ``make test`` (``errors_same_cycle`` fails and leaves its data out) and the ``slice/wide`` model. The ten least covered files are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -269,32 +291,32 @@ These figures come from ``make coverage`` with the units ``common``, ``directory
    * - ``rtl/ram/dmsc_ram_1r1w.v``
      - 45.5% of 11
      - 100.0% of 4
+   * - ``rtl/maint/dmsc_maint.v``
+     - 94.3% of 106
+     - 89.3% of 75
+   * - ``rtl/slice/dmsc_mem_req_failed_table.v``
+     - 90.9% of 22
+     - 91.7% of 12
+   * - ``rtl/slice/dmsc_mem_req_write_table.v``
+     - 100.0% of 65
+     - 91.3% of 23
    * - ``rtl/mem/dmsc_axi_master.v``
      - 95.3% of 43
      - 91.7% of 24
    * - ``rtl/slice/dmsc_tag_decide_maint.v``
      - 100.0% of 236
      - 94.2% of 52
+   * - ``rtl/common/dmsc_fifo.v``
+     - 100.0% of 63
+     - 94.9% of 39
    * - ``rtl/slice/dmsc_tag_decide.v``
      - 98.8% of 248
      - 94.9% of 79
    * - ``rtl/regs/dmsc_regs.v``
      - 98.7% of 149
      - 95.2% of 83
-   * - ``rtl/slice/dmsc_tag_arrays.v``
-     - 100.0% of 30
-     - 95.2% of 21
-   * - ``rtl/slice/dmsc_tag_issue.v``
-     - 100.0% of 102
-     - 95.7% of 23
-   * - ``rtl/regs/dmsc_error_log.v``
-     - 100.0% of 139
-     - 96.2% of 26
-   * - ``rtl/slice/dmsc_tag_data.v``
-     - 100.0% of 112
-     - 96.9% of 64
 
-The instrumented small harness took 284 processor seconds to build against 286 for the plain one, with the compiler cache off and two jobs on a loaded machine, so the difference is within the noise. Its 48 runs took 112 processor seconds against 66 (1.7 times). The ``slice/wide`` model took 226 processor seconds to build and run, and the other four unit models about 260 together. ``.ci/run`` does not run ``make coverage``, because CI is already close to its time limit.
+We measured the cost on a machine shared with other work and loaded well past its eight cores, so the figures vary. With the compiler cache off and two jobs (``make build/tb/small/build.status OBJCACHE= TB_BUILD_JOBS=2``), the small harness took 362 processor seconds to build without counters and 499 with them and the cover checkers, the second build under a heavier load. An earlier measurement, with line counters only and before the cover checkers, found 284 against 286. The 55 small-build runs of the tree before ``maint_refused``, run one at a time on both harnesses side by side, took 327 processor seconds without counters and 345 with them (1.06 times). The ``slice/wide`` model took 226 processor seconds to build and run when it was last timed alone, and the report takes a few seconds. ``make coverage`` adds about 4 to 7 processor minutes to CI.
 
 Soak runs
 ---------

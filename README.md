@@ -37,7 +37,7 @@ make lint elab test formal
 
 A single test runs with `make test-one TEST=name`, where the name is the one that `make test` prints. `make lint` runs Verilator and slang on every shipped build, `make elab` has synthesis read the large and small builds and refuse latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level tests. `make synth` times the large build and `make pnr` lays out the small build with its arrays cut to 64 KiB per slice, unit by unit (see Layout below). `make model` model-checks the coherence protocol. `make formal` proves the credit counters, queues, AXI ID pools and directory update at small sizes, and the trackers to a bounded depth (see the formal section of `doc/test_plan.rst`). `make mutants` measures the testbench against planted faults, drawn once and kept in `dv/mutants/mutants.tsv`. `make soak` runs the random tests on many seeds and longer runs outside CI (`SOAK_SEEDS`, `SOAK_SCALE` and `SOAK_BUILDS` set its size).
 
-The checker lint of a build with a top-level harness reads the log of that harness's verilation, so `make lint` also verilates the harnesses and `make test` then only compiles them. Where ccache is installed, every model compiles through it, with its cache in `build/ccache`. `make coverage` measures line and branch coverage of the RTL from the small build's top-level runs and a few unit models, and fails below 90% of either (see the coverage section of `doc/test_plan.rst`).
+The checker lint of a build with a top-level harness reads the log of that harness's verilation, so `make lint` also verilates the harnesses and `make test` then only compiles them. Where ccache is installed, every model compiles through it, with its cache in `build/ccache`. `make coverage` reports line and branch coverage of the RTL and the cover points of the bound checkers from the data that the small build's top-level runs in `make test` leave, with the `slice/wide` unit test added for the directory's pointer and broadcast modes. It fails below 90% of lines or of branches and on a missed cover point (see Coverage in the test plan).
 
 The tool flow, the tools' versions and the step each runs are described in [tools/README.rst](tools/README.rst).
 
@@ -84,7 +84,7 @@ One top-level test on the synthesized netlist has not been run.
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on the three units laid out (tag pipeline, host port, data array): no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 10 ps over both corners. The slice and the top as a whole are not laid out | `make pnr` |
-| Line and branch coverage of the RTL, checkers left out | 90% of each | 99.0% of lines (2676 of 2703) and 97.9% of branches (1125 of 1149) over the lines that Verilator counts, from the small build's top-level runs and five unit models, three exclusions with reasons | `make coverage` |
+| Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.7% of lines (2669 of 2703) and 96.9% of branches (1113 of 1149) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` unit model, three exclusions with reasons. 53 of 55 cover points hit, and WriteBack and CleanEvict meeting a broadcast entry waived as not yet reached | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 36 of the 36 rows in CI killed (38 rows drawn, m02 and m09 waived). m48 replaced m03, whose line is gone, and was run alone (`dv/mutants/run.sh ids m48`) | `make mutants-ci` |
 
 Figures without a seed come from `make test`, which runs every test on seed 1.
