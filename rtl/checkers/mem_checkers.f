@@ -5,3 +5,4 @@ rtl/checkers/dmsc_mem_port_to_slice_checker.sv
 rtl/checkers/dmsc_regs_checker.sv
 rtl/checkers/dmsc_event_counter_checker.sv
 rtl/checkers/dmsc_error_log_checker.sv
+rtl/checkers/dmsc_error_log_port_checker.sv
