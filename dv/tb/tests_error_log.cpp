@@ -153,101 +153,142 @@ void Trigger(Environment& env, Fault fault, int host, uint64_t la, std::vector<s
   requests->push_back({host, Request(env, host, dmsc::kReadOnce, la)});
 }
 
-// Two faults found by two triggers sent offset cycles apart, the second first when the
-// offset is negative. Every error must be counted once, and both records must come from them.
-// Only the interrupt class of one fault is enabled, and the cycle, counted from the first
-// trigger, in which irq rises is returned. The log follows every report by the same delay, so
-// two runs that enable one fault each tell whether the reports met in one cycle. When
-// together_at is that of the run with the other fault enabled and they match, the record
-// order of one cycle is checked.
-bool TwoFaults(Environment& env, FaultInjector& faults, Fault first_fault, int first_slice, Fault second_fault,
-               int second_slice, int offset, uint32_t irq_enable, int together_at, int* irq_at) {
+// A pair of faults and the lines that carry them. Every run of a pair starts from a reset,
+// caches both lines in the same way and sends its first trigger at the same cycle after the
+// reset, so the block holds the same state whichever faults are planted and whichever
+// interrupt is enabled.
+struct FaultPair {
+  Fault first;
+  int first_slice;
+  uint64_t first_line;
+  Fault second;
+  int second_slice;
+  uint64_t second_line;
+  uint64_t trigger_at;  // cycles from the end of the reset, fixed by the first run
+};
+
+enum class Planted { kFirst, kSecond, kBoth };
+
+struct PairResult {
+  LogState log;
+  int64_t irq_at = -1;  // cycle from the end of the reset in which irq rose
+};
+
+// One run of a pair from reset. With both faults planted the second trigger goes out offset
+// cycles after the first, or before it when the offset is negative.
+bool RunPair(Environment& env, FaultInjector& faults, FaultPair* pair, Planted planted, int offset,
+             uint32_t irq_enable, PairResult* result) {
   const int hosts = env.Hosts();
   const int holder = 0;
   const int first_host = 1 % hosts;
   const int second_host = 2 % hosts;
-  uint64_t first_line = LineInSlice(env, first_slice);
-  uint64_t second_line = LineInSlice(env, second_slice);
-  bool ok = SharedInCache(env, holder, first_line) && SharedInCache(env, holder, second_line);
+  const bool first_on = planted != Planted::kSecond;
+  const bool second_on = planted != Planted::kFirst;
+
+  env.ResetBlock(8);
+  const uint64_t origin = env.Cycle();
+  bool ok = env.WaitForCredits(InitBound(env.config));
+  ok = ok && SharedInCache(env, holder, pair->first_line) && SharedInCache(env, holder, pair->second_line);
   ok = ok && ClearLog(env) && env.ApbWrite(DMSC_IRQ_ENABLE, irq_enable);
-  ok = ok && Plant(faults, first_fault, first_line) && Plant(faults, second_fault, second_line);
+  ok = ok && (!first_on || Plant(faults, pair->first, pair->first_line));
+  ok = ok && (!second_on || Plant(faults, pair->second, pair->second_line));
   if (!ok) return false;
+  const uint64_t setup = env.Cycle() - origin;
+  if (pair->trigger_at == 0) pair->trigger_at = setup + 16;
+  if (!Expect(setup <= pair->trigger_at && !env.Irq(),
+              "%s and %s: setup took %" PRIu64 " cycles against %" PRIu64 " in the first run, irq %d",
+              Describe(pair->first).name, Describe(pair->second).name, setup, pair->trigger_at, env.Irq())) {
+    return false;
+  }
+  env.Run(pair->trigger_at - setup);
 
   // A clean line with a double-bit data error is refetched, so the model keeps its value.
   std::vector<std::pair<int, int>> requests;
-  const uint64_t start = env.Cycle();
-  *irq_at = -1;
-  env.before_cycle = [&env, start, irq_at]() {
-    if (*irq_at < 0 && env.Irq()) *irq_at = static_cast<int>(env.Cycle() - start);
+  result->irq_at = -1;
+  env.before_cycle = [&env, origin, result]() {
+    if (result->irq_at < 0 && env.Irq()) result->irq_at = static_cast<int64_t>(env.Cycle() - origin);
   };
-  if (offset >= 0) {
-    Trigger(env, first_fault, first_host, first_line, &requests);
-    env.Run(static_cast<uint64_t>(offset));
-    Trigger(env, second_fault, second_host, second_line, &requests);
-  } else {
-    Trigger(env, second_fault, second_host, second_line, &requests);
-    env.Run(static_cast<uint64_t>(-offset));
-    Trigger(env, first_fault, first_host, first_line, &requests);
+  const bool both = planted == Planted::kBoth;
+  const int first_delay = both && offset < 0 ? -offset : 0;
+  const int second_delay = both && offset > 0 ? offset : 0;
+  for (int step = 0; step <= std::max(first_delay, second_delay); ++step) {
+    if (first_on && step == first_delay) Trigger(env, pair->first, first_host, pair->first_line, &requests);
+    if (second_on && step == second_delay) Trigger(env, pair->second, second_host, pair->second_line, &requests);
+    if (step < std::max(first_delay, second_delay)) env.Step();
   }
   for (const auto& request : requests) ok = WaitDone(env, request.first, request.second) && ok;
-  for (int wait = 0; wait < 100 && *irq_at < 0; ++wait) env.Step();
+  for (int wait = 0; wait < 100 && result->irq_at < 0; ++wait) env.Step();
   env.before_cycle = nullptr;
   ok = ok && env.Quiesce(5000) && env.ApbWrite(DMSC_IRQ_ENABLE, 0);
-  LogState log;
-  ok = ok && ReadLog(env, &log);
-  if (!ok) return false;
+  return ok && ReadLog(env, &result->log);
+}
 
-  FaultInfo one = Describe(first_fault);
-  FaultInfo two = Describe(second_fault);
+// Counts, records and interrupt causes of one run. When together is set, both reports met in
+// one cycle and the record order of one cycle is checked as well.
+bool CheckPair(const FaultPair& pair, Planted planted, int offset, uint32_t irq_enable, bool together,
+               const PairResult& result) {
+  const bool first_on = planted != Planted::kSecond;
+  const bool second_on = planted != Planted::kFirst;
+  FaultInfo one = Describe(pair.first);
+  FaultInfo two = Describe(pair.second);
+  const LogState& log = result.log;
   uint32_t expected[3] = {0, 0, 0};
-  ++expected[one.count];
-  ++expected[two.count];
+  uint32_t irq = 0;
+  if (first_on) {
+    ++expected[one.count];
+    irq |= IrqOf(one.type);
+  }
+  if (second_on) {
+    ++expected[two.count];
+    irq |= IrqOf(two.type);
+  }
+  if (expected[1] > 1) irq |= DMSC_IRQ_LOG_OVERFLOW;
   std::string seen;
-  if (*irq_at < 0) {
-    char text[64];
+  char text[128];
+  if (result.irq_at < 0) {
     std::snprintf(text, sizeof text, " irq never rose with IRQ_ENABLE 0x%x;", irq_enable);
     seen += text;
   }
   if (log.counts[0] != expected[0] || log.counts[1] != expected[1] || log.counts[2] != expected[2]) {
-    char text[96];
     std::snprintf(text, sizeof text, " counts %u %u %u, expected %u %u %u;", log.counts[0], log.counts[1],
                   log.counts[2], expected[0], expected[1], expected[2]);
     seen += text;
   }
-  bool types_known = true;
+  bool records_known = true;
   for (const ErrorRecord* record : {&log.first, &log.last}) {
-    types_known = types_known && (record->Type() == one.type || record->Type() == two.type);
+    bool from_first = first_on && record->Type() == one.type &&
+                      static_cast<int>(record->Source()) == pair.first_slice;
+    bool from_second = second_on && record->Type() == two.type &&
+                       static_cast<int>(record->Source()) == pair.second_slice;
+    records_known = records_known && (from_first || from_second);
   }
-  bool records_differ = one.type != two.type ? log.first.Type() != log.last.Type()
-                                             : log.first.Source() != log.last.Source();
-  if (!types_known || !records_differ) {
-    char text[96];
+  bool records_differ = planted != Planted::kBoth ||
+                        (one.type != two.type ? log.first.Type() != log.last.Type()
+                                              : log.first.Source() != log.last.Source());
+  if (!records_known || !records_differ) {
     std::snprintf(text, sizeof text, " first record type %u slice %u, last type %u slice %u;", log.first.Type(),
                   log.first.Source(), log.last.Type(), log.last.Source());
     seen += text;
   }
-  if (together_at >= 0 && together_at == *irq_at) {
+  if (together) {
     // One cycle: slices in index order, and in one slice data, then tag or directory, then protocol.
-    bool first_leads = first_slice != second_slice ? first_slice < second_slice
-                                                   : Rank(first_fault) < Rank(second_fault);
+    bool first_leads = pair.first_slice != pair.second_slice ? pair.first_slice < pair.second_slice
+                                                             : Rank(pair.first) < Rank(pair.second);
     uint32_t leading = first_leads ? one.type : two.type;
     uint32_t trailing = first_leads ? two.type : one.type;
     if (log.first.Type() != leading || log.last.Type() != trailing) {
-      char text[112];
       std::snprintf(text, sizeof text, " in one cycle the first record is type %u and the last %u, expected %u and %u;",
                     log.first.Type(), log.last.Type(), leading, trailing);
       seen += text;
     }
   }
-  uint32_t irq = IrqOf(one.type) | IrqOf(two.type);
-  if (one.count == 1 && two.count == 1) irq |= DMSC_IRQ_LOG_OVERFLOW;
   if ((log.irq & irq) != irq) {
-    char text[64];
     std::snprintf(text, sizeof text, " IRQ_STATUS 0x%x, expected bits 0x%x;", log.irq, irq);
     seen += text;
   }
-  return Expect(seen.empty(), "%s in slice %d and %s in slice %d, %d cycles apart:%s", one.name, first_slice,
-                two.name, second_slice, offset, seen.c_str());
+  const char* which = planted == Planted::kFirst ? "first fault alone, " : planted == Planted::kSecond ? "second fault alone, " : "";
+  return Expect(seen.empty(), "%s%s in slice %d and %s in slice %d, %d cycles apart:%s", which, one.name,
+                pair.first_slice, two.name, pair.second_slice, offset, seen.c_str());
 }
 
 // ENTRIES
@@ -364,8 +405,9 @@ bool ReadStored(FaultInjector& faults, uint64_t la, int word, Stored* stored) {
 
 // NO ERROR LOST
 // Pairs of faults found by two passes of one slice, by a pass and a protocol check of one
-// slice, and by passes of two slices, swept over the cycles between them so that the two
-// reports meet in one cycle for some offset.
+// slice, and by passes of two slices. Each fault is first run alone to measure the cycles from
+// its trigger to its interrupt, and the pair is then run at the offset where both reports
+// should reach the log in one cycle and at the offsets around it.
 TB_TEST(errors_same_cycle) {
   if (!BringUp(env)) return false;
   FaultInjector faults(env.config);
@@ -373,21 +415,18 @@ TB_TEST(errors_same_cycle) {
     Fault first;
     Fault second;
     bool two_slices;
-    int earliest;
-    int latest;
   };
-  // Where the two classes differ, each offset is run twice, with one class enabled in the
-  // interrupt each time, to find the offsets at which both reports meet in one cycle.
   const Pairing pairings[] = {
-      {Fault::kDataSingle, Fault::kTagStateDouble, false, -4, 8},
-      {Fault::kDataDoubleClean, Fault::kTagStateSingle, false, -4, 8},
-      {Fault::kDataDoubleClean, Fault::kDirectorySingle, false, -4, 8},
-      {Fault::kDataDoubleClean, Fault::kTagStateDouble, false, -4, 8},
-      {Fault::kDataSingle, Fault::kStrayCompAck, false, -8, 14},
-      {Fault::kTagStateSingle, Fault::kStrayCompAck, false, -8, 14},
-      {Fault::kDataSingle, Fault::kDataDoubleClean, true, -3, 3},
-      {Fault::kDataDoubleClean, Fault::kTagStateDouble, true, -3, 3},
+      {Fault::kDataSingle, Fault::kTagStateDouble, false},
+      {Fault::kDataDoubleClean, Fault::kTagStateSingle, false},
+      {Fault::kDataDoubleClean, Fault::kDirectorySingle, false},
+      {Fault::kDataDoubleClean, Fault::kTagStateDouble, false},
+      {Fault::kDataSingle, Fault::kStrayCompAck, false},
+      {Fault::kTagStateSingle, Fault::kStrayCompAck, false},
+      {Fault::kDataSingle, Fault::kDataDoubleClean, true},
+      {Fault::kDataDoubleClean, Fault::kTagStateDouble, true},
   };
+  const int kAround = 2;
   bool ok = true;
 
   // Two classes in one entry of one line, found by one pass
@@ -409,41 +448,68 @@ TB_TEST(errors_same_cycle) {
 
   int runs = 0;
   for (const Pairing& pairing : pairings) {
+    if (Report::Get().Stopped()) break;
     if (pairing.two_slices && env.config.slices < 2) continue;
-    const int second_slice = pairing.two_slices ? 1 : 0;
+    FaultPair pair{pairing.first, 0, LineInSlice(env, 0), pairing.second, 0, 0, 0};
+    pair.second_slice = pairing.two_slices ? 1 : 0;
+    pair.second_line = LineInSlice(env, pair.second_slice);
+    const char* first_name = Describe(pairing.first).name;
+    const char* second_name = Describe(pairing.second).name;
+
+    // The interrupt of each class tells when its report reached the log. When both faults
+    // are of one class, the overflow interrupt rises with the second uncorrectable report.
     const uint32_t first_irq = IrqOf(Describe(pairing.first).type);
     const uint32_t second_irq = IrqOf(Describe(pairing.second).type);
-    std::string together;
-    bool swept = true;
-
-    // The sweep of a pairing stops at its first failure, so that every pairing reports.
-    for (int offset = pairing.earliest; offset <= pairing.latest && !Report::Get().Stopped(); ++offset) {
-      int first_at = -1;
-      int second_at = -1;
-      ++runs;
-      bool passed = TwoFaults(env, faults, pairing.first, 0, pairing.second, second_slice, offset, first_irq, -1,
-                              &first_at);
-      if (passed && first_irq != second_irq) {
-        ++runs;
-        passed = TwoFaults(env, faults, pairing.first, 0, pairing.second, second_slice, offset, second_irq, first_at,
-                           &second_at);
-        if (first_at == second_at) together += " " + std::to_string(offset);
-      }
-      if (!passed) {
-        swept = false;
-        break;
-      }
+    const bool one_class = first_irq == second_irq;
+    if (!Expect(!one_class || (Describe(pairing.first).count == 1 && Describe(pairing.second).count == 1),
+                "%s and %s share an interrupt and are not both uncorrectable", first_name, second_name)) {
+      ok = false;
+      continue;
     }
-    ok = ok && swept;
-    if (swept && first_irq != second_irq) {
-      ok = Expect(!together.empty(), "%s and %s: no offset brought both reports into one cycle",
-                  Describe(pairing.first).name, Describe(pairing.second).name) &&
+    const uint32_t early_irq = first_irq;
+    const uint32_t late_irq = one_class ? DMSC_IRQ_LOG_OVERFLOW : second_irq;
+
+    // Latency of each fault alone, from the same start state
+    PairResult alone[2];
+    bool passed = RunPair(env, faults, &pair, Planted::kFirst, 0, first_irq, &alone[0]) &&
+                  CheckPair(pair, Planted::kFirst, 0, first_irq, false, alone[0]);
+    passed = passed && RunPair(env, faults, &pair, Planted::kSecond, 0, second_irq, &alone[1]) &&
+             CheckPair(pair, Planted::kSecond, 0, second_irq, false, alone[1]);
+    runs += 2;
+    if (!passed) {
+      ok = false;
+      continue;
+    }
+    const int first_latency = static_cast<int>(alone[0].irq_at - static_cast<int64_t>(pair.trigger_at));
+    const int second_latency = static_cast<int>(alone[1].irq_at - static_cast<int64_t>(pair.trigger_at));
+    const int meet = first_latency - second_latency;
+
+    // Each offset runs twice with the same traffic, once with each interrupt enabled, and the
+    // two reports met in one cycle when irq rose in the same cycle in both runs.
+    std::string together;
+    for (int offset = meet - kAround; offset <= meet + kAround && passed; ++offset) {
+      PairResult early;
+      PairResult late;
+      passed = RunPair(env, faults, &pair, Planted::kBoth, offset, early_irq, &early) &&
+               RunPair(env, faults, &pair, Planted::kBoth, offset, late_irq, &late);
+      runs += 2;
+      if (!passed) break;
+      bool met = early.irq_at >= 0 && early.irq_at == late.irq_at;
+      if (met) together += " " + std::to_string(offset);
+      passed = CheckPair(pair, Planted::kBoth, offset, early_irq, met, early) &&
+               CheckPair(pair, Planted::kBoth, offset, late_irq, met, late);
+    }
+    ok = ok && passed;
+    if (passed) {
+      ok = Expect(!together.empty(), "%s and %s: latencies %d and %d, no offset from %d to %d brought both reports "
+                  "into one cycle", first_name, second_name, first_latency, second_latency, meet - kAround,
+                  meet + kAround) &&
            ok;
-      TB_INFO("%s and %s reported in one cycle at offsets%s", Describe(pairing.first).name,
-              Describe(pairing.second).name, together.c_str());
+      TB_INFO("%s and %s: latencies %d and %d, reported in one cycle at offsets%s", first_name, second_name,
+              first_latency, second_latency, together.c_str());
     }
   }
-  TB_INFO("fault pairs run %d", runs);
+  TB_INFO("fault pair runs %d", runs);
   return ok && env.Quiesce(5000);
 }
 
