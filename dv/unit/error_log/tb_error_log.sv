@@ -1,0 +1,525 @@
+// Error log test against a cycle model written from the register description.
+`include "dmsc_defs.vh"
+
+module tb_error_log #(
+    parameter SLICES = 8,
+    parameter MEM_PORTS = 8,
+    parameter HOSTS = 16,
+    parameter SEED = 1,
+    parameter CYCLES = 20000,
+    parameter SATURATE = 0
+) (
+    input      clk,
+    output bit done
+);
+
+  `include "tb_random.svh"
+
+  localparam CHANNELS = `DMSC_ERROR_CHANNELS;
+  localparam SOURCES = SLICES * CHANNELS;
+  localparam LA_W = `DMSC_LA_W;
+  localparam RECORD_W = 32 + LA_W + 8;
+  localparam longint COUNT_MAX = 64'hFFFF_FFFF;
+
+  // DUT
+  logic                      rst;
+  logic                      clear;
+  logic [       SOURCES-1:0] slice_error_valid;
+  logic [     SOURCES*4-1:0] slice_error_type;
+  logic [  SOURCES*LA_W-1:0] slice_error_la;
+  logic [     SOURCES*8-1:0] slice_error_syndrome;
+  logic [    SOURCES*16-1:0] slice_error_set;
+  logic [     SOURCES*4-1:0] slice_error_way;
+  logic [     MEM_PORTS-1:0] mem_error_read;
+  logic [     MEM_PORTS-1:0] mem_error_write;
+  logic [MEM_PORTS*LA_W-1:0] mem_error_la;
+  logic [         HOSTS-1:0] host_error_valid;
+  logic [       HOSTS*4-1:0] host_error_cause;
+  logic [    HOSTS*LA_W-1:0] host_error_la;
+  logic                      reg_error;
+  logic [              31:0] first_info;
+  logic [          LA_W-1:0] first_la;
+  logic [               7:0] first_syndrome;
+  logic [              31:0] last_info;
+  logic [          LA_W-1:0] last_la;
+  logic [               7:0] last_syndrome;
+  logic [              31:0] count_corrected;
+  logic [              31:0] count_uncorrected;
+  logic [              31:0] count_other;
+  logic                      overflow;
+  logic                      cause_corrected;
+  logic                      cause_uncorrectable;
+  logic                      cause_fatal;
+  logic                      cause_memory;
+  logic                      cause_protocol;
+  logic                      cause_overflow;
+
+  dmsc_error_log #(
+      .SLICES   (SLICES),
+      .MEM_PORTS(MEM_PORTS),
+      .HOSTS    (HOSTS)
+  ) u_dut (
+      .clk                 (clk),
+      .rst                 (rst),
+      .clear               (clear),
+      .slice_error_valid   (slice_error_valid),
+      .slice_error_type    (slice_error_type),
+      .slice_error_la      (slice_error_la),
+      .slice_error_syndrome(slice_error_syndrome),
+      .slice_error_set     (slice_error_set),
+      .slice_error_way     (slice_error_way),
+      .mem_error_read      (mem_error_read),
+      .mem_error_write     (mem_error_write),
+      .mem_error_la        (mem_error_la),
+      .host_error_valid    (host_error_valid),
+      .host_error_cause    (host_error_cause),
+      .host_error_la       (host_error_la),
+      .reg_error           (reg_error),
+      .first_info          (first_info),
+      .first_la            (first_la),
+      .first_syndrome      (first_syndrome),
+      .last_info           (last_info),
+      .last_la             (last_la),
+      .last_syndrome       (last_syndrome),
+      .count_corrected     (count_corrected),
+      .count_uncorrected   (count_uncorrected),
+      .count_other         (count_other),
+      .overflow            (overflow),
+      .cause_corrected     (cause_corrected),
+      .cause_uncorrectable (cause_uncorrectable),
+      .cause_fatal         (cause_fatal),
+      .cause_memory        (cause_memory),
+      .cause_protocol      (cause_protocol),
+      .cause_overflow      (cause_overflow)
+  );
+
+  // ===========================================================================================
+  // MODEL
+  // ===========================================================================================
+  // The register block reads the log's outputs as they stand, so the register timing holds at
+  // these ports: a cause shows one cycle after its report, the records and the overflow two
+  // cycles after it and the counts three. A clear drops the reports of the cycles before it
+  // and keeps those of its own cycle. A report dropped by a clear in the next cycle sets no
+  // overflow, so its overflow cause is dropped as well.
+
+  // Reports of one cycle, in log order
+  typedef struct {
+    bit any;
+    logic [RECORD_W-1:0] earliest;
+    logic [RECORD_W-1:0] latest;
+    longint corrected;
+    longint uncorrected;
+    longint other;
+    logic [4:0] causes;  // corrected, uncorrectable, fatal, memory, protocol
+    bit clear;
+  } reports_t;
+
+  // Log state after the reports of one cycle
+  typedef struct {
+    bit first_valid;
+    logic [RECORD_W-1:0] first;
+    logic [RECORD_W-1:0] last;
+    bit severe_seen;
+    bit overflow;
+    bit overflow_event;
+    longint corrected;
+    longint uncorrected;
+    longint other;
+  } log_t;
+
+  reports_t driven;
+  reports_t reports_history[3];  // index 0 is the cycle just sampled
+  log_t log_history[3];
+  log_t model;
+
+  function automatic reports_t no_reports();
+    reports_t empty;
+    empty.any = 0;
+    empty.earliest = '0;
+    empty.latest = '0;
+    empty.corrected = 0;
+    empty.uncorrected = 0;
+    empty.other = 0;
+    empty.causes = '0;
+    empty.clear = 0;
+    return empty;
+  endfunction
+
+  function automatic log_t empty_log();
+    log_t empty;
+    empty.first_valid = 0;
+    empty.first = '0;
+    empty.last = '0;
+    empty.severe_seen = 0;
+    empty.overflow = 0;
+    empty.overflow_event = 0;
+    empty.corrected = 0;
+    empty.uncorrected = 0;
+    empty.other = 0;
+    return empty;
+  endfunction
+
+  function automatic longint saturate(longint value);
+    return value > COUNT_MAX ? COUNT_MAX : value;
+  endfunction
+
+  function automatic void take(inout reports_t reports, input logic [RECORD_W-1:0] record);
+    if (!reports.any) reports.earliest = record;
+    reports.latest = record;
+    reports.any = 1;
+  endfunction
+
+  // Records and classes of the inputs as driven
+  function automatic reports_t collect();
+    reports_t reports = no_reports();
+    reports.clear = clear;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        int source;
+        logic [3:0] kind;
+        source = slice * CHANNELS + channel;
+        kind = slice_error_type[source*4+:4];
+        if (slice_error_valid[source]) begin
+          take(reports, {slice_error_set[source*16+:16], 4'd0, slice_error_way[source*4+:4], 4'(slice),
+                         kind, slice_error_la[source*LA_W+:LA_W], slice_error_syndrome[source*8+:8]});
+          if (kind >= 1 && kind <= 3) begin
+            reports.corrected++;
+            reports.causes[4] = 1;
+          end else if (kind >= 4 && kind <= 7) begin
+            reports.uncorrected++;
+            if (kind == 4) reports.causes[2] = 1;
+            else reports.causes[3] = 1;
+          end else begin
+            reports.other++;
+            if (kind == 10) reports.causes[0] = 1;
+          end
+        end
+      end
+    end
+    for (int port = 0; port < MEM_PORTS; port++) begin
+      if (mem_error_read[port]) begin
+        take(reports, {16'd0, 8'd0, 4'(port), 4'd8, mem_error_la[port*LA_W+:LA_W], 8'd0});
+        reports.other++;
+        reports.causes[1] = 1;
+      end
+      if (mem_error_write[port]) begin
+        take(reports, {16'd0, 8'd0, 4'(port), 4'd9, mem_error_la[port*LA_W+:LA_W], 8'd0});
+        reports.other++;
+        reports.causes[1] = 1;
+      end
+    end
+    for (int host = 0; host < HOSTS; host++) begin
+      if (host_error_valid[host]) begin
+        take(reports, {16'(host), 12'd0, 4'd10, host_error_la[host*LA_W+:LA_W], 4'd0,
+                       host_error_cause[host*4+:4]});
+        reports.other++;
+        reports.causes[0] = 1;
+      end
+    end
+    if (reg_error) begin
+      take(reports, {16'hFFFF, 12'd0, 4'd10, {LA_W{1'b0}}, 8'd0});
+      reports.other++;
+      reports.causes[0] = 1;
+    end
+    return reports;
+  endfunction
+
+  // The log after one cycle of reports
+  function automatic log_t apply(log_t state, reports_t reports);
+    log_t next = reports.clear ? empty_log() : state;
+    next.overflow_event = reports.uncorrected > (next.severe_seen ? 0 : 1);
+    if (reports.uncorrected > 0) next.severe_seen = 1;
+    next.overflow = next.overflow || next.overflow_event;
+    if (reports.any) begin
+      if (!next.first_valid) next.first = reports.earliest;
+      next.first_valid = 1;
+      next.last = reports.latest;
+    end
+    next.corrected = saturate(next.corrected + reports.corrected);
+    next.uncorrected = saturate(next.uncorrected + reports.uncorrected);
+    next.other = saturate(next.other + reports.other);
+    return next;
+  endfunction
+
+  // The same reports for cycles in a row. After two cycles only the counts still change.
+  function automatic log_t apply_repeated(log_t state, reports_t reports, longint cycles);
+    log_t next = state;
+    reports_t again = reports;
+    if (cycles <= 0) return state;
+    next = apply(next, reports);
+    if (cycles == 1) return next;
+    again.clear = 0;
+    next = apply(next, again);
+    next.corrected = saturate(next.corrected + (cycles - 2) * reports.corrected);
+    next.uncorrected = saturate(next.uncorrected + (cycles - 2) * reports.uncorrected);
+    next.other = saturate(next.other + (cycles - 2) * reports.other);
+    return next;
+  endfunction
+
+  function automatic void model_reset();
+    model = empty_log();
+    for (int index = 0; index < 3; index++) begin
+      reports_history[index] = no_reports();
+      log_history[index] = empty_log();
+    end
+  endfunction
+
+  // Takes the reports that the last edge sampled.
+  function automatic void model_step(reports_t reports);
+    model = apply(model, reports);
+    reports_history[2] = reports_history[1];
+    reports_history[1] = reports_history[0];
+    reports_history[0] = reports;
+    log_history[2] = log_history[1];
+    log_history[1] = log_history[0];
+    log_history[0] = model;
+  endfunction
+
+  // ===========================================================================================
+  // CHECKS
+  // ===========================================================================================
+  longint cycle;
+  longint checks;
+  longint held;
+
+  function automatic string show(logic [RECORD_W-1:0] record);
+    return $sformatf("info %h la %h syndrome %h", record[RECORD_W-1-:32], record[8+:LA_W], record[7:0]);
+  endfunction
+
+  // Outputs of the cycle whose inputs were just driven
+  task automatic check_outputs(string where);
+    log_t records;
+    log_t counts;
+    logic [5:0] causes_expected;
+    logic [5:0] causes_seen;
+    logic [RECORD_W-1:0] first_seen;
+    logic [RECORD_W-1:0] last_seen;
+    longint corrected_expected;
+    longint uncorrected_expected;
+    longint other_expected;
+
+    records = reports_history[0].clear ? empty_log() : log_history[1];
+    counts = (reports_history[0].clear || reports_history[1].clear) ? empty_log() : log_history[2];
+    causes_expected = {reports_history[0].causes, log_history[0].overflow_event && !clear};
+    causes_seen = {cause_corrected, cause_uncorrectable, cause_fatal, cause_memory, cause_protocol,
+                   cause_overflow};
+    first_seen = {first_info, first_la, first_syndrome};
+    last_seen = {last_info, last_la, last_syndrome};
+    corrected_expected = counts.corrected;
+    uncorrected_expected = counts.uncorrected;
+    other_expected = counts.other;
+
+    if (causes_seen !== causes_expected) begin
+      $fatal(1, "tb_error_log %0d: %s cycle %0d causes %b, expected %b", SEED, where, cycle, causes_seen,
+             causes_expected);
+    end
+    if (first_seen !== (records.first_valid ? records.first : '0)) begin
+      $fatal(1, "tb_error_log %0d: %s cycle %0d first record %s, expected %s", SEED, where, cycle,
+             show(first_seen), show(records.first));
+    end
+    if (last_seen !== (records.first_valid ? records.last : '0)) begin
+      $fatal(1, "tb_error_log %0d: %s cycle %0d last record %s, expected %s", SEED, where, cycle,
+             show(last_seen), show(records.last));
+    end
+    if (overflow !== records.overflow) begin
+      $fatal(1, "tb_error_log %0d: %s cycle %0d overflow %b, expected %b", SEED, where, cycle, overflow,
+             records.overflow);
+    end
+    if ({count_corrected, count_uncorrected, count_other} !==
+        {corrected_expected[31:0], uncorrected_expected[31:0], other_expected[31:0]}) begin
+      $fatal(1, "tb_error_log %0d: %s cycle %0d counts %0d %0d %0d, expected %0d %0d %0d", SEED, where,
+             cycle, count_corrected, count_uncorrected, count_other, corrected_expected,
+             uncorrected_expected, other_expected);
+    end
+    checks++;
+  endtask
+
+  // ===========================================================================================
+  // STIMULUS
+  // ===========================================================================================
+  function automatic logic [LA_W-1:0] random_la();
+    return {10'(random_word()), random_word()};
+  endfunction
+
+  function automatic logic [3:0] random_kind();
+    return random_chance(85) ? 4'(1 + random_below(10)) : 4'(random_word());
+  endfunction
+
+  function automatic void drive_idle();
+    clear = 1'b0;
+    slice_error_valid = '0;
+    mem_error_read = '0;
+    mem_error_write = '0;
+    host_error_valid = '0;
+    reg_error = 1'b0;
+  endfunction
+
+  // Random payloads everywhere, and each source reporting with the given chance
+  function automatic void drive_random(int percent, int clear_percent);
+    for (int source = 0; source < SOURCES; source++) begin
+      slice_error_valid[source] = random_chance(percent);
+      slice_error_type[source*4+:4] = random_kind();
+      slice_error_la[source*LA_W+:LA_W] = random_la();
+      slice_error_syndrome[source*8+:8] = 8'(random_word());
+      slice_error_set[source*16+:16] = 16'(random_word());
+      slice_error_way[source*4+:4] = 4'(random_word());
+    end
+    for (int port = 0; port < MEM_PORTS; port++) begin
+      mem_error_read[port] = random_chance(percent);
+      mem_error_write[port] = random_chance(percent);
+      mem_error_la[port*LA_W+:LA_W] = random_la();
+    end
+    for (int host = 0; host < HOSTS; host++) begin
+      host_error_valid[host] = random_chance(percent);
+      host_error_cause[host*4+:4] = 4'(random_word());
+      host_error_la[host*LA_W+:LA_W] = random_la();
+    end
+    reg_error = random_chance(percent);
+    clear = random_chance(clear_percent);
+  endfunction
+
+  // Every source at once, each slice channel with a type of the given class
+  // (0 corrected, 1 uncorrectable or fatal, 2 other, 3 any).
+  function automatic void drive_all(int class_index);
+    drive_random(100, 0);
+    for (int source = 0; source < SOURCES; source++) begin
+      case (class_index)
+        0: slice_error_type[source*4+:4] = 4'(1 + random_below(3));
+        1: slice_error_type[source*4+:4] = 4'(4 + random_below(4));
+        2: slice_error_type[source*4+:4] = random_chance(50) ? 4'd10 : 4'(random_chance(50) ? 0 : 8 + random_below(8));
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // One cycle: drive, check the outputs, and let the model take what the edge samples.
+  task automatic step(string where);
+    reports_t reports;
+    #1;
+    if (!rst) check_outputs(where);
+    reports = collect();
+    @(negedge clk);
+    cycle++;
+    if (rst) model_reset();
+    else model_step(reports);
+  endtask
+
+  // Holds the inputs for many cycles with the model and the checks paused, then resumes
+  // them. The bound checker still checks every cycle.
+  task automatic hold(longint cycles);
+    reports_t reports;
+    log_t start;
+    if (clear || cycles < 3) $fatal(1, "tb_error_log %0d: hold of %0d cycles with clear %b", SEED, cycles, clear);
+    reports = collect();
+    start = model;
+    repeat (int'(cycles)) @(negedge clk);
+    cycle += cycles;
+    held += cycles;
+    model = apply_repeated(start, reports, cycles);
+    log_history[0] = model;
+    log_history[1] = apply_repeated(start, reports, cycles - 1);
+    log_history[2] = apply_repeated(start, reports, cycles - 2);
+    reports_history[2] = reports;
+    reports_history[1] = reports;
+    reports_history[0] = reports;
+  endtask
+
+  // Cycles of bursts until the count of one class is a few short of its limit, then cycle by
+  // cycle across the limit and on.
+  task automatic saturate_class(int class_index);
+    longint count;
+    longint rate;
+    longint cycles;
+    drive_all(class_index);
+    clear = 1'b0;
+    driven = collect();
+    count = class_index == 0 ? model.corrected : class_index == 1 ? model.uncorrected : model.other;
+    rate = class_index == 0 ? driven.corrected : class_index == 1 ? driven.uncorrected : driven.other;
+    cycles = (COUNT_MAX - count) / rate - 2;
+    if (cycles > 3) hold(cycles);
+    repeat (8) step("saturation");
+    for (int index = 0; index < 40; index++) begin
+      drive_random(random_chance(50) ? 100 : 30, 0);
+      step("saturated");
+    end
+    count = class_index == 0 ? model.corrected : class_index == 1 ? model.uncorrected : model.other;
+    if (count != COUNT_MAX) $fatal(1, "tb_error_log %0d: class %0d did not reach its limit", SEED, class_index);
+  endtask
+
+  initial begin
+    done = 0;
+    cycle = 0;
+    checks = 0;
+    held = 0;
+    random_seed();
+    model_reset();
+    rst = 1'b1;
+    drive_random(0, 0);
+    drive_idle();
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+
+    // random mixtures, sparse to dense, with clears
+    for (int segment = 0; segment < CYCLES / 200; segment++) begin
+      int percent;
+      int clear_percent;
+      case (random_below(6))
+        0: percent = 1;
+        1: percent = 5;
+        2: percent = 20;
+        3: percent = 50;
+        4: percent = 90;
+        default: percent = 100;
+      endcase
+      clear_percent = random_chance(30) ? 10 : 1;
+      for (int index = 0; index < 200; index++) begin
+        drive_random(percent, clear_percent);
+        if (random_chance(5)) drive_all(random_below(4));
+        step("random");
+      end
+
+      // a reset in the middle of the run
+      if (segment == CYCLES / 400) begin
+        rst = 1'b1;
+        drive_random(50, 0);
+        repeat (3) step("reset");
+        rst = 1'b0;
+      end
+    end
+
+    // every source at once, in each class, around clears
+    for (int class_index = 0; class_index < 4; class_index++) begin
+      for (int gap = 0; gap < 5; gap++) begin
+        drive_all(class_index);
+        step("all sources");
+        for (int index = 0; index < gap; index++) begin
+          drive_idle();
+          step("all sources");
+        end
+        drive_all(class_index);
+        clear = 1'b1;
+        step("all sources");
+        drive_idle();
+        repeat (4) step("all sources");
+      end
+    end
+
+    // The other count grows fastest, by every source at once, so it is the one carried past
+    // its limit here. It still takes about 30 million cycles.
+    if (SATURATE) begin
+      saturate_class(2);
+      drive_all(3);
+      clear = 1'b1;
+      step("clear after saturation");
+      drive_idle();
+      repeat (8) step("clear after saturation");
+    end
+
+    drive_idle();
+    repeat (8) step("end");
+    $display("tb_error_log %0d: %0d slices, %0d memory ports, %0d hosts, %0d cycles checked, %0d cycles held",
+             SEED, SLICES, MEM_PORTS, HOSTS, checks, held);
+    done = 1;
+  end
+
+endmodule
