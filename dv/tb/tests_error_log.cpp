@@ -720,4 +720,108 @@ TB_TEST(rewrite_second_upset) {
   return ok && env.Quiesce(5000);
 }
 
+// CLEAN LINE UPSET BEFORE THE REWRITE
+// A read finds a single-bit error in one word of a clean line, and another word of the line
+// gains a double-bit error some cycles after the read is sent. When the rewrite pass meets
+// that error, it logs it as type 6, counts it once and drops the line, so memory keeps the only
+// copy. The line is then evicted, or found gone, without being read, and its next read must
+// come from memory without poison and without a second count.
+TB_TEST(rewrite_clean_double) {
+  if (!BringUp(env)) return false;
+  FaultInjector faults(env.config);
+  const int holder = 0;
+  const int reader = 1 % env.Hosts();
+  const int later = 2 % env.Hosts();
+  const int single_word = 1;
+  const int double_word = 4;
+  const uint32_t double_syndrome = DataColumn(CheckWidth(65), 7) ^ DataColumn(CheckWidth(65), 60);
+  int rewrite_cases = 0;
+  std::string outcomes;
+  std::string failed;
+
+  for (int delay = 1; delay <= 30 && !Report::Get().Stopped(); ++delay) {
+    uint64_t la = FreshLine(env);
+    bool ok = SharedInCache(env, holder, la) && ClearLog(env);
+    const uint32_t set = static_cast<uint32_t>(env.CacheSet(la));
+    const int way = faults.CacheWay(la);
+    ok = ok && Expect(way >= 0 && faults.flip_data(la, single_word, 9), "clean line %" PRIx64 " not in the cache", la);
+    if (!ok) return false;
+
+    // The second flip lands only while the line is still cached.
+    int rid = Request(env, reader, dmsc::kReadOnce, la);
+    env.Run(static_cast<uint64_t>(delay));
+    const bool flipped = faults.flip_data(la, double_word, 7, 60);
+    LogState first;
+    ok = WaitDone(env, reader, rid) && env.Quiesce(5000) && ReadLog(env, &first);
+    if (!ok) return false;
+
+    // Where the flip met the line. A line still cached with its first error in place was
+    // left alone by its rewrite pass.
+    Stored single_stored = Stored::kClean;
+    Stored double_stored = Stored::kClean;
+    const bool cached = faults.CacheWay(la) >= 0;
+    if (cached && !(ReadStored(faults, la, single_word, &single_stored) &&
+                    ReadStored(faults, la, double_word, &double_stored))) {
+      return false;
+    }
+    const bool read_found = first.counts[0] == 0 && first.counts[1] == 1;
+    const bool rewrite_met = flipped && !read_found && (!cached || single_stored == Stored::kSingle);
+    const bool after_rewrite = flipped && cached && single_stored == Stored::kClean;
+    std::string seen;
+    if (rewrite_met) {
+      ++rewrite_cases;
+      if (first.counts[0] != 1 || first.counts[1] != 1) seen += " counts";
+      if (first.first.Type() != DMSC_ERR_DATA_CORRECTED) seen += " first record";
+      const ErrorRecord& last = first.last;
+      if (last.Type() != DMSC_ERR_DATA_UNCORRECTABLE_CLEAN || last.address != la ||
+          static_cast<int>(last.Source()) != env.SliceOf(la) || last.Set() != set ||
+          static_cast<int>(last.Way()) != way || last.syndrome != double_syndrome) {
+        seen += " last record";
+      }
+      if (cached) seen += " line kept";
+    } else if (read_found) {
+      if (first.last.Type() != DMSC_ERR_DATA_UNCORRECTABLE_CLEAN || first.last.address != la) seen += " record";
+    } else if (!after_rewrite && flipped) {
+      seen += " flip not placed";
+    }
+
+    // Evicted without a read, by reads of other lines of its cache set
+    std::vector<uint64_t> conflicts = env.SameCacheSet(la, env.config.cache_ways * 8);
+    for (size_t next = 0; next < conflicts.size() && faults.CacheWay(la) >= 0; ++next) {
+      ok = ok && Do(env, later, dmsc::kReadOnce, conflicts[next]);
+    }
+    LogState evicted;
+    ok = ok && env.Quiesce(5000) && ReadLog(env, &evicted);
+    if (!ok) return false;
+    if (faults.CacheWay(la) >= 0) seen += " not evicted";
+    if (evicted.counts[0] != first.counts[0] || evicted.counts[1] != first.counts[1]) seen += " counts at eviction";
+
+    // The next read misses and returns memory's data, with no poison and no second count.
+    uint64_t misses[2] = {0, 0};
+    uint64_t poisoned[2] = {0, 0};
+    ok = env.ReadCounter(DMSC_MISSES_LO, &misses[0]) && env.ReadCounter(DMSC_POISONED_READS_LO, &poisoned[0]);
+    ok = ok && Do(env, later, dmsc::kReadOnce, la) && env.Quiesce(5000);
+    LogState next_read;
+    ok = ok && ReadLog(env, &next_read) && env.ReadCounter(DMSC_MISSES_LO, &misses[1]) &&
+         env.ReadCounter(DMSC_POISONED_READS_LO, &poisoned[1]);
+    if (!ok) return false;
+    if (misses[1] != misses[0] + 1) seen += " read hit";
+    if (poisoned[1] != poisoned[0]) seen += " poisoned read";
+    if (next_read.counts[1] != evicted.counts[1]) seen += " counted again";
+    if (!SameLine(env.store.Read(la), env.scoreboard.model.Value(la))) seen += " memory changed";
+
+    const char* where = rewrite_met ? "rewrite" : read_found ? "read" : after_rewrite ? "after" : "none";
+    char text[160];
+    std::snprintf(text, sizeof text, " %d:%s/%u,%u/%u,%u", delay, where, first.counts[0], first.counts[1],
+                  next_read.counts[0], next_read.counts[1]);
+    outcomes += text;
+    if (!seen.empty()) failed += text + std::string(" (") + seen.substr(1) + ")";
+  }
+  TB_INFO("delay:where the flip was met/counts after the read/after the next read:%s", outcomes.c_str());
+  bool ok = Expect(failed.empty(), "clean line upsets not handled as specified (delay:where/counts after the "
+                   "read/after the next read):%s", failed.c_str());
+  ok = Expect(rewrite_cases > 0, "no delay left the read corrected and the rewrite pass facing the flip") && ok;
+  return ok && env.Quiesce(5000);
+}
+
 }  // namespace tb
