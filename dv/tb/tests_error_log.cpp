@@ -286,7 +286,9 @@ bool CheckPair(const FaultPair& pair, Planted planted, int offset, uint32_t irq_
     std::snprintf(text, sizeof text, " IRQ_STATUS 0x%x, expected bits 0x%x;", log.irq, irq);
     seen += text;
   }
-  const char* which = planted == Planted::kFirst ? "first fault alone, " : planted == Planted::kSecond ? "second fault alone, " : "";
+  const char* which = planted == Planted::kFirst    ? "first fault alone, "
+                      : planted == Planted::kSecond ? "second fault alone, "
+                                                    : "";
   return Expect(seen.empty(), "%s%s in slice %d and %s in slice %d, %d cycles apart:%s", which, one.name,
                 pair.first_slice, two.name, pair.second_slice, offset, seen.c_str());
 }
@@ -427,6 +429,7 @@ TB_TEST(errors_same_cycle) {
       {Fault::kDataDoubleClean, Fault::kTagStateDouble, true},
   };
   const int kAround = 2;
+  const int kFarthest = 8;
   bool ok = true;
 
   // Two classes in one entry of one line, found by one pass
@@ -485,9 +488,15 @@ TB_TEST(errors_same_cycle) {
     const int meet = first_latency - second_latency;
 
     // Each offset runs twice with the same traffic, once with each interrupt enabled, and the
-    // two reports met in one cycle when irq rose in the same cycle in both runs.
+    // two reports met in one cycle when irq rose in the same cycle in both runs. Where two
+    // passes of one slice meet in its pipeline, one report can move, so offsets further out
+    // are tried, one at a time, until the reports meet.
     std::string together;
-    for (int offset = meet - kAround; offset <= meet + kAround && passed; ++offset) {
+    std::string arrivals;
+    for (int step = 0; step <= 2 * kFarthest && passed; ++step) {
+      const int distance = (step + 1) / 2;
+      const int offset = meet + (step % 2 == 1 ? -distance : distance);
+      if (distance > kAround && !together.empty()) break;
       PairResult early;
       PairResult late;
       passed = RunPair(env, faults, &pair, Planted::kBoth, offset, early_irq, &early) &&
@@ -496,17 +505,20 @@ TB_TEST(errors_same_cycle) {
       if (!passed) break;
       bool met = early.irq_at >= 0 && early.irq_at == late.irq_at;
       if (met) together += " " + std::to_string(offset);
+      const int64_t trigger = static_cast<int64_t>(pair.trigger_at);
+      arrivals += " " + std::to_string(offset) + ":" + std::to_string(early.irq_at - trigger) + "/" +
+                  std::to_string(late.irq_at - trigger);
       passed = CheckPair(pair, Planted::kBoth, offset, early_irq, met, early) &&
                CheckPair(pair, Planted::kBoth, offset, late_irq, met, late);
     }
     ok = ok && passed;
     if (passed) {
       ok = Expect(!together.empty(), "%s and %s: latencies %d and %d, no offset from %d to %d brought both reports "
-                  "into one cycle", first_name, second_name, first_latency, second_latency, meet - kAround,
-                  meet + kAround) &&
+                  "into one cycle (offset:interrupt cycles%s)", first_name, second_name, first_latency,
+                  second_latency, meet - kFarthest, meet + kFarthest, arrivals.c_str()) &&
            ok;
-      TB_INFO("%s and %s: latencies %d and %d, reported in one cycle at offsets%s", first_name, second_name,
-              first_latency, second_latency, together.c_str());
+      TB_INFO("%s and %s: latencies %d and %d, reported in one cycle at offsets%s (offset:interrupt cycles%s)",
+              first_name, second_name, first_latency, second_latency, together.c_str(), arrivals.c_str());
     }
   }
   TB_INFO("fault pair runs %d", runs);
