@@ -400,6 +400,11 @@ Findings
      - high
      - The trackers compare the same set bits as the tag pipeline, the issue stage and the line buffer.
      - checkers ``a_one_head_per_line`` and ``a_one_tail_per_line`` in the ``slice/wide`` and ``slice/manyslice`` unit tests, which fire within 3000 cycles with the old compares
+   * - T-16
+     - ``errors_same_cycle`` swept the offset between two planted faults, and each run started from the state that the runs before it had left. Whether two reports met in one cycle then depended on that state. On the small build a double-bit error in a clean line and a single-bit directory payload error in one slice never met at offsets -4 to 8, and a wider sweep missed other pairings on the wide and full-map builds.
+     - low (test fault)
+     - Every run of a pair starts from a reset with the same two lines cached and sends its first trigger at the same cycle after the reset. Each fault is run alone to measure its latency to the log, and the pair runs at the offset where the latencies meet and at two offsets on either side, then further out until the reports meet. Two uncorrectable faults, which share an interrupt bit, are told apart by the log overflow interrupt.
+     - top-level test ``errors_same_cycle`` on the small and wide builds, where every pair meets. On the full-map build a double-bit clean data error and a directory payload error of one slice still never meet, because their passes delay each other (known issue ``fullmap/errors_same_cycle``)
    * - SY-1
      - The one-read one-write RAM wrapper picked a row of macro tiles with an indexed part-select of the registered row. With a row count that is not a power of two the select can name a row past the last tile, where simulation gives X and synthesis any value.
      - low

@@ -49,6 +49,9 @@ Unit tests
    * - ``regs``
      - registers
      - every register against a model, counters, error log, interrupts, and a directed cycle with errors on every channel of one slice and another slice at once
+   * - ``error_log``
+     - error log
+     - counts, both records, the overflow flag and every interrupt cause in every cycle against a model written from the register description, at 16 slices, 16 memory ports and 64 hosts, at 8, 8 and 16, at 2, 2 and 4, and at 1, 1 and 2. Each size runs random mixtures of slice, memory port, host and register interface errors, from 1% of the sources in a cycle to all of them, with clears and a reset, then every source in one cycle in each class with a clear from zero to four cycles later. At the largest size every source then reports for about 30 million cycles, which carries ``ERR_COUNT_OTHER`` past its limit, and the count must hold at 0xFFFFFFFF and clear. The test took about 100 processor seconds in ``make test-one TEST=error_log``, nearly all of it in that run
 
 Slice hash spread
 -----------------
@@ -83,10 +86,11 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 
 * Error log, on the small, wide and full-map builds:
 
-  * ``errors_same_cycle`` plants two faults in the RAM models and sends the two requests or messages that find them from two hosts, at every offset from a few cycles before to a few cycles after each other. The pairs are a data error with a tag or directory error in one slice, a pipeline error with a CompAck that no tracker expects (a slice protocol error), and errors in two slices. Every error must be counted once, the first and last records must be the two errors, and two uncorrectable errors must set the log overflow bit. Where the two faults set different ``IRQ_STATUS`` bits, each offset runs twice with only one of the bits enabled, and an offset where ``irq`` rises in the same cycle in both runs is one where the two reports met in one cycle. There the records must follow the order of one cycle (slices in index order, then data, tag or directory, and protocol errors), and the sweep of each such pair must find at least one such offset. A tag and a data error of one line, found by one pass, are checked first.
+  * ``errors_same_cycle`` plants two faults in the RAM models and sends the two requests or messages that find them from two hosts. The pairs are a data error with a tag or directory error in one slice, a pipeline error with a CompAck that no tracker expects (a slice protocol error), and errors in two slices. Every run of a pair starts from a reset, caches the same two lines in the same way and sends its first trigger at the same cycle after the reset, so two runs of a pair differ only in what they plant and which interrupt they enable. Each fault is first run alone, and the cycle in which ``irq`` rises with its ``IRQ_STATUS`` bit enabled gives its latency from trigger to log. The test measures these latencies rather than assuming them. The pair then runs at the offset where the two latencies meet and at two offsets on either side, each offset twice, once with each fault's bit enabled. If none of them meets, offsets further out are tried one at a time, up to eight on either side, because two passes of one slice can delay each other. Where both faults are uncorrectable the second run enables the log overflow bit instead, which rises with the second report. An offset where ``irq`` rises in the same cycle in both runs is one where the two reports met in one cycle. Every error must be counted once, the first and last records must be the two errors, and two uncorrectable errors must set the log overflow bit. Where the reports met, the records must follow the order of one cycle (slices in index order, then data, tag or directory, and protocol errors), and every pair must meet at one offset at least. A tag and a data error of one line, found by one pass, are checked first.
   * ``error_record_entry`` plants single-bit errors in two entries that one pass reads: two tags, two directory entries, the address code of one way with the state or payload code of another, and a tag with a directory entry. Both records must name the set, way and syndrome of one entry and the line that was read, and after both lines have been read each error must have been counted once.
   * ``flush_corrected_word`` flushes a dirty line with a single-bit error in one word, and another with a double-bit error. Memory must hold the corrected word or the poisoned one, the stored word must be corrected or poisoned, and the error must be counted once, also after two more reads.
   * ``rewrite_second_upset`` flips a second bit of a dirty word, whose first flipped bit a ReadOnce finds, 1 to 30 cycles after the ReadOnce is sent. A word left poisoned must have been logged as type 7, and every upset must be counted once by the end of the next read. The sweep must reach a case where the read corrected the word and its write back met the second flip.
+  * ``rewrite_clean_double`` caches a clean line with a single-bit error in one word and flips two bits of another word 1 to 30 cycles after a ReadOnce of the line is sent. Where the write back meets the double-bit error, it must log a type 6 record with the line's address, slice, cache set and way and the syndrome of that word, count it once and drop the line. A line still cached is then evicted by reads of other lines of its cache set, and neither the eviction nor the next read of the line may change the counts. That read must miss, return memory's data with no poisoned read counted, and leave memory unchanged. The sweep must reach a case where the read corrected the first word and the write back met the flip.
 
   Stored words are read back from the RAM models and decoded with the SECDED code that the register specification gives.
 * Slice interleave, on the small, wide, full-map and sixteen-slice builds: ``slice_spread`` has one host take every line of a sequential stream and of streams with strides of 2, 64 and 8192 lines, and another host read them. The slice of each line is taken from the home ID of the snoop and must be the one that the testbench computes from the address hash of the interface specification. Every stream must reach every slice, and an aligned sequential stream must give each slice the same number of lines when the slice count is a power of two.
@@ -108,6 +112,8 @@ The queues are checked by following one entry. The harness picks an arbitrary pu
 The directory proof is an induction over one update. Given a legal entry, a set of hosts that may hold the line inside what the entry names, and a request from an enabled host, the harness applies the snoops and the request to that set and checks the next entry. A legal entry has distinct valid pointers to existing hosts, at least one of them when shared, exactly one in the first slot when exclusive, and none in I or broadcast mode. The decision has no state, so one step is a complete proof.
 
 The tracker proof drives ``dmsc_tracker`` through its ports only, from a model of the tag pipeline. New requests enter P1 at once or through one staging register, P2 orders each new pass from the tracker's own chain outputs and drops a pass that joins a chain, P4 decides with free snoop targets, fill, response and CompAck, and P6 reports the pass done. Snoop responses, fills, response sends and deliveries, and CompAcks come at arbitrary times, but only for what a tracker waits on. Evictions, maintenance, write and snoop data, read data, replays and host removal are held off. The latency bound counts only the cycles in which a request is the oldest busy one on its line and waits on nothing outside the trackers, and it must stay at 9 or below. The proof is bounded at 15 cycles after reset, which is what fits in about two minutes of processor time. Within that depth a bound of 8 fails at cycle 14, and a tracker copy whose chain compare never hits fails at cycle 8. Chains longer than two requests and the latency of requests that wait behind others are only reached in simulation.
+
+The error log proof reads ``dmsc_error_log`` through its ports only, from free reports on every input and free clears. The harness keeps the reports of the last three cycles and the log's own outputs of the cycle before, and checks that each count grows by exactly the reports of its class three cycles earlier and holds at 0xFFFFFFFF, that the first record changes only while the log is empty and then takes the earliest report of its cycle, that the last record takes the latest report of every cycle that has one, that the overflow flag is set by the second uncorrectable or fatal report since a clear, and that every interrupt cause follows its reports by one cycle. A clear drops the reports of the cycles before it and keeps those of its own cycle. These delays are the register timing, because the register block reads the log's outputs as they stand. The counts depend only on the last three cycles, so k-induction of length 8 proves them. Whether the log is empty is not seen at the ports, so the records, the overflow flag and the causes are proved by abc pdr. Each property group is its own task.
 
 Each property is also a concurrent assertion in the bound checkers, so the unit and top-level tests check it too. The directory checker takes the most that a legal entry allows as the holder set, which covers every smaller one. The ``directory`` unit testbench pulses a clock for it once per pass.
 
@@ -164,6 +170,13 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
      - complete at one step
      - 1.6 to 2.5 each
 
+   * - ``error_log``
+     - ``dmsc_error_log``
+     - 2 slices, 1 memory port and 2 hosts, and 3, 2 and 3
+     - each count grows by exactly the reports of its class and saturates at 0xFFFFFFFF, the first record written only while the log is empty, the last record, the overflow flag, every interrupt cause, the clear
+     - smtbmc yices for the counts, abc pdr for the rest
+     - unbounded, the counts by k-induction of length 8
+     - 6.5, 27.2, 1.7 and 7.8, 51.1, 2.4 (counts, records, causes)
    * - ``tracker``
      - ``dmsc_tracker``
      - 16 trackers (10 for requests), 2 hosts, 2 lines
@@ -172,7 +185,7 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
      - 15 cycles
      - 130
 
-The times are the processor seconds that ``make formal`` printed for each run, in one run with two jobs on a shared machine. The whole target took 183 processor seconds and 212 seconds of wall time. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports.
+The times are the processor seconds that ``make formal`` printed for each run, in one run with two jobs on a shared machine. The whole target took 183 processor seconds and 212 seconds of wall time before the error log proof was added, whose times come from ``make formal-one`` for each task. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports. The error log's properties are the assertions of ``dmsc_error_log_port_checker``, which reads the log's ports, and the error log unit test carries ``ERR_COUNT_OTHER`` past its limit in simulation.
 
 Cover points
 ------------
@@ -218,6 +231,10 @@ Cover points
      - ``errors_same_cycle``
    * - error reports of two slices in one cycle
      - ``errors_same_cycle``
+   * - an error count carried past 0xFFFFFFFF, and every slice channel, memory port and host reporting in one cycle
+     - ``error_log`` unit test
+   * - a double-bit error that a clean line gains between its read and its write back, then the line evicted without another read
+     - ``rewrite_clean_double``
    * - one pass that reads two failing entries
      - ``error_record_entry``
    * - a flush of a dirty line with a corrected or a double-bit word
