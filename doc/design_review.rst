@@ -423,8 +423,8 @@ Findings
    * - SY-5
      - On a later tree one slice failed by 187 ps from the P3 directory match into the P4 directory pointers (41 levels) and by 164 ps into the directory state. The match was encoded and the hit way's entry selected before the pointer add and the request's case, the written way was decoded into the row, and the removed requester's outcome and the maintenance row were built from that row.
      - medium
-     - The directory forms the next entry of every way and of a miss in parallel, the request row takes each way's own entry under a per-way write from the way's own write and probe start, and the removed requester's outcome and the line actions are formed per way. The registered pass kind and the lowest match pick at the end, with no stage added. The directory checker compares the per-way row, write way and probe start with the selected write and the probe unit.
-     - ``make synth TOP=dmsc_slice`` (no P3 group fails), directory proof (``a_row_way``, ``a_row_entry``, ``a_row_probe``), ``directory`` and ``slice`` unit tests, top-level tests ``random_mix``, ``random_maint``, ``host_removal``, ``random_removal``, ``scrub``, ``ownership_contention`` and ``hit_latency``
+     - The directory forms the next entry of every way and of a miss in parallel, the request row takes each way's own entry under a per-way write from the way's own write and probe start, and the removed requester's outcome and the line actions are formed per way. The registered pass kind and the lowest match pick at the end, with no stage added. The per-way probe start reads the raw pointers where the probe unit reads corrected ones. They are equal in every first pass that is not replayed for an ECC error, and the directory checker compares the two starts, as it compares the per-way row and write way with the selected write.
+     - ``make synth TOP=dmsc_slice`` (no P3 group fails), directory proof (``a_row_way``, ``a_row_entry``, ``a_row_probe``), ``directory`` and ``slice`` unit tests, top-level tests ``random_mix``, ``random_maint``, ``host_removal``, ``random_removal``, ``scrub``, ``ownership_contention`` and ``hit_latency`` on the small, wide and full-map builds
    * - R-1
      - With the line interleave, ``wide/random_removal`` timed out on seed 1: a leaving host that had stopped answering snoops got its delays back for one ReadOwn, but the host model answered snoops in order, so the new snoop queued behind ones that were never answered. Seed 4 found no owned line, because every unique line of the leaving hosts was a ReadOwn still owing its CompAck.
      - medium (test fault)
