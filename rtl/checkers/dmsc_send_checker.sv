@@ -29,7 +29,10 @@ module dmsc_send_checker #(
     input [         HOST_W-1:0] data_host,
     input                       lb_grant,
     input [      TRACKER_W-1:0] lb_index,
-    input [       TRACKERS-1:0] tracker_open_reg
+    input [       TRACKERS-1:0] tracker_open_reg,
+    input [         HOST_W-1:0] read_host,
+    input                       rsp_push,
+    input                       rsp_queue_ready
 );
 
   // QUEUES
@@ -50,17 +53,23 @@ module dmsc_send_checker #(
     return total;
   endfunction
 
+  // A returning line buffer read is counted at the end of its cycle.
   a_lines_counted :
   assert property (@(posedge clk) disable iff (rst) lines_counted(
       host_lines_reg
-  ) == int'(data_level) + int'(read_pending_reg));
+  ) == int'(data_level));
 
   a_taken_was_counted :
-  assert property (@(posedge clk) disable iff (rst)
-      data_delivered |-> host_lines_reg[data_host*COUNT_W+:COUNT_W] != '0);
+  assert property (@(posedge clk) disable iff (rst) data_delivered |->
+      host_lines_reg[data_host*COUNT_W+:COUNT_W] != '0 ||
+      (read_pending_reg && read_host == data_host));
 
   a_read_admitted :
   assert property (@(posedge clk) disable iff (rst) lb_grant |-> tracker_open_reg[lb_index]);
+
+  // RESPONSE QUEUE
+  a_response_space :
+  assert property (@(posedge clk) disable iff (rst) rsp_push |-> rsp_queue_ready);
 
   // HANDSHAKES
   a_data_held :

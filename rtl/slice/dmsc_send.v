@@ -212,11 +212,13 @@ module dmsc_send #(
   // A line is read for a host only while that host's port has room and fewer than HOST_LINES
   // of its lines wait here, so a busy host cannot hold the lines of others behind its own. The
   // per-tracker view is registered to keep the host select off the arbiter path, so a host can
-  // pass its limit by the lines picked in the cycle before.
+  // pass its limit by the lines picked in the cycle before. A line buffer read is counted from
+  // its registered header in the cycle it returns, which keeps the grant off the counters, and
+  // is seen by the admission in that cycle as before.
   reg [HOSTS*COUNT_W-1:0] host_lines_reg;
   wire [HOST_SLOTS-1:0] host_open;
   wire [HOST_W-1:0] bypass_host = tracker_host[p6_tracker*HOST_W+:HOST_W];
-  wire [HOST_W-1:0] read_host = tracker_host[data_grant_index*HOST_W+:HOST_W];
+  wire [HOST_W-1:0] read_host = read_header_reg[HEADER_W-1-:HOST_W];
   wire [HOST_W-1:0] fill_host = tracker_host[fill_tracker*HOST_W+:HOST_W];
 
   genvar host;
@@ -225,7 +227,7 @@ module dmsc_send #(
       if (host < HOSTS) begin : g_count
         localparam [HOST_W-1:0] ID = host;
         wire [COUNT_W-1:0] lines = host_lines_reg[host*COUNT_W+:COUNT_W];
-        wire read_added = lb_grant & (read_host == ID);
+        wire read_added = read_pending_reg & (read_host == ID);
         wire bypass_added = (bypass_go & (bypass_host == ID)) | (fill_go & (fill_host == ID));
         wire removed = data_delivered & (data_host == ID);
         wire [COUNT_W-1:0] lines_next = lines + {{(COUNT_W - 1) {1'b0}}, read_added} +
@@ -239,7 +241,8 @@ module dmsc_send #(
           end
         end
 
-        assign host_open[host] = host_space[host] & (lines < HOST_LINES);
+        assign host_open[host] = host_space[host] &
+            (lines + {{(COUNT_W - 1) {1'b0}}, read_added} < HOST_LINES);
       end else begin : g_absent
         assign host_open[host] = 1'b0;
       end
@@ -258,19 +261,28 @@ module dmsc_send #(
   end
 
   // RESPONSES
-  // Responses wait on the ready, not the level.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The arbiter's pick is registered and its fields are read from the tracker in the next
+  // cycle, which keeps the field select off the arbiter path. The tracker holds them from its
+  // pick until delivery. A pick that finds the queue empty is offered to the crossbar in the
+  // cycle its fields are read, and is queued only if the crossbar does not take it.
   wire [    LEVEL_W-1:0] rsp_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Slots are counted before a pick, so the ready is read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                   rsp_queue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   rsp_queue_valid;
+  wire [RSP_ENTRY_W-1:0] rsp_queue_head;
   wire [RSP_ENTRY_W-1:0] rsp_head;
+  reg                    rsp_pick_valid_reg;
+  reg  [  TRACKER_W-1:0] rsp_pick_reg;
+  wire [      LEVEL_W:0] rsp_used = {1'b0, rsp_level} + {{LEVEL_W{1'b0}}, rsp_pick_valid_reg};
   // The arbiter index is used, not its one-hot grant.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [   TRACKERS-1:0] rsp_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  TRACKER_W-1:0] rsp_grant_index;
   wire                   rsp_grant_valid;
-  wire                   rsp_go = rsp_grant_valid & rsp_queue_ready;
+  wire                   rsp_go = rsp_grant_valid & (rsp_used < OUT_DEPTH);
 
   dmsc_rr_arbiter #(
       .N(TRACKERS)
@@ -287,25 +299,45 @@ module dmsc_send #(
   assign rsp_sent = rsp_go;
   assign rsp_sent_index = rsp_grant_index;
 
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_pick_valid_reg <= 1'b0;
+    end else begin
+      rsp_pick_valid_reg <= rsp_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_go) rsp_pick_reg <= rsp_grant_index;
+  end
+
+  // PICKED RESPONSE
+  wire [RSP_ENTRY_W-1:0] rsp_pick_entry = {
+    tracker_host[rsp_pick_reg*HOST_W+:HOST_W],
+    tracker_rsp_op[rsp_pick_reg*RSP_OP_W+:RSP_OP_W],
+    tracker_rid[rsp_pick_reg*RID_W+:RID_W],
+    rsp_pick_reg
+  };
+  wire rsp_direct = rsp_pick_valid_reg & ~rsp_queue_valid & m_rsp_ready;
+  wire rsp_push = rsp_pick_valid_reg & ~rsp_direct;
+
   dmsc_fifo #(
       .WIDTH(RSP_ENTRY_W),
       .DEPTH(OUT_DEPTH)
   ) u_rsp_queue (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(rsp_go),
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rsp_push),
       .s_ready(rsp_queue_ready),
-      .s_data({
-        tracker_host[rsp_grant_index*HOST_W+:HOST_W],
-        tracker_rsp_op[rsp_grant_index*RSP_OP_W+:RSP_OP_W],
-        tracker_rid[rsp_grant_index*RID_W+:RID_W],
-        rsp_grant_index
-      }),
-      .m_valid(m_rsp_valid),
+      .s_data (rsp_pick_entry),
+      .m_valid(rsp_queue_valid),
       .m_ready(m_rsp_ready),
-      .m_data(rsp_head),
-      .level(rsp_level)
+      .m_data (rsp_queue_head),
+      .level  (rsp_level)
   );
+
+  assign m_rsp_valid = rsp_queue_valid | rsp_pick_valid_reg;
+  assign rsp_head    = rsp_queue_valid ? rsp_queue_head : rsp_pick_entry;
 
   wire [HOST_W-1:0] rsp_host = rsp_head[RSP_ENTRY_W-1-:HOST_W];
   wire [TRACKER_W-1:0] rsp_tracker = rsp_head[TRACKER_W-1:0];
