@@ -463,7 +463,16 @@ module tracker_proof #(
   end
 
   // PROPERTIES
+  // A successor may be offered a pass in its predecessor's last cycle, once the CompAck is in,
+  // so a continuation is checked against the trackers still busy in the cycle after.
   reg [TRACKERS-1:0] older_busy;
+  reg offered;
+  reg [TRACKER_W-1:0] offered_tracker;
+
+  always @(posedge clk) begin
+    offered <= ~rst & m_cont_valid;
+    offered_tracker <= m_cont_tracker;
+  end
 
   always @* begin
     for (tracker = 0; tracker < TRACKERS; tracker = tracker + 1) begin
@@ -480,7 +489,7 @@ module tracker_proof #(
       a_none_lost : assert ((freed & ~popped) == {TRACKERS{1'b0}});
       a_line_order : assert ((freed & (older_busy | older_before)) == {TRACKERS{1'b0}});
       a_one_head_decides : assert (!dec_valid || !older_busy[dec_tracker]);
-      a_one_head_continues : assert (!m_cont_valid || !older_busy[m_cont_tracker]);
+      a_one_head_continues : assert (!offered || !older_busy[offered_tracker]);
       a_one_head_responds : assert ((send_rsp_ready & older_busy) == {TRACKERS{1'b0}});
       a_bound : assert (own_cycles <= BOUND);
       a_no_protocol_error : assert (!protocol_error);

@@ -37,7 +37,11 @@ module dmsc_tracker_checker #(
     input [                 TRACKERS-1:0] send_rsp_ready,
     input                                 evict_alloc_valid,
     input [         $clog2(TRACKERS)-1:0] evict_alloc_index,
-    input [                 TRACKERS-1:0] complete
+    input [                 TRACKERS-1:0] complete,
+    input [                 TRACKERS-1:0] handoff,
+    input [         $clog2(TRACKERS)-1:0] handoff_index,
+    input                                 cand_valid_reg,
+    input [         $clog2(TRACKERS)-1:0] cand_reg
 );
 
   localparam TRACKER_W = $clog2(TRACKERS);
@@ -94,7 +98,8 @@ module dmsc_tracker_checker #(
     return 1'b0;
   endfunction
 
-  assign two_heads = line_shared(valid & chained & ~waiting, la);
+  // A successor woken by a CompAck runs beside its predecessor's last cycle.
+  assign two_heads = line_shared(valid & chained & ~waiting & ~complete, la);
   assign two_tails = line_shared(valid & tail, la);
 
   always_comb begin
@@ -141,6 +146,19 @@ module dmsc_tracker_checker #(
   // A predecessor wakes exactly one successor, so no tracker is woken twice.
   a_single_successor :
   assert property (@(posedge clk) disable iff (rst) !shared_predecessor);
+
+  // COMPACK HAND-OFF
+  a_one_handoff :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(handoff));
+
+  a_handoff_candidate :
+  assert property (@(posedge clk) disable iff (rst) |handoff |=>
+      cand_valid_reg && cand_reg == $past(
+      handoff_index
+  ) && !waiting[cand_reg]);
+
+  c_ack_handoff :
+  cover property (@(posedge clk) disable iff (rst) |handoff);
 
   // DEFERRED EVICTION
   a_defer_allocates :

@@ -1,6 +1,8 @@
 // Assertions on one tracker entry: passes, snoop counting and bank writes.
+`include "dmsc_defs.vh"
 module dmsc_tracker_entry_checker #(
-    parameter HOSTS = 16
+    parameter HOSTS  = 16,
+    parameter HOST_W = 4
 ) (
     input             clk,
     input             rst,
@@ -29,7 +31,15 @@ module dmsc_tracker_entry_checker #(
     input             p6_refetch,
     input             p6_data,
     input             probe_reg,
-    input             dirty_reg
+    input             dirty_reg,
+    input             ack_last,
+    input             ack,
+    input             close_host,
+    input             rsp_sent,
+
+    input [         HOST_W-1:0] host_reg,
+    input [    `DMSC_RID_W-1:0] rid_reg,
+    input [`DMSC_RSPO_OP_W-1:0] rsp_op_reg
 );
 
   // PASSES
@@ -42,6 +52,10 @@ module dmsc_tracker_entry_checker #(
 
   a_complete_out_of_pipe :
   assert property (@(posedge clk) disable iff (rst) complete |-> !in_pipe_reg && !waiting_reg);
+
+  // The successor is woken when the CompAck arrives, on the promise of this completion.
+  a_ack_last_completes :
+  assert property (@(posedge clk) disable iff (rst) ack_last && ack && !close_host |=> complete);
 
   // REFETCH
   // A refetch belongs to a read whose line is not yet in the buffer, and it keeps the update
@@ -71,6 +85,17 @@ module dmsc_tracker_entry_checker #(
   a_one_data_response :
   assert property (@(posedge clk) disable iff (rst) snoop_data_announced |-> !snoop_data_reg);
 
+  // RESPONSE FIELDS
+  // The send unit reads them in the cycle after its pick.
+  a_response_fields_held :
+  assert property (@(posedge clk) disable iff (rst) rsp_sent |=> $stable(
+      host_reg
+  ) && $stable(
+      rid_reg
+  ) && $stable(
+      rsp_op_reg
+  ));
+
   // BANK WRITES
   a_bank_no_underflow :
   assert property (@(posedge clk) disable iff (rst) bank_done |-> bank_reg != 2'd0 || bank_up);
@@ -80,4 +105,7 @@ module dmsc_tracker_entry_checker #(
 
 endmodule
 
-bind dmsc_tracker_entry dmsc_tracker_entry_checker #(.HOSTS(HOSTS)) u_checker (.*);
+bind dmsc_tracker_entry dmsc_tracker_entry_checker #(
+    .HOSTS (HOSTS),
+    .HOST_W(HOST_W)
+) u_checker (.*);

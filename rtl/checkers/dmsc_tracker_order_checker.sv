@@ -101,11 +101,22 @@ module dmsc_tracker_order_checker #(
       int'(dec_tracker), tracker_busy
   ));
 
+  // A successor may be offered in its predecessor's last cycle, once the CompAck is in.
+  logic                        offered_reg;
+  logic [$clog2(TRACKERS)-1:0] offered_tracker_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      offered_reg <= 1'b0;
+    end else begin
+      offered_reg <= m_cont_valid && int'(m_cont_tracker) < REQUEST_POOL && popped[m_cont_tracker];
+    end
+    offered_tracker_reg <= m_cont_tracker;
+  end
+
   a_one_head_continues :
-  assert property (@(posedge clk) disable iff (rst) m_cont_valid &&
-      int'(m_cont_tracker) < REQUEST_POOL && popped[m_cont_tracker] |->
-      !older_busy(
-      int'(m_cont_tracker), tracker_busy
+  assert property (@(posedge clk) disable iff (rst) offered_reg |-> !older_busy(
+      int'(offered_tracker_reg), tracker_busy
   ));
 
   a_one_head_responds :

@@ -222,6 +222,7 @@ module dmsc_tracker #(
   wire [TRACKERS-1:0] chained;
   wire [TRACKERS-1:0] tail;
   wire [TRACKERS-1:0] complete;
+  wire [TRACKERS-1:0] ack_last;
   wire [TRACKERS-1:0] ready_first;
   wire [TRACKERS-1:0] ready_update;
   wire [TRACKERS-1:0] merge;
@@ -302,9 +303,14 @@ module dmsc_tracker #(
 
   // CONTINUATION SELECT
   // The arbiter's pick is registered and offered to P0 in the next cycle, which keeps the
-  // arbiter off the issue path. A pick that P0 does not take goes back into the pool.
+  // arbiter off the issue path. A pick that P0 does not take goes back into the pool. A
+  // successor woken by its predecessor's CompAck takes the candidate in place of the pick,
+  // and the arbiter then keeps its place.
   reg cand_valid_reg;
   reg [TRACKER_W-1:0] cand_reg;
+  wire [TRACKERS-1:0] handoff;  // woken by a CompAck in this cycle
+  reg [TRACKER_W-1:0] handoff_index;
+  wire handoff_found = |handoff;
   wire [TRACKERS-1:0] cont_request = ready_first | ready_update;
   wire [ TRACKERS-1:0] cand_onehot = cand_valid_reg ? ({{(TRACKERS - 1) {1'b0}}, 1'b1} << cand_reg) :
       {TRACKERS{1'b0}};
@@ -321,7 +327,7 @@ module dmsc_tracker #(
       .clk        (clk),
       .rst        (rst),
       .request    (cont_request & ~cand_onehot),
-      .advance    (1'b1),
+      .advance    (~handoff_found),
       .grant      (cont_grant),
       .grant_index(cont_grant_index),
       .grant_valid(cont_grant_valid)
@@ -331,12 +337,16 @@ module dmsc_tracker #(
     if (rst) begin
       cand_valid_reg <= 1'b0;
     end else begin
-      cand_valid_reg <= cont_grant_valid;
+      cand_valid_reg <= cont_grant_valid | handoff_found;
     end
   end
 
   always @(posedge clk) begin
-    if (cont_grant_valid) cand_reg <= cont_grant_index;
+    if (handoff_found) begin
+      cand_reg <= handoff_index;
+    end else if (cont_grant_valid) begin
+      cand_reg <= cont_grant_index;
+    end
   end
 
   wire cand_update = ready_update[cand_reg];
@@ -509,6 +519,20 @@ module dmsc_tracker #(
         beat_targets[beat_head_host[HOST_W-1:0]]) :
        (expect_write[beat_index] & (host[beat_index*HOST_W+:HOST_W] == beat_head_host[HOST_W-1:0])));
 
+  // COMPACK HAND-OFF
+  // A tracker that waits only for its CompAck completes in the cycle after it arrives, so its
+  // successor is woken at the arrival. A host removal in the same cycle can turn the CompAck
+  // into a forget pass instead, so it holds the early wake back. A chain has one waiter per
+  // predecessor, so at most one tracker is handed off in a cycle.
+  wire ack_take = s_ack_valid & ack_ok & ~close_valid;
+
+  always @* begin
+    handoff_index = {TRACKER_W{1'b0}};
+    for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
+      if (handoff[entry]) handoff_index = handoff_index | entry[TRACKER_W-1:0];
+    end
+  end
+
   wire ack_error = s_ack_valid & ~ack_ok;
   wire snoop_error = s_snprsp_valid & ~snoop_ok;
 
@@ -531,10 +555,12 @@ module dmsc_tracker #(
           (request_accept & (request_index == ID) & (index < REQUEST_POOL));
       // A request that waits on a deferred eviction wakes when that tracker reserves the way.
       wire reserve_here = dec_valid & dec_reserve & (dec_tracker == prev);
+      wire ack_wake = ack_take & (ack_index == prev) & ack_last[prev];
       // An unsettled eviction tracker is fresh and has no predecessor yet.
       wire wake_here = settle_here ? ~settle_wait :
           (waiting[index] & ~fresh[index] &
-           (wait_reserve[index] ? reserve_here : (complete[prev] | done_last_reg[prev])));
+           (wait_reserve[index] ? reserve_here :
+            (complete[prev] | done_last_reg[prev] | ack_wake)));
       wire [TRACKER_W-1:0] record_source = settle_here ? victim_tail_index : prev;
       wire source_record = settle_here ? (victim_found & record_kept[record_source]) :
           record_kept[record_source];
@@ -627,6 +653,7 @@ module dmsc_tracker #(
           .tail(tail[index]),
           .prev_index(prev_index[index*TRACKER_W+:TRACKER_W]),
           .complete(complete[index]),
+          .ack_last(ack_last[index]),
           .ready_first(ready_first[index]),
           .ready_update(ready_update[index]),
           .merge(merge[index]),
@@ -665,6 +692,8 @@ module dmsc_tracker #(
           .waiting(waiting[index])
       );
 
+      assign handoff[index] = ~settle_here & waiting[index] & ~fresh[index] &
+          ~wait_reserve[index] & ack_wake;
       assign tracker_set[index*CSET_W+:CSET_W] = la[index*LA_W+SET_LSB+:CSET_W];
     end
   endgenerate

@@ -100,6 +100,7 @@ module dmsc_tracker_entry #(
     output                                         tail,
     output [                 $clog2(TRACKERS)-1:0] prev_index,
     output                                         complete,
+    output                                         ack_last,
     output                                         ready_first,
     output                                         ready_update,
     output                                         merge,
@@ -228,8 +229,11 @@ module dmsc_tracker_entry #(
 
   // A tracker completes only once its first response has left the slice, so the next request
   // to the line cannot overtake it on another output.
-  assign complete = quiet & ~first_reg & ~update_reg & settled & ~write_reg & ~feed_reg &
-      ~read_reg & ~rsp_reg & ~ack_reg & ~data_leaving_reg & ~rsp_leaving_reg;
+  wire done_but_ack = quiet & ~first_reg & ~update_reg & settled & ~write_reg & ~feed_reg &
+      ~read_reg & ~rsp_reg & ~data_leaving_reg & ~rsp_leaving_reg;
+  assign complete = done_but_ack & ~ack_reg;
+  // Only the CompAck is missing, so the tracker completes in the cycle after it arrives.
+  assign ack_last = done_but_ack & ack_reg;
   assign ready_first = quiet & first_reg & settled;
   assign ready_update = quiet & update_reg & settled;
   // The read of an overflow probe leaves at once, since the probe only thins the pointers.
