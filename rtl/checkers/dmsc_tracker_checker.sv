@@ -209,9 +209,14 @@ module dmsc_tracker_checker #(
   assert property (@(posedge clk) disable iff (rst) data_sent |->
       valid[data_sent_index] && send_data_ready[data_sent_index]);
 
+  // A response pick reaches the tracker in the cycle after it was made.
+  logic [TRACKERS-1:0] rsp_ready_before;
+
+  always @(posedge clk) rsp_ready_before <= send_rsp_ready;
+
   a_response_send_live :
   assert property (@(posedge clk) disable iff (rst) rsp_sent |->
-      valid[rsp_sent_index] && send_rsp_ready[rsp_sent_index]);
+      valid[rsp_sent_index] && rsp_ready_before[rsp_sent_index]);
 
 endmodule
 

@@ -33,9 +33,16 @@ module dmsc_tracker_entry_checker #(
     input             probe_reg,
     input             dirty_reg,
     input             ack_last,
+    input             wait_reserve_reg,
+    input             wake_record_valid,
+    input             record_valid_reg,
     input             ack,
     input             close_host,
     input             rsp_sent,
+    input             rsp_reg,
+    input             rsp_after_reg,
+    input             send_rsp_ready,
+    input             snoop_done,
 
     input [         HOST_W-1:0] host_reg,
     input [    `DMSC_RID_W-1:0] rid_reg,
@@ -52,6 +59,15 @@ module dmsc_tracker_entry_checker #(
 
   a_complete_out_of_pipe :
   assert property (@(posedge clk) disable iff (rst) complete |-> !in_pipe_reg && !waiting_reg);
+
+  a_reservation_wakes :
+  assert property (@(posedge clk) disable iff (rst) waiting_reg && wait_reserve_reg &&
+      wake_record_valid |-> wake);
+
+  // A waiter on a predecessor holds no record of its own, since it copies the predecessor's.
+  a_waiter_without_record :
+  assert property (@(posedge clk) disable iff (rst) waiting_reg && !wait_reserve_reg |->
+      !record_valid_reg);
 
   // The successor is woken when the CompAck arrives, on the promise of this completion.
   a_ack_last_completes :
@@ -85,10 +101,13 @@ module dmsc_tracker_entry_checker #(
   a_one_data_response :
   assert property (@(posedge clk) disable iff (rst) snoop_data_announced |-> !snoop_data_reg);
 
-  // RESPONSE FIELDS
-  // The send unit reads them in the cycle after its pick.
+  // RESPONSES
+  a_response_after_snoops :
+  assert property (@(posedge clk) disable iff (rst) send_rsp_ready && rsp_after_reg |-> snoop_done);
+
+  // The send unit reads the fields in the cycle after its pick, when the tracker hears of it.
   a_response_fields_held :
-  assert property (@(posedge clk) disable iff (rst) rsp_sent |=> $stable(
+  assert property (@(posedge clk) disable iff (rst) rsp_sent |-> rsp_reg && $stable(
       host_reg
   ) && $stable(
       rid_reg

@@ -261,43 +261,43 @@ module dmsc_send #(
   end
 
   // RESPONSES
-  // The arbiter's pick is registered and its fields are read from the tracker in the next
-  // cycle, which keeps the field select off the arbiter path. The tracker holds them from its
-  // pick until delivery. A pick that finds the queue empty is offered to the crossbar in the
-  // cycle its fields are read, and is queued only if the crossbar does not take it.
-  wire [    LEVEL_W-1:0] rsp_level;
+  // The arbiter's pick is registered, and the tracker learns of it and its fields are read in
+  // the next cycle, which keeps the arbiter off the field select and the tracker's own state.
+  // The last pick is masked from the arbiter meanwhile. A pick that finds the queue empty is
+  // offered to the crossbar in the cycle its fields are read, and is queued only if the
+  // crossbar does not take it.
+  wire [LEVEL_W-1:0] rsp_level;
   // Slots are counted before a pick, so the ready is read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   rsp_queue_ready;
+  wire rsp_queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   rsp_queue_valid;
+  wire rsp_queue_valid;
   wire [RSP_ENTRY_W-1:0] rsp_queue_head;
   wire [RSP_ENTRY_W-1:0] rsp_head;
-  reg                    rsp_pick_valid_reg;
-  reg  [  TRACKER_W-1:0] rsp_pick_reg;
-  wire [      LEVEL_W:0] rsp_used = {1'b0, rsp_level} + {{LEVEL_W{1'b0}}, rsp_pick_valid_reg};
+  reg rsp_pick_valid_reg;
+  reg [TRACKER_W-1:0] rsp_pick_reg;
+  wire [LEVEL_W:0] rsp_used = {1'b0, rsp_level} + {{LEVEL_W{1'b0}}, rsp_pick_valid_reg};
   // The arbiter index is used, not its one-hot grant.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   TRACKERS-1:0] rsp_grant;
+  wire [TRACKERS-1:0] rsp_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  TRACKER_W-1:0] rsp_grant_index;
-  wire                   rsp_grant_valid;
-  wire                   rsp_go = rsp_grant_valid & (rsp_used < OUT_DEPTH);
+  wire [TRACKER_W-1:0] rsp_grant_index;
+  wire rsp_grant_valid;
+  wire rsp_go = rsp_grant_valid & (rsp_used < OUT_DEPTH);
+  wire [TRACKERS-1:0] rsp_pick_onehot = rsp_pick_valid_reg ?
+      ({{(TRACKERS - 1) {1'b0}}, 1'b1} << rsp_pick_reg) : {TRACKERS{1'b0}};
 
   dmsc_rr_arbiter #(
       .N(TRACKERS)
   ) u_rsp_arbiter (
       .clk        (clk),
       .rst        (rst),
-      .request    (send_rsp_ready),
+      .request    (send_rsp_ready & ~rsp_pick_onehot),
       .advance    (rsp_go),
       .grant      (rsp_grant),
       .grant_index(rsp_grant_index),
       .grant_valid(rsp_grant_valid)
   );
-
-  assign rsp_sent = rsp_go;
-  assign rsp_sent_index = rsp_grant_index;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -312,6 +312,9 @@ module dmsc_send #(
   end
 
   // PICKED RESPONSE
+  assign rsp_sent = rsp_pick_valid_reg;
+  assign rsp_sent_index = rsp_pick_reg;
+
   wire [RSP_ENTRY_W-1:0] rsp_pick_entry = {
     tracker_host[rsp_pick_reg*HOST_W+:HOST_W],
     tracker_rsp_op[rsp_pick_reg*RSP_OP_W+:RSP_OP_W],

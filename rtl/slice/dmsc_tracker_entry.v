@@ -205,6 +205,7 @@ module dmsc_tracker_entry #(
   reg data_leaving_reg;  // sent, not yet taken at the slice output
   reg rsp_reg;
   reg rsp_leaving_reg;
+  reg snoop_done_reg;  // snoop phase over in the cycle before
   reg [`DMSC_RSPO_OP_W-1:0] rsp_op_reg;
   reg rsp_after_reg;
   reg ack_reg;
@@ -242,8 +243,11 @@ module dmsc_tracker_entry #(
   // A miss that waits only for its fill may take the fill straight to the send queue.
   assign send_fill_ready = valid_reg & read_reg & fill_reg & snoop_done & ~first_reg & ~dirty_reg &
       (snoop_beats_reg == 2'b00);
-  assign send_rsp_ready = valid_reg & rsp_reg &
-      (~rsp_after_reg | (settled & ~update_reg & ~in_pipe_reg));
+  // A response held for the snoops reads their end from a register, which keeps the target
+  // count off the send unit's arbiter. New targets are only set by a pass, so the register
+  // is stale only while that pass is in the pipeline.
+  assign send_rsp_ready = valid_reg & rsp_reg & (~rsp_after_reg |
+      (snoop_done_reg & ~fill_reg & (bank_reg == 2'd0) & ~update_reg & ~in_pipe_reg));
   assign feed_ready = valid_reg & feed_reg & ~in_pipe_reg;
 
   // LOST DATA
@@ -301,8 +305,10 @@ module dmsc_tracker_entry #(
       pending_valid_reg <= 1'b0;
       data_leaving_reg  <= 1'b0;
       rsp_leaving_reg   <= 1'b0;
+      snoop_done_reg    <= 1'b0;
     end else begin
-      fresh_reg <= alloc;
+      fresh_reg      <= alloc;
+      snoop_done_reg <= snoop_done;
 
       if (alloc) begin
         // ALLOCATE
@@ -556,7 +562,11 @@ module dmsc_tracker_entry #(
     if (alloc) begin
       hold_way_reg <= alloc_way;
     end
-    if (wake && wake_record_valid) begin
+    // A waiter copies its predecessor's record way in every cycle, so the load does not wait
+    // for a wake that a CompAck brings late in the cycle. The way is read only with the bit. A
+    // waiter on a reservation takes the reserved way when it is woken, which is when the
+    // reservation is offered.
+    if (waiting_reg && (!wait_reserve_reg || wake_record_valid)) begin
       record_way_reg <= wake_record_way;
     end else if (dec && !dec_replay && dec_record_valid) begin
       record_way_reg <= dec_record_way;
