@@ -304,8 +304,9 @@ module dmsc_tracker #(
   // CONTINUATION SELECT
   // The arbiter's pick is registered and offered to P0 in the next cycle, which keeps the
   // arbiter off the issue path. A pick that P0 does not take goes back into the pool. A
-  // successor woken by its predecessor's CompAck takes the candidate in place of the pick,
-  // and the arbiter then keeps its place.
+  // successor woken by its predecessor's CompAck takes the candidate in place of the pick. The
+  // arbiter still moves on, because the CompAck arrives too late in the cycle to hold it, so
+  // the displaced pick waits for its next turn.
   reg cand_valid_reg;
   reg [TRACKER_W-1:0] cand_reg;
   wire [TRACKERS-1:0] handoff;  // woken by a CompAck in this cycle
@@ -327,7 +328,7 @@ module dmsc_tracker #(
       .clk        (clk),
       .rst        (rst),
       .request    (cont_request & ~cand_onehot),
-      .advance    (~handoff_found),
+      .advance    (1'b1),
       .grant      (cont_grant),
       .grant_index(cont_grant_index),
       .grant_valid(cont_grant_valid)
