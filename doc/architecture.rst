@@ -197,77 +197,93 @@ Budgets
 Ownership handoff latency
 -------------------------
 
-The two-host case of the ownership target is the tightest: hosts 0 and 1 send ReadOwn to a line that misses in the same cycle, so the second request waits for the whole miss of the first and then for one handoff. We traced one run of ``make test-one TEST=small/ownership_contention`` (seed 1) with monitors bound to the host ports, the slice and the memory ports in a local build. The table counts cycles from the acceptance of both requests at their host ports. Request A is the one the router takes first and B is its successor. The last column is the same run after the changes below.
+The two-host case of the ownership target is the tightest: hosts 0 and 1 send ReadOwn to a line that misses in the same cycle, so the second request waits for the whole miss of the first and then for one handoff. We traced one run of ``make test-one TEST=small/ownership_contention`` (seed 1) with monitors bound to the host ports, the slice and the memory ports in a local build. The table counts cycles from the acceptance of both requests at their host ports. Request A is the one the router takes first and B is its successor. The middle column is the same run after the first changes below, and the last one after the CompAck hand-off.
 
 .. list-table::
    :header-rows: 1
 
    * - hop
      - ends when
-     - before
+     - first trace
+     - after the first changes
      - now
    * - port ingress
      - A leaves the request queue for the router
+     - 1
      - 1
      - 1
    * - router
      - the slice accepts A
      - 1
      - 1
+     - 1
    * - first pass of A
      - the miss is decided at P4
+     - 5
      - 5
      - 5
    * - memory request
      - the read leaves on AXI
      - 5
      - 5
+     - 5
    * - AXI
      - the read data returns (memory model, unloaded)
+     - 40
      - 40
      - 40
    * - fill
      - the line is written to the line buffer
      - 6
      - 4
+     - 4
    * - data egress to A
      - beat 1 reaches host A
      - 6
      - 3
+     - 3
    * - CompAck return
      - A completes in the slice
+     - 4
      - 4
      - 4
    * - successor pass
      - B's pass decides SnpInv at P4
      - 6
      - 6
+     - 4
    * - snoop out
      - SnpInv reaches host A
      - 4
      - 2
+     - 2
    * - snoop answer
      - host A sends SnpResp and beat 0
+     - 1
      - 1
      - 1
    * - snoop data in
      - beat 1 is written to the line buffer
      - 4
      - 3
+     - 3
    * - data out to B
      - beat 1 reaches host B
      - 6
      - 4
+     - 4
    * - B's CompAck
      - host B retires the request
+     - 1
      - 1
      - 1
    * - total
      - bound 80
      - 90
      - 80
+     - 78
 
-These changes removed the ten cycles:
+The first changes removed ten cycles:
 
 * A fill whose tracker waits for nothing else goes to the send queue in the cycle it is written to the line buffer, while the bank write queue writes it into the array (2 cycles).
 * The line buffer takes fills from the memory request unit without a second skid, and the memory request unit offers a fill straight from its fill stage when its skid is empty (2 cycles).
@@ -276,7 +292,11 @@ These changes removed the ten cycles:
 * Host beats are written to the line buffer in the cycle they arrive when the write port is free (1 cycle).
 * A line read from the line buffer while the send queue is empty is offered to the crossbar in the cycle it is read (1 cycle).
 
-Each new path starts at a register and adds a multiplexer or a gate to an existing one, and we counted levels by hand. The longest was the read offer, which took the line buffer's read data, under the crossbar's arbitration, through the crossbar and the host port's beat multiplexer into the port's output register in one cycle. The line crossbar now registers the data at its slice inputs and moves it one cycle after the handshake (see Read data path). The read offer ends in that register, and the crossbar's data select and the port's beat multiplexer follow it in the next cycle under selects that were registered in the handshake cycle. Beat 0 of a line that finds the port idle is driven from the crossbar's input register to the data output, so the register has moved back rather than a cycle being added, and the trace above is unchanged. The bound is met with no cycle to spare, so any cycle added to this path will break it.
+The CompAck hand-off then removed two more from the successor pass. B is woken in the cycle A's CompAck reaches A's tracker rather than in the cycle after, when A completes, and it is loaded as the continuation candidate at once instead of waiting a cycle for the arbiter's registered pick (see the slice notes, Chains). The last column comes from the test's own trace (``small/ownership_contention`` run with ``+verbose``), which shows the host port and memory port events: the request at cycle 673, AR at 685, R at 725, beat 1 at host A at 732, SnpInv at host A at 742, beat 1 at host B at 750 and B's CompAck at 751. The CompAck return and snoop out hops are not changed by the hand-off, so the successor pass is what remains of the ten cycles from beat 1 at host A to SnpInv at host A. The wide build also takes 78 cycles (``make test-one TEST=wide/ownership_contention``).
+
+The response path was registered in the same change (see Timing). Responses do not take part in this handoff, because ReadOwn is answered with data, so it adds no cycle here.
+
+Each new path starts at a register and adds a multiplexer or a gate to an existing one, and we counted levels by hand. The longest was the read offer, which took the line buffer's read data, under the crossbar's arbitration, through the crossbar and the host port's beat multiplexer into the port's output register in one cycle. The line crossbar now registers the data at its slice inputs and moves it one cycle after the handshake (see Read data path). The read offer ends in that register, and the crossbar's data select and the port's beat multiplexer follow it in the next cycle under selects that were registered in the handshake cycle. Beat 0 of a line that finds the port idle is driven from the crossbar's input register to the data output, so the register has moved back rather than a cycle being added, and the trace above is unchanged. The bound is now met with two cycles to spare, so a third cycle added on this path would break it.
 
 Timing
 ------
@@ -442,3 +462,17 @@ The large build after all five changes (``make synth``), 3.73 million cells, wor
      - -9.3
 
 No tracker recorded way and no failed-table register fails. The P3 directory group still misses in the large build, although one slice's tag pipeline alone meets it, so the request decision and the maintenance decision at P3 need another register stage or a shorter directory decision. The data array's read bank starts three groups, into the line buffer's read row register and into the rewrite and update requests that P6 sets in the tracker. The tracker's response readiness into the send unit's response queue and the two groups from the message crossbars into the error log complete the list. We have not yet traced the logic inside these paths.
+
+Response path
+~~~~~~~~~~~~~
+
+One slice before this change (``make synth TOP=dmsc_slice``) failed in two groups that start at a tracker's snoop targets. The first ran through the entry's response readiness, the send unit's 128-way round-robin arbiter and the select of the winner's host, rid and opcode into the response queue (39 levels, 36 endpoints, -87.1 ps). The second ran through the data arbiter and the line buffer grant into the per-host line count (47 levels, 1 endpoint, -17.8 ps).
+
+The changes:
+
+* The send unit registers its response pick and reads the entry's fields by the registered index in the next cycle. The pick is offered to the crossbar in that cycle when the response queue is empty, so a response leaves no later than before.
+* The tracker hears of the pick from the same register, and the last pick is masked from the arbiter until then. With the pick told to the tracker in its own cycle, the first synthesis run failed by 254.1 ps from the snoop targets through the arbiter back into the entries' response flags (44 levels, 128 endpoints).
+* A WriteGrant held for the snoops reads the end of the snoop phase from a register, one cycle after the last answer, which takes the target count off the arbiter.
+* A line buffer read is counted against its host from the registered header in the cycle it returns, and the admission adds it in that cycle, so it admits the same lines as before.
+
+One slice after all four changes (``make synth TOP=dmsc_slice``) has no failing group from the trackers into the send unit or back. It still fails, with a worst slack of -531.6 ps, total negative slack -640.8 ns. Every group but three starts at the data array's read bank register, and ends in the P6 requests of the tracker entries (-531.6 ps, 49 levels), the line buffer's read row and macros, the send unit's data queue, read header, data arbiter and line count, and the line buffer's and memory request unit's skids. The first run of this change, whose RTL differs only in the response pick, the registered snoop end and the waiter's record copy, failed instead from the host data beat input ``s_dat_tracker`` into the same entry flags (-295.7 ps, 32 levels), and had no group from the read bank. The second run took 747 processor seconds against 307 on a heavily loaded machine. The other groups are from ``s_ack_tracker`` into the continuation arbiter's pointer (-321.1 ps, 28 levels, 74 endpoints), from ``s_ack_tracker`` to the output ``error_la`` (-60.5 ps, port to port) and from the memory request unit's write response index into its miss queue (-24.4 ps). The first came from the CompAck hand-off holding the arbiter's pointer when it displaced the pick. The arbiter now moves on in that cycle, which takes the CompAck off the pointer, and this was not timed again.

@@ -420,6 +420,11 @@ Findings
      - medium
      - The outcome is formed for every way of the row in parallel and the entry's way only picks one. This is not enough in the large build, where the group still fails by 64.9 ps (known issue ``maintenance-timing``).
      - ``make synth TOP=dmsc_tag_check`` (met, 77.4 ps), ``make synth`` (missed), top-level tests ``host_removal`` and ``random_removal`` (small)
+   * - SY-5
+     - One slice alone failed by 87 ps from a tracker's snoop targets through its response readiness, the send unit's 128-way response arbiter and the select of the winner's host, rid and opcode into the response queue, and by 18 ps from the data arbiter through the line buffer grant into the per-host line count. A first fix that only registered the pick then failed by 254 ps on the same arbiter's grant back into the trackers' response flags.
+     - medium
+     - The send unit registers its response pick, tells the tracker and reads its fields in the next cycle, and masks the last pick from the arbiter. A WriteGrant held for the snoops sees their end from a register. A line buffer read is counted against its host from the registered header. None of these is on the ownership handoff, which instead gains two cycles: a successor is woken when its predecessor's CompAck arrives and goes straight to P0 in the next cycle.
+     - ``make synth TOP=dmsc_slice`` (no group from the trackers into the send unit, other groups still fail), the slice unit tests, the tracker proof, the entry checker's ``a_ack_last_completes``, ``a_response_fields_held`` and ``a_response_after_snoops``, and top-level tests ``ownership_contention``, ``comp_ack``, ``dr5_same_line_ack_sweep``, ``random_mix`` and ``host_removal`` (small and wide)
    * - R-1
      - With the line interleave, ``wide/random_removal`` timed out on seed 1: a leaving host that had stopped answering snoops got its delays back for one ReadOwn, but the host model answered snoops in order, so the new snoop queued behind ones that were never answered. Seed 4 found no owned line, because every unique line of the leaving hosts was a ReadOwn still owing its CompAck.
      - medium (test fault)

@@ -108,12 +108,16 @@ A tracker completes only after its read data or response has been taken at the s
 
 An entry asks for a pass when it is quiet (valid, ordered, not waiting, not in the pipeline) and settled (no snoop target or snoop data pending, no fill outstanding, no bank write outstanding). Read data leaves once the line is in the buffer and the snoop phase has ended. A WriteGrant for WriteNoSnoop waits until the snoop phase has ended and any dirty data is written into the cache.
 
+The end of the snoop phase reaches that WriteGrant from a register, a cycle after the last answer, so the target count does not feed the send unit's response arbiter. New targets are set only by a pass, which keeps the entry in the pipeline while the register catches up. The send unit registers its response pick. The tracker hears of the pick, and the send unit reads the entry's host, rid and opcode, in the next cycle, and the pick is offered to the crossbar in that cycle when the response queue is empty, as before. The last pick is masked from the arbiter meanwhile, so a response can leave every cycle.
+
 Chains
 ------
 
 Every tracker ordered on a line is marked chained, and the last one of a line is the tail. At P2 a new request compares its line with every chained tail. If it finds one, it joins behind it: its waiting flag is set, its predecessor index is stored and the old tail hands over the tail mark. The operation then goes on down the pipeline as a killed operation that only returns its reservations at P3.
 
 A waiting tracker wakes in the cycle its predecessor completes, and takes over the predecessor's recorded directory way with it. Each tracker stores its predecessor rather than its successor, so every waiting tracker watches one completion. The record is read from the predecessor's own registers by the stored index, so only the wake itself depends on the completion in that cycle.
+
+A predecessor that waits for nothing but its CompAck hands off earlier. In the cycle the CompAck arrives, the tracker array wakes the waiter whose stored index names the acknowledged tracker, and loads it as the continuation candidate in place of the arbiter's pick, so its pass is offered to P0 in the next cycle. The predecessor completes in that next cycle, so the successor's P0 overlaps only the predecessor's last cycle, and its decision comes after the predecessor has gone. A ReadShared or ReadOwn ends at its CompAck in the interface specification (Ordering and races), so the successor's snoop to the predecessor's host still follows it. A host removal in the same cycle can turn the CompAck into a forget pass and holds the early wake back. A waiter copies its predecessor's recorded way in every cycle it waits, so the late wake does not reach the record's load.
 
 When a tracker completes in the cycle an operation joins behind it, the joiner is still marked waiting. The tracker array keeps a registered copy of the last cycle's completions, and a waiter whose predecessor is in it wakes one cycle later and takes the record then. A completed tracker keeps its record bit until it is allocated again, which cannot happen before that cycle. This costs the joiner one cycle and keeps the completion off the P2 ordering path. No other operation can choose the way in the gap, because the set conflict check holds every operation on the same directory set out of P2 for the two cycles after the join.
 
