@@ -107,7 +107,7 @@ The queues are checked by following one entry. The harness picks an arbitrary pu
 
 The directory proof is an induction over one update. Given a legal entry, a set of hosts that may hold the line inside what the entry names, and a request from an enabled host, the harness applies the snoops and the request to that set and checks the next entry. A legal entry has distinct valid pointers to existing hosts, at least one of them when shared, exactly one in the first slot when exclusive, and none in I or broadcast mode. The decision has no state, so one step is a complete proof.
 
-The tracker proof drives ``dmsc_tracker`` through its ports only, from a model of the tag pipeline. New requests enter P1 at once or through one staging register, P2 orders each new pass from the tracker's own chain outputs and drops a pass that joins a chain, P4 decides with free snoop targets, fill, response and CompAck, and P6 reports the pass done. Snoop responses, fills, response sends and deliveries, and CompAcks come at arbitrary times, but only for what a tracker waits on. Evictions, maintenance, write and snoop data, read data, replays and host removal are held off. The latency bound counts only the cycles in which a request is the oldest busy one on its line and waits on nothing outside the trackers, and it must stay at 9 or below. The proof is bounded at 15 cycles after reset, which is what fits in about two minutes of processor time. Within that depth a bound of 8 fails at cycle 14, and a tracker copy whose chain compare never hits fails at cycle 8. Chains longer than two requests and the latency of requests that wait behind others are only reached in simulation.
+The tracker proof drives ``dmsc_tracker`` through its ports only, from a model of the tag pipeline. New requests enter P1 at once or through one staging register, P2 orders each new pass from the tracker's own chain outputs and drops a pass that joins a chain, P4 decides with free snoop targets, fill, response and CompAck, and P6 reports the pass done. Snoop responses, fills, response sends and deliveries, and CompAcks come at arbitrary times, but only for what a tracker waits on. Evictions, maintenance, write and snoop data, read data, replays and host removal are held off. The latency bound counts only the cycles in which a request is the oldest busy one on its line and waits on nothing outside the trackers, and it must stay at 9 or below. The proof is bounded at 15 cycles after reset, which is what fits in about three minutes of processor time. Within that depth a bound of 8 fails at cycle 14, and a tracker copy whose chain compare never hits fails at cycle 8. Chains longer than two requests and the latency of requests that wait behind others are only reached in simulation.
 
 Each property is also a concurrent assertion in the bound checkers, so the unit and top-level tests check it too. The directory checker takes the most that a legal entry allows as the holder set, which covers every smaller one. The ``directory`` unit testbench pulses a clock for it once per pass.
 
@@ -167,12 +167,12 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
    * - ``tracker``
      - ``dmsc_tracker``
      - 16 trackers (10 for requests), 2 hosts, 2 lines
-     - a request takes a free tracker, requests are taken while a tracker is free, no tracker freed before its request was issued, requests of one line complete in arrival order, only the oldest busy request of a line is decided, continued or answered, no protocol error, at most 9 cycles of the trackers' own per request
+     - a request takes a free tracker, requests are taken while a tracker is free, no tracker freed before its request was issued, requests of one line complete in arrival order, only the oldest busy request of a line is decided or answered, a continuation offered only to a request whose older requests of the line are all done by the next cycle, no protocol error, at most 9 cycles of the trackers' own per request
      - abc bmc3
      - 15 cycles
-     - 130
+     - 178
 
-The times are the processor seconds that ``make formal`` printed for each run, in one run with two jobs on a shared machine. The whole target took 183 processor seconds and 212 seconds of wall time. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports.
+The times are the processor seconds that ``make formal`` printed for each run, in one run with two jobs on a shared machine. The whole target took 183 processor seconds and 212 seconds of wall time. The tracker's figure is from ``make formal-one PROOF=tracker`` after the CompAck hand-off, which lets a successor be offered its pass in its predecessor's last cycle, and took about ten minutes of wall time on a heavily loaded machine, so the default time-out of 300 s is not enough there. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports.
 
 Cover points
 ------------
