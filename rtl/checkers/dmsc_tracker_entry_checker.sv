@@ -1,6 +1,8 @@
 // Assertions on one tracker entry: passes, snoop counting and bank writes.
+`include "dmsc_defs.vh"
 module dmsc_tracker_entry_checker #(
-    parameter HOSTS = 16
+    parameter HOSTS  = 16,
+    parameter HOST_W = 4
 ) (
     input             clk,
     input             rst,
@@ -29,7 +31,22 @@ module dmsc_tracker_entry_checker #(
     input             send_data_ready,
     input             send_fill_ready,
     input             probe_reg,
-    input             dirty_reg
+    input             dirty_reg,
+    input             ack_last,
+    input             wait_reserve_reg,
+    input             wake_record_valid,
+    input             record_valid_reg,
+    input             ack,
+    input             close_host,
+    input             rsp_sent,
+    input             rsp_reg,
+    input             rsp_after_reg,
+    input             send_rsp_ready,
+    input             snoop_done,
+
+    input [         HOST_W-1:0] host_reg,
+    input [    `DMSC_RID_W-1:0] rid_reg,
+    input [`DMSC_RSPO_OP_W-1:0] rsp_op_reg
 );
 
   // PASSES
@@ -42,6 +59,19 @@ module dmsc_tracker_entry_checker #(
 
   a_complete_out_of_pipe :
   assert property (@(posedge clk) disable iff (rst) complete |-> !in_pipe_reg && !waiting_reg);
+
+  a_reservation_wakes :
+  assert property (@(posedge clk) disable iff (rst) waiting_reg && wait_reserve_reg &&
+      wake_record_valid |-> wake);
+
+  // A waiter on a predecessor holds no record of its own, since it copies the predecessor's.
+  a_waiter_without_record :
+  assert property (@(posedge clk) disable iff (rst) waiting_reg && !wait_reserve_reg |->
+      !record_valid_reg);
+
+  // The successor is woken when the CompAck arrives, on the promise of this completion.
+  a_ack_last_completes :
+  assert property (@(posedge clk) disable iff (rst) ack_last && ack && !close_host |=> complete);
 
   // REFETCH
   // A refetch keeps the update pass that carries it requested. One that a rewrite pass asks
@@ -74,6 +104,20 @@ module dmsc_tracker_entry_checker #(
   a_one_data_response :
   assert property (@(posedge clk) disable iff (rst) snoop_data_announced |-> !snoop_data_reg);
 
+  // RESPONSES
+  a_response_after_snoops :
+  assert property (@(posedge clk) disable iff (rst) send_rsp_ready && rsp_after_reg |-> snoop_done);
+
+  // The send unit reads the fields in the cycle after its pick, when the tracker hears of it.
+  a_response_fields_held :
+  assert property (@(posedge clk) disable iff (rst) rsp_sent |-> rsp_reg && $stable(
+      host_reg
+  ) && $stable(
+      rid_reg
+  ) && $stable(
+      rsp_op_reg
+  ));
+
   // BANK WRITES
   a_bank_no_underflow :
   assert property (@(posedge clk) disable iff (rst) bank_done |-> bank_reg != 2'd0 || bank_up);
@@ -83,4 +127,7 @@ module dmsc_tracker_entry_checker #(
 
 endmodule
 
-bind dmsc_tracker_entry dmsc_tracker_entry_checker #(.HOSTS(HOSTS)) u_checker (.*);
+bind dmsc_tracker_entry dmsc_tracker_entry_checker #(
+    .HOSTS (HOSTS),
+    .HOST_W(HOST_W)
+) u_checker (.*);

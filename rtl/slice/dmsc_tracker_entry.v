@@ -100,6 +100,7 @@ module dmsc_tracker_entry #(
     output                                         tail,
     output [                 $clog2(TRACKERS)-1:0] prev_index,
     output                                         complete,
+    output                                         ack_last,
     output                                         ready_first,
     output                                         ready_update,
     output                                         merge,
@@ -204,6 +205,7 @@ module dmsc_tracker_entry #(
   reg data_leaving_reg;  // sent, not yet taken at the slice output
   reg rsp_reg;
   reg rsp_leaving_reg;
+  reg snoop_done_reg;  // snoop phase over in the cycle before
   reg [`DMSC_RSPO_OP_W-1:0] rsp_op_reg;
   reg rsp_after_reg;
   reg ack_reg;
@@ -228,8 +230,11 @@ module dmsc_tracker_entry #(
 
   // A tracker completes only once its first response has left the slice, so the next request
   // to the line cannot overtake it on another output.
-  assign complete = quiet & ~first_reg & ~update_reg & settled & ~write_reg & ~feed_reg &
-      ~read_reg & ~rsp_reg & ~ack_reg & ~data_leaving_reg & ~rsp_leaving_reg;
+  wire done_but_ack = quiet & ~first_reg & ~update_reg & settled & ~write_reg & ~feed_reg &
+      ~read_reg & ~rsp_reg & ~data_leaving_reg & ~rsp_leaving_reg;
+  assign complete = done_but_ack & ~ack_reg;
+  // Only the CompAck is missing, so the tracker completes in the cycle after it arrives.
+  assign ack_last = done_but_ack & ack_reg;
   assign ready_first = quiet & first_reg & settled;
   assign ready_update = quiet & update_reg & settled;
   // The read of an overflow probe leaves at once, since the probe only thins the pointers.
@@ -238,8 +243,11 @@ module dmsc_tracker_entry #(
   // A miss that waits only for its fill, with no line in the buffer, may send the fill at once.
   assign send_fill_ready = valid_reg & read_reg & fill_reg & ~line_ready_reg & snoop_done &
       ~first_reg & ~dirty_reg & (snoop_beats_reg == 2'b00);
-  assign send_rsp_ready = valid_reg & rsp_reg &
-      (~rsp_after_reg | (settled & ~update_reg & ~in_pipe_reg));
+  // A response held for the snoops reads their end from a register, which keeps the target
+  // count off the send unit's arbiter. New targets are only set by a pass, so the register
+  // is stale only while that pass is in the pipeline.
+  assign send_rsp_ready = valid_reg & rsp_reg & (~rsp_after_reg |
+      (snoop_done_reg & ~fill_reg & (bank_reg == 2'd0) & ~update_reg & ~in_pipe_reg));
   assign feed_ready = valid_reg & feed_reg & ~in_pipe_reg;
 
   // LOST DATA
@@ -297,8 +305,10 @@ module dmsc_tracker_entry #(
       pending_valid_reg <= 1'b0;
       data_leaving_reg  <= 1'b0;
       rsp_leaving_reg   <= 1'b0;
+      snoop_done_reg    <= 1'b0;
     end else begin
-      fresh_reg <= alloc;
+      fresh_reg      <= alloc;
+      snoop_done_reg <= snoop_done;
 
       if (alloc) begin
         // ALLOCATE
@@ -552,7 +562,11 @@ module dmsc_tracker_entry #(
     if (alloc) begin
       hold_way_reg <= alloc_way;
     end
-    if (wake && wake_record_valid) begin
+    // A waiter copies its predecessor's record way in every cycle, so the load does not wait
+    // for a wake that a CompAck brings late in the cycle. The way is read only with the bit. A
+    // waiter on a reservation takes the reserved way when it is woken, which is when the
+    // reservation is offered.
+    if (waiting_reg && (!wait_reserve_reg || wake_record_valid)) begin
       record_way_reg <= wake_record_way;
     end else if (dec && !dec_replay && dec_record_valid) begin
       record_way_reg <= dec_record_way;
