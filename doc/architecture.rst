@@ -442,3 +442,26 @@ The large build after all five changes (``make synth``), 3.73 million cells, wor
      - -9.3
 
 No tracker recorded way and no failed-table register fails. The P3 directory group still misses in the large build, although one slice's tag pipeline alone meets it, so the request decision and the maintenance decision at P3 need another register stage or a shorter directory decision. The data array's read bank starts three groups, into the line buffer's read row register and into the rewrite and update requests that P6 sets in the tracker. The tracker's response readiness into the send unit's response queue and the two groups from the message crossbars into the error log complete the list. We have not yet traced the logic inside these paths.
+
+The slice's error reports now leave the slice through a register on every channel (see the slice notes, Errors), so the snoop response and CompAck tracker indices that select a protocol error's address end inside the slice. One slice after that change (``make synth TOP=dmsc_slice``), worst slack -11.6 ps, total negative slack -22.8 ps, 2 failing endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
+     - ``u_send.host_lines_reg``
+     - 56
+     - 1
+     - -11.6
+   * - ``u_tracker.cand_reg``
+     - ``u_tracker.cand_reg``
+     - 36
+     - 1
+     - -11.1
+
+The group from input ``s_snprsp_tracker`` to output ``error_la`` is gone, and the P3 directory groups did not fail in this run. The two groups of the large build from the message crossbars into the error log start at the same tracker index selects, so they should now end in the new register, but the large build has not been synthesized with it.

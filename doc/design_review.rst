@@ -420,6 +420,11 @@ Findings
      - medium
      - The outcome is formed for every way of the row in parallel and the entry's way only picks one. This is not enough in the large build, where the group still fails by 64.9 ps (known issue ``maintenance-timing``).
      - ``make synth TOP=dmsc_tag_check`` (met, 77.4 ps), ``make synth`` (missed), top-level tests ``host_removal`` and ``random_removal`` (small)
+   * - SY-5
+     - One slice alone failed by 32.6 ps from input ``s_snprsp_tracker`` to output ``error_la``. The snoop response's tracker index selected the tracker's line address for the protocol channel with no register before the error log, and in the large build the same select from the CompAck and snoop response crossbars failed into the log's first and last records.
+     - low
+     - Every error channel of the slice is registered at its outputs. All channels move by one cycle, so the order of one cycle's records and every count are unchanged, and a slice error reaches the log one cycle later.
+     - ``make synth TOP=dmsc_slice`` (group gone), unit tests ``regs`` and ``slice``, top-level error, scrub and maintenance tests on the small and wide builds
    * - R-1
      - With the line interleave, ``wide/random_removal`` timed out on seed 1: a leaving host that had stopped answering snoops got its delays back for one ReadOwn, but the host model answered snoops in order, so the new snoop queued behind ones that were never answered. Seed 4 found no owned line, because every unique line of the leaving hosts was a ReadOwn still owing its CompAck.
      - medium (test fault)

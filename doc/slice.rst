@@ -191,7 +191,7 @@ Data words of a dirty line with an uncorrectable error are returned with their p
 
 The pass that asks for a rewrite stores the error class of each word (none, corrected, uncorrectable) in a small RAM indexed by tracker, and the rewrite pass reads it back at P5. The rewrite reports only the words whose error is new since the read, so a second upset between the two passes is logged once and the read's errors are not logged again. A clean line that has gained an uncorrectable word since the read is not written and not reported, and the next read refetches it and reports it. Words that the flush found uncorrectable are the exception, because memory already holds them poisoned, and they are written with their poison.
 
-Each slice reports its errors on three channels: the data channel, registered one cycle after P6, the tag and directory channel from P4, and the protocol channel from the tracker's message checks. The three can carry a record in the same cycle.
+Each slice reports its errors on three channels, the data channel from the register one cycle after P6, the tag and directory channel from P4, and the protocol channel from the tracker's message checks. The three can carry a record in the same cycle. Every channel passes through one more register at the slice's outputs, so a report reaches the error log one cycle after the channel forms it (two cycles after P6 for data, one after P4 for tags and the directory). The channels keep their timing against each other, and the snoop response and CompAck indices that select a protocol error's address end in that register instead of in the error log.
 
 A read that finds an uncorrectable word in a clean line drops the data at P6 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory.
 

@@ -1006,12 +1006,53 @@ module dmsc_slice #(
   // The pipeline's data and tag channels and the protocol channel report side by side, so
   // no error waits for another. Memory errors are logged from the memory ports, which hold
   // their line addresses.
-  assign error_valid = {protocol_error, pipe_error_valid};
-  assign error_type = {ERROR_PROTOCOL, pipe_error_type};
-  assign error_la = {protocol_error_la, pipe_error_la};
-  assign error_syndrome = {8'd0, pipe_error_syndrome};
-  assign error_set = {16'd0, pipe_error_set};
-  assign error_way = {4'd0, pipe_error_way};
+  localparam CHANNELS = `DMSC_ERROR_CHANNELS;
+
+  wire [CHANNELS-1:0] report_valid = {protocol_error, pipe_error_valid};
+  wire [CHANNELS*4-1:0] report_type = {ERROR_PROTOCOL, pipe_error_type};
+  wire [CHANNELS*LA_W-1:0] report_la = {protocol_error_la, pipe_error_la};
+  wire [CHANNELS*8-1:0] report_syndrome = {8'd0, pipe_error_syndrome};
+  wire [CHANNELS*16-1:0] report_set = {16'd0, pipe_error_set};
+  wire [CHANNELS*4-1:0] report_way = {4'd0, pipe_error_way};
+
+  // Every channel leaves through a register, so the snoop response and CompAck tracker
+  // indices end here and not in the error log. The channels keep their relative timing.
+  reg [CHANNELS-1:0] report_valid_reg;
+  reg [CHANNELS*4-1:0] report_type_reg;
+  reg [CHANNELS*LA_W-1:0] report_la_reg;
+  reg [CHANNELS*8-1:0] report_syndrome_reg;
+  reg [CHANNELS*16-1:0] report_set_reg;
+  reg [CHANNELS*4-1:0] report_way_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      report_valid_reg <= {CHANNELS{1'b0}};
+    end else begin
+      report_valid_reg <= report_valid;
+    end
+  end
+
+  genvar channel;
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_report
+      always @(posedge clk) begin
+        if (report_valid[channel]) begin
+          report_type_reg[channel*4+:4]     <= report_type[channel*4+:4];
+          report_la_reg[channel*LA_W+:LA_W] <= report_la[channel*LA_W+:LA_W];
+          report_syndrome_reg[channel*8+:8] <= report_syndrome[channel*8+:8];
+          report_set_reg[channel*16+:16]    <= report_set[channel*16+:16];
+          report_way_reg[channel*4+:4]      <= report_way[channel*4+:4];
+        end
+      end
+    end
+  endgenerate
+
+  assign error_valid = report_valid_reg;
+  assign error_type = report_type_reg;
+  assign error_la = report_la_reg;
+  assign error_syndrome = report_syndrome_reg;
+  assign error_set = report_set_reg;
+  assign error_way = report_way_reg;
 
   // A read whose owner was removed before sending its data leaves with every word poisoned.
   assign m_dat_poison = send_poison | {WORDS{tracker_poison[m_dat_tracker[TRACKER_W-1:0]]}};
