@@ -425,6 +425,11 @@ Findings
      - low
      - Every error channel of the slice is registered at its outputs. All channels move by one cycle, so the order of one cycle's records and every count are unchanged, and a slice error reaches the log one cycle later.
      - ``make synth TOP=dmsc_slice`` (group gone), unit tests ``regs`` and ``slice``, top-level error, scrub and maintenance tests on the small and wide builds
+   * - SY-6
+     - Synthesis warned that the flop FIFO's head read could pass the end of a memory whose depth is not a power of two (the 108-entry new-request queue of the large build's tracker), where simulation gives X and the netlist any value. The read pointer wraps at the last entry, so no such read happened in use.
+     - low
+     - At such depths the head is picked by compare with each entry number, as in the RAM wrappers, so a pointer past the last entry reads zero. Power-of-two depths keep the indexed read.
+     - the ``common`` unit test with flop FIFOs of 5 and 108 entries, the ``fifo`` proof at 3 and 5 entries, ``make synth TOP=dmsc_slice`` (no warning)
    * - R-1
      - With the line interleave, ``wide/random_removal`` timed out on seed 1: a leaving host that had stopped answering snoops got its delays back for one ReadOwn, but the host model answered snoops in order, so the new snoop queued behind ones that were never answered. Seed 4 found no owned line, because every unique line of the leaving hosts was a ReadOwn still owing its CompAck.
      - medium (test fault)

@@ -137,11 +137,11 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
      - 1.1, 1.3
    * - ``fifo``
      - ``dmsc_fifo``
-     - 4 bits by 3, 4 and 8 entries on flops, 1025 bits by 4 on the RAM
+     - 4 bits by 3, 4, 5 and 8 entries on flops, 1025 bits by 4 on the RAM
      - tracked entry order and data, level, ``m_valid``, ``s_ready``, no overflow
      - abc pdr
      - unbounded
-     - 1.9, 2.6, 14.5, 9.9
+     - 1.7, 2.8, 5.3, 15.9, 9.9
    * - ``skid``
      - ``dmsc_skid``
      - 4 bits
@@ -172,7 +172,7 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
      - 15 cycles
      - 130
 
-The times are the processor seconds that ``make formal`` printed for each run, in one run with two jobs on a shared machine. The whole target took 183 processor seconds and 212 seconds of wall time. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports.
+The times are the processor seconds that ``make formal`` printed for each run, in one run with two jobs on a shared machine. The whole target took 183 processor seconds and 212 seconds of wall time. The ``fifo`` times are from a later run, which added the 5-entry case. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports.
 
 Cover points
 ------------

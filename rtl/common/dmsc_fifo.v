@@ -83,7 +83,27 @@ module dmsc_fifo #(
       end
 
       assign m_valid = valid_reg;
-      assign m_data  = memory[read_pointer_reg];
+
+      // HEAD SELECT
+      // With a depth that is not a power of two the pointer has values past the last entry.
+      // The head is then picked by compare with each entry number, so they read as zero.
+      if ((DEPTH & (DEPTH - 1)) == 0) begin : g_index_head
+        assign m_data = memory[read_pointer_reg];
+      end else begin : g_compare_head
+        reg     [WIDTH-1:0] head_data;
+        integer             entry;
+
+        always @* begin
+          head_data = {WIDTH{1'b0}};
+          for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+            if (read_pointer_reg == entry[POINTER_W-1:0]) begin
+              head_data = head_data | memory[entry];
+            end
+          end
+        end
+
+        assign m_data = head_data;
+      end
     end else begin : g_ram
       // RAM STORAGE
       // Entries pass through the RAM into a two-entry prefetch buffer that drives m_data.

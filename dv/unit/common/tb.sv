@@ -8,7 +8,7 @@ module tb;
     forever #5 clk = ~clk;
   end
 
-  localparam TESTS = 37;
+  localparam TESTS = 39;
   wire [TESTS-1:0] done;
 
   tb_fifo #(
@@ -36,6 +36,25 @@ module tb;
   ) u_fifo_3 (
       .clk (clk),
       .done(done[2])
+  );
+
+  // Flop FIFOs whose pointers have values past the last entry
+  tb_fifo #(
+      .WIDTH(12),
+      .DEPTH(5),
+      .SEED (10)
+  ) u_fifo_5 (
+      .clk (clk),
+      .done(done[37])
+  );
+
+  tb_fifo #(
+      .WIDTH(8),
+      .DEPTH(108),
+      .SEED (20)
+  ) u_fifo_108 (
+      .clk (clk),
+      .done(done[38])
   );
 
   tb_fifo #(
