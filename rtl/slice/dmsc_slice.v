@@ -1017,8 +1017,6 @@ module dmsc_slice #(
 
   // Every channel leaves through a register, so the snoop response and CompAck tracker
   // indices end here and not in the error log. The channels keep their relative timing.
-  // The payload loads in every cycle, because an enable from the protocol check would
-  // lengthen the index path, and the log reads it only with its valid bit.
   reg [CHANNELS-1:0] report_valid_reg;
   reg [CHANNELS*4-1:0] report_type_reg;
   reg [CHANNELS*LA_W-1:0] report_la_reg;
@@ -1034,13 +1032,20 @@ module dmsc_slice #(
     end
   end
 
-  always @(posedge clk) begin
-    report_type_reg     <= report_type;
-    report_la_reg       <= report_la;
-    report_syndrome_reg <= report_syndrome;
-    report_set_reg      <= report_set;
-    report_way_reg      <= report_way;
-  end
+  genvar channel;
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_report
+      always @(posedge clk) begin
+        if (report_valid[channel]) begin
+          report_type_reg[channel*4+:4]     <= report_type[channel*4+:4];
+          report_la_reg[channel*LA_W+:LA_W] <= report_la[channel*LA_W+:LA_W];
+          report_syndrome_reg[channel*8+:8] <= report_syndrome[channel*8+:8];
+          report_set_reg[channel*16+:16]    <= report_set[channel*16+:16];
+          report_way_reg[channel*4+:4]      <= report_way[channel*4+:4];
+        end
+      end
+    end
+  endgenerate
 
   assign error_valid = report_valid_reg;
   assign error_type = report_type_reg;
