@@ -465,3 +465,5 @@ The slice's error reports now leave the slice through a register on every channe
      - -11.1
 
 The group from input ``s_snprsp_tracker`` to output ``error_la`` is gone, and the P3 directory groups did not fail in this run. The two groups of the large build from the message crossbars into the error log start at the same tracker index selects, so they should now end in the new register, but the large build has not been synthesized with it.
+
+Two later runs of the same target moved the index paths into the new register instead. With the FIFO head select of the next change, input ``s_ack_tracker`` to ``report_la_reg`` failed by 23.7 ps (27 levels, 1 endpoint, and no other group). With the report payload also loaded in every cycle, input ``s_snprsp_tracker`` to ``report_la_reg`` failed by 72.4 ps (28 levels, 8 endpoints), behind the tracker's snoop targets into ``u_send.host_lines_reg`` (-197.5 ps, 47 endpoints) and into the send unit's response queue (-22.2 ps), so the payload load was put back on its valid bit. In the slice alone these paths start a fifth of a period late at the input. In the large build the message crossbars' output registers drive them, with the whole period for the path. Registering the three candidate addresses (CompAck, snoop response and dropped beat) before the choice by error kind would cut the paths further.
