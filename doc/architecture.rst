@@ -520,3 +520,31 @@ The changes:
 * A line buffer read is counted against its host from the registered header in the cycle it returns, and the admission adds it in that cycle, so it admits the same lines as before.
 
 One slice after all four changes (``make synth TOP=dmsc_slice``) has no failing group from the trackers into the send unit or back. It still fails, with a worst slack of -531.6 ps, total negative slack -640.8 ns. Every group but three starts at the data array's read bank register, and ends in the P6 requests of the tracker entries (-531.6 ps, 49 levels), the line buffer's read row and macros, the send unit's data queue, read header, data arbiter and line count, and the line buffer's and memory request unit's skids. The first run of this change, whose RTL differs only in the response pick, the registered snoop end and the waiter's record copy, failed instead from the host data beat input ``s_dat_tracker`` into the same entry flags (-295.7 ps, 32 levels), and had no group from the read bank. The second run took 747 processor seconds against 307 on a heavily loaded machine. The other groups are from ``s_ack_tracker`` into the continuation arbiter's pointer (-321.1 ps, 28 levels, 74 endpoints), from ``s_ack_tracker`` to the output ``error_la`` (-60.5 ps, port to port) and from the memory request unit's write response index into its miss queue (-24.4 ps). The first came from the CompAck hand-off holding the arbiter's pointer when it displaced the pick. The arbiter now moves on in that cycle, which takes the CompAck off the pointer, and this was not timed again.
+
+Error reports
+~~~~~~~~~~~~~
+
+The slice's error reports now leave the slice through a register on every channel (see the slice notes, Errors), so the snoop response and CompAck tracker indices that select a protocol error's address end inside the slice. One slice after that change (``make synth TOP=dmsc_slice``), worst slack -11.6 ps, total negative slack -22.8 ps, 2 failing endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
+     - ``u_send.host_lines_reg``
+     - 56
+     - 1
+     - -11.6
+   * - ``u_tracker.cand_reg``
+     - ``u_tracker.cand_reg``
+     - 36
+     - 1
+     - -11.1
+
+The group from input ``s_snprsp_tracker`` to output ``error_la`` is gone, and the P3 directory groups did not fail in this run. The two groups of the large build from the message crossbars into the error log start at the same tracker index selects, so they should now end in the new register, but the large build has not been synthesized with it.
+
+Two later runs of the same target moved the index paths into the new register instead. With the FIFO head select of the next change, input ``s_ack_tracker`` to ``report_la_reg`` failed by 23.7 ps (27 levels, 1 endpoint, and no other group). With the report payload also loaded in every cycle, input ``s_snprsp_tracker`` to ``report_la_reg`` failed by 72.4 ps (28 levels, 8 endpoints), behind the tracker's snoop targets into ``u_send.host_lines_reg`` (-197.5 ps, 47 endpoints) and into the send unit's response queue (-22.2 ps), so the payload load was put back on its valid bit. In the slice alone these paths start a fifth of a period late at the input. In the large build the message crossbars' output registers drive them, with the whole period for the path. Registering the three candidate addresses (CompAck, snoop response and dropped beat) before the choice by error kind would cut the paths further.

@@ -445,6 +445,16 @@ Findings
      - medium
      - The send unit registers its response pick, tells the tracker and reads its fields in the next cycle, and masks the last pick from the arbiter. A WriteGrant held for the snoops sees their end from a register. A line buffer read is counted against its host from the registered header. None of these is on the ownership handoff, which instead gains two cycles: a successor is woken when its predecessor's CompAck arrives and goes straight to P0 in the next cycle.
      - ``make synth TOP=dmsc_slice`` (no group from the trackers into the send unit, other groups still fail), the slice unit tests, the tracker proof, the entry checker's ``a_ack_last_completes``, ``a_response_fields_held`` and ``a_response_after_snoops``, and top-level tests ``ownership_contention``, ``comp_ack``, ``dr5_same_line_ack_sweep``, ``random_mix`` and ``host_removal`` (small and wide)
+   * - SY-8
+     - One slice alone failed by 32.6 ps from input ``s_snprsp_tracker`` to output ``error_la``. The snoop response's tracker index selected the tracker's line address for the protocol channel with no register before the error log, and in the large build the same select from the CompAck and snoop response crossbars failed into the log's first and last records.
+     - low
+     - Every error channel of the slice is registered at its outputs. All channels move by one cycle, so the order of one cycle's records and every count are unchanged, and a slice error reaches the log one cycle later.
+     - ``make synth TOP=dmsc_slice`` (group gone), unit tests ``regs`` and ``slice``, top-level error, scrub and maintenance tests on the small and wide builds
+   * - SY-9
+     - Synthesis warned that the flop FIFO's head read could pass the end of a memory whose depth is not a power of two (the 108-entry new-request queue of the large build's tracker), where simulation gives X and the netlist any value. The read pointer wraps at the last entry, so no such read happened in use.
+     - low
+     - At such depths the head is picked by compare with each entry number, as in the RAM wrappers, so a pointer past the last entry reads zero. Power-of-two depths keep the indexed read.
+     - the ``common`` unit test with flop FIFOs of 5 and 108 entries, the ``fifo`` proof at 3 and 5 entries, ``make synth TOP=dmsc_slice`` (no warning)
    * - R-1
      - With the line interleave, ``wide/random_removal`` timed out on seed 1: a leaving host that had stopped answering snoops got its delays back for one ReadOwn, but the host model answered snoops in order, so the new snoop queued behind ones that were never answered. Seed 4 found no owned line, because every unique line of the leaving hosts was a ReadOwn still owing its CompAck.
      - medium (test fault)
