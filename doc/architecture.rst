@@ -292,7 +292,7 @@ The first changes removed ten cycles:
 * Host beats are written to the line buffer in the cycle they arrive when the write port is free (1 cycle).
 * A line read from the line buffer while the send queue is empty is offered to the crossbar in the cycle it is read (1 cycle).
 
-The CompAck hand-off then removed two more from the successor pass. B is woken in the cycle A's CompAck reaches A's tracker rather than in the cycle after, when A completes, and it is loaded as the continuation candidate at once instead of waiting a cycle for the arbiter's registered pick (see the slice notes, Chains). The last column comes from the test's own trace (``small/ownership_contention`` run with ``+verbose``), which shows the host port and memory port events: the request at cycle 673, AR at 685, R at 725, beat 1 at host A at 732, SnpInv at host A at 742, beat 1 at host B at 750 and B's CompAck at 751. The CompAck return and snoop out hops are not changed by the hand-off, so the successor pass is what remains of the ten cycles from beat 1 at host A to SnpInv at host A. The wide and full-map builds also take 78 cycles (``make test-one TEST=wide/ownership_contention`` and ``fullmap/ownership_contention``).
+The CompAck hand-off then removed two more from the successor pass. B is woken in the cycle A's CompAck reaches A's tracker rather than in the cycle after, when A completes, and it is loaded as the continuation candidate at once instead of waiting a cycle for the arbiter's registered pick (see the slice notes, Chains). The last column comes from the test's own trace (``small/ownership_contention`` run with ``+verbose``), which shows the host port and memory port events: the request at cycle 673, AR at 685, R at 725, beat 1 at host A at 732, SnpInv at host A at 742, beat 1 at host B at 750 and B's CompAck at 751. The CompAck return and snoop out hops are not changed by the hand-off, so the successor pass is what remains of the ten cycles from beat 1 at host A to SnpInv at host A. The wide, full-map and one-slice builds also take 78 cycles (``make test-one TEST=wide/ownership_contention``, ``fullmap/ownership_contention`` and ``oneslice/ownership_contention``).
 
 The response path was registered in the same change (see Timing). Responses do not take part in this handoff, because ReadOwn is answered with data, so it adds no cycle here.
 

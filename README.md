@@ -81,7 +81,7 @@ One top-level test on the synthesized netlist has not been run.
 | Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 70.0% with silent drops (seed 1), 41.1% with a CleanEvict on every drop. The margin is small (see the known issues) | `make test` (`large/bandwidth`) |
 | Sequential reads, large build, 32768 consecutive cached lines, every host taking the next line | none given; the test requires 70% of host-port bandwidth | 78.7% of host-port bandwidth (seed 1) | `make test-one TEST=large/sequential_read` |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
-| All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 78 of 80 cycles on the small, wide and full-map builds (`make test-one TEST=small/ownership_contention`, `wide/ownership_contention`, `fullmap/ownership_contention`), and 80 of 80 on the large build before the CompAck hand-off, which was not measured there since | `make test` (`ownership_contention`) |
+| All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 78 of 80 cycles on the small, wide, full-map and one-slice builds (`make test-one TEST=small/ownership_contention`, `wide/ownership_contention`, `fullmap/ownership_contention`, `oneslice/ownership_contention`), and 80 of 80 on the large build before the CompAck hand-off, which was not measured there since | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on the three units laid out (tag pipeline, host port, data array): no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 10 ps over both corners. The slice and the top as a whole are not laid out | `make pnr` |
 | Line and branch coverage of the RTL, checkers left out | 90% of each | 99.0% of lines (2676 of 2703) and 97.9% of branches (1125 of 1149) over the lines that Verilator counts, from the small build's top-level runs and five unit models, three exclusions with reasons | `make coverage` |
