@@ -1,4 +1,4 @@
-// Directed slice cases: directory policy, directory victims and granted WriteBacks.
+// Directed slice cases: directory policy, directory victims, granted WriteBacks and host removal.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 
@@ -370,6 +370,7 @@ module tb;
                                     logic [7:0] poison, logic [511:0] data);
     int line;
     request_t request;
+    logic [7:0] wrong;
     request = requests[host][rid];
     if (!request.valid) begin
       fail($sformatf("read data for host %0d rid %0d with no request", host, rid));
@@ -382,10 +383,11 @@ module tb;
     end
     count_reads_checked++;
     trace(line, $sformatf("host %0d gets data op %0d %h", host, request.op, data[511:448]));
-    if (data !== model_data[line] || poison !== model_poison[line]) begin
-      logic [7:0] wrong;
-      for (int word = 0; word < 8; word++)
-      wrong[word] = data[word*64+:64] !== model_data[line][word*64+:64];
+    // The value of a poisoned word is not defined, so only its poison bit is compared.
+    wrong = '0;
+    for (int word = 0; word < 8; word++)
+    wrong[word] = !model_poison[line][word] && data[word*64+:64] !== model_data[line][word*64+:64];
+    if (wrong != '0 || poison !== model_poison[line]) begin
       fail($sformatf(
            "host %0d line %0d op %0d read %h/%h expected %h/%h, words wrong %b",
            host,
@@ -861,6 +863,22 @@ module tb;
     return 0;
   endfunction
 
+  // Directory way that holds a line's live entry, or -1.
+  function automatic int dir_way_of(int line);
+    logic [41:0] la;
+    logic [DIR_WAYS*DENTRY_W-1:0] entries;
+    la = la_of(line);
+    entries = dir_row_of(line);
+    for (int way = 0; way < DIR_WAYS; way++) begin
+      logic [DENTRY_W-1:0] entry;
+      entry = entries[way*DENTRY_W+:DENTRY_W];
+      if (entry[DTAG_W-1:0] == DTAG_W'(tag_of(la, DIR_SETS)) &&
+          entry[DTAG_W+DTAG_CHECK_W+:2] != `DMSC_DIR_I)
+        return way;
+    end
+    return -1;
+  endfunction
+
   // Cache state of a line, invalid when it is not cached.
   function automatic logic [1:0] cache_state_of(int line);
     logic [41:0] la;
@@ -1126,6 +1144,149 @@ module tb;
     $display("writeback on a hit: way %0d kept through %0d misses", owner_way, misses);
   endtask
 
+  // DIRECTORY WALK
+  // One directory walk of the maintenance engine with the operation and host given. The
+  // operation stays set until every action has completed.
+  task automatic directory_walk(logic [2:0] op);
+    maint_op       <= op;
+    maint_start_la <= 42'd0;
+    maint_end_la   <= {42{1'b1}};
+    walk_cache     <= 1'b0;
+    walk_start     <= 1'b1;
+    wait_cycles(1);
+    walk_start <= 1'b0;
+    wait_cycles(2);
+  endtask
+
+  task automatic finish_walk(int limit);
+    int waited;
+    waited = 0;
+    while (!walk_done && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (!walk_done) fail("directory walk did not end");
+    drain(limit);
+    maint_op <= 3'd0;
+  endtask
+
+  // REMOVAL AFTER A DIRECTORY EVICTION
+  // Host 0 is removed. One directory set holds a line it shares, a line it owns in the last
+  // way and lines another host owns. The walk's scan of that set marks both of host 0's
+  // lines, but every maintenance tracker is held behind open readers of lines scanned
+  // earlier, so the actions wait. Meanwhile a read of a new line in the set evicts the shared
+  // line, the only shared way. The shared line's action then finds no entry and must leave
+  // the set alone, and the owned line's action must poison it and clear its entry.
+  task automatic removal_after_eviction();
+    int lines[DIR_WAYS+1];
+    int blockers[MAINT_TRACKERS];
+    int removed;
+    int owner;
+    int reader;
+    int owned;
+    int shared;
+    int fresh;
+    int waited;
+    logic [1:0] state;
+    logic [HOSTS-1:0] named;
+    removed = 0;
+    owner = 1;
+    reader = 2;
+    for (int index = 0; index <= DIR_WAYS; index++) lines[index] = 1 + SET_GROUPS * index;
+    for (int index = 0; index < MAINT_TRACKERS; index++) blockers[index] = SET_GROUPS * index;
+
+    // Start from an empty directory
+    directory_walk(`DMSC_MAINT_INVALIDATE);
+    finish_walk(20000);
+    for (int line = 0; line < LINES; line++) begin
+      if (dir_entry_of(line, state, named)) fail($sformatf("line %0d kept its entry", line));
+      if (holders_of(line) != 0) fail($sformatf("line %0d still held after the invalidation", line));
+    end
+
+    // A full set owned by one host. The line in the last way goes to the removed host as
+    // owner and another line becomes its only shared entry.
+    for (int index = 0; index < DIR_WAYS; index++) single(owner, lines[index], OP_RO);
+    owned = -1;
+    shared = -1;
+    for (int index = 0; index < DIR_WAYS; index++) begin
+      if (dir_way_of(lines[index]) == DIR_WAYS - 1) owned = lines[index];
+      else if (shared < 0) shared = lines[index];
+    end
+    fresh = lines[DIR_WAYS];
+    if (owned < 0 || shared < 0) begin
+      fail("directory set was not filled");
+      return;
+    end
+    single(removed, owned, OP_RO);
+    keep_on_snoop_data = 1;
+    single(removed, shared, OP_RS);
+    keep_on_snoop_data = 0;
+    if (!dir_entry_of(owned, state, named) || state != `DMSC_DIR_EXCLUSIVE ||
+        named != HOSTS'(1 << removed))
+      fail($sformatf("owned line %0d entry state %0d naming %h", owned, state, named));
+    if (!dir_entry_of(shared, state, named) || state != `DMSC_DIR_SHARED || !named[removed])
+      fail($sformatf("shared line %0d entry state %0d naming %h", shared, state, named));
+
+    // Lines of an earlier set shared with the removed host, each held open by a reader
+    for (int index = 0; index < MAINT_TRACKERS; index++) single(removed, blockers[index], OP_RS);
+    ack_hold = 1000000;
+    for (int index = 0; index < MAINT_TRACKERS; index++) issue(reader, blockers[index], OP_RS);
+    while (outstanding > 0) wait_cycles(1);
+
+    // The host leaves with nothing, and the home takes the line it owned as poisoned
+    host_enable[removed] <= 1'b0;
+    for (int line = 0; line < LINES; line++) host_state[removed][line] = ST_I;
+    model_poison[owned] = 8'hff;
+    directory_walk(`DMSC_MAINT_REMOVE);
+    waited = 0;
+    while (dut.maint_free != '0 && waited < 5000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (dut.maint_free != '0) fail("maintenance trackers were not all held by the open readers");
+    wait_cycles(50);
+
+    // The new line's read evicts the shared line before its action pass
+    ack_hold = 0;
+    issue(owner, fresh, OP_RS);
+    waited = 0;
+    while ((outstanding > 0 || dir_way_of(shared) >= 0) && waited < 5000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    wait_cycles(100);
+    if (dir_way_of(shared) >= 0) fail("shared line kept its entry after the new line's read");
+    if (dut.maint_free != '0) fail("a maintenance tracker was freed before the eviction");
+    if (holders_of(shared) != 0) fail("shared line still held after its eviction");
+
+    // The open readers end, then the actions run
+    foreach (ack_queue[index]) ack_queue[index].due = cycle;
+    finish_walk(20000);
+
+    for (int line = 0; line < LINES; line++) begin
+      if (dir_entry_of(line, state, named) && named[removed])
+        fail($sformatf("line %0d entry still names the removed host after the walk", line));
+    end
+    if (dir_entry_of(owned, state, named))
+      fail($sformatf("owned line %0d kept an entry in state %0d naming %h", owned, state, named));
+    for (int index = 0; index < DIR_WAYS; index++) begin
+      if (lines[index] != owned && lines[index] != shared &&
+          (!dir_entry_of(lines[index], state, named) || state != `DMSC_DIR_EXCLUSIVE ||
+           named != HOSTS'(1 << owner)))
+        fail($sformatf("line %0d of the set lost its owner's entry (state %0d naming %h)",
+                       lines[index], state, named));
+    end
+
+    // Another host reads the owned line poisoned and the others as written
+    single(reader, owned, OP_ONCE);
+    single(reader, shared, OP_ONCE);
+    single(reader, fresh, OP_ONCE);
+    host_enable[removed] <= 1'b1;
+    wait_cycles(2);
+    $display("removal after an eviction: owned line %0d in way %0d, shared line %0d evicted",
+             owned, DIR_WAYS - 1, shared);
+  endtask
+
   // CASES
   initial begin
     int seed;
@@ -1152,12 +1313,16 @@ module tb;
     wait (init_done);
     wait_cycles(2);
 
+`ifdef DMSC_DIRECTED_REMOVAL
+    removal_after_eviction();
+`else
     owner_to_reader();
     if (POINTERS < HOSTS) begin
       broadcast_victims();
       recorded_victims();
     end
     writeback_hit();
+`endif
     wait_cycles(50);
 
     $display("requests %0d, reads checked %0d, snoops answered %0d (dirty %0d), replays %0d",
