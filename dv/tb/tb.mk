@@ -51,7 +51,7 @@ TB_CORNER := dir_evict_writeback_race dirty_double_bit_read dirty_single_bit_rea
   trackers_full_writebacks first_cycle_after_reset
 
 TB_ERROR_LOG := errors_same_cycle error_record_entry flush_corrected_word rewrite_second_upset
-TB_REMOVAL_DIRECTED := removal_owed_compack removal_deferred_eviction
+TB_REMOVAL_DIRECTED := removal_owed_compack removal_deferred_eviction removal_lost_entry
 TB_INTERLEAVE := slice_spread
 
 TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE) fault_inject_smoke

@@ -3,6 +3,7 @@
 #include <vector>
 
 #include "directory_view.h"
+#include "fault_inject.h"
 #include "maintenance.h"
 #include "tests.h"
 
@@ -209,6 +210,87 @@ TB_TEST(removal_deferred_eviction) {
     }
     ok = ok && Rejoin(env, removed) && Do(env, removed, dmsc::kReadShared, evicting);
   }
+  return ok && env.Quiesce(20000);
+}
+
+// REMOVED REQUESTER ON A LOST DIRECTORY STATE
+// A ReadShared of the removed host waits behind another host's ReadOwn of the same line
+// until after the fence, while the line's entry takes a double-bit error in its state. Its
+// first pass must treat the entry as lost once: SnpInv to every enabled host, the owner's
+// dirty data kept, one type-5 record, and the entry left in I since the removed requester
+// is not named. The request then completes, and so does the removal.
+TB_TEST(removal_lost_entry) {
+  env.watchdog_bound = 30000;
+  if (!BringUp(env)) return false;
+  MaintenanceDriver maint(env);
+  FaultInjector faults(env.config);
+  const int removed = 1;
+  std::vector<int> others = Others(env, removed);
+  const int owner = others[0];
+  const int reader = others[others.size() > 1 ? 1 : 0];
+  const int ack_hold = 2000;  // cycles the owner holds its CompAck, well past the fence
+  HostModel& gone = env.Host(removed);
+  const uint64_t line = FreshLine(env);
+
+  // The owner's ReadOwn stays open while the removed host's ReadShared joins behind it
+  env.Host(owner).settings.ack_delay_min = env.Host(owner).settings.ack_delay_max = ack_hold;
+  int own = Request(env, owner, dmsc::kReadOwn, line);
+  bool ok = env.RunUntil([&]() { return env.Host(owner).State(line) == LineState::kUC; }, 5000,
+                         "data of the owner's ReadOwn");
+  env.Host(owner).settings = HostSettings();
+  ok = ok && StoreRandom(env, owner, line);
+  int waiting = Request(env, removed, dmsc::kReadShared, line);
+  env.Run(100);
+  ok = ok && Expect(gone.Active(waiting) && gone.ResponseCycle(waiting) == 0 && env.Host(owner).Active(own),
+                    "ReadShared of the removed host was answered before its predecessor ended");
+
+  // Both bits of the state code, with the line's trackers idle
+  const int way = faults.DirWay(line);
+  ok = ok && env.ApbWrite(DMSC_ERR_CONTROL, DMSC_ERR_CONTROL_CLEAR) && env.ApbWrite(DMSC_IRQ_STATUS, DMSC_IRQ_ALL);
+  ok = ok && Expect(faults.flip_directory(line, dir_field::payload, 0, 1), "line %" PRIx64 " has no entry", line);
+  if (!ok) return false;
+
+  std::vector<int> snooped(static_cast<size_t>(env.Hosts()), 0);
+  for (int host = 0; host < env.Hosts(); ++host) {
+    env.Host(host).on_snoop = [&snooped, line](int index, const SnpMsg& msg) {
+      if (msg.la == line && msg.op == dmsc::kSnpInv) ++snooped[static_cast<size_t>(index)];
+    };
+  }
+  Departure departure = gone.Depart();
+  ApplyDeparture(env, removed, departure);
+  ok = maint.Start(DMSC_MAINT_OP_REMOVE_HOST, removed);
+  gone.Fence(maint.start_cycle + 2);
+  const uint64_t bound = ack_hold + 8 * static_cast<uint64_t>(env.config.dir_sets) + 40000;
+  bool done = ok && maint.WaitDone(bound, "host removal");
+
+  // The count and the record are read whether or not the removal ended
+  uint32_t counts[3] = {0, 0, 0};
+  ErrorRecord record;
+  ok = ReadErrorCounts(env, &counts[0], &counts[1], &counts[2]) && ReadErrorRecord(env, false, &record) && ok;
+  ok = Expect(counts[1] == 1 && counts[0] == 0,
+              "lost state counted %u uncorrected and %u corrected, expected one uncorrected", counts[1], counts[0]) &&
+       ok;
+  ok = Expect(record.Type() == DMSC_ERR_STATE_UNCORRECTABLE && record.address == line &&
+                  record.Set() == static_cast<uint32_t>(env.DirectorySet(line)) && static_cast<int>(record.Way()) == way,
+              "last record type %u line %" PRIx64 " set %u way %u, expected type 5 line %" PRIx64 " set %" PRIu64
+              " way %d",
+              record.Type(), record.address, record.Set(), record.Way(), line, env.DirectorySet(line), way) &&
+       ok;
+  for (int host = 0; host < env.Hosts(); ++host) {
+    env.Host(host).on_snoop = nullptr;
+    if (host == removed) continue;
+    ok = Expect(snooped[static_cast<size_t>(host)] == 1, "host %d got %d SnpInv for the lost entry", host,
+                snooped[static_cast<size_t>(host)]) &&
+         ok;
+  }
+  if (!(done && ok && WaitDone(env, owner, own, 1000) && env.Quiesce(30000))) return false;
+
+  // The entry names nobody, and the owner's data is read back unpoisoned
+  ok = Expect(Directory().named(line) == 0, "line %" PRIx64 " entry names hosts 0x%" PRIx64 " (%s)", line,
+              Directory().named(line), Directory().Describe(line).c_str());
+  ok = ok && Expect(env.scoreboard.model.Value(line).poison == 0, "line %" PRIx64 " poisoned in the model", line);
+  ok = ok && ReadOnceBy(env, others, 1, line) && Do(env, reader, dmsc::kReadShared, line);
+  ok = ok && Rejoin(env, removed) && Do(env, removed, dmsc::kReadOwn, line);
   return ok && env.Quiesce(20000);
 }
 
