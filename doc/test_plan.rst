@@ -36,6 +36,9 @@ Unit tests
    * - ``slice/directed``, ``slice/directed/small``, ``slice/directed/oddways``
      - whole slice
      - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
+   * - ``slice/directed/removal``, ``slice/directed/removal_oddways``
+     - whole slice
+     - a remove-host walk whose scan marks a line the host shares and a line it owns in the last directory way of the same set, while every maintenance tracker waits behind an open reader of a line scanned earlier. A read of a new line of the set then evicts the shared line's entry before its action pass. No entry may name the host after the walk, the set's other entries must be unchanged, and the owned line must read poisoned. ``slice/directed/removal`` runs on the small build with 8 directory ways and ``slice/directed/removal_oddways`` with 6
    * - ``host``
      - host port, router, crossbars
      - credits after initialization, egress credit spending, snoop path independence, hash, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, and line data one cycle after its crossbar handshake (noise in every other cycle)
@@ -80,6 +83,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
   * ``maint_reset`` resets the block part way through a walk and checks that a request sent in the cycle after the first credit pulse completes, that the maintenance registers read their reset values, and that the next command runs.
   * ``removal_owed_compack``, on the small, wide and full-map builds, removes a host that owes the CompAck of four ReadOwns, whose data came from another owner, from memory and from the cache, two of them written by the host and one with another host's ReadShared chained behind it, and of one ReadShared. Every line of the ReadOwns must read poisoned, the chained read included, and its entry must name no host but the chained reader. The ReadShared's line must keep its last write. The host is then enabled again and writes a poisoned line whole.
   * ``removal_deferred_eviction``, on the same builds, makes the host the named owner of every line of one directory set, which it has dropped silently, and has it hold every way with a ReadShared whose CompAck it never sends. A read of one more line of the set must wait, because its directory eviction is deferred into the chain of a recorded way. The host is removed while the eviction waits, and in a second round the read arrives just after the remove command. The owned lines must read poisoned, the new line must get an entry that names its reader, and every request must complete.
+  * ``removal_lost_entry``, on the same builds, holds another host's ReadOwn of a line open by its late CompAck while the removed host's ReadShared of the line waits behind it, and flips both bits of the state code of the line's directory entry. The host is removed while the ReadOwn is open, so the ReadShared's first pass comes after the fence and finds the entry's state lost. Every enabled host must get exactly one SnpInv for the line, the error must be counted once and logged as type 5 with the line, directory set and way, and the removal must end within the bound of the other removal tests. The entry must then name no host, and the owner's written data must read back unpoisoned.
 
 * Error log, on the small, wide and full-map builds:
 
@@ -228,6 +232,10 @@ Cover points
      - ``removal_owed_compack``
    * - a deferred directory eviction whose own pass finds a removed owner
      - ``removal_deferred_eviction``
+   * - a request of a removed host whose first pass finds a lost directory state
+     - ``removal_lost_entry``
+   * - a remove-host action for a line whose entry was evicted after the scan, in a set where the removed host owns the last way
+     - ``slice/directed/removal`` unit test
    * - the slice named by the home ID of every line of a sequential and three strided streams
      - ``slice_spread``
 
