@@ -333,8 +333,9 @@ module dmsc_tag_decide_maint #(
   // the request would leave it, without the requester. An entry left unwritten would keep
   // naming an owner that the request's SnpInv has invalidated. A request that snoops
   // nobody leaves the entry as it is, so an owner's entry stays for the walk to poison.
-  // Every way forms its outcome from the entry the request would leave there, and the
-  // match picks one at the end.
+  // A lost entry is written to I as for any request, so that the rerun finds it in I and
+  // completes instead of invalidating every host again. Every way forms its outcome from
+  // the entry the request would leave there, and the match picks one at the end.
   reg [DIR_WAYS-1:0] lowest_match;
   reg match_below;
   reg [DIR_WAYS*DSTATE_W-1:0] outcome_state_row;
@@ -352,9 +353,9 @@ module dmsc_tag_decide_maint #(
       match_below = match_below | dir_match[outcome_way];
       outcome_state = base_next_state[outcome_way*DSTATE_W+:DSTATE_W];
       outcome_pointers = remove(base_next_pointers[outcome_way*POINTER_W+:POINTER_W], requester);
-      outcome_way_write[outcome_way] = lowest_match[outcome_way] &
-          ~dir_state_double[outcome_way] & base_next_write[outcome_way] &
-          base_next_snoops[outcome_way] & (outcome_state != `DMSC_DIR_BROADCAST);
+      outcome_way_write[outcome_way] = lowest_match[outcome_way] & base_next_write[outcome_way] &
+          (dir_state_double[outcome_way] | (base_next_snoops[outcome_way] &
+          (outcome_state != `DMSC_DIR_BROADCAST)));
       if (expand(outcome_pointers) == {HOSTS{1'b0}}) begin
         outcome_state_row[outcome_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
         outcome_pointers_row[outcome_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
