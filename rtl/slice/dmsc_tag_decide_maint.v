@@ -317,7 +317,7 @@ module dmsc_tag_decide_maint #(
   wire entry_exclusive = (entry_state == `DMSC_DIR_EXCLUSIVE);
   wire entry_broadcast = (entry_state == `DMSC_DIR_BROADCAST);
   wire entry_live = (entry_state != `DMSC_DIR_I);
-  wire host_named = |(entry_holders & host_bit(mode_host));
+  wire host_named = entry_found & (|(entry_holders & host_bit(mode_host)));
   wire [POINTER_W-1:0] requester_without = remove(entry_pointers, requester);
   wire requester_named = |(entry_holders & host_bit(requester));
 
@@ -368,9 +368,8 @@ module dmsc_tag_decide_maint #(
 
   // LINE ACTION BY WAY
   // Every way forms the entry a line action would leave if it held the line, and the
-  // entry's way picks one. With no entry found, the encoder's index stands for the entry.
-  localparam UNFOUND = (1 << DWAY_W) - 1;
-
+  // entry's way picks one. A line with no entry writes no way, because whatever evicted
+  // its entry has already invalidated the holders.
   reg [DIR_WAYS-1:0] action_way_write;
   reg [DIR_WAYS*DSTATE_W-1:0] action_state_row;
   reg [DIR_WAYS*POINTER_W-1:0] action_pointers_row;
@@ -422,8 +421,7 @@ module dmsc_tag_decide_maint #(
             (expand(action_host_without) == {HOSTS{1'b0}});
         action_pointers_row[action_way*POINTER_W+:POINTER_W] = action_host_without;
       end
-      action_way_write[action_way] = action_write &
-          (action_entry | (~entry_found & (action_way == UNFOUND)));
+      action_way_write[action_way] = action_write & action_entry;
       action_state_row[action_way*DSTATE_W+:DSTATE_W] = action_share ? `DMSC_DIR_SHARED :
           dir_state[action_way*DSTATE_W+:DSTATE_W];
       if (action_clear) begin
