@@ -160,6 +160,7 @@ module dmsc_tag_data #(
   localparam LINE_W = `DMSC_LINE_W;
   localparam MASK_W = `DMSC_LINE_MASK_W;
   localparam WORDS = `DMSC_LINE_WORDS;
+  localparam WORD_W = `DMSC_WORD_W;
   localparam EVICT_W = (EVICT_TRACKERS > 1) ? $clog2(EVICT_TRACKERS) : 1;
   localparam WORD_INDEX_W = $clog2(`DMSC_LINE_WORDS);
 
@@ -481,18 +482,24 @@ module dmsc_tag_data #(
   assign m_bwq_set = p7_la_reg[SET_LSB+:CSET_W];
   assign m_bwq_way = p7_way_reg;
   assign m_bwq_tag = p7_tracker_reg;
-  assign m_bwq_data = merged_data;
   // A line whose dirty data was lost to a removed host is written with every word poisoned,
-  // except the words that a later write on the same tracker covers in full.
-  reg [WORDS-1:0] lost_poison;
+  // except the words that a later write on the same tracker covers in full. The poisoned
+  // words are written as zero, because the tracker's line buffer slot may never have been
+  // written, and a check code over its contents would leave the words and their poison
+  // bits undefined.
+  reg [ WORDS-1:0] lost_poison;
+  reg [LINE_W-1:0] lost_data;
 
   always @* begin
     for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
       lost_poison[word_index] = ~(p7_merge_reg & (&merge_mask[word_index*8+:8])) |
           lb_read_poison[word_index];
+      lost_data[word_index*WORD_W+:WORD_W] = lost_poison[word_index] ? {WORD_W{1'b0}} :
+          merged_data[word_index*WORD_W+:WORD_W];
     end
   end
 
+  assign m_bwq_data = p7_poison_reg ? lost_data : merged_data;
   assign m_bwq_poison = p7_poison_reg ? lost_poison : merged_poison;
 
   // EVENTS
