@@ -5,5 +5,6 @@ rtl/checkers/dmsc_tag_issue_checker.sv
 rtl/checkers/dmsc_tag_pipe_checker.sv
 rtl/checkers/dmsc_tag_data_checker.sv
 rtl/checkers/dmsc_directory_checker.sv
+rtl/checkers/dmsc_tag_decide_maint_checker.sv
 rtl/checkers/dmsc_line_buffer_checker.sv
 rtl/checkers/dmsc_send_checker.sv
