@@ -510,6 +510,8 @@ Errors and poison
 
 Each 64-bit word carries a poison bit from the host data channel through the cache and memory (``wuser`` and ``ruser`` bit ``i`` for word ``i``) to the read data. Poison is never cleared by a read. It is cleared only by a write that covers all eight bytes of that word.
 
+The data of a poisoned word is not defined for the host, which must not use it. The block still stores and returns a known value in every such word. A word poisoned because its data never arrived (see Host removal) holds zero, and any other poisoned word holds the data that came with its poison.
+
 .. list-table::
    :header-rows: 1
 
@@ -680,9 +682,13 @@ Software removes a host with the remove host command. The block fences the host'
 
 The engine then waits until the router holds no request from the host and every tracker busy at fence time has completed. It walks the directory, removes the host from every entry, and poisons every line the host held as exclusive owner, because the home cannot tell a clean unique line from a dirty one. A removed answer from an owner also poisons the line. The command ends when the walk has ended.
 
+The walk reads a set and then acts on each marked line in the line's own order. A line's entry can be evicted from the directory between the two, and the eviction then invalidates the line's holders. The line's action finds no entry and changes no directory entry, and no other line's entry in the set is touched.
+
+A request of the host that is past the port can find its line's directory entry with a double-bit error in its state or pointers. It treats the entry as lost once, as any request does. Every enabled host gets one SnpInv, one type-5 record is logged and counted, and the entry goes to I. The request then runs again, finds the entry in I, snoops nobody and completes, so the removal can end.
+
 A ReadOwn that still waits for its CompAck is treated as exclusive ownership, because its data may have reached the host and the home cannot tell whether the host wrote the line. This holds for every ReadOwn of the host that reached the slice's decision while ``HOST_ENABLE`` was set. One decided after the fence is a request past the port, and its data never reaches the host. A ReadOwn that leaves the host shortly before the fence can therefore end either way, poisoned or with its line unchanged.
 
-A poisoned line has every word poisoned in the cache, and the line is dirty, so memory receives the poison when the line is written back. A read of it returns every word poisoned until a full write. Poisoning by removal is not logged as an error.
+A poisoned line has every word poisoned in the cache, and the line is dirty, so memory receives the poison when the line is written back. A read of it returns every word poisoned until a full write. The poisoned words hold zero. Poisoning by removal is not logged as an error.
 
 .. list-table::
    :header-rows: 1
