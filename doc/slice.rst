@@ -232,9 +232,9 @@ Each slice has a walker (``dmsc_maint_walker``) that issues set scans through th
      - valid lines in range
      - a dirty line goes to the victim buffer, and the line becomes invalid
 
-Dirty snoop data of an action pass is written into the cache by the tracker's update pass, as for any tracker. A scan that finds a tag or directory error to correct takes the request decision, which writes the corrected set, and the walker scans the set again. Maintenance passes claim no eviction tracker.
+Dirty snoop data of an action pass is written into the cache by the tracker's update pass, as for any tracker. An action pass writes and records a directory way only when that way matches its line. The line's entry may have been evicted since the scan, and the eviction has then already invalidated the holders, so such a pass leaves the directory set as it is. A scan that finds a tag or directory error to correct takes the request decision, which writes the corrected set, and the walker scans the set again. Maintenance passes claim no eviction tracker.
 
-The slice closes the waits on a removed host while the engine holds ``close_valid``. A CompAck wait ends, and the tracker takes one more first pass that takes the requester out of the entry again. A ReadShared thus ends without a directory change. A ReadOwn decided while the host was enabled has left its entry exclusive for the requester, so that pass turns the entry to I and sets the poison flag, because the granted data may already have been written at the host. Missing write data or snoop data, and a removed answer to a snoop of an exclusive owner, set the tracker's poison flag, and its update pass writes the line with every word poisoned. A first pass of a request from a host whose enable bit is clear allocates no directory entry. When it snoops, it writes the line's entry as the pass would leave it, with the requester taken out, so a host its SnpInv invalidated is no longer named. When it snoops nobody, the entry is left as it was.
+The slice closes the waits on a removed host while the engine holds ``close_valid``. A CompAck wait ends, and the tracker takes one more first pass that takes the requester out of the entry again. A ReadShared thus ends without a directory change. A ReadOwn decided while the host was enabled has left its entry exclusive for the requester, so that pass turns the entry to I and sets the poison flag, because the granted data may already have been written at the host. Missing write data or snoop data, and a removed answer to a snoop of an exclusive owner, set the tracker's poison flag, and its update pass writes the line with every word poisoned. The poisoned words are written as zero, because a maintenance tracker's line buffer slot holds no data of the line and may never have been written since reset. A first pass of a request from a host whose enable bit is clear allocates no directory entry. When it snoops, it writes the line's entry as the pass would leave it, with the requester taken out, so a host its SnpInv invalidated is no longer named. When it snoops nobody, the entry is left as it was. A lost entry is written to I as for any other request, so the rerun that follows the invalidation of every enabled host finds I and completes.
 
 A line flushed to memory stays cached, so a failed write would leave a good copy in the cache. The failed-write table is therefore also looked up at P1 with the pass's line, and a read that hits a line whose write failed returns every word poisoned.
 
