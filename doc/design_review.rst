@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M), from directed tests and surviving mutants (T), from the top-level corner tests (C), from the unit tests run in four states (S), from faults in error reporting found by reading the source (E), from synthesis (SY) and from the review of the per-slice request offers, the line interleave and the tracker retiming (R) are listed with them.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second time later on the same terms. Each finding below gives the failing case, its severity, the fix the design now carries, and the test or run that covers it. Findings from the protocol models (M), from directed tests and surviving mutants (T), from the top-level corner tests (C), from the unit tests run in four states (S), from faults in error reporting found by reading the source (E), from synthesis (SY), from the review of the per-slice request offers, the line interleave and the tracker retiming (R), and from the review of the timing stage plans (RV) are listed with them.
 
 Findings
 --------
@@ -455,3 +455,13 @@ Findings
      - low
      - The assertion checks each slice's offer against the interleave's hash function.
      - the checker lint of every build and every top-level test with the checkers bound
+   * - RV-1
+     - A remove-host walk scans a set and marks a line the host shares and another line in the last directory way that it owns. The shared line's entry is evicted by a read of a new line before its action pass. With no match, the action took the entry encoder's fallback index, the last way, as its entry, cleared the owned line's entry without poison and recorded that way for the wrong line, so the owned line later read unpoisoned. With six directory ways there is no such fallback way, and the owned line's poison pass then wrote the line from its tracker's line buffer slot, which nothing had written, so the bank write queue head and the line's poison bits read back unknown in four states.
+     - high
+     - A line action writes and records a way only on a real match, so a line with no entry leaves the directory as it is. A poison pass writes zero in its poisoned words. The maintenance decision's checker asserts that a line action writes no way without a match.
+     - ``slice/directed/removal`` (8 directory ways) and ``slice/directed/removal_oddways`` (6 directory ways) unit tests, run in four states
+   * - RV-2
+     - A request of a removed host finds its line's directory entry with a lost state. The pass sent SnpInv to every enabled host and logged a type-5 record, but the removed requester's outcome kept the entry as read, so every rerun did the same again, the request never completed and the removal never ended.
+     - high
+     - The removed requester's outcome writes a lost entry to I with no pointers, as any request's first pass does, so the rerun finds I, snoops nobody and completes. The maintenance decision's checker asserts the write.
+     - top-level test ``removal_lost_entry`` on the small, wide and full-map builds (one SnpInv at each enabled host and one type-5 record)
