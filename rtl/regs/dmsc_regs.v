@@ -525,6 +525,11 @@ module dmsc_regs #(
       (address[5:3] != 3'd7) & (address[1:0] == 2'd0);
   wire [2:0] counter_index = address[5:3];
   wire counter_high = address[2];
+
+  // The index has eight values for seven counters, so the last slot reads zero.
+  localparam COUNTER_SLOTS = 8;
+  wire [COUNTER_SLOTS*48-1:0] counter_slots = {{((COUNTER_SLOTS - COUNTERS) * 48) {1'b0}}, counters};
+
   reg [15:0] shadow_reg[0:COUNTERS-1];
   integer counter;
 
@@ -550,7 +555,7 @@ module dmsc_regs #(
     mapped = 1'b1;
     if (counter_window) begin
       read_value = counter_high ? {16'd0, shadow_reg[counter_index]} :
-          counters[counter_index*48+:32];
+          counter_slots[counter_index*48+:32];
     end else begin
       case (address)
         ADDR_ID: read_value = ID_VALUE;
