@@ -1,4 +1,4 @@
-lassign $argv top out_dir sdc file_list defines
+lassign $argv top out_dir sdc file_list defines parameters
 
 # LIBRARIES
 read_liberty {*}$::env(SYNTH_LIBS)
@@ -16,6 +16,9 @@ close $channel
 set options [list -top $top -include rtl]
 foreach name $defines {
   lappend options -define $name
+}
+foreach setting $parameters {
+  lappend options -parameter $setting
 }
 read_rtl {*}$options {*}$files
 link_design
