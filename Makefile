@@ -311,22 +311,51 @@ synth: $(BUILD)/dmsc_files.txt
 	fi
 
 # The layout build is past the cell count that the flow takes whole, so it is
-# laid out unit by unit, each from the same settings and constraints.
-PNR_UNITS ?= dmsc_tag_pipe dmsc_host_port dmsc_data_array
+# laid out unit by unit, each from the same settings and constraints. A unit is
+# a module, or an instance of the top whose parameters differ from its module's
+# defaults, named without its u_ prefix.
+PNR_UNITS ?= dmsc_tag_pipe dmsc_host_port dmsc_data_array \
+  dmsc_request_router ack_xbar snprsp_xbar wdat_xbar snoop_xbar comp_xbar line_xbar \
+  dmsc_mem_xbar_read dmsc_mem_xbar_write dmsc_axi_master dmsc_regs dmsc_maint \
+  dmsc_maint_walker dmsc_snoop_engine dmsc_mem_req
 PNR_DEFINES := DMSC_BUILD_PNR DMSC_ASAP7_MACROS
+
+# UNIT PARAMETERS
+# The values that the layout build's instances pass, where they differ from the
+# module's defaults (4 hosts, 2 slices, 2 memory ports, 64 trackers).
+PNR_TOP_ack_xbar := dmsc_routed_xbar
+PNR_TOP_snprsp_xbar := dmsc_routed_xbar
+PNR_TOP_wdat_xbar := dmsc_routed_xbar
+PNR_TOP_snoop_xbar := dmsc_channel_xbar
+PNR_TOP_comp_xbar := dmsc_routed_xbar
+PNR_TOP_line_xbar := dmsc_routed_xbar
+PNR_PARAMS_ack_xbar := INPUTS=4 OUTPUTS=2 WIDTH=14 DEST_W=4 OUTPUT_REG=1
+PNR_PARAMS_snprsp_xbar := INPUTS=4 OUTPUTS=2 WIDTH=17 DEST_W=4 OUTPUT_REG=1
+PNR_PARAMS_wdat_xbar := INPUTS=4 OUTPUTS=2 WIDTH=308 DEST_W=4 OUTPUT_REG=1
+PNR_PARAMS_snoop_xbar := INPUTS=2 OUTPUTS=4 WIDTH=55 OUTPUT_REG=0 INPUT_SLOT=0
+PNR_PARAMS_comp_xbar := INPUTS=2 OUTPUTS=4 WIDTH=22 DEST_W=6 OUTPUT_REG=0
+PNR_PARAMS_line_xbar := INPUTS=2 OUTPUTS=4 WIDTH=542 DEST_W=6 OUTPUT_REG=0 DATA_LAG=1
+PNR_PARAMS_dmsc_mem_xbar_read := SLICES=2 MEM_PORTS=2
+PNR_PARAMS_dmsc_mem_xbar_write := SLICES=2 MEM_PORTS=2
+PNR_PARAMS_dmsc_axi_master := SLICES=2
+PNR_PARAMS_dmsc_regs := HOSTS=4 POINTERS=4 SLICES=2 CACHE_WAYS=8 CACHE_SETS=128 DIR_WAYS=8 \
+  DIR_SETS=64 TRACKERS=64 EVICT_TRACKERS=8 MAINT_TRACKERS=4 MEM_PORTS=2
+PNR_PARAMS_dmsc_data_array := TAG_W=6
+
+pnr_top = $(or $(PNR_TOP_$(1)),$(1))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS)) gate-reset
 
 pnr-%: $(BUILD)/dmsc_files.txt FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/netlist
-	@$(SYNTH_CMD) $* $(PNR_DIR)/$*/netlist syn/constraints.sdc $< "$(PNR_DEFINES)" > $(PNR_DIR)/$*/synth.log 2>&1 \
-	  || { tail -40 $(PNR_DIR)/$*/synth.log; echo "FAIL $* synthesis"; exit 1; }
-	@$(FLOW_CMD) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/netlist/$*.v) \
-	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$* \
+	@$(SYNTH_CMD) $(call pnr_top,$*) $(PNR_DIR)/$*/netlist syn/constraints.sdc $< "$(PNR_DEFINES)" "$(PNR_PARAMS_$*)" \
+	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -40 $(PNR_DIR)/$*/synth.log; echo "FAIL $* synthesis"; exit 1; }
+	@$(FLOW_CMD) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/netlist/$(call pnr_top,$*).v) \
+	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(call pnr_top,$*) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -40 $(PNR_DIR)/$*/flow.log; echo "FAIL $* layout flow"; exit 1; }
-	@python3 syn/layout_check.py $(PNR_DIR)/$* $*
-	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(addprefix -D,$(PNR_DEFINES)),$*,$(PNR_DIR)/$*/netlist/stages)
+	@python3 syn/layout_check.py $(PNR_DIR)/$* $(call pnr_top,$*)
+	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/results/asap7/$(call pnr_top,$*)/base/6_final.v,$(addprefix -D,$(PNR_DEFINES)),$(call pnr_top,$*),$(PNR_DIR)/$*/netlist/stages,$(PNR_PARAMS_$*))
 
 # GATE LEVEL
 # The whole layout build's netlist starts from unknown values and must leave
