@@ -71,13 +71,17 @@ budget_wall_s: 1800
 endef
 export EQCHECK_JOB
 
-# Arguments: folder, routed netlist, defines, top, synthesis stages folder, top parameters
+# Arguments: folder, routed netlist, defines, top, synthesis stages folder, top parameters,
+# reset input (optional)
+# With a reset named, the proof starts both designs from that reset held for two cycles,
+# instead of from every power-up state of the netlist.
 define EQUIVALENCE_ROUTED
 @rm -rf $(1) && mkdir -p $(1)/in
 @gatesyn ref --top $(4) $(3) $(addprefix -G,$(6)) $(addprefix --lib ,$(ASAP7_MACRO_LIBS)) -o $(1)/in/ref.v -f $(RTL_LIST) > $(1)/ref.log 2>&1 \
   || { cat $(1)/ref.log; echo "FAIL  reference for the equivalence check"; exit 1; }
 @cp $(2) $(1)/in/net.v
 @echo "$$EQCHECK_JOB" | sed -e 's|@TOP@|$(4)|' -e 's|@STAGES@|$(abspath $(5))|' > $(1)/job.yaml
+$(if $(7),@printf 'reset: {$(7): 1}\nreset_cycles: 2\n' >> $(1)/job.yaml)
 @cd $$(realpath $(1)) && if eqcheck --config job.yaml > eqcheck.log 2>&1; then \
   echo "ok    $(4) routed netlist equal to the RTL"; \
 else \
