@@ -317,7 +317,7 @@ synth: $(BUILD)/dmsc_files.txt
 PNR_UNITS ?= dmsc_tag_pipe dmsc_host_port dmsc_data_array \
   dmsc_request_router ack_xbar snprsp_xbar wdat_xbar snoop_xbar comp_xbar line_xbar \
   dmsc_mem_xbar_read dmsc_mem_xbar_write dmsc_axi_master dmsc_regs dmsc_maint \
-  dmsc_maint_walker dmsc_snoop_engine dmsc_mem_req
+  dmsc_maint_walker dmsc_snoop_engine dmsc_mem_req dmsc_tracker dmsc_send dmsc_line_buffer
 PNR_DEFINES := DMSC_BUILD_PNR DMSC_ASAP7_MACROS
 
 # UNIT PARAMETERS
@@ -342,6 +342,28 @@ PNR_PARAMS_dmsc_regs := HOSTS=4 POINTERS=4 SLICES=2 CACHE_WAYS=8 CACHE_SETS=128 
   DIR_SETS=64 TRACKERS=64 EVICT_TRACKERS=8 MAINT_TRACKERS=4 MEM_PORTS=2
 PNR_PARAMS_dmsc_data_array := TAG_W=6
 
+# REDUCED UNITS
+# The tracker has 76,131 cells after synthesis with the layout build's 64
+# trackers, past the 40,000 that the flow takes whole, and is laid out and
+# proved with 32 trackers (4 for evictions and 2 for maintenance, as on the
+# full-map build).
+PNR_PARAMS_dmsc_tracker := TRACKERS=32 EVICT_TRACKERS=4 MAINT_TRACKERS=2
+
+# UNIT FLOW SETTINGS
+# The crossbars carrying data have more pins than the die's edge holds at the
+# common utilization, so their dies are sized for the pins instead. The AXI
+# master's 2,571 pins, two tracks apart, left shorts and spacing faults on M4
+# and M5 beside its pins, so its pins are spread over a larger die.
+PNR_FLOW_wdat_xbar := CORE_UTILIZATION=18
+PNR_FLOW_line_xbar := CORE_UTILIZATION=12
+PNR_FLOW_dmsc_axi_master := CORE_UTILIZATION=15 'PLACE_PINS_ARGS=-min_distance 4 -min_distance_in_tracks'
+
+# EQUIVALENCE FROM RESET
+# Synthesis drops registers of these units that it finds constant (fixed fields
+# of the error log's records, for one), and the proof from every power-up state
+# ends without an answer on them. Their proof starts from the reset instead.
+PNR_PROOF_FROM_RESET := dmsc_regs dmsc_tracker
+
 pnr_top = $(or $(PNR_TOP_$(1)),$(1))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS)) gate-reset
@@ -353,9 +375,10 @@ pnr-%: $(BUILD)/dmsc_files.txt FORCE
 	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -40 $(PNR_DIR)/$*/synth.log; echo "FAIL $* synthesis"; exit 1; }
 	@$(FLOW_CMD) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/netlist/$(call pnr_top,$*).v) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(call pnr_top,$*) \
+	  $(PNR_FLOW_$*) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -40 $(PNR_DIR)/$*/flow.log; echo "FAIL $* layout flow"; exit 1; }
 	@python3 syn/layout_check.py $(PNR_DIR)/$* $(call pnr_top,$*)
-	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/results/asap7/$(call pnr_top,$*)/base/6_final.v,$(addprefix -D,$(PNR_DEFINES)),$(call pnr_top,$*),$(PNR_DIR)/$*/netlist/stages,$(PNR_PARAMS_$*))
+	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/results/asap7/$(call pnr_top,$*)/base/6_final.v,$(addprefix -D,$(PNR_DEFINES)),$(call pnr_top,$*),$(PNR_DIR)/$*/netlist/stages,$(PNR_PARAMS_$*),$(if $(filter $*,$(PNR_PROOF_FROM_RESET)),rst))
 
 # GATE LEVEL
 # The whole layout build's netlist starts from unknown values and must leave
