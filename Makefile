@@ -75,7 +75,7 @@ BEGIN { for (i = 1; i < ARGC; i++) expand(ARGV[i]); exit failed }
 endef
 export flatten
 
-.PHONY: all lint elab test test-one model formal synth pnr gate-reset mutants mutants-ci clean FORCE
+.PHONY: all lint elab test test-one model formal synth pnr gate-reset gate-test mutants mutants-ci clean FORCE
 FORCE:
 
 all: lint elab test formal
@@ -367,6 +367,7 @@ PNR_PROOF_FROM_RESET := dmsc_regs dmsc_tracker
 pnr_top = $(or $(PNR_TOP_$(1)),$(1))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS)) gate-reset
+	@$(MAKE) --no-print-directory gate-test
 
 pnr-%: $(BUILD)/dmsc_files.txt FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
@@ -399,6 +400,41 @@ gate-reset: $(BUILD)/dmsc_files.txt
 	  echo "ok    layout build netlist leaves reset with its control outputs known"; \
 	else \
 	  tail -20 $(GATE_DIR)/run.log; echo "FAIL layout build netlist leaves reset with its control outputs known"; exit 1; \
+	fi
+
+# GATE-LEVEL TOP-LEVEL TEST
+# The top-level harness runs one test on the layout build's netlist from
+# gate-reset, with random start values, and its reference model checks every
+# read. Verilator takes the platform's combinational cell models and its plain
+# flip-flop models (dff.v), because it does not read the sequential cells' UDP
+# tables. The netlist has no monitors, so the directory view check is off, and
+# stand-ins for their DPI functions let the harness link.
+GATE_TEST ?= random_mix
+GATE_TEST_DIR := $(BUILD)/gate_test
+GATE_TEST_JOBS ?= 2
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_TEST_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELL_DIR)/*RVT*.v)) \
+  $(GATE_CELL_DIR)/dff.v $(GATE_CELL_DIR)/empty.v
+GATE_TEST_VERILATE = $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --quiet \
+  --output-groups 4 $(TB_SPLIT_FLAGS) --x-assign unique --x-initial unique --top-module $(TOP) --prefix Vdmsc_top \
+  -CFLAGS "$(TB_CXX_FLAGS) -I$(abspath $(TB_OUT)/small) $(addprefix -D,$(PNR_DEFINES))" \
+  $(GATE_TEST_CELLS) -f $(MACRO_MODELS) $(GATE_DIR)/netlist/$(TOP).v dv/gate/tb_gate_dpi.sv \
+  $(abspath $(TB_SOURCES)) --Mdir $(GATE_TEST_DIR)/obj -o dmsc_tb
+
+gate-test: $(TB_OUT)/small/dmsc_config_gen.h
+	@test -s $(GATE_DIR)/netlist/$(TOP).v || { echo "FAIL gate-test: no layout build netlist, run make gate-reset"; exit 1; }
+	@rm -rf $(GATE_TEST_DIR) && mkdir -p $(GATE_TEST_DIR)
+	@$(GATE_TEST_VERILATE) > $(GATE_TEST_DIR)/verilate.log 2>&1 \
+	  || { tail -20 $(GATE_TEST_DIR)/verilate.log; echo "FAIL gate-test verilation"; exit 1; }
+	@$(MAKE) --no-print-directory -C $(GATE_TEST_DIR)/obj -f Vdmsc_top.mk -j$(GATE_TEST_JOBS) $(TB_MODEL_OPT) \
+	  --eval='$(TB_HARNESS_OBJECTS): override OPT_FAST = -O2' dmsc_tb > $(GATE_TEST_DIR)/build.log 2>&1 \
+	  || { tail -20 $(GATE_TEST_DIR)/build.log; echo "FAIL gate-test build"; exit 1; }
+	@if timeout $(TB_TIMEOUT) $(GATE_TEST_DIR)/obj/dmsc_tb +test=$(GATE_TEST) +no_directory_view $(TB_RUN_ARGS) \
+	    > $(GATE_TEST_DIR)/run.log 2>&1 && grep -q '^RESULT PASS' $(GATE_TEST_DIR)/run.log; then \
+	  grep -E '^INFO [0-9]+ cycles' $(GATE_TEST_DIR)/run.log; \
+	  echo "ok    layout build netlist passes $(GATE_TEST)"; \
+	else \
+	  tail -20 $(GATE_TEST_DIR)/run.log; echo "FAIL layout build netlist passes $(GATE_TEST)"; exit 1; \
 	fi
 
 # MUTANTS

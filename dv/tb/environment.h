@@ -26,6 +26,7 @@ struct Options {
   uint64_t seed = 1;
   bool verbose = false;
   bool check_reset_outputs = false;
+  bool directory_view = true;  // off for a netlist, which has no monitors
   int credit_start_delay = 0;
   std::vector<std::string> simulator_arguments;
 };

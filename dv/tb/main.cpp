@@ -34,6 +34,8 @@ int main(int argc, char** argv) {
       options.seed = std::strtoull(value.c_str(), nullptr, 0);
     } else if (Option(argv[i], "+credit_start_delay=", &value)) {
       options.credit_start_delay = std::atoi(value.c_str());
+    } else if (std::strcmp(argv[i], "+no_directory_view") == 0) {
+      options.directory_view = false;
     } else if (std::strcmp(argv[i], "+verbose") == 0) {
       options.verbose = true;
     } else if (std::strcmp(argv[i], "+list") == 0) {
@@ -55,6 +57,7 @@ int main(int argc, char** argv) {
   bool passed = false;
   {
     tb::Environment env(options);
+    env.directory_check.enabled = options.directory_view;
     std::printf("INFO build %s, seed %" PRIu64 ", test %s\n", env.config.name.c_str(), options.seed, name.c_str());
     passed = options.case_file.empty() ? test->second(env) : tb::RunCaseFile(env, options.case_file);
     passed = env.directory_check.Finish() && passed;
