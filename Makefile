@@ -351,12 +351,9 @@ PNR_PARAMS_dmsc_tracker := TRACKERS=32 EVICT_TRACKERS=4 MAINT_TRACKERS=2
 
 # UNIT FLOW SETTINGS
 # The crossbars carrying data have more pins than the die's edge holds at the
-# common utilization, so their dies are sized for the pins instead. The AXI
-# master's 2,571 pins, two tracks apart, left shorts and spacing faults on M4
-# and M5 beside its pins, so its pins are spread over a larger die.
+# common utilization, so their dies are sized for the pins instead.
 PNR_FLOW_wdat_xbar := CORE_UTILIZATION=18
 PNR_FLOW_line_xbar := CORE_UTILIZATION=12
-PNR_FLOW_dmsc_axi_master := CORE_UTILIZATION=15 'PLACE_PINS_ARGS=-min_distance 4 -min_distance_in_tracks'
 
 # EQUIVALENCE FROM RESET
 # Synthesis drops registers of these units that it finds constant (fixed fields

@@ -45,33 +45,80 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 
 The layout build (`DMSC_BUILD_PNR`) is the small build with 64 KiB of cache per slice, laid out on ASAP7 at 360 MHz with its arrays on the platform's SRAM macros. Synthesized whole, it has 644,576 cells, 128,707 registers and 500 macros, far more than the 40,000 cells up to which a block is laid out whole. We therefore lay it out unit by unit. Each unit is synthesized with the layout build's defines as its own top, then placed and routed from the one set of flow settings and constraints in `syn/`.
 
-These units are laid out by `make pnr`:
+A unit is a module of the slice or the top. The top uses its crossbars with different counts and widths, so each crossbar instance is a unit of its own, named after the instance without its `u_` prefix. Where an instance passes parameters that differ from its module's defaults, the unit is synthesized with those values (`PNR_PARAMS_` in the Makefile). Together the units hold every module below the slice and the top. The slice and the top themselves are wiring, apart from the slice's feed select over the trackers (a decoder and a priority encoder), so they are not laid out on their own. The units of one slice add up to more than 200,000 cells after synthesis, so the slice as a whole is past the size that the flow takes even with fewer trackers, and it has not been laid out.
+
+`make pnr` lays out these units, and `make pnr-NAME` lays out one:
 
 | Unit | Contents | Cells after synthesis | Macros |
 | --- | --- | --- | --- |
 | `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 38,744 | 120 |
-| `dmsc_host_port` | one host port with its ingress, egress and snoop queues | 23,765 | 0 |
+| `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 23,765 | 0 |
 | `dmsc_data_array` | data array of one slice with its write queue | 17,906 | 92 |
+| `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 32,342 | 0 |
+| `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,990 | 14 |
+| `dmsc_snoop_engine` | snoop engine of one slice | 12,859 | 0 |
+| `dmsc_maint_walker` | maintenance walker of one slice | 5,752 | 0 |
+| `dmsc_send` | send unit of one slice | not run |  |
+| `dmsc_line_buffer` | line buffer of one slice | not run |  |
+| `dmsc_request_router` | request router from the host ports to the slices | 1,000 | 0 |
+| `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 226 | 0 |
+| `snprsp_xbar` | snoop response crossbar, hosts to slices (`dmsc_routed_xbar`, 17 bits) | 254 | 0 |
+| `wdat_xbar` | write data crossbar, hosts to slices (`dmsc_routed_xbar`, 308 bits) | 3,197 | 0 |
+| `snoop_xbar` | snoop crossbar, slices to hosts (`dmsc_channel_xbar`, 55 bits) | 313 | 0 |
+| `comp_xbar` | completion crossbar, slices to hosts (`dmsc_routed_xbar`, 22 bits) | 185 | 0 |
+| `line_xbar` | line data crossbar, slices to hosts (`dmsc_routed_xbar`, 542 bits) | 5,582 | 0 |
+| `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 9,830 | 0 |
+| `dmsc_mem_xbar_write` | write crossbar between the slices and the memory ports | 9,094 | 0 |
+| `dmsc_axi_master` | one of the two AXI memory ports | 26,110 | 2 |
+| `dmsc_regs` | APB registers with the error log and event counters | 5,107 | 0 |
+| `dmsc_maint` | maintenance engine | 924 | 0 |
 
-The rest of the slice and of the top, and the slice and the top as a whole, have not been laid out. `PNR_UNITS` sets the units, and `make pnr-NAME` lays out one.
+The tracker has 76,131 cells after synthesis with the layout build's 64 trackers (`make pnr-dmsc_tracker` before it was reduced). It is laid out and proved with 32 (4 for evictions and 2 for maintenance, as on the full-map build), which only shrinks its counts. The memory request unit is past 40,000 cells too, but was laid out whole.
 
 Every port is timed against the clock with separate minimum and maximum delays. The reset is left out of the input delays until placement, because until placement's repair builds its buffer tree it is one unbuffered net to every register. Its delays are added before clock tree synthesis (`syn/reset_timing.tcl`). Hold repair runs a second time after clock tree synthesis with a larger share of buffers (`syn/hold_repair.tcl`), because the data array's write data inputs reach the write queue's macros directly and the flow's own repair ran out of buffers on them.
 
-After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`).
+The write data and line crossbars have more pins (1,878 and 3,278) than the edge of a die at the common utilization of 30% holds, so their dies are sized for their pins, at 18% and 12% (`PNR_FLOW_` in the Makefile). This is the only setting that differs between units.
 
-| Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Flow time (s) |
-| --- | --- | --- | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | 57,400 | 6,693 / 10,534 | 579.1 / 1,249.9 | 41.9 / 10.4 | 55,500 | 199 |
-| `dmsc_host_port` | 34,022 | 4,161 / 0 | 1,192.7 / 1,433.4 | 42.1 / 21.0 | 33,487 | 75 |
-| `dmsc_data_array` | 56,733 | 5,249 / 30,118 | 236.2 / 1,175.0 | 36.2 / 24.6 | 54,138 | 275 |
+After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. The proof holds for every power-up state of the netlist, except on the register block and the tracker. There synthesis drops registers that it finds constant, the proof from every power-up state ends without an answer, and the proof starts from the reset held for two cycles instead. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`). It then runs one top-level test on that netlist (`make gate-test`, see below).
 
-The total negative slack is 0 at both corners on every unit, the router reports no DRC violation and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, whose minimum input delay of 50 ps is well below the clock tree's latency of about 160 ps at the write queue's macros. Each routed netlist was proved equal to its RTL, and the layout build's netlist left reset with every control output known. The whole run took about 22 minutes with three threads.
+| Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Router DRC | Flow time (s) | Proof |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `dmsc_tag_pipe` | 57,400 | 6,693 / 10,534 | 579.1 / 1,249.9 | 41.9 / 10.4 | 55,500 | 0 | 199 | equal, 33 s |
+| `dmsc_host_port` | 34,022 | 4,161 / 0 | 1,192.7 / 1,433.4 | 42.1 / 21.0 | 33,487 | 0 | 75 | equal, 16 s |
+| `dmsc_data_array` | 56,733 | 5,249 / 30,118 | 236.2 / 1,175.0 | 36.2 / 24.6 | 54,138 | 0 | 275 | equal, 12 s |
+| `dmsc_tracker` | 38,752 | 4,563 / 0 | 745.3 / 1,212.3 | 47.9 / 29.1 | 37,413 | 0 | 219 | no answer from reset after 1,752 s |
+| `dmsc_mem_req` | 96,605 | 11,431 / 1,430 | 752.6 / 1,317.1 | 42.4 / 29.0 | 94,300 | 0 | 463 | equal, 59 s |
+| `dmsc_snoop_engine` | 14,969 | 2,041 / 0 | 1,726.6 / 1,996.3 | 8.1 / 15.2 | 14,002 | 0 | 105 | equal, 11 s |
+| `dmsc_maint_walker` | 8,120 | 1,011 / 0 | 1,249.0 / 1,515.9 | 25.6 / 19.9 | 8,026 | 0 | 113 | equal, 21 s |
+| `dmsc_request_router` | 1,757 | 196 / 0 | 1,330.5 / 1,503.4 | 41.7 / 35.5 | 2,037 | 0 | 30 | equal, 4 s |
+| `ack_xbar` | 419 | 41 / 0 | 1,080.4 / 1,378.5 | 48.2 / 44.9 | 429 | 0 | 22 | equal, 3 s |
+| `snprsp_xbar` | 470 | 47 / 0 | 1,120.0 / 1,404.0 | 41.1 / 37.2 | 486 | 0 | 21 | equal, 2 s |
+| `wdat_xbar` | 5,882 | 638 / 0 | 1,158.2 / 1,421.1 | 12.2 / 17.3 | 6,577 | 0 | 51 | equal, 7 s |
+| `snoop_xbar` | 760 | 67 / 0 | 1,336.1 / 1,502.9 | 50.2 / 45.5 | 806 | 0 | 20 | equal, 2 s |
+| `comp_xbar` | 413 | 36 / 0 | 1,218.3 / 1,453.0 | 58.2 / 46.1 | 417 | 0 | 19 | equal, 2 s |
+| `line_xbar` | 14,176 | 1,453 / 0 | 1,256.9 / 1,468.5 | 33.0 / 25.4 | 14,205 | 0 | 75 | equal, 8 s |
+| `dmsc_mem_xbar_read` | 17,233 | 1,903 / 0 | 1,334.6 / 1,509.5 | 34.1 / 26.5 | 17,670 | 0 | 84 | equal, 9 s |
+| `dmsc_mem_xbar_write` | 18,325 | 2,080 / 0 | 1,335.2 / 1,506.3 | 34.6 / 28.0 | 18,879 | 0 | 91 | equal, 9 s |
+| `dmsc_axi_master` | 46,087 | 5,478 / 562 | 1,021.9 / 1,339.3 | 32.6 / 22.2 | 44,376 | 296 | 370 | not run |
+| `dmsc_regs` | 7,547 | 943 / 0 | 806.1 / 1,417.7 | 25.8 / 20.5 | 7,846 | 0 | 61 | equal from reset, 248 s |
+| `dmsc_maint` | 1,444 | 165 / 0 | 1,213.5 / 1,843.9 | 27.4 / 31.0 | 1,434 | 0 | 30 | equal, 4 s |
+| `dmsc_send` | not run | | | | | | | |
+| `dmsc_line_buffer` | not run | | | | | | | |
+
+The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, whose minimum input delay of 50 ps is well below the clock tree's latency of about 160 ps at the write queue's macros. The proof time is the equivalence check's wall time.
+
+The first three rows are those of `make pnr` on the merged tree, given in commit f7d3edf, where the data array still had its default tag width of 8 (the slice passes 6, as `make pnr` now does). The other rows come from `make pnr-NAME` on this tree's base (commit 7d6caaa), with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
+
+Two units miss:
+
+* The AXI master met setup and hold, but the router left 311 faults on its first layout and 296 on a second one, with the die at 15% and its pins four tracks apart (the row above). They are spacing faults and shorts on M4 between signal nets and the power grid, beside the two register-file macros that the macro placer puts at the die's lower left corner. Spreading the pins did not clear them, so the second layout's settings were not kept.
+* The tracker routed cleanly at 32 trackers, but the proof of its routed netlist ran out of its 1,800 s without an answer, so the check fails (see the layout-tracker line of the known issues).
+
+The send unit and the line buffer, which are being changed, are among the units of `make pnr` but have not been laid out yet.
 
 Synthesis of the whole layout build, which `make pnr` runs for the reset check, reports a worst slack of -260 ps before any repair at the slow corner, from the data array's read bank register into the line buffer (up to 44 levels) and from the tracker into the send unit. These paths leave the laid-out units, so the slice as a whole would not yet meet 360 MHz (see the timing line of the known issues).
 
-On the RTL before the final merges, the tracker of one slice (`make pnr-dmsc_tracker`, 74,225 cells after synthesis, no macros) was also laid out from the same settings. It routed 87,435 nets with no DRC violation and met setup (390.3 ps slow, 1,035.5 ps fast) and hold (77.5 ps slow, 34.9 ps fast) in 275 s of flow. The proof that its routed netlist equals the RTL ended without an answer after about 7 minutes, so the tracker is not among the units of `make pnr`. The memory request unit was not reached in that run.
-
-One top-level test on the synthesized netlist has not been run.
+`make gate-test` runs one top-level test of the C++ harness (`random_mix` by default, `GATE_TEST`) on the netlist that `make gate-reset` wrote. It takes the layout build rather than the small build, because the two differ only in the size of the arrays, which sit in macros, and the small build would need a second synthesis of the whole design. Verilator builds the harness from the platform's combinational cell models and the plain flip-flop models in `dff.v`, because it does not read the sequential cells' tables, and every register starts from a random value. The netlist has no monitors, so the directory view check is turned off (`+no_directory_view`), and `dv/gate/tb_gate_dpi.sv` stands in for the DPI functions of the monitors and the RAM models so that the harness links. The reference model still checks every read. The build is large, so it takes two compile jobs (`GATE_TEST_JOBS`). It has not been run yet.
 
 ## Measured results
 
@@ -83,7 +130,7 @@ One top-level test on the synthesized netlist has not been run.
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
-| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on the three units laid out (tag pipeline, host port, data array): no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 10 ps over both corners. The slice and the top as a whole are not laid out | `make pnr` |
+| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 18 of the 21 units: no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 8 ps over both corners, the tracker at 32 trackers. The AXI master meets timing but the router leaves 296 faults, the tracker's proof of equivalence has no answer, and the send unit and line buffer are not yet laid out. The slice and the top as a whole are not laid out | `make pnr`, `make pnr-NAME` |
 | Line and branch coverage of the RTL, checkers left out | 90% of each | 99.0% of lines (2676 of 2703) and 97.9% of branches (1125 of 1149) over the lines that Verilator counts, from the small build's top-level runs and five unit models, three exclusions with reasons | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 36 of the 36 rows in CI killed (38 rows drawn, m02 and m09 waived). m48 replaced m03, whose line is gone, and was run alone (`dv/mutants/run.sh ids m48`) | `make mutants-ci` |
 
