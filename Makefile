@@ -350,10 +350,11 @@ PNR_PARAMS_dmsc_data_array := TAG_W=6
 PNR_PARAMS_dmsc_tracker := TRACKERS=32 EVICT_TRACKERS=4 MAINT_TRACKERS=2
 
 # UNIT FLOW SETTINGS
-# The crossbars carrying data have more pins than the die's edge holds at the
-# common utilization, so their dies are sized for the pins instead.
+# The crossbars carrying data and the send unit have more pins than the die's
+# edge holds at the common utilization, so their dies are sized for the pins.
 PNR_FLOW_wdat_xbar := CORE_UTILIZATION=18
 PNR_FLOW_line_xbar := CORE_UTILIZATION=12
+PNR_FLOW_dmsc_send := CORE_UTILIZATION=20
 
 # EQUIVALENCE FROM RESET
 # Synthesis drops registers of these units that it finds constant (fixed fields
