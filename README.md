@@ -59,7 +59,7 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `dmsc_snoop_engine` | snoop engine of one slice | 12,859 | 0 |
 | `dmsc_maint_walker` | maintenance walker of one slice | 5,752 | 0 |
 | `dmsc_send` | send unit of one slice | 12,909 | 0 |
-| `dmsc_line_buffer` | line buffer of one slice | not run |  |
+| `dmsc_line_buffer` | line buffer of one slice | 12,051 | 22 |
 | `dmsc_request_router` | request router from the host ports to the slices | 1,000 | 0 |
 | `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 226 | 0 |
 | `snprsp_xbar` | snoop response crossbar, hosts to slices (`dmsc_routed_xbar`, 17 bits) | 254 | 0 |
@@ -103,7 +103,7 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 | `dmsc_regs` | 7,547 | 943 / 0 | 806.1 / 1,417.7 | 25.8 / 20.5 | 7,846 | 0 | 61 | equal from reset, 248 s |
 | `dmsc_maint` | 1,444 | 165 / 0 | 1,213.5 / 1,843.9 | 27.4 / 31.0 | 1,434 | 0 | 30 | equal, 4 s |
 | `dmsc_send` | 21,175 | 2,359 / 0 | 481.6 / 1,106.0 | 57.7 / 31.5 | 22,640 | 0 | 76 | equal, 5 s |
-| `dmsc_line_buffer` | not run | | | | | | | |
+| `dmsc_line_buffer` | stopped at clock tree synthesis | | | | | | | |
 
 The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, whose minimum input delay of 50 ps is well below the clock tree's latency of about 160 ps at the write queue's macros. The proof time is the equivalence check's wall time.
 
@@ -114,7 +114,7 @@ Two units miss:
 * The AXI master met setup and hold, but the router left 311 faults on its first layout and 296 on a second one, with the die at 15% and its pins four tracks apart (the row above). They are spacing faults and shorts on M4 between signal nets and the power grid, beside the two register-file macros that the macro placer puts at the die's lower left corner. Spreading the pins did not clear them, so the second layout's settings were not kept.
 * The tracker routed cleanly at 32 trackers, but the proof of its routed netlist ran out of its 1,800 s without an answer, so the check fails (see the layout-tracker line of the known issues).
 
-The line buffer, which is being changed, is among the units of `make pnr` but has not been laid out yet. The send unit, also being changed, was laid out on this tree's base like the others.
+The send unit and the line buffer, which are being changed, were run on this tree's base like the others. The line buffer's first layout stopped at clock tree synthesis, where the flow's hold repair inserted 15,894 buffers, reached its buffer limit and failed (RSZ-0060). It has not been tried again.
 
 Synthesis of the whole layout build, which `make pnr` runs for the reset check, reports a worst slack of -260 ps before any repair at the slow corner, from the data array's read bank register into the line buffer (up to 44 levels) and from the tracker into the send unit. These paths leave the laid-out units, so the slice as a whole would not yet meet 360 MHz (see the timing line of the known issues).
 
@@ -130,7 +130,7 @@ Synthesis of the whole layout build, which `make pnr` runs for the reset check, 
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 83 of 160 cycles on the small build, 419 of 640 on the large build, 1719 of 2560 with 64 hosts. With two hosts when the first request misses, 80 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | -64.9 ps before buffering repair (missed), 71 failing endpoints, listed by path group in the design notes (Timing) | `make synth` |
-| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 19 of the 21 units: no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 8 ps over both corners, the tracker at 32 trackers. The AXI master meets timing but the router leaves 296 faults, the tracker's proof of equivalence has no answer, and the line buffer is not yet laid out. The slice and the top as a whole are not laid out | `make pnr`, `make pnr-NAME` |
+| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 19 of the 21 units: no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 8 ps over both corners, the tracker at 32 trackers. The AXI master meets timing but the router leaves 296 faults, the tracker's proof of equivalence has no answer, and the line buffer's layout stops in hold repair at clock tree synthesis. The slice and the top as a whole are not laid out | `make pnr`, `make pnr-NAME` |
 | Line and branch coverage of the RTL, checkers left out | 90% of each | 99.0% of lines (2676 of 2703) and 97.9% of branches (1125 of 1149) over the lines that Verilator counts, from the small build's top-level runs and five unit models, three exclusions with reasons | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 36 of the 36 rows in CI killed (38 rows drawn, m02 and m09 waived). m48 replaced m03, whose line is gone, and was run alone (`dv/mutants/run.sh ids m48`) | `make mutants-ci` |
 
