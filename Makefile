@@ -75,7 +75,7 @@ BEGIN { for (i = 1; i < ARGC; i++) expand(ARGV[i]); exit failed }
 endef
 export flatten
 
-.PHONY: all lint elab test test-one model formal synth pnr gate-reset mutants mutants-ci clean FORCE
+.PHONY: all lint elab test test-one model formal synth pnr gate-reset gate-test mutants mutants-ci clean FORCE
 FORCE:
 
 all: lint elab test formal
@@ -311,22 +311,73 @@ synth: $(BUILD)/dmsc_files.txt
 	fi
 
 # The layout build is past the cell count that the flow takes whole, so it is
-# laid out unit by unit, each from the same settings and constraints.
-PNR_UNITS ?= dmsc_tag_pipe dmsc_host_port dmsc_data_array
+# laid out unit by unit, each from the same settings and constraints. A unit is
+# a module, or an instance of the top whose parameters differ from its module's
+# defaults, named without its u_ prefix.
+PNR_UNITS ?= dmsc_tag_pipe dmsc_host_port dmsc_data_array \
+  dmsc_request_router ack_xbar snprsp_xbar wdat_xbar snoop_xbar comp_xbar line_xbar \
+  dmsc_mem_xbar_read dmsc_mem_xbar_write dmsc_axi_master dmsc_regs dmsc_maint \
+  dmsc_maint_walker dmsc_snoop_engine dmsc_mem_req dmsc_tracker dmsc_send dmsc_line_buffer
 PNR_DEFINES := DMSC_BUILD_PNR DMSC_ASAP7_MACROS
 
+# UNIT PARAMETERS
+# The values that the layout build's instances pass, where they differ from the
+# module's defaults (4 hosts, 2 slices, 2 memory ports, 64 trackers).
+PNR_TOP_ack_xbar := dmsc_routed_xbar
+PNR_TOP_snprsp_xbar := dmsc_routed_xbar
+PNR_TOP_wdat_xbar := dmsc_routed_xbar
+PNR_TOP_snoop_xbar := dmsc_channel_xbar
+PNR_TOP_comp_xbar := dmsc_routed_xbar
+PNR_TOP_line_xbar := dmsc_routed_xbar
+PNR_PARAMS_ack_xbar := INPUTS=4 OUTPUTS=2 WIDTH=14 DEST_W=4 OUTPUT_REG=1
+PNR_PARAMS_snprsp_xbar := INPUTS=4 OUTPUTS=2 WIDTH=17 DEST_W=4 OUTPUT_REG=1
+PNR_PARAMS_wdat_xbar := INPUTS=4 OUTPUTS=2 WIDTH=308 DEST_W=4 OUTPUT_REG=1
+PNR_PARAMS_snoop_xbar := INPUTS=2 OUTPUTS=4 WIDTH=55 OUTPUT_REG=0 INPUT_SLOT=0
+PNR_PARAMS_comp_xbar := INPUTS=2 OUTPUTS=4 WIDTH=22 DEST_W=6 OUTPUT_REG=0
+PNR_PARAMS_line_xbar := INPUTS=2 OUTPUTS=4 WIDTH=542 DEST_W=6 OUTPUT_REG=0 DATA_LAG=1
+PNR_PARAMS_dmsc_mem_xbar_read := SLICES=2 MEM_PORTS=2
+PNR_PARAMS_dmsc_mem_xbar_write := SLICES=2 MEM_PORTS=2
+PNR_PARAMS_dmsc_axi_master := SLICES=2
+PNR_PARAMS_dmsc_regs := HOSTS=4 POINTERS=4 SLICES=2 CACHE_WAYS=8 CACHE_SETS=128 DIR_WAYS=8 \
+  DIR_SETS=64 TRACKERS=64 EVICT_TRACKERS=8 MAINT_TRACKERS=4 MEM_PORTS=2
+PNR_PARAMS_dmsc_data_array := TAG_W=6
+
+# REDUCED UNITS
+# The tracker has 76,131 cells after synthesis with the layout build's 64
+# trackers, past the 40,000 that the flow takes whole, and is laid out and
+# proved with 32 trackers (4 for evictions and 2 for maintenance, as on the
+# full-map build).
+PNR_PARAMS_dmsc_tracker := TRACKERS=32 EVICT_TRACKERS=4 MAINT_TRACKERS=2
+
+# UNIT FLOW SETTINGS
+# The crossbars carrying data and the send unit have more pins than the die's
+# edge holds at the common utilization, so their dies are sized for the pins.
+PNR_FLOW_wdat_xbar := CORE_UTILIZATION=18
+PNR_FLOW_line_xbar := CORE_UTILIZATION=12
+PNR_FLOW_dmsc_send := CORE_UTILIZATION=20
+
+# EQUIVALENCE FROM RESET
+# Synthesis drops registers of these units that it finds constant (fixed fields
+# of the error log's records, for one), and the proof from every power-up state
+# ends without an answer on them. Their proof starts from the reset instead.
+PNR_PROOF_FROM_RESET := dmsc_regs dmsc_tracker
+
+pnr_top = $(or $(PNR_TOP_$(1)),$(1))
+
 pnr: $(addprefix pnr-,$(PNR_UNITS)) gate-reset
+	@$(MAKE) --no-print-directory gate-test
 
 pnr-%: $(BUILD)/dmsc_files.txt FORCE
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/netlist
-	@$(SYNTH_CMD) $* $(PNR_DIR)/$*/netlist syn/constraints.sdc $< "$(PNR_DEFINES)" > $(PNR_DIR)/$*/synth.log 2>&1 \
-	  || { tail -40 $(PNR_DIR)/$*/synth.log; echo "FAIL $* synthesis"; exit 1; }
-	@$(FLOW_CMD) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/netlist/$*.v) \
-	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$* \
+	@$(SYNTH_CMD) $(call pnr_top,$*) $(PNR_DIR)/$*/netlist syn/constraints.sdc $< "$(PNR_DEFINES)" "$(PNR_PARAMS_$*)" \
+	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -40 $(PNR_DIR)/$*/synth.log; echo "FAIL $* synthesis"; exit 1; }
+	@$(FLOW_CMD) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/netlist/$(call pnr_top,$*).v) \
+	  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN_NAME=$(call pnr_top,$*) \
+	  $(PNR_FLOW_$*) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -40 $(PNR_DIR)/$*/flow.log; echo "FAIL $* layout flow"; exit 1; }
-	@python3 syn/layout_check.py $(PNR_DIR)/$* $*
-	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(addprefix -D,$(PNR_DEFINES)),$*,$(PNR_DIR)/$*/netlist/stages)
+	@python3 syn/layout_check.py $(PNR_DIR)/$* $(call pnr_top,$*)
+	$(call EQUIVALENCE_ROUTED,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/results/asap7/$(call pnr_top,$*)/base/6_final.v,$(addprefix -D,$(PNR_DEFINES)),$(call pnr_top,$*),$(PNR_DIR)/$*/netlist/stages,$(PNR_PARAMS_$*),$(if $(filter $*,$(PNR_PROOF_FROM_RESET)),rst))
 
 # GATE LEVEL
 # The whole layout build's netlist starts from unknown values and must leave
@@ -347,6 +398,41 @@ gate-reset: $(BUILD)/dmsc_files.txt
 	  echo "ok    layout build netlist leaves reset with its control outputs known"; \
 	else \
 	  tail -20 $(GATE_DIR)/run.log; echo "FAIL layout build netlist leaves reset with its control outputs known"; exit 1; \
+	fi
+
+# GATE-LEVEL TOP-LEVEL TEST
+# The top-level harness runs one test on the layout build's netlist from
+# gate-reset, with random start values, and its reference model checks every
+# read. Verilator takes the platform's combinational cell models and its plain
+# flip-flop models (dff.v), because it does not read the sequential cells' UDP
+# tables. The netlist has no monitors, so the directory view check is off, and
+# stand-ins for their DPI functions let the harness link.
+GATE_TEST ?= random_mix
+GATE_TEST_DIR := $(BUILD)/gate_test
+GATE_TEST_JOBS ?= 2
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_TEST_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELL_DIR)/*RVT*.v)) \
+  $(GATE_CELL_DIR)/dff.v $(GATE_CELL_DIR)/empty.v
+GATE_TEST_VERILATE = $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --quiet \
+  --output-groups 4 $(TB_SPLIT_FLAGS) --x-assign unique --x-initial unique --top-module $(TOP) --prefix Vdmsc_top \
+  -CFLAGS "$(TB_CXX_FLAGS) -I$(abspath $(TB_OUT)/small) $(addprefix -D,$(PNR_DEFINES))" \
+  $(GATE_TEST_CELLS) -f $(MACRO_MODELS) $(GATE_DIR)/netlist/$(TOP).v dv/gate/tb_gate_dpi.sv \
+  $(abspath $(TB_SOURCES)) --Mdir $(GATE_TEST_DIR)/obj -o dmsc_tb
+
+gate-test: $(TB_OUT)/small/dmsc_config_gen.h
+	@test -s $(GATE_DIR)/netlist/$(TOP).v || { echo "FAIL gate-test: no layout build netlist, run make gate-reset"; exit 1; }
+	@rm -rf $(GATE_TEST_DIR) && mkdir -p $(GATE_TEST_DIR)
+	@$(GATE_TEST_VERILATE) > $(GATE_TEST_DIR)/verilate.log 2>&1 \
+	  || { tail -20 $(GATE_TEST_DIR)/verilate.log; echo "FAIL gate-test verilation"; exit 1; }
+	@$(MAKE) --no-print-directory -C $(GATE_TEST_DIR)/obj -f Vdmsc_top.mk -j$(GATE_TEST_JOBS) $(TB_MODEL_OPT) \
+	  --eval='$(TB_HARNESS_OBJECTS): override OPT_FAST = -O2' dmsc_tb > $(GATE_TEST_DIR)/build.log 2>&1 \
+	  || { tail -20 $(GATE_TEST_DIR)/build.log; echo "FAIL gate-test build"; exit 1; }
+	@if timeout $(TB_TIMEOUT) $(GATE_TEST_DIR)/obj/dmsc_tb +test=$(GATE_TEST) +no_directory_view $(TB_RUN_ARGS) \
+	    > $(GATE_TEST_DIR)/run.log 2>&1 && grep -q '^RESULT PASS' $(GATE_TEST_DIR)/run.log; then \
+	  grep -E '^INFO [0-9]+ cycles' $(GATE_TEST_DIR)/run.log; \
+	  echo "ok    layout build netlist passes $(GATE_TEST)"; \
+	else \
+	  tail -20 $(GATE_TEST_DIR)/run.log; echo "FAIL layout build netlist passes $(GATE_TEST)"; exit 1; \
 	fi
 
 # MUTANTS
