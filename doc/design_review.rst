@@ -359,7 +359,7 @@ Findings
      - A clean line's word with a corrected error gains a second flip between the read and its rewrite pass. The rewrite neither writes nor logs the line, and if the line is evicted before another read, the double-bit error is never logged or counted.
      - medium
      - The rewrite logs the new double-bit word as uncorrectable on a clean line, writes nothing and sends its tracker to the refetch pass that a read finding the word would take, so the line leaves the cache and the next request reads memory. A read still waiting in the line buffer leaves from there, and the refetch fill is not sent. The tag pipeline's checker asserts the record, the refetch and the missing bank write, and the tracker entry's checker that a read has one source.
-     - slice unit test (second flip in the word when the read reports, then a type 6 record with the syndrome of both flips, the line no longer cached and one memory read before the next request)
+     - slice unit test (second flip in the word when the read reports, then a type 6 record with the syndrome of both flips, the line no longer cached and one memory read before the next request), top-level test ``rewrite_clean_double`` on the small, wide and full-map builds
    * - MT-13
      - Host A's ReadOwn of X is granted, A writes X, and A is removed before its CompAck arrives. The slice takes the CompAck as given, and the pass that takes A out of the entry leaves X clean, so X keeps the value sent to A and A's stores are lost without poison.
      - high
@@ -485,3 +485,8 @@ Findings
      - high
      - The removed requester's outcome writes a lost entry to I with no pointers, as any request's first pass does, so the rerun finds I, snoops nobody and completes. The maintenance decision's checker asserts the write.
      - top-level test ``removal_lost_entry`` on the small, wide and full-map builds (one SnpInv at each enabled host and one type-5 record)
+   * - RV-3
+     - A clean line's read corrects word 6 and marks a rewrite. Before the rewrite, word 1 takes a single-bit upset and word 4 a double-bit one. The plan logged the syndrome of the first new double-bit word (word 4), where the specification gives the lowest word the record reports (word 1). The rewrite's record type also followed the update flag, which every rewrite has, so a clean line would have been logged as dirty.
+     - low
+     - The rewrite's record takes the lowest word among its new single-bit and double-bit words, and its type follows the line's own dirty bit.
+     - slice unit test (type 6 record on a clean line), top-level test ``rewrite_clean_double``
