@@ -1,7 +1,10 @@
 # SETTINGS
 FORMAL_DIR := dv/formal
 FORMAL_OUT := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 300
+# A proof's wall-clock limit. The tracker proof takes about 150 to 180 processor seconds,
+# and on a loaded two-core machine its wall time has passed 300 s, so the limit is three
+# times its processor time. A proof that reaches the limit fails.
+FORMAL_TIMEOUT ?= 600
 SBY ?= sby
 
 # RUNS
