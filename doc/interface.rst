@@ -582,7 +582,7 @@ The memory port is taken from a 16-bit fold whose bytes are swapped before scali
 Sets and tags
 ~~~~~~~~~~~~~
 
-Let ``S = ceil(log2(SLICES))``, or 0 with one slice, and let ``C = log2(CACHE_SETS)``. The cache set and the directory set are taken from the bits just above the slice bits, and the tag keeps every other bit, so a line address is rebuilt exactly from its set and tag.
+Let ``S = ceil(log2(SLICES))``, or 0 with one slice, and let ``C = log2(CACHE_SETS)``. The cache set and the directory set are taken from the bits just above the slice bits. When ``SLICES`` is a power of two, the slice hash makes the slice bits ``la[S-1:0]`` a function of the slice index and the bits above them, so the tag leaves them out. For any other slice count the tag keeps them. Let ``K = S`` for a slice count that is not a power of two and ``K = 0`` otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -592,11 +592,13 @@ Let ``S = ceil(log2(SLICES))``, or 0 with one slice, and let ``C = log2(CACHE_SE
    * - cache set
      - ``la[S+C-1:S]``
    * - cache tag
-     - ``{la[41:S+C], la[S-1:0]}``, ``42 - C`` bits
-   * - line address from tag ``t`` and set ``s``
+     - ``{la[41:S+C], la[K-1:0]}``, ``42 - C - S + K`` bits
+   * - line address from tag ``t`` and set ``s``, ``K = S``
      - ``{t[41-C:S], s, t[S-1:0]}``
+   * - line address from tag ``t`` and set ``s`` in slice ``i``, ``K = 0``
+     - ``{t, s, i ^ f}``, where ``f`` is the XOR of ``{t, s}`` cut into groups of ``S`` bits from bit 0
 
-The directory set and tag follow the same rule with ``D = log2(DIR_SETS)`` in place of ``C``. Both set counts are powers of two. The walkers of the maintenance engine visit sets, and rebuild each way's line address from its set and tag by the last row of the table.
+In the large build, with 8 slices and 4096 sets, the tag is ``la[41:15]``, and slice 5 rebuilds a line as ``{t, s, 5 ^ f}`` with ``f = s[2:0] ^ s[5:3] ^ s[8:6] ^ s[11:9] ^ t[2:0] ^ ... ^ t[26:24]``. The directory set and tag follow the same rule with ``D = log2(DIR_SETS)`` in place of ``C``. Both set counts are powers of two. The walkers of the maintenance engine visit sets, and rebuild each way's line address from its set and tag by the last rows of the table.
 
 Memory ports
 ------------

@@ -390,7 +390,7 @@ The syndrome of a tag, directory or data record is that of the SECDED code that 
    * - code
      - data bits, from bit 0
    * - tag address
-     - the cache tag ``{la[41:S+C], la[S-1:0]}`` of the interface specification (Sets and tags)
+     - the cache tag ``{la[41:S+C], la[K-1:0]}`` of the interface specification (Sets and tags), without the slice bits when the slice count is a power of two
    * - tag state
      - the 2-bit line state
    * - directory tag
