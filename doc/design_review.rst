@@ -475,3 +475,8 @@ Findings
      - low
      - The assertion checks each slice's offer against the interleave's hash function.
      - the checker lint of every build and every top-level test with the checkers bound
+   * - R-5
+     - With a power-of-two slice count every cache tag and directory tag kept the slice bits below the set, which the slice hash implies from the slice index and the bits above them (3 bits of each tag in the large build, about 7% of a tag RAM).
+     - low
+     - Tags leave those bits out when the slice count is a power of two and keep them otherwise. Wherever a tag becomes a line address again (cache victims, directory evictions and their back-invalidations, the walkers' scan results and the records of errors found by a scan), one function of the tag pipeline rebuilds the low bits as the slice's own index XOR the groups above them. The tag code's data bits change with the tag, and the register description and the testbench's tag layout follow the interface specification (Sets and tags).
+     - unit tests ``slice`` and its variants, top-level tests ``slice_spread``, ``random_mix``, ``random_maint``, ``flush_range``, ``invalidate_range``, ``scrub``, ``tag_bit_errors``, ``dir_evict_writeback_race`` and ``host_removal`` on the small, wide and sixteen-slice builds, the same tests but ``slice_spread`` on the one-slice build, and ``fault_inject_smoke`` on the small build

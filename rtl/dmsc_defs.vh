@@ -21,6 +21,11 @@
 // LINE ADDRESS SPLIT
 // Sets start just above the slice bits of the line address.
 `define DMSC_SET_LSB(slices) (((slices) > 1) ? $clog2(slices) : 0)
+// Tags keep the slice bits only when the slice count is not a power of two, since the slice
+// hash implies them otherwise.
+`define DMSC_TAG_SLICE_W(slices) ((((slices) & ((slices) - 1)) != 0) ? $clog2(slices) : 0)
+`define DMSC_TAG_W(slices, sets) \
+    (`DMSC_LA_W - $clog2(sets) - `DMSC_SET_LSB(slices) + `DMSC_TAG_SLICE_W(slices))
 
 // DATA
 `define DMSC_BEAT_W 256

@@ -136,15 +136,23 @@ inline uint32_t SliceOf(uint64_t line_addr, uint32_t slices) {
   return static_cast<uint32_t>(fold % slices);
 }
 
-// Within a slice the set index sits just above the slice bits, and the tag holds the bits above
-// the set followed by the slice bits.
+// Within a slice the set index sits just above the slice bits. The tag holds the bits above
+// the set, followed by the slice bits when the slice count is not a power of two. With a
+// power-of-two count the hash implies the slice bits, and the tag leaves them out.
+inline int TagSliceBits(uint32_t slices) {
+  return (slices & (slices - 1)) == 0 ? 0 : SliceBits(slices);
+}
+inline int TagBits(uint32_t slices, uint32_t sets) {
+  return kLineAddrWidth - SliceBits(slices) - SliceBits(sets) + TagSliceBits(slices);
+}
 inline uint64_t SetOf(uint64_t line_addr, uint32_t slices, uint32_t sets) {
   return (line_addr >> SliceBits(slices)) % sets;
 }
 inline uint64_t TagOf(uint64_t line_addr, uint32_t slices, uint32_t sets) {
   int low = SliceBits(slices);
+  int kept = TagSliceBits(slices);
   int set_bits = SliceBits(sets);
-  return ((line_addr >> (low + set_bits)) << low) | (line_addr & ((1ull << low) - 1));
+  return ((line_addr >> (low + set_bits)) << kept) | (line_addr & ((1ull << kept) - 1));
 }
 
 // The memory port scales a 16-bit fold with its bytes swapped by the port count.

@@ -72,7 +72,8 @@ class Ram {
 
 FaultInjector::FaultInjector(const BuildConfig& config) : config_(config) {
   cache_.set_bits = Log2(config.cache_sets);
-  cache_.tag_bits = dmsc::kLineAddrWidth - cache_.set_bits;
+  const uint32_t slices = static_cast<uint32_t>(config.slices);
+  cache_.tag_bits = dmsc::TagBits(slices, static_cast<uint32_t>(config.cache_sets));
   cache_.tag_check = CheckBits(cache_.tag_bits);
   cache_.payload_bits = kLineStateBits;
   cache_.payload_check = CheckBits(kLineStateBits);
@@ -81,7 +82,7 @@ FaultInjector::FaultInjector(const BuildConfig& config) : config_(config) {
   int host_bits = config.hosts > 1 ? Log2(config.hosts) : 1;
   int pointer_bits = config.FullMap() ? config.hosts : config.pointers * (host_bits + 1);
   dir_.set_bits = Log2(config.dir_sets);
-  dir_.tag_bits = dmsc::kLineAddrWidth - dir_.set_bits;
+  dir_.tag_bits = dmsc::TagBits(slices, static_cast<uint32_t>(config.dir_sets));
   dir_.tag_check = CheckBits(dir_.tag_bits);
   dir_.payload_bits = pointer_bits + kDirStateBits;
   dir_.payload_check = CheckBits(dir_.payload_bits);

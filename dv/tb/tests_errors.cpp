@@ -195,7 +195,8 @@ TB_TEST(tag_bit_errors) {
 
   // Single-bit errors in either code are corrected in place. Bit 2 is a data bit of the
   // address code and the first check bit of the state code, whose data is the 2-bit state.
-  const int address_bits = dmsc::kLineAddrWidth - Log2(env.config.cache_sets);
+  const int address_bits =
+      dmsc::TagBits(static_cast<uint32_t>(env.config.slices), static_cast<uint32_t>(env.config.cache_sets));
   for (tag_field part : {tag_field::address, tag_field::state}) {
     const char* name = part == tag_field::address ? "address tag" : "tag state";
     const uint32_t syndrome = part == tag_field::address ? DataColumn(CheckWidth(address_bits), 2) : 1u;

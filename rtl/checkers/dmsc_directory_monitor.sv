@@ -5,6 +5,7 @@ module dmsc_directory_monitor #(
     parameter HOSTS    = 16,
     parameter POINTERS = 4,
     parameter SLICES   = 8,
+    parameter SLICE_INDEX = 0,
     parameter DIR_WAYS = 8,
     parameter DIR_SETS = 4096
 ) (
@@ -17,7 +18,7 @@ module dmsc_directory_monitor #(
     input [DIR_WAYS*((POINTERS >= HOSTS) ? HOSTS : POINTERS * (((HOSTS > 1) ? $clog2(
 HOSTS
 ) : 1) + 1))-1:0] write_dir_pointers,
-    input [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] write_dir_tag
+    input [DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] write_dir_tag
 );
 
   import "DPI-C" function void dmsc_monitor_dir_write(
@@ -35,16 +36,25 @@ HOSTS
   localparam POINTER_W = VECTOR_MODE ? HOSTS : POINTERS * SLOT_W;
   localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam DSET_W = $clog2(DIR_SETS);
-  localparam DTAG_W = `DMSC_LA_W - DSET_W;
+  localparam DTAG_W = `DMSC_TAG_W(SLICES, DIR_SETS);
+  localparam KEPT_W = `DMSC_TAG_SLICE_W(SLICES);  // slice bits kept in the tag
   localparam STATE_W = `DMSC_DIR_STATE_W;
 
-  // Line address of a directory entry: the tag holds the bits above the set, then the slice
-  // bits below it.
+  // Line address of a directory entry: the tag holds the bits above the set, then any slice
+  // bits kept below it. Slice bits left out are the slice index XOR the groups above them.
   function automatic longint unsigned line_of(logic [DTAG_W-1:0] tag, logic [DSET_W-1:0] set);
     longint unsigned upper;
     longint unsigned slice_bits;
-    upper = longint'(tag) >> SET_LSB;
-    slice_bits = longint'(tag) & ((longint'(1) << SET_LSB) - 1);
+    longint unsigned key;
+    upper = longint'(tag) >> KEPT_W;
+    slice_bits = longint'(tag) & ((longint'(1) << KEPT_W) - 1);
+    if (KEPT_W == 0 && SET_LSB > 0) begin
+      key = (upper << DSET_W) | longint'(set);
+      slice_bits = longint'(SLICE_INDEX);
+      for (int lsb = 0; lsb < `DMSC_LA_W; lsb += SET_LSB) begin
+        slice_bits ^= (key >> lsb) & ((longint'(1) << SET_LSB) - 1);
+      end
+    end
     return (upper << (SET_LSB + DSET_W)) | (longint'(set) << SET_LSB) | slice_bits;
   endfunction
 
@@ -124,6 +134,7 @@ bind dmsc_tag_arrays dmsc_directory_monitor #(
     .HOSTS   (HOSTS),
     .POINTERS(POINTERS),
     .SLICES  (SLICES),
+    .SLICE_INDEX(SLICE_INDEX),
     .DIR_WAYS(DIR_WAYS),
     .DIR_SETS(DIR_SETS)
 ) u_directory_monitor (.*);

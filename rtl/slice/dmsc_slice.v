@@ -2,10 +2,7 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_slice #(
-    // The slice index is part of the common parameter set but selects nothing here.
-    /* verilator lint_off UNUSEDPARAM */
     parameter SLICE_INDEX    = 0,
-    /* verilator lint_on UNUSEDPARAM */
     parameter HOSTS          = `DMSC_CFG_HOSTS,
     parameter POINTERS       = `DMSC_CFG_POINTERS,
     parameter SLICES         = `DMSC_CFG_SLICES,
@@ -584,6 +581,7 @@ module dmsc_slice #(
   // TAG PIPELINE
   dmsc_tag_pipe #(
       .SLICES        (SLICES),
+      .SLICE_INDEX   (SLICE_INDEX),
       .HOSTS         (HOSTS),
       .POINTERS      (POINTERS),
       .CACHE_WAYS    (CACHE_WAYS),

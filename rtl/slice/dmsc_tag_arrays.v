@@ -2,16 +2,17 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tag_arrays #(
-    parameter HOSTS      = `DMSC_CFG_HOSTS,
-    parameter POINTERS   = `DMSC_CFG_POINTERS,
+    parameter HOSTS       = `DMSC_CFG_HOSTS,
+    parameter POINTERS    = `DMSC_CFG_POINTERS,
+    parameter SLICES      = `DMSC_CFG_SLICES,
     /* verilator lint_off UNUSEDPARAM */
-    parameter SLICES     = `DMSC_CFG_SLICES,      // read by the bound directory monitor
+    parameter SLICE_INDEX = 0,                     // read by the bound directory monitor
     /* verilator lint_on UNUSEDPARAM */
-    parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
-    parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
-    parameter DIR_WAYS   = `DMSC_CFG_DIR_WAYS,
-    parameter DIR_SETS   = `DMSC_CFG_DIR_SETS,
-    parameter TAG_BANKS  = `DMSC_CFG_TAG_BANKS
+    parameter CACHE_WAYS  = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS  = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS    = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS    = `DMSC_CFG_DIR_SETS,
+    parameter TAG_BANKS   = `DMSC_CFG_TAG_BANKS
 ) (
     input clk,
     input rst,
@@ -25,24 +26,24 @@ module dmsc_tag_arrays #(
     input [  $clog2(DIR_SETS)-1:0] read_dir_set,
 
     // P2 COMPARE
-    input [`DMSC_LA_W-$clog2(CACHE_SETS)-1:0] compare_cache_tag,
-    input [`DMSC_LA_W-$clog2(DIR_SETS)-1:0] compare_dir_tag,
+    input [`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] compare_cache_tag,
+    input [`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] compare_dir_tag,
     output [CACHE_WAYS-1:0] cache_match,
     output [CACHE_WAYS-1:0] cache_valid,
     output [CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state,
-    output [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag,
+    output [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag,
     output [CACHE_WAYS-1:0] cache_single,
     output [CACHE_WAYS-1:0] cache_tag_double,
     output [CACHE_WAYS-1:0] cache_state_double,
     output [CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state_corrected,
-    output [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag_corrected,
+    output [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag_corrected,
     output [CACHE_WAYS*`DMSC_RRPV_W-1:0] rrpv,
     output [DIR_WAYS-1:0] dir_match,
     output [DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state,
     output [DIR_WAYS*((POINTERS >= HOSTS) ? HOSTS : POINTERS * (((HOSTS > 1) ? $clog2(
 HOSTS
 ) : 1) + 1))-1:0] dir_pointers,
-    output [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag,
+    output [DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag,
     output [DIR_WAYS-1:0] dir_single,
     output [DIR_WAYS-1:0] dir_tag_double,
     output [DIR_WAYS-1:0] dir_state_double,
@@ -50,7 +51,7 @@ HOSTS
     output [DIR_WAYS*((POINTERS >= HOSTS) ? HOSTS : POINTERS * (((HOSTS > 1) ? $clog2(
 HOSTS
 ) : 1) + 1))-1:0] dir_pointers_corrected,
-    output [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag_corrected,
+    output [DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_corrected,
     output [(CACHE_WAYS+DIR_WAYS)*8-1:0] way_syndromes,  // cache ways, then directory ways
 
     // P4 WRITE
@@ -60,14 +61,14 @@ HOSTS
     input [$clog2(DIR_SETS)-1:0] write_dir_set,
     input [CACHE_WAYS-1:0] write_cache_keep,
     input [CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] write_cache_state,
-    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] write_cache_tag,
+    input [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] write_cache_tag,
     input [CACHE_WAYS*`DMSC_RRPV_W-1:0] write_rrpv,
     input [DIR_WAYS-1:0] write_dir_keep,
     input [DIR_WAYS*`DMSC_DIR_STATE_W-1:0] write_dir_state,
     input [DIR_WAYS*((POINTERS >= HOSTS) ? HOSTS : POINTERS * (((HOSTS > 1) ? $clog2(
 HOSTS
 ) : 1) + 1))-1:0] write_dir_pointers,
-    input [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] write_dir_tag
+    input [DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] write_dir_tag
 );
 
   `include "dmsc_secded.vh"
@@ -76,8 +77,8 @@ HOSTS
   localparam POINTER_W = (POINTERS >= HOSTS) ? HOSTS : POINTERS * (HOST_W + 1);
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
-  localparam CTAG_W = `DMSC_LA_W - CSET_W;
-  localparam DTAG_W = `DMSC_LA_W - DSET_W;
+  localparam CTAG_W = `DMSC_TAG_W(SLICES, CACHE_SETS);
+  localparam DTAG_W = `DMSC_TAG_W(SLICES, DIR_SETS);
   localparam LSTATE_W = `DMSC_LINE_STATE_W;
   localparam DSTATE_W = `DMSC_DIR_STATE_W;
   localparam PAYLOAD_W = POINTER_W + DSTATE_W;

@@ -5,6 +5,7 @@ module dmsc_tag_check #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
     parameter SLICES = `DMSC_CFG_SLICES,
+    parameter SLICE_INDEX = 0,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -53,23 +54,23 @@ module dmsc_tag_check #(
     input [                                CACHE_WAYS-1:0] arr_cache_match,
     input [                                CACHE_WAYS-1:0] arr_cache_valid,
     input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] arr_cache_state,
-    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] arr_cache_tag,
+    input [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] arr_cache_tag,
     input [                                CACHE_WAYS-1:0] arr_cache_single,
     input [                                CACHE_WAYS-1:0] arr_cache_tag_double,
     input [                                CACHE_WAYS-1:0] arr_cache_state_double,
     input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] arr_cache_state_corrected,
-    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] arr_cache_tag_corrected,
+    input [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] arr_cache_tag_corrected,
     input [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] arr_rrpv,
     input [                                  DIR_WAYS-1:0] arr_dir_match,
     input [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] arr_dir_state,
     input [                        DIR_WAYS*POINTER_W-1:0] arr_dir_pointers,
-    input [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] arr_dir_tag,
+    input [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] arr_dir_tag,
     input [                                  DIR_WAYS-1:0] arr_dir_single,
     input [                                  DIR_WAYS-1:0] arr_dir_tag_double,
     input [                                  DIR_WAYS-1:0] arr_dir_state_double,
     input [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] arr_dir_state_corrected,
     input [                        DIR_WAYS*POINTER_W-1:0] arr_dir_pointers_corrected,
-    input [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] arr_dir_tag_corrected,
+    input [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] arr_dir_tag_corrected,
     input [                   (CACHE_WAYS+DIR_WAYS)*8-1:0] arr_way_syndromes,
 
     // TRACKER COMPARE AT P2
@@ -142,13 +143,13 @@ module dmsc_tag_check #(
     output                                                                    p3_evict_broadcast,
     output                                                                    p3_cache_write,
     output [                               CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] p3_cache_state_row,
-    output [                  CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] p3_cache_tag_row,
+    output [                  CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] p3_cache_tag_row,
     output [                                                  CACHE_WAYS-1:0] p3_cache_keep,
     output [                                     CACHE_WAYS*`DMSC_RRPV_W-1:0] p3_rrpv_row,
     output                                                                    p3_dir_row_write,
     output [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_dir_state_row,
     output [                                          DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row,
-    output [                      DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] p3_dir_tag_row,
+    output [                      DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] p3_dir_tag_row,
     output [                                                    DIR_WAYS-1:0] p3_dir_keep,
     output                                                                    p3_cmd_valid,
     output [                                          $clog2(CACHE_WAYS)-1:0] p3_cmd_way,
@@ -181,8 +182,8 @@ module dmsc_tag_check #(
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
   localparam DWAY_W = $clog2(DIR_WAYS);
-  localparam CTAG_W = `DMSC_LA_W - CSET_W;
-  localparam DTAG_W = `DMSC_LA_W - DSET_W;
+  localparam CTAG_W = `DMSC_TAG_W(SLICES, CACHE_SETS);
+  localparam DTAG_W = `DMSC_TAG_W(SLICES, DIR_SETS);
   localparam LA_W = `DMSC_LA_W;
   localparam OP_W = `DMSC_REQ_OP_W;
   localparam LSTATE_W = `DMSC_LINE_STATE_W;
@@ -421,13 +422,14 @@ module dmsc_tag_check #(
   assign p3_live = p3_valid_reg & ~p3_killed_reg;
 
   dmsc_tag_decide #(
-      .SLICES    (SLICES),
-      .HOSTS     (HOSTS),
-      .POINTERS  (POINTERS),
-      .CACHE_WAYS(CACHE_WAYS),
-      .CACHE_SETS(CACHE_SETS),
-      .DIR_WAYS  (DIR_WAYS),
-      .DIR_SETS  (DIR_SETS)
+      .SLICES     (SLICES),
+      .SLICE_INDEX(SLICE_INDEX),
+      .HOSTS      (HOSTS),
+      .POINTERS   (POINTERS),
+      .CACHE_WAYS (CACHE_WAYS),
+      .CACHE_SETS (CACHE_SETS),
+      .DIR_WAYS   (DIR_WAYS),
+      .DIR_SETS   (DIR_SETS)
   ) u_decide (
       .kind                  (p3_kind_reg),
       .op                    (p3_op_reg),
@@ -529,13 +531,14 @@ module dmsc_tag_check #(
   );
 
   dmsc_tag_decide_maint #(
-      .SLICES    (SLICES),
-      .HOSTS     (HOSTS),
-      .POINTERS  (POINTERS),
-      .CACHE_WAYS(CACHE_WAYS),
-      .CACHE_SETS(CACHE_SETS),
-      .DIR_WAYS  (DIR_WAYS),
-      .DIR_SETS  (DIR_SETS)
+      .SLICES     (SLICES),
+      .SLICE_INDEX(SLICE_INDEX),
+      .HOSTS      (HOSTS),
+      .POINTERS   (POINTERS),
+      .CACHE_WAYS (CACHE_WAYS),
+      .CACHE_SETS (CACHE_SETS),
+      .DIR_WAYS   (DIR_WAYS),
+      .DIR_SETS   (DIR_SETS)
   ) u_decide_maint (
       .mode_op              (maint_op),
       .mode_cache           (maint_cache),

@@ -67,13 +67,13 @@ module dmsc_tag_commit #(
     input                                                                    p3_evict_broadcast,
     input                                                                    p3_cache_write,
     input [                               CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] p3_cache_state_row,
-    input [                  CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] p3_cache_tag_row,
+    input [                  CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] p3_cache_tag_row,
     input [                                                  CACHE_WAYS-1:0] p3_cache_keep,
     input [                                     CACHE_WAYS*`DMSC_RRPV_W-1:0] p3_rrpv_row,
     input                                                                    p3_dir_row_write,
     input [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_dir_state_row,
     input [                                          DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row,
-    input [                      DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] p3_dir_tag_row,
+    input [                      DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] p3_dir_tag_row,
     input [                                                    DIR_WAYS-1:0] p3_dir_keep,
     input                                                                    p3_cmd_valid,
     input [                                          $clog2(CACHE_WAYS)-1:0] p3_cmd_way,
@@ -139,12 +139,12 @@ module dmsc_tag_commit #(
     output [                          $clog2(DIR_SETS)-1:0] write_dir_set,
     output [                                CACHE_WAYS-1:0] write_cache_keep,
     output [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] write_cache_state,
-    output [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] write_cache_tag,
+    output [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] write_cache_tag,
     output [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] write_rrpv,
     output [                                  DIR_WAYS-1:0] write_dir_keep,
     output [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] write_dir_state,
     output [                        DIR_WAYS*POINTER_W-1:0] write_dir_pointers,
-    output [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] write_dir_tag,
+    output [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] write_dir_tag,
 
     // P4 OPERATION
     output                          p4_valid,
@@ -194,8 +194,8 @@ module dmsc_tag_commit #(
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
   localparam DWAY_W = $clog2(DIR_WAYS);
-  localparam CTAG_W = `DMSC_LA_W - CSET_W;
-  localparam DTAG_W = `DMSC_LA_W - DSET_W;
+  localparam CTAG_W = `DMSC_TAG_W(SLICES, CACHE_SETS);
+  localparam DTAG_W = `DMSC_TAG_W(SLICES, DIR_SETS);
   localparam LA_W = `DMSC_LA_W;
   localparam LSTATE_W = `DMSC_LINE_STATE_W;
   localparam DSTATE_W = `DMSC_DIR_STATE_W;

@@ -5,6 +5,7 @@ module dmsc_tag_decide #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
     parameter SLICES = `DMSC_CFG_SLICES,
+    parameter SLICE_INDEX = 0,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -33,12 +34,12 @@ module dmsc_tag_decide #(
     input [                                CACHE_WAYS-1:0] cache_match,
     input [                                CACHE_WAYS-1:0] cache_valid,
     input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state,
-    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag,
+    input [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag,
     input [                                CACHE_WAYS-1:0] cache_single,
     input [                                CACHE_WAYS-1:0] cache_tag_double,
     input [                                CACHE_WAYS-1:0] cache_state_double,
     input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state_corrected,
-    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag_corrected,
+    input [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag_corrected,
     input [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] rrpv,
     input [                                CACHE_WAYS-1:0] cache_pending,
 
@@ -46,13 +47,13 @@ module dmsc_tag_decide #(
     input [                              DIR_WAYS-1:0] dir_match,
     input [            DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state,
     input [                    DIR_WAYS*POINTER_W-1:0] dir_pointers,
-    input [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag,
+    input [DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag,
     input [                              DIR_WAYS-1:0] dir_single,
     input [                              DIR_WAYS-1:0] dir_tag_double,
     input [                              DIR_WAYS-1:0] dir_state_double,
     input [            DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state_corrected,
     input [                    DIR_WAYS*POINTER_W-1:0] dir_pointers_corrected,
-    input [DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag_corrected,
+    input [DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_corrected,
     input [                              DIR_WAYS-1:0] dir_recorded,
     input [                              DIR_WAYS-1:0] dir_held,
 
@@ -95,13 +96,13 @@ module dmsc_tag_decide #(
     // ROWS TO WRITE AT P4
     output reg                                                  cache_write,
     output reg [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state_row,
-    output reg [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag_row,
+    output reg [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag_row,
     output reg [                                CACHE_WAYS-1:0] cache_keep,
     output reg [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] rrpv_row,
     output reg                                                  dir_row_write,
     output reg [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state_row,
     output reg [                        DIR_WAYS*POINTER_W-1:0] dir_pointers_row,
-    output reg [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag_row,
+    output reg [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_row,
     output reg [                                  DIR_WAYS-1:0] dir_keep,
 
     // NEXT ENTRY BY WAY
@@ -136,8 +137,8 @@ module dmsc_tag_decide #(
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
   localparam DWAY_W = $clog2(DIR_WAYS);
-  localparam CTAG_W = `DMSC_LA_W - CSET_W;
-  localparam DTAG_W = `DMSC_LA_W - DSET_W;
+  localparam CTAG_W = `DMSC_TAG_W(SLICES, CACHE_SETS);
+  localparam DTAG_W = `DMSC_TAG_W(SLICES, DIR_SETS);
   localparam LA_W = `DMSC_LA_W;
   localparam LSTATE_W = `DMSC_LINE_STATE_W;
   localparam DSTATE_W = `DMSC_DIR_STATE_W;
@@ -156,8 +157,8 @@ module dmsc_tag_decide #(
   wire [CSET_W-1:0] cache_set = la[SET_LSB+:CSET_W];
   wire [DSET_W-1:0] dir_set = la[SET_LSB+:DSET_W];
   // verilator lint_off UNUSEDSIGNAL
-  wire [LA_W-1:0] cache_key = set_major(la, CSET_W);
-  wire [LA_W-1:0] dir_key = set_major(la, DSET_W);
+  wire [KEY_W-1:0] cache_key = set_major(la, CSET_W);
+  wire [KEY_W-1:0] dir_key = set_major(la, DSET_W);
   // verilator lint_on UNUSEDSIGNAL
   wire first_pass = (kind == KIND_FIRST);
 
@@ -557,7 +558,7 @@ module dmsc_tag_decide #(
             pending_valid = 1'b1;
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
-            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[LA_W-1:CSET_W];
+            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
             evict_event = victim_line_valid;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
@@ -585,7 +586,7 @@ module dmsc_tag_decide #(
             pending_valid = 1'b1;
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
-            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[LA_W-1:CSET_W];
+            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
             evict_event = victim_line_valid;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
@@ -660,7 +661,7 @@ module dmsc_tag_decide #(
         cmd_way = victim_way;
         ctx_update = 1'b1;
         cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
-        cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[LA_W-1:CSET_W];
+        cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
         evict_event = victim_line_valid;
         if (victim_dirty) begin
           ctx_victim  = 1'b1;
@@ -722,7 +723,7 @@ module dmsc_tag_decide #(
         dir_state_row[row_way*DSTATE_W+:DSTATE_W] = dir_row_state[row_way*DSTATE_W+:DSTATE_W];
         dir_pointers_row[row_way*POINTER_W+:POINTER_W] =
             dir_row_pointers[row_way*POINTER_W+:POINTER_W];
-        dir_tag_row[row_way*DTAG_W+:DTAG_W] = dir_key[LA_W-1:DSET_W];
+        dir_tag_row[row_way*DTAG_W+:DTAG_W] = dir_key[DSET_W+:DTAG_W];
       end
     end
   end

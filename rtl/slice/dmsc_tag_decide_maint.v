@@ -5,6 +5,7 @@ module dmsc_tag_decide_maint #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
     parameter SLICES = `DMSC_CFG_SLICES,
+    parameter SLICE_INDEX = 0,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -33,7 +34,7 @@ module dmsc_tag_decide_maint #(
     // ROWS
     input [                                CACHE_WAYS-1:0] cache_match,
     input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state,
-    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag,
+    input [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag,
     input [                                CACHE_WAYS-1:0] cache_single,
     input [                                CACHE_WAYS-1:0] cache_tag_double,
     input [                                CACHE_WAYS-1:0] cache_state_double,
@@ -42,7 +43,7 @@ module dmsc_tag_decide_maint #(
     input [                                  DIR_WAYS-1:0] dir_match,
     input [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state,
     input [                        DIR_WAYS*POINTER_W-1:0] dir_pointers,
-    input [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag,
+    input [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag,
     input [                                  DIR_WAYS-1:0] dir_single,
     input [                                  DIR_WAYS-1:0] dir_tag_double,
     input [                                  DIR_WAYS-1:0] dir_state_double,
@@ -67,13 +68,13 @@ module dmsc_tag_decide_maint #(
     input                                                  base_reserve,
     input                                                  base_cache_write,
     input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] base_cache_state_row,
-    input [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] base_cache_tag_row,
+    input [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] base_cache_tag_row,
     input [                                CACHE_WAYS-1:0] base_cache_keep,
     input [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] base_rrpv_row,
     input                                                  base_dir_row_write,
     input [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] base_dir_state_row,
     input [                        DIR_WAYS*POINTER_W-1:0] base_dir_pointers_row,
-    input [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] base_dir_tag_row,
+    input [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] base_dir_tag_row,
     input [                                  DIR_WAYS-1:0] base_dir_keep,
     input [                                  DIR_WAYS-1:0] base_next_write,
     input [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] base_next_state,
@@ -117,13 +118,13 @@ module dmsc_tag_decide_maint #(
     output                                                      owner,
     output reg                                                  cache_write,
     output reg [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state_row,
-    output reg [CACHE_WAYS*(`DMSC_LA_W-$clog2(CACHE_SETS))-1:0] cache_tag_row,
+    output reg [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag_row,
     output reg [                                CACHE_WAYS-1:0] cache_keep,
     output reg [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] rrpv_row,
     output reg                                                  dir_row_write,
     output reg [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state_row,
     output reg [                        DIR_WAYS*POINTER_W-1:0] dir_pointers_row,
-    output reg [    DIR_WAYS*(`DMSC_LA_W-$clog2(DIR_SETS))-1:0] dir_tag_row,
+    output reg [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_row,
     output reg [                                  DIR_WAYS-1:0] dir_keep,
     output reg                                                  cmd_valid,
     output reg [                        $clog2(CACHE_WAYS)-1:0] cmd_way,
@@ -153,8 +154,8 @@ module dmsc_tag_decide_maint #(
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
   localparam DWAY_W = $clog2(DIR_WAYS);
-  localparam CTAG_W = `DMSC_LA_W - CSET_W;
-  localparam DTAG_W = `DMSC_LA_W - DSET_W;
+  localparam CTAG_W = `DMSC_TAG_W(SLICES, CACHE_SETS);
+  localparam DTAG_W = `DMSC_TAG_W(SLICES, DIR_SETS);
   localparam LA_W = `DMSC_LA_W;
   localparam LSTATE_W = `DMSC_LINE_STATE_W;
   localparam DSTATE_W = `DMSC_DIR_STATE_W;

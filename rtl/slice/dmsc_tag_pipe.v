@@ -5,6 +5,7 @@ module dmsc_tag_pipe #(
     parameter HOSTS          = `DMSC_CFG_HOSTS,
     parameter POINTERS       = `DMSC_CFG_POINTERS,
     parameter SLICES         = `DMSC_CFG_SLICES,
+    parameter SLICE_INDEX    = 0,
     parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
@@ -204,8 +205,8 @@ module dmsc_tag_pipe #(
   localparam DSET_W = $clog2(DIR_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
   localparam DWAY_W = $clog2(DIR_WAYS);
-  localparam CTAG_W = `DMSC_LA_W - CSET_W;
-  localparam DTAG_W = `DMSC_LA_W - DSET_W;
+  localparam CTAG_W = `DMSC_TAG_W(SLICES, CACHE_SETS);
+  localparam DTAG_W = `DMSC_TAG_W(SLICES, DIR_SETS);
   localparam LA_W = `DMSC_LA_W;
   localparam OP_W = `DMSC_REQ_OP_W;
   localparam LSTATE_W = `DMSC_LINE_STATE_W;
@@ -491,19 +492,20 @@ module dmsc_tag_pipe #(
 
   // TAG ARRAYS
   // verilator lint_off UNUSEDSIGNAL
-  wire [LA_W-1:0] p2_cache_key = set_major(p2_la, CSET_W);
-  wire [LA_W-1:0] p2_dir_key = set_major(p2_la, DSET_W);
+  wire [KEY_W-1:0] p2_cache_key = set_major(p2_la, CSET_W);
+  wire [KEY_W-1:0] p2_dir_key = set_major(p2_la, DSET_W);
   // verilator lint_on UNUSEDSIGNAL
 
   dmsc_tag_arrays #(
-      .SLICES    (SLICES),
-      .HOSTS     (HOSTS),
-      .POINTERS  (POINTERS),
-      .CACHE_WAYS(CACHE_WAYS),
-      .CACHE_SETS(CACHE_SETS),
-      .DIR_WAYS  (DIR_WAYS),
-      .DIR_SETS  (DIR_SETS),
-      .TAG_BANKS (TAG_BANKS)
+      .SLICES     (SLICES),
+      .SLICE_INDEX(SLICE_INDEX),
+      .HOSTS      (HOSTS),
+      .POINTERS   (POINTERS),
+      .CACHE_WAYS (CACHE_WAYS),
+      .CACHE_SETS (CACHE_SETS),
+      .DIR_WAYS   (DIR_WAYS),
+      .DIR_SETS   (DIR_SETS),
+      .TAG_BANKS  (TAG_BANKS)
   ) u_arrays (
       .clk                   (clk),
       .rst                   (rst),
@@ -511,8 +513,8 @@ module dmsc_tag_pipe #(
       .read_valid            (p1_valid),
       .read_cache_set        (p1_la[SET_LSB+:CSET_W]),
       .read_dir_set          (p1_la[SET_LSB+:DSET_W]),
-      .compare_cache_tag     (p2_cache_key[LA_W-1:CSET_W]),
-      .compare_dir_tag       (p2_dir_key[LA_W-1:DSET_W]),
+      .compare_cache_tag     (p2_cache_key[CSET_W+:CTAG_W]),
+      .compare_dir_tag       (p2_dir_key[DSET_W+:DTAG_W]),
       .cache_match           (arr_cache_match),
       .cache_valid           (arr_cache_valid),
       .cache_state           (arr_cache_state),
@@ -550,14 +552,15 @@ module dmsc_tag_pipe #(
 
   // P1 TO P3 CHECK AND DECISION
   dmsc_tag_check #(
-      .SLICES    (SLICES),
-      .HOSTS     (HOSTS),
-      .POINTERS  (POINTERS),
-      .CACHE_WAYS(CACHE_WAYS),
-      .CACHE_SETS(CACHE_SETS),
-      .DIR_WAYS  (DIR_WAYS),
-      .DIR_SETS  (DIR_SETS),
-      .TRACKERS  (TRACKERS)
+      .SLICES     (SLICES),
+      .SLICE_INDEX(SLICE_INDEX),
+      .HOSTS      (HOSTS),
+      .POINTERS   (POINTERS),
+      .CACHE_WAYS (CACHE_WAYS),
+      .CACHE_SETS (CACHE_SETS),
+      .DIR_WAYS   (DIR_WAYS),
+      .DIR_SETS   (DIR_SETS),
+      .TRACKERS   (TRACKERS)
   ) u_check (
       .clk                       (clk),
       .rst                       (rst),

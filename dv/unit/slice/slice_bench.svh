@@ -23,6 +23,9 @@
   localparam SET_GROUPS = 4;  // lines that share a cache set and a directory set
   localparam SET_LSB = (SLICES > 1) ? $clog2(SLICES) : 0;  // set index above the slice bits
   localparam STRIDE = 4096 << SET_LSB;  // above every build's set count
+  localparam SLICE_HASHED = (SLICES > 1) && ((SLICES & (SLICES - 1)) == 0);
+  localparam TAG_SLICE_BITS = SLICE_HASHED ? 0 : SET_LSB;  // slice bits kept in a tag
+  localparam BENCH_SLICE = 0;
   localparam HIT_BUDGET = 9;  // slice acceptance to m_dat_valid, P0 to P7 and the send queue
   localparam WATCHDOG = 20000;
 
@@ -311,14 +314,26 @@
   else fail("bank write queue head unknown while valid");
 
   // ADDRESSES
-  // Lines with one offset share their sets. The slice bits below the set take the group's low
-  // bits, so tags differ there too.
+  // Lines with one offset share their sets. With a power-of-two slice count the slice bits
+  // below the set are those that hash the line to this slice. Otherwise they take the group's
+  // low bits, so tags differ there too.
   function automatic logic [41:0] la_of(int line);
     int group;
     int offset;
-    group  = line / SET_GROUPS;
+    logic [41:0] upper;
+    logic [41:0] low;
+    group = line / SET_GROUPS;
     offset = line % SET_GROUPS;
-    return (42'(offset) << SET_LSB) + 42'(group) * 42'(STRIDE) + 42'(group % (1 << SET_LSB));
+    upper = (42'(offset) << SET_LSB) + 42'(group) * 42'(STRIDE);
+    if (SLICE_HASHED) begin
+      low = 42'(BENCH_SLICE);
+      for (int lsb = SET_LSB; lsb < 42; lsb += SET_LSB) begin
+        low ^= (upper >> lsb) & ((42'd1 << SET_LSB) - 1);
+      end
+    end else begin
+      low = 42'(group % (1 << SET_LSB));
+    end
+    return upper | low;
   endfunction
   function automatic int line_of(logic [41:0] la);
     int line;
@@ -336,8 +351,8 @@
   endfunction
   function automatic logic [41:0] tag_of(logic [41:0] la, int sets);
     logic [41:0] slice_bits;
-    slice_bits = la & ((42'd1 << SET_LSB) - 1);
-    return ((la >> (SET_LSB + $clog2(sets))) << SET_LSB) | slice_bits;
+    slice_bits = la & ((42'd1 << TAG_SLICE_BITS) - 1);
+    return ((la >> (SET_LSB + $clog2(sets))) << TAG_SLICE_BITS) | slice_bits;
   endfunction
 
   // MEMORY AND COHERENCE MODEL

@@ -22,8 +22,8 @@ module tb;
   // {payload check, pointers and state, tag check, tag} for a directory way.
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam DSET_W = $clog2(DIR_SETS);
-  localparam CTAG_W = 42 - CSET_W;
-  localparam DTAG_W = 42 - DSET_W;
+  localparam CTAG_W = 42 - SET_LSB - CSET_W + TAG_SLICE_BITS;
+  localparam DTAG_W = 42 - SET_LSB - DSET_W + TAG_SLICE_BITS;
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam POINTER_W = (POINTERS >= HOSTS) ? HOSTS : POINTERS * (HOST_W + 1);
   localparam CENTRY_W = CTAG_W + dmsc_secded_check_width(CTAG_W) + 2 + dmsc_secded_check_width(2);
