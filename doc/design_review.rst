@@ -475,6 +475,11 @@ Findings
      - low
      - The assertion checks each slice's offer against the interleave's hash function.
      - the checker lint of every build and every top-level test with the checkers bound
+   * - R-5
+     - With a power-of-two slice count every cache tag and directory tag kept the slice bits below the set, which the slice hash implies from the slice index and the bits above them (3 bits of each tag in the large build, about 7% of a tag RAM).
+     - low
+     - Tags leave those bits out when the slice count is a power of two and keep them otherwise. Wherever a tag becomes a line address again (cache victims, directory evictions and their back-invalidations, the walkers' scan results and the records of errors found by a scan), one function of the tag pipeline rebuilds the low bits as the slice's own index XOR the groups above them. The tag code's data bits change with the tag, and the register description and the testbench's tag layout follow the interface specification (Sets and tags).
+     - unit tests ``slice`` and its variants, top-level tests ``slice_spread``, ``random_mix``, ``random_maint``, ``flush_range``, ``invalidate_range``, ``scrub``, ``tag_bit_errors``, ``dir_evict_writeback_race`` and ``host_removal`` on the small, wide and sixteen-slice builds, the same tests but ``slice_spread`` on the one-slice build, and ``fault_inject_smoke`` on the small build
    * - RV-1
      - A remove-host walk scans a set and marks a line the host shares and another line in the last directory way that it owns. The shared line's entry is evicted by a read of a new line before its action pass. With no match, the action took the entry encoder's fallback index, the last way, as its entry, cleared the owned line's entry without poison and recorded that way for the wrong line, so the owned line later read unpoisoned. With six directory ways there is no such fallback way, and the owned line's poison pass then wrote the line from its tracker's line buffer slot, which nothing had written, so the bank write queue head and the line's poison bits read back unknown in four states.
      - high
@@ -490,3 +495,8 @@ Findings
      - low
      - The rewrite's record takes the lowest word among its new single-bit and double-bit words, and its type follows the line's own dirty bit.
      - slice unit test (type 6 record on a clean line), top-level test ``rewrite_clean_double``
+   * - RV-4
+     - Leaving the implied slice bits out of a tag moves every tag bit above them to a lower data bit of the tag code. On the large build, a flip of the stored bit that holds line address bit 15 would log syndrome 0x07 where the tag code of the specification gives 0x0E, and a testbench that follows the RTL's layout would not notice.
+     - low
+     - The specification's tag layout and tag code (interface specification, Sets and tags, and the register description's code table) changed first, and the testbench's syndromes come from that layout.
+     - top-level tests ``tag_bit_errors`` and ``fault_inject_smoke``
