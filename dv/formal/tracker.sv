@@ -177,7 +177,7 @@ module tracker_proof #(
       .beat_head_beat      (1'b0),
       .beat_head_kind      (1'b0),
       .beat_head_ok        (beat_head_ok),
-      .beat_taken          (1'b0),
+      .beat_win            (1'b0),
       .beat_dropped        (1'b0),
       .fill_taken          (fill_answer),
       .fill_index          (fill_tracker),
@@ -493,6 +493,7 @@ module tracker_proof #(
       a_one_head_responds : assert ((send_rsp_ready & older_busy) == {TRACKERS{1'b0}});
       a_bound : assert (own_cycles <= BOUND);
       a_no_protocol_error : assert (!protocol_error);
+      a_no_message_error : assert (!u_dut.message_error);
     end
   end
 

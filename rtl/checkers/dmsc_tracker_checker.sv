@@ -41,7 +41,10 @@ module dmsc_tracker_checker #(
     input [                 TRACKERS-1:0] handoff,
     input [         $clog2(TRACKERS)-1:0] handoff_index,
     input                                 cand_valid_reg,
-    input [         $clog2(TRACKERS)-1:0] cand_reg
+    input [         $clog2(TRACKERS)-1:0] cand_reg,
+    input [                 TRACKERS-1:0] ack_hit,
+    input [                 TRACKERS-1:0] snoop_hit,
+    input [                 TRACKERS-1:0] beat_hit
 );
 
   localparam TRACKER_W = $clog2(TRACKERS);
@@ -159,6 +162,17 @@ module dmsc_tracker_checker #(
 
   c_ack_handoff :
   cover property (@(posedge clk) disable iff (rst) |handoff);
+
+  // MESSAGE CHECKS
+  // Each entry checks a message against its own index, so at most one entry takes it.
+  a_one_ack_taker :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(ack_hit));
+
+  a_one_snoop_taker :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(snoop_hit));
+
+  a_one_beat_taker :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(beat_hit));
 
   // DEFERRED EVICTION
   a_defer_allocates :

@@ -31,7 +31,7 @@ module dmsc_line_buffer #(
     output                          beat_head_beat,
     output                          beat_head_kind,
     input                           beat_head_ok,
-    output                          beat_taken,
+    output                          beat_win,
     output                          beat_dropped,
 
     // MEMORY FILLS
@@ -173,9 +173,10 @@ module dmsc_line_buffer #(
   wire dat_wins = dat_can & (~fill_can | alternate_reg);
   wire fill_wins = fill_can & ~dat_wins;
 
-  assign dat_pop = dat_wins;
+  assign dat_pop  = dat_wins;
   assign fill_pop = fill_wins;
-  assign beat_taken = dat_wins & beat_head_ok;
+  wire beat_taken = dat_wins & beat_head_ok;
+  assign beat_win = dat_wins;
   assign beat_dropped = dat_wins & ~beat_head_ok;
   assign fill_taken = fill_wins;
   assign fill_index = fill_tracker;

@@ -326,7 +326,7 @@ module dmsc_slice #(
   wire                                beat_head_beat;
   wire                                beat_head_kind;
   wire                                beat_head_ok;
-  wire                                beat_taken;
+  wire                                beat_win;
   wire                                beat_dropped;
   wire                                fill_valid;
   wire                                fill_ready;
@@ -471,7 +471,7 @@ module dmsc_slice #(
       .beat_head_beat      (beat_head_beat),
       .beat_head_kind      (beat_head_kind),
       .beat_head_ok        (beat_head_ok),
-      .beat_taken          (beat_taken),
+      .beat_win            (beat_win),
       .beat_dropped        (beat_dropped),
       .fill_taken          (fill_taken),
       .fill_index          (fill_index),
@@ -773,7 +773,7 @@ module dmsc_slice #(
       .beat_head_beat    (beat_head_beat),
       .beat_head_kind    (beat_head_kind),
       .beat_head_ok      (beat_head_ok),
-      .beat_taken        (beat_taken),
+      .beat_win          (beat_win),
       .beat_dropped      (beat_dropped),
       .s_fill_valid      (fill_valid),
       .s_fill_ready      (fill_ready),

@@ -65,7 +65,7 @@ module dmsc_tracker #(
     input                           beat_head_beat,
     input                           beat_head_kind,
     output                          beat_head_ok,
-    input                           beat_taken,
+    input                           beat_win,
     input                           beat_dropped,
 
     // FILLS, FEEDS AND BANK WRITES
@@ -207,7 +207,6 @@ module dmsc_tracker #(
   localparam DWAY_W = $clog2(DIR_WAYS);
   localparam LA_W = `DMSC_LA_W;
   localparam OP_W = `DMSC_REQ_OP_W;
-  localparam [`DMSC_TRACKER_ID_W:0] TRACKER_COUNT = TRACKERS;
   localparam [`DMSC_HOST_ID_W:0] HOST_COUNT = HOSTS;
   localparam KIND_FIRST = 1'b0;
   localparam KIND_UPDATE = 1'b1;
@@ -494,38 +493,32 @@ module dmsc_tracker #(
   assign p2_dir_held      = held_mask;
 
   // MESSAGE CHECKS
-  // A message for a tracker that does not expect it from that host is dropped and reported.
-  wire ack_index_ok = ({1'b0, s_ack_tracker} < TRACKER_COUNT);
+  // Every entry checks a message against its own state, so no tracker-indexed select sits
+  // between a message and the entry flags. A message that no entry takes is dropped and
+  // reported.
+  wire [TRACKERS-1:0] ack_hit;
+  wire [TRACKERS-1:0] snoop_hit;
+  wire [TRACKERS-1:0] beat_hit;
+  wire ack_host_ok = ({1'b0, s_ack_host} < HOST_COUNT);
+  wire snoop_host_ok = ({1'b0, s_snprsp_host} < HOST_COUNT);
+  wire beat_host_ok = ({1'b0, beat_head_host} < HOST_COUNT);
   wire [TRACKER_W-1:0] ack_index = s_ack_tracker[TRACKER_W-1:0];
-  wire ack_ok = ack_index_ok & expect_ack[ack_index] &
-      (host[ack_index*HOST_W+:HOST_W] == s_ack_host[HOST_W-1:0]) &
-      ({1'b0, s_ack_host} < HOST_COUNT);
-
-  wire snoop_index_ok = ({1'b0, s_snprsp_tracker} < TRACKER_COUNT);
   wire [TRACKER_W-1:0] snoop_index = s_snprsp_tracker[TRACKER_W-1:0];
-  wire [HOSTS-1:0] snoop_targets = targets[snoop_index*HOSTS+:HOSTS];
-  wire snoop_ok = snoop_index_ok & ({1'b0, s_snprsp_host} < HOST_COUNT) &
-      snoop_targets[s_snprsp_host[HOST_W-1:0]] & ~(s_snprsp_data & expect_snoop_data[snoop_index]);
+  wire [TRACKER_W-1:0] beat_index = beat_head_tracker[TRACKER_W-1:0];
+  wire ack_ok = |ack_hit;
+  wire snoop_ok = |snoop_hit;
   // A fenced port's answer carries no data and is taken as I.
   wire snoop_data_follows = s_snprsp_data & ~s_snprsp_removed;
 
-  wire beat_index_ok = ({1'b0, beat_head_tracker} < TRACKER_COUNT);
-  wire [TRACKER_W-1:0] beat_index = beat_head_tracker[TRACKER_W-1:0];
-  wire beat_host_ok = ({1'b0, beat_head_host} < HOST_COUNT);
-  wire [HOSTS-1:0] beat_targets = targets[beat_index*HOSTS+:HOSTS];
-  assign beat_head_ok = beat_head_valid & beat_index_ok & beat_host_ok &
-      ((beat_head_kind == `DMSC_DATI_KIND_SNOOP) ?
-       ((expect_snoop_data[beat_index] &
-         (data_host[beat_index*HOST_W+:HOST_W] == beat_head_host[HOST_W-1:0])) |
-        beat_targets[beat_head_host[HOST_W-1:0]]) :
-       (expect_write[beat_index] & (host[beat_index*HOST_W+:HOST_W] == beat_head_host[HOST_W-1:0])));
+  assign beat_head_ok = beat_head_valid & (|beat_hit);
 
   // COMPACK HAND-OFF
   // A tracker that waits only for its CompAck completes in the cycle after it arrives, so its
   // successor is woken at the arrival. A host removal in the same cycle can turn the CompAck
   // into a forget pass instead, so it holds the early wake back. A chain has one waiter per
   // predecessor, so at most one tracker is handed off in a cycle.
-  wire ack_take = s_ack_valid & ack_ok & ~close_valid;
+  wire ack_arrives = s_ack_valid & ~close_valid;
+  wire [TRACKERS-1:0] ack_done = ack_hit & ack_last;
 
   always @* begin
     handoff_index = {TRACKER_W{1'b0}};
@@ -534,18 +527,39 @@ module dmsc_tracker #(
     end
   end
 
+  // PROTOCOL ERROR
+  // The failing message's index is registered and its line address is read in the next
+  // cycle, which keeps the entry checks off the address select. An entry allocated in
+  // between reports its new line.
   wire ack_error = s_ack_valid & ~ack_ok;
   wire snoop_error = s_snprsp_valid & ~snoop_ok;
+  wire message_error = ack_error | snoop_error | beat_dropped;
+  reg error_valid_reg;
+  reg [TRACKER_W-1:0] error_index_reg;
 
-  assign protocol_error = ack_error | snoop_error | beat_dropped;
-  assign protocol_error_la = ack_error ? la[ack_index*LA_W+:LA_W] :
-      snoop_error ? la[snoop_index*LA_W+:LA_W] : la[beat_index*LA_W+:LA_W];
+  always @(posedge clk) begin
+    if (rst) begin
+      error_valid_reg <= 1'b0;
+    end else begin
+      error_valid_reg <= message_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (message_error) begin
+      error_index_reg <= ack_error ? ack_index : snoop_error ? snoop_index : beat_index;
+    end
+  end
+
+  assign protocol_error = error_valid_reg;
+  assign protocol_error_la = la[error_index_reg*LA_W+:LA_W];
 
   // ENTRIES
   genvar index;
   generate
     for (index = 0; index < TRACKERS; index = index + 1) begin : g_entry
       localparam [TRACKER_W-1:0] ID = index;
+      localparam [`DMSC_TRACKER_ID_W-1:0] MESSAGE_ID = index;
       localparam IS_EVICT = (index >= REQUEST_POOL) && (index < REQUEST_POOL + EVICT_TRACKERS);
       localparam IS_MAINT = (index >= MAINT_BASE);
       wire [TRACKER_W-1:0] prev = prev_index[index*TRACKER_W+:TRACKER_W];
@@ -556,7 +570,7 @@ module dmsc_tracker #(
           (request_accept & (request_index == ID) & (index < REQUEST_POOL));
       // A request that waits on a deferred eviction wakes when that tracker reserves the way.
       wire reserve_here = dec_valid & dec_reserve & (dec_tracker == prev);
-      wire ack_wake = ack_take & (ack_index == prev) & ack_last[prev];
+      wire ack_wake = ack_arrives & ack_done[prev];
       // An unsettled eviction tracker is fresh and has no predecessor yet.
       wire wake_here = settle_here ? ~settle_wait :
           (waiting[index] & ~fresh[index] &
@@ -627,14 +641,14 @@ module dmsc_tracker #(
           .dec_poison(dec_poison),
           .snoop_shared(s_snprsp_shared),
           .defer_prev(evict_alloc_index),
-          .snoop_response(s_snprsp_valid & snoop_ok & (snoop_index == ID)),
+          .snoop_response(s_snprsp_valid & snoop_hit[index]),
           .snoop_host(s_snprsp_host[HOST_W-1:0]),
           .snoop_data_follows(snoop_data_follows),
           .snoop_removed(s_snprsp_removed),
-          .beat(beat_taken & (beat_index == ID)),
+          .beat(beat_win & beat_hit[index]),
           .beat_kind(beat_head_kind),
           .beat_index(beat_head_beat),
-          .ack(s_ack_valid & ack_ok & (ack_index == ID)),
+          .ack(s_ack_valid & ack_hit[index]),
           .close_host(close_valid & valid[index] & ~IS_EVICT & ~IS_MAINT &
                       (host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
           .close_data(close_valid & (data_host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
@@ -692,6 +706,21 @@ module dmsc_tracker #(
           .targets(targets[index*HOSTS+:HOSTS]),
           .waiting(waiting[index])
       );
+
+      // OWN MESSAGE CHECKS
+      wire [HOSTS-1:0] own_targets = targets[index*HOSTS+:HOSTS];
+      wire own_host_ack = (host[index*HOST_W+:HOST_W] == s_ack_host[HOST_W-1:0]);
+      wire own_host_beat = (host[index*HOST_W+:HOST_W] == beat_head_host[HOST_W-1:0]);
+      wire own_data_host = (data_host[index*HOST_W+:HOST_W] == beat_head_host[HOST_W-1:0]);
+
+      assign ack_hit[index] = (s_ack_tracker == MESSAGE_ID) & ack_host_ok & expect_ack[index] &
+          own_host_ack;
+      assign snoop_hit[index] = (s_snprsp_tracker == MESSAGE_ID) & snoop_host_ok &
+          own_targets[s_snprsp_host[HOST_W-1:0]] & ~(s_snprsp_data & expect_snoop_data[index]);
+      assign beat_hit[index] = (beat_head_tracker == MESSAGE_ID) & beat_host_ok &
+          ((beat_head_kind == `DMSC_DATI_KIND_SNOOP) ?
+           ((expect_snoop_data[index] & own_data_host) | own_targets[beat_head_host[HOST_W-1:0]]) :
+           (expect_write[index] & own_host_beat));
 
       assign handoff[index] = ~settle_here & waiting[index] & ~fresh[index] &
           ~wait_reserve[index] & ack_wake;
