@@ -32,7 +32,10 @@ module dmsc_send_checker #(
     input [       TRACKERS-1:0] tracker_open_reg,
     input [         HOST_W-1:0] read_host,
     input                       rsp_push,
-    input                       rsp_queue_ready
+    input                       rsp_queue_ready,
+    input                       rsp_pick_valid_reg,
+    input [      TRACKER_W-1:0] rsp_pick_reg,
+    input [       TRACKERS-1:0] rsp_pick_onehot_reg
 );
 
   // QUEUES
@@ -70,6 +73,11 @@ module dmsc_send_checker #(
   // RESPONSE QUEUE
   a_response_space :
   assert property (@(posedge clk) disable iff (rst) rsp_push |-> rsp_queue_ready);
+
+  // The arbiter's mask of the last pick is the registered index in one-hot form.
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (rst) rsp_pick_onehot_reg ==
+      (rsp_pick_valid_reg ? TRACKERS'(1) << rsp_pick_reg : '0));
 
   // HANDSHAKES
   a_data_held :

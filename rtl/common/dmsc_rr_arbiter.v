@@ -12,68 +12,72 @@ module dmsc_rr_arbiter #(
 );
 
   localparam INDEX_W = (N > 1) ? $clog2(N) : 1;
-  localparam PREFIX_LEVELS = (N > 1) ? $clog2(N) : 0;
+  localparam SIZE = 1 << INDEX_W;
+  localparam integer LAST_REQUESTER = N - 1;
+  localparam [INDEX_W-1:0] LAST = LAST_REQUESTER[INDEX_W-1:0];
 
-  // Kogge-Stone inclusive prefix OR, bit i is the OR of bits 0 to i
-  function [N-1:0] prefix_or;
+  // Lowest set bit by a tree of two-way picks, returned as {found, index}. A tree keeps every
+  // select at a fan-out of the index width, where a prefix over all requesters drives one
+  // select per requester.
+  function [INDEX_W:0] first_set;
     input [N-1:0] value;
+    reg [SIZE-1:0] found;
+    reg [SIZE*INDEX_W-1:0] position;
+    reg [INDEX_W-1:0] level_bit;
     integer level;
+    integer node;
     begin
-      prefix_or = value;
-      for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin
-        prefix_or = prefix_or | (prefix_or << (1 << level));
+      found = {SIZE{1'b0}};
+      found[N-1:0] = value;
+      position = {(SIZE * INDEX_W) {1'b0}};
+      for (level = 0; level < INDEX_W; level = level + 1) begin
+        level_bit = {INDEX_W{1'b0}};
+        level_bit[level] = 1'b1;
+        for (node = 0; node < (SIZE >> (level + 1)); node = node + 1) begin
+          position[node*INDEX_W+:INDEX_W] = found[2*node] ? position[2*node*INDEX_W+:INDEX_W] :
+              (position[(2*node+1)*INDEX_W+:INDEX_W] | level_bit);
+          found[node] = found[2*node] | found[2*node+1];
+        end
       end
+      first_set = {found[0], position[INDEX_W-1:0]};
     end
   endfunction
 
-  // Bit i takes bit i-1, which turns an inclusive prefix into an exclusive one
-  function [N-1:0] shift_up;
-    input [N-1:0] value;
-    integer position;
-    begin
-      shift_up = {N{1'b0}};
-      for (position = 1; position < N; position = position + 1) begin
-        shift_up[position] = value[position-1];
+  // PRIORITY POINTER
+  // The last advanced winner. Reset to the last requester, which gives the same first grant
+  // as an open mask.
+  reg [INDEX_W-1:0] last_reg;
+  wire [N-1:0] mask;  // requesters after the last winner
+
+  // MASKED AND UNMASKED PICK
+  wire [INDEX_W:0] masked_pick = first_set(request & mask);
+  wire [INDEX_W:0] request_pick = first_set(request);
+  wire masked_any = masked_pick[INDEX_W];
+  wire [INDEX_W-1:0] winner = masked_any ? masked_pick[INDEX_W-1:0] : request_pick[INDEX_W-1:0];
+
+  // MASK AND ONE-HOT GRANT
+  genvar requester;
+  generate
+    for (requester = 0; requester < N; requester = requester + 1) begin : g_mask
+      localparam [INDEX_W:0] POSITION = requester;
+      assign grant[requester] = grant_valid & (winner == POSITION[INDEX_W-1:0]);
+      if (requester == 0) begin : g_first
+        assign mask[requester] = 1'b0;
+      end else begin : g_later
+        assign mask[requester] = (POSITION > {1'b0, last_reg});
       end
     end
-  endfunction
+  endgenerate
 
-  // PRIORITY MASK
-  reg  [N-1:0] mask_reg;  // requesters after the last advanced grant
-
-  // MASKED AND UNMASKED SELECT
-  wire [N-1:0] masked_request = request & mask_reg;
-  wire [N-1:0] masked_prefix = prefix_or(masked_request);
-  wire [N-1:0] request_prefix = prefix_or(request);
-  wire [N-1:0] masked_before = shift_up(masked_prefix);
-  wire [N-1:0] request_before = shift_up(request_prefix);
-  wire         masked_any = masked_prefix[N-1];
-
-  assign grant = masked_any ? (masked_request & ~masked_before) : (request & ~request_before);
-  assign grant_valid = request_prefix[N-1];
-
-  // The positions above the winner are the exclusive prefix of the winning vector.
-  wire [N-1:0] mask_next = masked_any ? masked_before : request_before;
+  assign grant_valid = request_pick[INDEX_W];
+  assign grant_index = winner & {INDEX_W{grant_valid}};
 
   always @(posedge clk) begin
     if (rst) begin
-      mask_reg <= {N{1'b1}};
+      last_reg <= LAST;
     end else if (advance && grant_valid) begin
-      mask_reg <= mask_next;
+      last_reg <= winner;
     end
   end
-
-  // INDEX ENCODE
-  genvar index_bit;
-  genvar requester;
-  generate
-    for (index_bit = 0; index_bit < INDEX_W; index_bit = index_bit + 1) begin : g_index
-      wire [N-1:0] index_select;
-      for (requester = 0; requester < N; requester = requester + 1) begin : g_select
-        assign index_select[requester] = ((requester >> index_bit) & 1) == 1;
-      end
-      assign grant_index[index_bit] = |(grant & index_select);
-    end
-  endgenerate
 
 endmodule

@@ -263,7 +263,8 @@ module dmsc_send #(
   // RESPONSES
   // The arbiter's pick is registered, and the tracker learns of it and its fields are read in
   // the next cycle, which keeps the arbiter off the field select and the tracker's own state.
-  // The last pick is masked from the arbiter meanwhile. A pick that finds the queue empty is
+  // The last pick is masked from the arbiter meanwhile, from a one-hot copy of the pick so
+  // that no index decode sits in front of the arbiter. A pick that finds the queue empty is
   // offered to the crossbar in the cycle its fields are read, and is queued only if the
   // crossbar does not take it.
   wire [LEVEL_W-1:0] rsp_level;
@@ -276,34 +277,34 @@ module dmsc_send #(
   wire [RSP_ENTRY_W-1:0] rsp_head;
   reg rsp_pick_valid_reg;
   reg [TRACKER_W-1:0] rsp_pick_reg;
+  reg [TRACKERS-1:0] rsp_pick_onehot_reg;
   wire [LEVEL_W:0] rsp_used = {1'b0, rsp_level} + {{LEVEL_W{1'b0}}, rsp_pick_valid_reg};
-  // The arbiter index is used, not its one-hot grant.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [TRACKERS-1:0] rsp_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [TRACKER_W-1:0] rsp_grant_index;
   wire rsp_grant_valid;
-  wire rsp_go = rsp_grant_valid & (rsp_used < OUT_DEPTH);
-  wire [TRACKERS-1:0] rsp_pick_onehot = rsp_pick_valid_reg ?
-      ({{(TRACKERS - 1) {1'b0}}, 1'b1} << rsp_pick_reg) : {TRACKERS{1'b0}};
+  wire rsp_room = (rsp_used < OUT_DEPTH);
+  wire rsp_go = rsp_grant_valid & rsp_room;
 
   dmsc_rr_arbiter #(
       .N(TRACKERS)
   ) u_rsp_arbiter (
       .clk        (clk),
       .rst        (rst),
-      .request    (send_rsp_ready & ~rsp_pick_onehot),
+      .request    (send_rsp_ready & ~rsp_pick_onehot_reg),
       .advance    (rsp_go),
       .grant      (rsp_grant),
       .grant_index(rsp_grant_index),
       .grant_valid(rsp_grant_valid)
   );
 
+  // The grant is empty without a request, so the room alone qualifies the one-hot copy.
   always @(posedge clk) begin
     if (rst) begin
-      rsp_pick_valid_reg <= 1'b0;
+      rsp_pick_valid_reg  <= 1'b0;
+      rsp_pick_onehot_reg <= {TRACKERS{1'b0}};
     end else begin
-      rsp_pick_valid_reg <= rsp_go;
+      rsp_pick_valid_reg  <= rsp_go;
+      rsp_pick_onehot_reg <= rsp_grant & {TRACKERS{rsp_room}};
     end
   end
 
