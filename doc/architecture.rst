@@ -548,3 +548,63 @@ The slice's error reports now leave the slice through a register on every channe
 The group from input ``s_snprsp_tracker`` to output ``error_la`` is gone, and the P3 directory groups did not fail in this run. The two groups of the large build from the message crossbars into the error log start at the same tracker index selects, so they should now end in the new register, but the large build has not been synthesized with it.
 
 Two later runs of the same target moved the index paths into the new register instead. With the FIFO head select of the next change, input ``s_ack_tracker`` to ``report_la_reg`` failed by 23.7 ps (27 levels, 1 endpoint, and no other group). With the report payload also loaded in every cycle, input ``s_snprsp_tracker`` to ``report_la_reg`` failed by 72.4 ps (28 levels, 8 endpoints), behind the tracker's snoop targets into ``u_send.host_lines_reg`` (-197.5 ps, 47 endpoints) and into the send unit's response queue (-22.2 ps), so the payload load was put back on its valid bit. In the slice alone these paths start a fifth of a period late at the input. In the large build the message crossbars' output registers drive them, with the whole period for the path. Registering the three candidate addresses (CompAck, snoop response and dropped beat) before the choice by error kind would cut the paths further.
+
+Message checks and response pick
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On a later tree one slice (``make synth TOP=dmsc_slice``) failed with a worst slack of -215.8 ps, total negative slack -12.0 ns, in these groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``s_snprsp_tracker``
+     - ``report_la_reg``
+     - 34
+     - 42
+     - -215.8
+   * - ``s_snprsp_tracker``
+     - ``u_tracker.g_entry[*].u_entry.rewrite_reg``
+     - 35
+     - 29
+     - -204.6
+   * - ``s_snprsp_tracker``
+     - ``u_tracker.g_entry[*].u_entry.update_reg``
+     - 34
+     - 29
+     - -149.9
+   * - ``s_snprsp_tracker``
+     - the entries' poison, snoop data, refetch, snoop beat, merge and line ready flags
+     - 28 to 32
+     - 57
+     - -104.9 to -32.8
+   * - ``u_send.rsp_pick_reg``
+     - ``u_send.rsp_pick_reg``
+     - 45
+     - 6
+     - -43.6
+   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
+     - ``u_send.read_header_reg``
+     - 48
+     - 1
+     - -12.3
+   * - ``u_send.rsp_pick_reg``
+     - ``u_send.u_rsp_arbiter.mask_reg``
+     - 33
+     - 15
+     - -4.9
+
+The tracker array formed one "message is expected" bit by selecting the indexed tracker's snoop targets, data host and requester through a 128-way select, and broadcast it back to every entry's flags and to the choice of the error address. The send unit decoded its registered response pick into a mask in front of the 128-way round-robin arbiter, whose prefix over all requesters ended in one select that drove every grant and mask bit. Earlier runs showed the same shape from ``s_dat_tracker`` and ``s_ack_tracker``.
+
+The changes:
+
+* Every entry checks a CompAck, snoop response or host data beat against its own index, requester, targets and expected data. The OR of the entries' checks is used only for the error and for the line buffer's write of a host beat. A CompAck wakes a successor through its predecessor's own check, selected by the stored predecessor index.
+* A message that no entry takes has its error and tracker index registered, and the line address is selected from the registered index in the next cycle (see the slice notes, Errors). Only the protocol error report moves, by one cycle, so the snoop answer, snoop data and CompAck paths keep their cycles and the two-host ownership miss stays at 78 of 80.
+* The round-robin arbiter keeps its last winner as an index and finds the lowest request in the masked and the full vectors by a tree of two-way picks, so no select drives more than the index width. It gives the same grants as before, from reset on.
+* The send unit masks its last response pick from a one-hot register loaded with the grant, in place of a decode of the registered index.
+
+One slice after these changes (``make synth TOP=dmsc_slice``) has no failing endpoint. The worst slack is 48.9 ps, from the memory request unit's write response index into its miss queue, and the next is 90.0 ps into the send unit's read header. No message input, response pick or arbiter mask is among the 20 worst paths. The slice has 383,513 cells against 396,171 before, and the run took 316 processor seconds. The large build has not been synthesized with these changes.

@@ -455,6 +455,11 @@ Findings
      - low
      - At such depths the head is picked by compare with each entry number, as in the RAM wrappers, so a pointer past the last entry reads zero. Power-of-two depths keep the indexed read.
      - the ``common`` unit test with flop FIFOs of 5 and 108 entries, the ``fifo`` proof at 3 and 5 entries, ``make synth TOP=dmsc_slice`` (no warning)
+   * - SY-10
+     - One slice alone failed by 215.8 ps from input ``s_snprsp_tracker`` into the protocol error address register and by 204.6 ps into the trackers' rewrite, update and other flags (31 to 35 levels). The snoop response's tracker index selected that tracker's targets through a 128-way select, and the result gated every entry and chose the error address. The send unit's response pick failed by 43.6 ps through the decode of its registered index and the 128-way arbiter's prefix, whose last select drove every grant and mask bit.
+     - medium
+     - Every entry checks a CompAck, snoop response or data beat against its own state, and a successor's CompAck wake reads its predecessor's own check. A dropped message's error and index are registered and its address is selected in the next cycle, so a protocol error reaches the log one cycle later and no answer or CompAck path gains a cycle. The round-robin arbiter keeps its last winner as an index and picks by a tree, with the same grants. The send unit masks its last pick from a one-hot register.
+     - ``make synth TOP=dmsc_slice`` (met, 48.9 ps), the ``slice``, ``slice/wide``, ``slice/directed``, ``regs``, ``common``, ``host`` and memory crossbar unit tests, the tracker proof with ``a_no_message_error``, the send checker's ``a_pick_onehot``, top-level tests ``ownership_contention`` (78 of 80), ``errors_same_cycle`` and ``random_mix`` on the small and wide builds, and ``comp_ack``, ``snoop_inv``, ``snoop_data``, ``dr5_same_line_ack_sweep``, ``error_record_entry``, ``host_removal`` and ``random_removal`` on the small build
    * - R-1
      - With the line interleave, ``wide/random_removal`` timed out on seed 1: a leaving host that had stopped answering snoops got its delays back for one ReadOwn, but the host model answered snoops in order, so the new snoop queued behind ones that were never answered. Seed 4 found no owned line, because every unique line of the leaving hosts was a ReadOwn still owing its CompAck.
      - medium (test fault)

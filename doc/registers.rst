@@ -468,7 +468,7 @@ A low word holds counter bits 31 to 0. Reading it also copies bits 47 to 32 of t
 Timing of the log and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The log and the counters are pipelined, so a pulse shows in the registers a few cycles after it arrives. A slice's error reports leave the slice through a register, so they arrive one cycle after the slice finds the error, while memory port and host port errors arrive in the cycle they are found. A clear discards every pulse that arrived before the access phase of the clearing write and keeps every pulse from that cycle on.
+The log and the counters are pipelined, so a pulse shows in the registers a few cycles after it arrives. A slice's error reports leave the slice through a register, so they arrive one cycle after the slice finds the error, and a slice's protocol error arrives two cycles after the message that caused it. Memory port and host port errors arrive in the cycle they are found. A clear discards every pulse that arrived before the access phase of the clearing write and keeps every pulse from that cycle on.
 
 .. list-table::
    :header-rows: 1

@@ -198,7 +198,9 @@ Data words of a dirty line with an uncorrectable error are returned with their p
 
 The pass that asks for a rewrite stores the error class of each word (none, corrected, uncorrectable) in a small RAM indexed by tracker, and the rewrite pass reads it back at P6. The rewrite reports only the words whose error is new since the read, so a second upset between the two passes is logged once and the read's errors are not logged again. A clean line that has gained an uncorrectable word since the read is not written. The rewrite reports it as uncorrectable on a clean line and sends its tracker to a refetch pass, as a read that finds the word would, so the line leaves the cache at once and no poison is written. Words that the flush found uncorrectable are the exception, because memory already holds them poisoned, and they are written with their poison.
 
-Each slice reports its errors on three channels: the data channel, registered one cycle after P7, the tag and directory channel from P4, and the protocol channel from the tracker's message checks. The three can carry a record in the same cycle. Every channel passes through one more register at the slice's outputs, so a report reaches the error log one cycle after the channel forms it (two cycles after P7 for data, one after P4 for tags and the directory). The channels keep their timing against each other, and the snoop response and CompAck indices that select a protocol error's address end in that register instead of in the error log.
+Each slice reports its errors on three channels: the data channel, registered one cycle after P7, the tag and directory channel from P4, and the protocol channel from the tracker's message checks. The three can carry a record in the same cycle. Every channel passes through one more register at the slice's outputs, so a report reaches the error log one cycle after the channel forms it (two cycles after P7 for data, one after P4 for tags and the directory). The channels keep their timing against each other.
+
+Every tracker entry checks a CompAck, snoop response or data beat against its own index, requester, snoop targets and expected data, and takes the message only if it passes. A message that no entry takes is dropped. The tracker array registers that error and the message's tracker index, and reads the line address by the registered index in the next cycle, so the protocol channel forms its record one cycle after the message and the record reaches the error log two cycles after it. An entry allocated in that cycle gives its new line address. No message index selects an address in the cycle it arrives.
 
 A read that finds an uncorrectable word in a clean line drops the data at P7 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory. A refetch that a rewrite pass asks for takes the same pass. The read's line is then already in the line buffer, so the read leaves from there if it has not left yet, and the fill only reaches the buffer.
 
