@@ -46,7 +46,10 @@ module dmsc_rr_arbiter #(
   // PRIORITY POINTER
   // The last advanced winner. Reset to the last requester, which gives the same first grant
   // as an open mask.
+  // A single requester has no mask, so the pointer is not read there.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [INDEX_W-1:0] last_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [N-1:0] mask;  // requesters after the last winner
 
   // MASKED AND UNMASKED PICK
