@@ -1,10 +1,10 @@
 # SETTINGS
 FORMAL_DIR := dv/formal
 FORMAL_OUT := $(BUILD)/formal
-# A proof's wall-clock limit. The tracker proof takes about 150 to 180 processor seconds,
-# and on a loaded two-core machine its wall time has passed 300 s, so the limit is three
-# times its processor time. A proof that reaches the limit fails.
-FORMAL_TIMEOUT ?= 600
+# A proof's wall-clock limit. The tracker proof takes about 200 processor seconds, and on a
+# loaded machine its wall time has passed 300 s and reached ten minutes, so the limit leaves
+# room for that. A proof that reaches the limit fails.
+FORMAL_TIMEOUT ?= 900
 SBY ?= sby
 
 # RUNS
