@@ -608,3 +608,8 @@ The changes:
 * The send unit masks its last response pick from a one-hot register loaded with the grant, in place of a decode of the registered index.
 
 One slice after these changes (``make synth TOP=dmsc_slice``) has no failing endpoint. The worst slack is 48.9 ps, from the memory request unit's write response index into its miss queue, and the next is 90.0 ps into the send unit's read header. No message input, response pick or arbiter mask is among the 20 worst paths. The slice has 383,513 cells against 396,171 before, and the run took 316 processor seconds. The large build has not been synthesized with these changes.
+
+Whole large build
+~~~~~~~~~~~~~~~~~
+
+The whole large build (``make synth``) has not been timed with these changes. Its synthesis grew past 21 GB in the bit-blasting step on two trees of this series and reached the machine's 24 GB on the final one, where it was stopped after 21 minutes without a result. An older tree peaked at about 11 GB. Until it runs, the paths that leave a slice (the crossbars into the slices' message inputs, the slices' error reports into the error log, and the host ports and memory ports) are timed only inside their own units, by ``make pnr-NAME`` (see the README, Layout).
