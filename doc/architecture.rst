@@ -609,6 +609,8 @@ The changes:
 
 One slice after these changes (``make synth TOP=dmsc_slice``) has no failing endpoint. The worst slack is 48.9 ps, from the memory request unit's write response index into its miss queue, and the next is 90.0 ps into the send unit's read header. No message input, response pick or arbiter mask is among the 20 worst paths. The slice has 383,513 cells against 396,171 before, and the run took 316 processor seconds. The large build has not been synthesized with these changes.
 
+On the final tree, after the removal fixes and the tags without the implied slice bits were merged, one slice (``make synth TOP=dmsc_slice``) misses again by 43.5 ps, with a total negative slack of -183 ps in 7 endpoints. The memory request unit's write response index into its miss queue fails by 43.5 ps (34 levels, 2 endpoints), a path that passed with 48.9 ps in the run above at the same RTL. The P3 directory state into the P4 directory pointers and state fails by 27.5 ps and 8.7 ps (34 levels, 5 endpoints), through the lost-state write that a removed requester's outcome now takes (design review, RV-2). The lost state of each way should be formed from the state code alone and registered with the way's entry at P3 to take it off this path.
+
 Whole large build
 ~~~~~~~~~~~~~~~~~
 
