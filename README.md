@@ -125,7 +125,7 @@ Synthesis of the whole layout build, which `make pnr` runs for the reset check, 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Read hit latency, unloaded, first data beat | 16 cycles or fewer | 12 cycles on every build | `make test` (`hit_latency`) |
-| Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 70.0% with silent drops (seed 1), 41.1% with a CleanEvict on every drop. The margin is small (see the known issues) | `make test` (`large/bandwidth`) |
+| Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 70.4% with silent drops (seed 1), 41.2% with a CleanEvict on every drop. The margin is small (see the known issues) | `make test` (`large/bandwidth`) |
 | Sequential reads, large build, 32768 consecutive cached lines, every host taking the next line | none given; the test requires 70% of host-port bandwidth | 78.7% of host-port bandwidth (seed 1) | `make test-one TEST=large/sequential_read` |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 84 of 160 cycles on the small build, 416 of 640 on the large build, 1768 of 2560 with 64 hosts. With two hosts when the first request misses, 78 of 80 cycles on every build | `make test` (`ownership_contention`) |
