@@ -295,16 +295,16 @@ The target fails when lines or branches fall below 90%, when a cover point is mi
      - result
      - goal
    * - lines
-     - 98.7% (2669 of 2703)
+     - 98.6% (2828 of 2868)
      - 90%
    * - branches
-     - 96.9% (1113 of 1149)
+     - 97.0% (1172 of 1208)
      - 90%
    * - cover points
      - 53 of 55 hit, 2 waived
      - every one hit or waived
 
-These figures come from ``make coverage`` on this tree, from the 56 small-build runs of ``make test`` (``errors_same_cycle`` fails and leaves its data out) and the ``slice/wide`` model. The ten least covered files are listed below.
+These figures come from ``make coverage`` on this tree, from the small-build runs of ``make test`` in a clean ``.ci/run`` and the ``slice/wide`` model. The ten least covered files are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -318,27 +318,27 @@ These figures come from ``make coverage`` on this tree, from the 56 small-build 
    * - ``rtl/ram/dmsc_ram_1r1w.v``
      - 45.5% of 11
      - 100.0% of 4
+   * - ``rtl/slice/dmsc_line_split.vh``
+     - 86.7% of 30
+     - 50.0% of 4
    * - ``rtl/maint/dmsc_maint.v``
      - 94.3% of 106
      - 89.3% of 75
    * - ``rtl/slice/dmsc_mem_req_failed_table.v``
      - 90.9% of 22
      - 91.7% of 12
-   * - ``rtl/slice/dmsc_mem_req_write_table.v``
-     - 100.0% of 65
-     - 91.3% of 23
    * - ``rtl/mem/dmsc_axi_master.v``
      - 95.3% of 43
      - 91.7% of 24
    * - ``rtl/slice/dmsc_tag_decide_maint.v``
-     - 100.0% of 236
-     - 94.2% of 52
-   * - ``rtl/common/dmsc_fifo.v``
-     - 100.0% of 63
-     - 94.9% of 39
+     - 99.2% of 262
+     - 93.9% of 66
    * - ``rtl/slice/dmsc_tag_decide.v``
-     - 98.8% of 248
-     - 94.9% of 79
+     - 98.8% of 254
+     - 95.0% of 80
+   * - ``rtl/common/dmsc_fifo.v``
+     - 100.0% of 68
+     - 95.1% of 41
    * - ``rtl/regs/dmsc_regs.v``
      - 98.7% of 149
      - 95.2% of 83
