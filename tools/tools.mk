@@ -38,6 +38,12 @@ UNIT_SIM_REFUSED = grep -q '^refused' $(1) 2> /dev/null
 # Arguments: file list, status file
 GATE_SIM_RUN = poppy sim --top tb --seed $(TEST_SEED) -nospecify --threads $(NPROC) --status $(2) -f $(1)
 
+# The top-level harness on a netlist is built by Poppy's Verilator front end. Verilator 5.052
+# did not finish verilating the layout build's netlist, because its inlining step walks the
+# list of instances of a cell once for every instance, and INVx1 alone has 147,740.
+# Arguments: Verilator options and files, compile jobs
+GATE_HARNESS_BUILD = poppy verilate --cc --exe --build -j $(2) $(1)
+
 # VERSIONS
 .PHONY: versions
 versions:
