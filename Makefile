@@ -403,29 +403,23 @@ gate-reset: $(BUILD)/dmsc_files.txt
 # GATE-LEVEL TOP-LEVEL TEST
 # The top-level harness runs one test on the layout build's netlist from
 # gate-reset, with random start values, and its reference model checks every
-# read. Verilator takes the platform's combinational cell models and its plain
-# flip-flop models (dff.v), because it does not read the sequential cells' UDP
-# tables. The netlist has no monitors, so the directory view check is off, and
-# stand-ins for their DPI functions let the harness link.
+# read. The simulator's Verilator front end builds it with the platform's cell
+# models, sequential tables included. The netlist has no monitors, so the
+# directory view check is off, and stand-ins for their DPI functions let the
+# harness link.
 GATE_TEST ?= random_mix
 GATE_TEST_DIR := $(BUILD)/gate_test
 GATE_TEST_JOBS ?= 2
-GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_TEST_CELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(GATE_CELL_DIR)/*RVT*.v)) \
-  $(GATE_CELL_DIR)/dff.v $(GATE_CELL_DIR)/empty.v
-GATE_TEST_VERILATE = $(VERILATOR) --cc --exe -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --quiet \
-  --output-groups 4 $(TB_SPLIT_FLAGS) --x-assign unique --x-initial unique --top-module $(TOP) --prefix Vdmsc_top \
+GATE_TEST_OPTIONS = -Wno-fatal -Wno-lint -Wno-style --quiet --x-assign unique --x-initial unique \
+  --top-module $(TOP) --prefix Vdmsc_top \
   -CFLAGS "$(TB_CXX_FLAGS) -I$(abspath $(TB_OUT)/small) $(addprefix -D,$(PNR_DEFINES))" \
-  $(GATE_TEST_CELLS) -f $(MACRO_MODELS) $(GATE_DIR)/netlist/$(TOP).v dv/gate/tb_gate_dpi.sv \
+  $(CELL_MODELS) -f $(MACRO_MODELS) $(GATE_DIR)/netlist/$(TOP).v dv/gate/tb_gate_dpi.sv \
   $(abspath $(TB_SOURCES)) --Mdir $(GATE_TEST_DIR)/obj -o dmsc_tb
 
 gate-test: $(TB_OUT)/small/dmsc_config_gen.h
 	@test -s $(GATE_DIR)/netlist/$(TOP).v || { echo "FAIL gate-test: no layout build netlist, run make gate-reset"; exit 1; }
 	@rm -rf $(GATE_TEST_DIR) && mkdir -p $(GATE_TEST_DIR)
-	@$(GATE_TEST_VERILATE) > $(GATE_TEST_DIR)/verilate.log 2>&1 \
-	  || { tail -20 $(GATE_TEST_DIR)/verilate.log; echo "FAIL gate-test verilation"; exit 1; }
-	@$(MAKE) --no-print-directory -C $(GATE_TEST_DIR)/obj -f Vdmsc_top.mk -j$(GATE_TEST_JOBS) $(TB_MODEL_OPT) \
-	  --eval='$(TB_HARNESS_OBJECTS): override OPT_FAST = -O2' dmsc_tb > $(GATE_TEST_DIR)/build.log 2>&1 \
+	@$(call GATE_HARNESS_BUILD,$(GATE_TEST_OPTIONS),$(GATE_TEST_JOBS)) > $(GATE_TEST_DIR)/build.log 2>&1 \
 	  || { tail -20 $(GATE_TEST_DIR)/build.log; echo "FAIL gate-test build"; exit 1; }
 	@if timeout $(TB_TIMEOUT) $(GATE_TEST_DIR)/obj/dmsc_tb +test=$(GATE_TEST) +no_directory_view $(TB_RUN_ARGS) \
 	    > $(GATE_TEST_DIR)/run.log 2>&1 && grep -q '^RESULT PASS' $(GATE_TEST_DIR)/run.log; then \
