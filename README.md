@@ -43,7 +43,7 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 
 ## Layout
 
-The layout build (`DMSC_BUILD_PNR`) is the small build with 64 KiB of cache per slice, laid out on ASAP7 at 360 MHz with its arrays on the platform's SRAM macros. Synthesized whole, it has 644,576 cells, 128,707 registers and 500 macros, far more than the 40,000 cells up to which a block is laid out whole. We therefore lay it out unit by unit. Each unit is synthesized with the layout build's defines as its own top, then placed and routed from the one set of flow settings and constraints in `syn/`.
+The layout build (`DMSC_BUILD_PNR`) is the small build with 64 KiB of cache per slice, laid out on ASAP7 at 360 MHz with its arrays on the platform's SRAM macros. Synthesized whole (`make gate-reset` on this tree), it has 654,914 cells, 130,975 registers and 540 macros, far more than the 40,000 cells up to which a block is laid out whole. We therefore lay it out unit by unit. Each unit is synthesized with the layout build's defines as its own top, then placed and routed from the one set of flow settings and constraints in `syn/`.
 
 A unit is a module of the slice or the top. The top uses its crossbars with different counts and widths, so each crossbar instance is a unit of its own, named after the instance without its `u_` prefix. Where an instance passes parameters that differ from its module's defaults, the unit is synthesized with those values (`PNR_PARAMS_` in the Makefile). Together the units hold every module below the slice and the top. The slice and the top themselves are wiring, apart from the slice's feed select over the trackers (a decoder and a priority encoder), so they are not laid out on their own. The units of one slice add up to more than 200,000 cells after synthesis, so the slice as a whole is past the size that the flow takes even with fewer trackers, and it has not been laid out.
 
@@ -116,9 +116,18 @@ Two units miss:
 
 The send unit and the line buffer, which are being changed, were run on this tree's base like the others. The line buffer's first layout stopped at clock tree synthesis, where the flow's hold repair inserted 15,894 buffers, reached its buffer limit and failed (RSZ-0060). It has not been tried again.
 
-Synthesis of the whole layout build, which `make pnr` runs for the reset check, reported a worst slack of -260 ps before any repair at the slow corner, from the data array's read bank register into the line buffer (up to 44 levels) and from the tracker into the send unit. The data array now registers its corrected line before the line buffer sees it, and `make pnr` has not been run since. These paths leave the laid-out units, so the slice as a whole would not yet meet 360 MHz (see the timing line of the known issues).
+Synthesis of the whole layout build in `make gate-reset` on this tree reports a worst slack of -233 ps before any repair at the slow corner, with a total negative slack of -7,153 ps over 68 endpoints. They fall into two groups, both inside the tag pipeline of each slice:
 
-`make gate-test` runs one top-level test of the C++ harness (`random_mix` by default, `GATE_TEST`) on the netlist that `make gate-reset` wrote. It takes the layout build rather than the small build, because the two differ only in the size of the arrays, which sit in macros, and the small build would need a second synthesis of the whole design. Verilator builds the harness from the platform's combinational cell models and the plain flip-flop models in `dff.v`, because it does not read the sequential cells' tables, and every register starts from a random value. The netlist has no monitors, so the directory view check is turned off (`+no_directory_view`), and `dv/gate/tb_gate_dpi.sv` stands in for the DPI functions of the monitors and the RAM models so that the harness links. The reference model still checks every read. The build is large, so it takes two compile jobs (`GATE_TEST_JOBS`). It has not been run yet.
+| Start | End | Worst slack (ps) | Endpoints | Levels |
+| --- | --- | --- | --- | --- |
+| commit stage's P4 line address (`u_commit.p4_la_reg`) | read register of the RRPV array's flip-flop banks (`u_rrpv_ram.g_flop.read_data_reg`) | -233.0 | 52 | 14 |
+| commit stage's P4 valid (`u_commit.p4_valid_reg`) | the same read registers | -200.9 | 16 | 14 |
+
+The P4 line address is the write row, which the bank's address select passes to the row decode of the flip-flop array. On the worst path two single-strength gates of that select each drive 22 loads at about 100 fF, with a slew of 1.4 ns, and take 1.5 ns of the 2.78 ns cycle. Synthesis does not size or buffer such nets, and the layout's repair does, so we expect these paths to close in the tag pipeline's layout (the row above, an older tree, met setup with 579 ps to spare). If they do not, registering the bank address select, or a copy of the P4 write row for the RRPV banks, takes the decode out of this cycle. The paths between units that failed before, from the data array into the line buffer and from the tracker into the send unit, no longer fail, now that the data array registers its corrected line and the send unit registers its response pick. The slice and the top are not laid out, so the design as a whole is still not shown to meet 360 MHz (see the timing line of the known issues).
+
+`make gate-test` runs one top-level test of the C++ harness (`random_mix` by default, `GATE_TEST`) on the netlist that `make gate-reset` wrote. It takes the layout build rather than the small build, because the two differ only in the size of the arrays, which sit in macros, and the small build would need a second synthesis of the whole design. The simulator builds the harness through its Verilator-compatible front end, from the platform's cell models with their sequential tables and the project's macro models, and every register starts from a random value. Verilator itself did not finish verilating this netlist (see the tool notes in `tools/README.rst`). The netlist has no monitors, so the directory view check is turned off (`+no_directory_view`), and `dv/gate/tb_gate_dpi.sv` stands in for the DPI functions of the monitors and the RAM models so that the harness links. The reference model still checks every read.
+
+On this tree `make gate-reset` passes, with every control output known for 2,048 cycles after reset, and `make gate-test` passes `random_mix` on seed 1 in 15,128 cycles with 5,079 reads checked and no error. The harness build took 177 processor seconds at a peak of 4.1 GB with two compile jobs, and the run 22 processor seconds in 35 MB. With one data output bit of the netlist inverted by hand, the same run fails at cycle 195 on a wrong read.
 
 ## Measured results
 
@@ -131,6 +140,7 @@ Synthesis of the whole layout build, which `make pnr` runs for the reset check, 
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 84 of 160 cycles on the small build, 416 of 640 on the large build, 1768 of 2560 with 64 hosts. With two hosts when the first request misses, 78 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | missed. One slice of the large build: -43.5 ps before buffering repair on this tree, 7 failing endpoints in 3 groups, best figure +48.9 ps with no failing endpoint on the tree before the removal and tag width merges. The whole large build was not timed on this tree: its synthesis reached the machine's 24 GB and was stopped. Groups in the design notes (Timing) | `make synth TOP=dmsc_slice`, `make synth` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 19 of the 21 units: no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 8 ps over both corners, the tracker at 32 trackers. The AXI master meets timing but the router leaves 296 faults, the tracker's proof of equivalence has no answer, and the line buffer's layout stops in hold repair at clock tree synthesis. The slice and the top as a whole are not laid out | `make pnr`, `make pnr-NAME` |
+| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (seed 1, 15,128 cycles, 5,079 reads checked). Its synthesis has a worst slack of -233 ps before repair at the slow corner, in two groups inside the tag pipeline (Layout) | `make gate-reset`, `make gate-test` |
 | Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.6% of lines (2828 of 2868) and 97.0% of branches (1172 of 1208) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` unit model, three exclusions with reasons. 53 of 55 cover points hit, and WriteBack and CleanEvict meeting a broadcast entry waived as not yet reached | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 36 of the 36 rows in CI killed (38 rows drawn, m02 and m09 waived) | `make mutants-ci` |
 
