@@ -127,7 +127,7 @@ The P4 line address is the write row, which the bank's address select passes to 
 
 `make gate-test` runs one top-level test of the C++ harness (`random_mix` by default, `GATE_TEST`) on the netlist that `make gate-reset` wrote. It takes the layout build rather than the small build, because the two differ only in the size of the arrays, which sit in macros, and the small build would need a second synthesis of the whole design. The simulator builds the harness through its Verilator-compatible front end, from the platform's cell models with their sequential tables and the project's macro models, and every register starts from a random value. Verilator itself did not finish verilating this netlist (see the tool notes in `tools/README.rst`). The netlist has no monitors, so the directory view check is turned off (`+no_directory_view`), and `dv/gate/tb_gate_dpi.sv` stands in for the DPI functions of the monitors and the RAM models so that the harness links. The reference model still checks every read.
 
-On this tree `make gate-reset` passes, with every control output known for 2,048 cycles after reset, and `make gate-test` passes `random_mix` on seed 1 in 15,128 cycles with 5,079 reads checked and no error. The harness build took 177 processor seconds at a peak of 4.1 GB with two compile jobs, and the run 22 processor seconds in 35 MB. With one data output bit of the netlist inverted by hand, the same run fails at cycle 195 on a wrong read.
+On this tree `make gate-reset` passes, with every control output known for 2,048 cycles after reset, and `make gate-test` passes `random_mix` on seed 1 in 15,128 cycles with 5,079 reads checked and no error. The harness build took 177 processor seconds at a peak of 4.1 GB with two compile jobs, and the run 22 processor seconds in 35 MB. With one data output bit of the netlist inverted by hand, the same run fails at cycle 195 on a wrong read. An RTL harness of the layout build, built by hand with the small build's Verilator options and the checkers and monitors in, ran `random_mix` on seeds 1 to 3 and eight other tests on seed 1 in exactly the cycle counts and read counts of the netlist, which passed all of them too (see the gate-level-test line of the known issues).
 
 ## Measured results
 
