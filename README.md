@@ -123,7 +123,7 @@ Synthesis of the whole layout build in `make gate-reset` on this tree reports a 
 | commit stage's P4 line address (`u_commit.p4_la_reg`) | read register of the RRPV array's flip-flop banks (`u_rrpv_ram.g_flop.read_data_reg`) | -233.0 | 52 | 14 |
 | commit stage's P4 valid (`u_commit.p4_valid_reg`) | the same read registers | -200.9 | 16 | 14 |
 
-The P4 line address is the write row, which the bank's address select passes to the row decode of the flip-flop array. On the worst path two single-strength gates of that select each drive 22 loads at about 100 fF, with a slew of 1.4 ns, and take 1.5 ns of the 2.78 ns cycle. Synthesis does not size or buffer such nets, and the layout's repair does, so we expect these paths to close in the tag pipeline's layout (the row above, an older tree, met setup with 579 ps to spare). If they do not, registering the bank address select, or a copy of the P4 write row for the RRPV banks, takes the decode out of this cycle. The paths between units that failed before, from the data array into the line buffer and from the tracker into the send unit, no longer fail, now that the data array registers its corrected line and the send unit registers its response pick. The slice and the top are not laid out, so the design as a whole is still not shown to meet 360 MHz (see the timing line of the known issues).
+The P4 line address is the write row, which the bank's address select passes to the row decode of the flip-flop array. On the worst path two single-strength gates of that select each drive 22 loads at about 100 fF, with a slew of 1.4 ns, and take 1.5 ns of the 2.78 ns cycle. Synthesis left these two nets unbuffered, with its wires estimated from fan-out alone, and the layout's repair sizes and buffers such nets, so we expect these paths to close in the tag pipeline's layout (the row above, an older tree, met setup with 579 ps to spare). If they do not, registering the bank address select, or a copy of the P4 write row for the RRPV banks, takes the decode out of this cycle. The paths between units that failed before, from the data array into the line buffer and from the tracker into the send unit, no longer fail, now that the data array registers its corrected line and the send unit registers its response pick. The slice and the top are not laid out, so the design as a whole is still not shown to meet 360 MHz (see the timing line of the known issues).
 
 `make gate-test` runs one top-level test of the C++ harness (`random_mix` by default, `GATE_TEST`) on the netlist that `make gate-reset` wrote. It takes the layout build rather than the small build, because the two differ only in the size of the arrays, which sit in macros, and the small build would need a second synthesis of the whole design. The simulator builds the harness through its Verilator-compatible front end, from the platform's cell models with their sequential tables and the project's macro models, and every register starts from a random value. Verilator itself did not finish verilating this netlist (see the tool notes in `tools/README.rst`). The netlist has no monitors, so the directory view check is turned off (`+no_directory_view`), and `dv/gate/tb_gate_dpi.sv` stands in for the DPI functions of the monitors and the RAM models so that the harness links. The reference model still checks every read.
 
