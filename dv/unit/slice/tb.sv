@@ -1253,53 +1253,6 @@ module tb;
       if (count_probes != probes_before + 2) fail("overflow probes not taken");
     end
 
-    // WRITEBACK AND CLEANEVICT IN BROADCAST MODE
-    // Host 0 writes back its dirty line just after POINTERS + 1 readers have asked for it. The
-    // readers come first in the line's order, so host 0 answers the first snoop from its
-    // writeback buffer and the last reader's probe moves the entry to broadcast. The WriteBack
-    // must then get WbCancel. A sharer's CleanEvict gets Comp and leaves the entry alone, so
-    // the next ReadOwn snoops every other host.
-    if (POINTERS + 2 <= HOSTS) begin
-      int cancels_before;
-      int writebacks_before;
-      int new_owner;
-      cancels_before = count_cancels;
-      writebacks_before = count_writebacks;
-      new_owner = (POINTERS + 2) % HOSTS;
-      keep_on_snoop_data = 1;
-      single(0, 57, OP_RO);
-      host_state[0][57] = ST_UD;
-      host_data[0][57]  = random_line();
-      for (int host = 1; host <= POINTERS + 1; host++) issue(host, 57, OP_RS);
-      writeback_held[0][57] = 1;
-      writeback_data[0][57] = host_data[0][57];
-      writeback_poison[0][57] = host_poison[0][57];
-      host_state[0][57] = ST_I;
-      issue(0, 57, OP_WB);
-      drain(4000);
-      if (count_cancels != cancels_before + 1 || count_writebacks != writebacks_before)
-        fail("WriteBack behind the readers of a broadcast line was not cancelled");
-      if (writeback_held[0][57]) fail("WriteBack data of line 57 never left host 0");
-
-      host_state[1][57] = ST_I;
-      single(1, 57, OP_CE);
-
-      broadcasts_before = count_broadcast_events;
-      probe_line = 57;
-      probe_snooped = '0;
-      single(new_owner, 57, OP_RO);
-      probe_line = -1;
-      wait_cycles(4);
-      keep_on_snoop_data = 0;
-      if (count_broadcast_events == broadcasts_before)
-        fail("ReadOwn after a CleanEvict in broadcast mode did not broadcast");
-      for (int host = 0; host < HOSTS; host++) begin
-        if (host != new_owner && !probe_snooped[host])
-          fail($sformatf("ReadOwn of broadcast line 57 did not snoop host %0d", host));
-      end
-      if (errors == 0) $display("WriteBack and CleanEvict in broadcast mode done");
-    end
-
     // OWNERSHIP STORM
     // Every host asks for ownership of one line in the same cycle and writes it on arrival,
     // so each hand-off carries dirty data. Each must complete within HOSTS x 40 cycles.
@@ -1341,6 +1294,56 @@ module tb;
     end
     drain(WATCHDOG);
     wait_cycles(50);
+
+    // WRITEBACK AND CLEANEVICT IN BROADCAST MODE
+    // The case runs after the random phase to leave that phase's traffic as it was. No line is
+    // dirty any more, so host 0 first drops any clean copy of line 57 silently. It then owns
+    // and writes the line, and sends its WriteBack just after POINTERS + 1 readers have asked
+    // for it. The readers come first in the line's order, so host 0 answers the first snoop
+    // from its writeback buffer and the last reader's probe moves the entry to broadcast. The
+    // WriteBack must then get WbCancel. A sharer's CleanEvict gets Comp and leaves the entry
+    // alone, so the next ReadOwn snoops every other host.
+    if (POINTERS + 2 <= HOSTS) begin
+      int cancels_before;
+      int writebacks_before;
+      int new_owner;
+      cancels_before = count_cancels;
+      writebacks_before = count_writebacks;
+      new_owner = (POINTERS + 2) % HOSTS;
+      keep_on_snoop_data = 1;
+      host_state[0][57] = ST_I;
+      single(0, 57, OP_RO);
+      host_state[0][57] = ST_UD;
+      host_data[0][57]  = random_line();
+      for (int host = 1; host <= POINTERS + 1; host++) issue(host, 57, OP_RS);
+      writeback_held[0][57] = 1;
+      writeback_data[0][57] = host_data[0][57];
+      writeback_poison[0][57] = host_poison[0][57];
+      host_state[0][57] = ST_I;
+      issue(0, 57, OP_WB);
+      drain(4000);
+      if (count_cancels != cancels_before + 1 || count_writebacks != writebacks_before)
+        fail("WriteBack behind the readers of a broadcast line was not cancelled");
+      if (writeback_held[0][57]) fail("WriteBack data of line 57 never left host 0");
+
+      host_state[1][57] = ST_I;
+      single(1, 57, OP_CE);
+
+      broadcasts_before = count_broadcast_events;
+      probe_line = 57;
+      probe_snooped = '0;
+      single(new_owner, 57, OP_RO);
+      probe_line = -1;
+      wait_cycles(4);
+      keep_on_snoop_data = 0;
+      if (count_broadcast_events == broadcasts_before)
+        fail("ReadOwn after a CleanEvict in broadcast mode did not broadcast");
+      for (int host = 0; host < HOSTS; host++) begin
+        if (host != new_owner && !probe_snooped[host])
+          fail($sformatf("ReadOwn of broadcast line 57 did not snoop host %0d", host));
+      end
+      if (errors == 0) $display("WriteBack and CleanEvict in broadcast mode done");
+    end
 
     $display(
         "requests %0d, reads checked %0d, hits %0d, misses %0d, snoops answered %0d (dirty %0d)",
