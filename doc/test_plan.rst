@@ -31,8 +31,7 @@ Unit tests
      - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
    * - ``slice``, ``slice/wide``, ``slice/manyslice``, ``slice/oddways``
      - whole slice
-     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, data and tag errors reported in one cycle and CompAcks that no tracker expects beside a data error (every one counted), two failing entries in one set (way and syndrome of each record), a flush of a dirty line with a corrected word, and a second upset of a word before its rewrite on a dirty and on a clean line, the full directory set, the overflow probe. ``slice/oddways`` has 12 cache ways and 6 directory ways
-     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, the full directory set, the overflow probe, and in four states no unknown in the tracker entries' host, chain link, record way and live mask or the send admission after reset, nor in the pipeline's record way and live mask or the bank write queue head while valid. ``slice/oddways`` has 12 cache ways and 6 directory ways
+     - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, data and tag errors reported in one cycle and CompAcks that no tracker expects beside a data error (every one counted), two failing entries in one set (way and syndrome of each record), a flush of a dirty line with a corrected word, and a second upset of a word before its rewrite on a dirty and on a clean line, the full directory set, the overflow probe, a WriteBack and a CleanEvict that meet a broadcast entry (see Coverage), and in four states no unknown in the tracker entries' host, chain link, record way and live mask or the send admission after reset, nor in the pipeline's record way and live mask or the bank write queue head while valid. ``slice/oddways`` has 12 cache ways and 6 directory ways
    * - ``slice/directed``, ``slice/directed/small``, ``slice/directed/oddways``
      - whole slice
      - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
@@ -286,7 +285,13 @@ The cover points are the labelled cover properties of the checkers in ``rtl/chec
    * - ``dmsc_top_cover``, top
      - a WbCancel, a flush, invalidate, scrub and host removal running and a release of failed writes started within 16 cycles of a request, and a fence that finds its host owing a snoop response, data or a CompAck
 
-The target fails when lines or branches fall below 90%, when a cover point is missed or absent from the data, when a passing run left no data, when the data holds no point, and when an exclusion matches no point. Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as a file with an optional line range, or a checker file and a cover label, followed by the reason. Only code that no shipped build can reach, a defensive default or a simulation-only model may be listed. The list holds the SECDED width functions, which are evaluated only at elaboration, and the fault injection exports of the two RAM wrappers. Two cover points are waived, WriteBack and CleanEvict meeting a line in broadcast mode. Broadcast entries exist only where the pointers are fewer than the hosts, and neither the small build's runs nor the ``slice/wide`` unit test sends those requests to such a line, so both are still to be reached by a test.
+The target fails when lines or branches fall below 90%, when a cover point is missed or absent from the data, when a passing run left no data, when the data holds no point, and when an exclusion matches no point. Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as a file with an optional line range, or a checker file and a cover label, followed by the reason. Only code that no shipped build can reach, a defensive default or a simulation-only model may be listed. The list holds the SECDED width functions, which are evaluated only at elaboration, and the fault injection exports of the two RAM wrappers. No cover point is waived.
+
+Broadcast entries exist only where the pointers are fewer than the hosts, so the WriteBack and the CleanEvict that meet one come from a directed case of the slice unit test. It runs on every unit build with at least two more hosts than pointers (``slice/wide``, ``slice/manyslice`` and ``slice/oddways``), and its counts come from ``slice/wide``. Every holder of a broadcast line is a sharer, so a WriteBack can meet the entry only after a snoop has taken its data.
+
+* A host's dirty line is read by ``POINTERS + 1`` other hosts, and the host sends its WriteBack behind those reads. The first reader's snoop takes the data from the host's writeback buffer and the last reader's overflow probe moves the entry to broadcast. The WriteBack must get WbCancel.
+* One of the readers then drops the line with a CleanEvict, which must get Comp and leave the entry in broadcast.
+* A ReadOwn by a host outside the case must then snoop every other host and read the data that the first snoop returned.
 
 .. list-table::
    :header-rows: 1
@@ -301,10 +306,10 @@ The target fails when lines or branches fall below 90%, when a cover point is mi
      - 97.0% (1172 of 1208)
      - 90%
    * - cover points
-     - 53 of 55 hit, 2 waived
+     - 55 of 55 hit, none waived
      - every one hit or waived
 
-These figures come from ``make coverage`` on this tree, from the small-build runs of ``make test`` in a clean ``.ci/run`` and the ``slice/wide`` model. The ten least covered files are listed below.
+These figures come from ``make coverage-report`` on this tree, from the small-build runs of ``make coverage-runs`` and the ``slice/wide`` model of ``make coverage-units``. The lines, branches and least covered files match those of the last clean ``.ci/run``. The ten least covered files are listed below.
 
 .. list-table::
    :header-rows: 1
