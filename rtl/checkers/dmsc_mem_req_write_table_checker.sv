@@ -15,6 +15,7 @@ module dmsc_mem_req_write_table_checker #(
     input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] pick_index_reg,
     input                                                     free_valid,
     input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] free_index,
+    input [                                  WRITE_TABLE-1:0] free_select,
     input [                                  WRITE_TABLE-1:0] valid_reg,
     input [                                  WRITE_TABLE-1:0] issued_reg,
     input [                                  WRITE_TABLE-1:0] waiting_reg,
@@ -85,6 +86,10 @@ module dmsc_mem_req_write_table_checker #(
   a_free_issued :
   assert property (@(posedge clk) disable iff (rst) free_valid |-> valid_reg[free_index] &&
       issued_reg[free_index]);
+
+  a_free_select :
+  assert property (@(posedge clk) disable iff (rst) free_select ==
+      (free_valid ? WRITE_TABLE'(1) << free_index : '0));
 
   a_waiting_not_issued :
   assert property (@(posedge clk) disable iff (rst) (valid_reg & waiting_reg & issued_reg) == '0);

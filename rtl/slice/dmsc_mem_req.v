@@ -90,18 +90,32 @@ module dmsc_mem_req #(
   localparam FILL_W = TRACKER_W + WORDS + LINE_W;
 
   // WRITE RESPONSE STAGE
-  reg               b_valid_reg;
-  reg [INDEX_W-1:0] b_index_reg;
-  reg               b_error_reg;
+  reg                    b_valid_reg;
+  reg  [    INDEX_W-1:0] b_index_reg;
+  reg  [WRITE_TABLE-1:0] b_select_reg;  // one-hot of the index while a response is taken
+  reg                    b_error_reg;
+
+  wire [WRITE_TABLE-1:0] response_select;
+
+  dmsc_decode #(
+      .N(WRITE_TABLE)
+  ) u_response_select (
+      .valid (s_mwr_valid),
+      .index (s_mwr_tag[INDEX_W-1:0]),
+      .select(response_select)
+  );
 
   // The index is reset because it also forms the table's release mask while no response is
-  // taken.
+  // taken. The response is also registered one-hot, because the decode of the index lay on
+  // the read lookup's path into the miss queue.
   always @(posedge clk) begin
     if (rst) begin
-      b_valid_reg <= 1'b0;
-      b_index_reg <= {INDEX_W{1'b0}};
+      b_valid_reg  <= 1'b0;
+      b_index_reg  <= {INDEX_W{1'b0}};
+      b_select_reg <= {WRITE_TABLE{1'b0}};
     end else begin
-      b_valid_reg <= s_mwr_valid;
+      b_valid_reg  <= s_mwr_valid;
+      b_select_reg <= response_select;
       if (s_mwr_valid) b_index_reg <= s_mwr_tag[INDEX_W-1:0];
     end
   end
@@ -200,6 +214,7 @@ module dmsc_mem_req #(
       .issue_la         (issue_la),
       .free_valid       (b_valid_reg),
       .free_index       (b_index_reg),
+      .free_select      (b_select_reg),
       .free_la          (free_la),
       .free_full        (free_full),
       .busy             (write_busy)

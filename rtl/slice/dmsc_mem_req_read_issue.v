@@ -105,10 +105,17 @@ module dmsc_mem_req_read_issue #(
   wire                 out_open = ~out_valid_reg | m_mrd_ready;
   wire                 candidate_issue = candidate_valid_reg & ~lookup_blocked & out_open;
   wire                 candidate_park = candidate_valid_reg & lookup_blocked & park_room;
-  wire                 candidate_open = ~candidate_valid_reg | candidate_issue | candidate_park;
+
+  // The lookup settles last, so the candidate's release and the queue pop are formed for
+  // either result and picked by it at the end, which keeps the compare short of the queue.
+  wire                 open_if_blocked = ~candidate_valid_reg | park_room;
+  wire                 open_if_clear = ~candidate_valid_reg | out_open;
+  wire                 pop_if_blocked = open_if_blocked & ~retry_found & queue_valid;
+  wire                 pop_if_clear = open_if_clear & ~retry_found & queue_valid;
+  wire                 candidate_open = lookup_blocked ? open_if_blocked : open_if_clear;
   wire                 take_retry = candidate_open & retry_found;
 
-  assign queue_pop = candidate_open & ~retry_found & queue_valid;
+  assign queue_pop = lookup_blocked ? pop_if_blocked : pop_if_clear;
   assign lookup_la = candidate_la_reg;
 
   always @(posedge clk) begin

@@ -31,6 +31,7 @@ module dmsc_mem_req_write_table #(
     // FREE ON WRITE RESPONSE
     input                                                      free_valid,
     input  [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] free_index,
+    input  [                                  WRITE_TABLE-1:0] free_select,  // free_index one-hot
     output [                                   `DMSC_LA_W-1:0] free_la,
     output                                                     free_full,
 
@@ -96,17 +97,8 @@ module dmsc_mem_req_write_table #(
   // ADDRESS COMPARE
   // A tail freed in this cycle no longer counts, since nothing older for its address is
   // left behind it.
-  wire [ENTRIES-1:0] free_select;
   wire [ENTRIES-1:0] alloc_match;
   wire [ENTRIES-1:0] lookup_match;
-
-  dmsc_decode #(
-      .N(ENTRIES)
-  ) u_free_select (
-      .valid (free_valid),
-      .index (free_index),
-      .select(free_select)
-  );
 
   genvar entry;
   generate
