@@ -19,7 +19,10 @@ module dmsc_tag_decide_maint_checker #(
     input                                  dir_row_write,
     input [                  DIR_WAYS-1:0] dir_keep,
     input [DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_state_row,
-    input [        DIR_WAYS*POINTER_W-1:0] dir_pointers_row
+    input [        DIR_WAYS*POINTER_W-1:0] dir_pointers_row,
+    input [                  DIR_WAYS-1:0] outcome_write,
+    input [DIR_WAYS*`DMSC_DIR_STATE_W-1:0] outcome_state,
+    input [        DIR_WAYS*POINTER_W-1:0] outcome_pointers
 );
 
   localparam STATE_W = `DMSC_DIR_STATE_W;
@@ -37,6 +40,23 @@ module dmsc_tag_decide_maint_checker #(
     return 1'b1;
   endfunction
 
+  // ROW AS WRITTEN AT P4
+  logic [                  DIR_WAYS-1:0] written_keep;
+  logic [DIR_WAYS*`DMSC_DIR_STATE_W-1:0] written_state;
+  logic [        DIR_WAYS*POINTER_W-1:0] written_pointers;
+
+  always_comb begin
+    written_keep     = dir_keep & ~outcome_write;
+    written_state    = dir_state_row;
+    written_pointers = dir_pointers_row;
+    for (int way = 0; way < DIR_WAYS; way++) begin
+      if (outcome_write[way]) begin
+        written_state[way*STATE_W+:STATE_W] = outcome_state[way*STATE_W+:STATE_W];
+        written_pointers[way*POINTER_W+:POINTER_W] = outcome_pointers[way*POINTER_W+:POINTER_W];
+      end
+    end
+  end
+
   // LINE ACTION
   // A line action writes only its line's own entry. A line whose entry has gone writes none.
   a_action_matched :
@@ -47,8 +67,13 @@ module dmsc_tag_decide_maint_checker #(
   a_removed_lost_cleared :
   assert property (@(posedge clk) valid && requester_removed &&
       (|(lowest_match & way_state_error)) |-> dir_row_write && lost_cleared(
-      lowest_match & way_state_error, dir_keep, dir_state_row, dir_pointers_row
+      lowest_match & way_state_error, written_keep, written_state, written_pointers
   ));
+
+  // Only a removed requester's pass writes an outcome, and only over its matched way.
+  a_outcome_removed :
+  assert property (@(posedge clk) valid && outcome_write != '0 |-> requester_removed && !take &&
+      dir_row_write && (outcome_write & ~lowest_match) == '0);
 
 endmodule
 
@@ -67,5 +92,8 @@ bind dmsc_tag_check dmsc_tag_decide_maint_checker #(
     .dir_row_write    (u_decide_maint.dir_row_write),
     .dir_keep         (u_decide_maint.dir_keep),
     .dir_state_row    (u_decide_maint.dir_state_row),
-    .dir_pointers_row (u_decide_maint.dir_pointers_row)
+    .dir_pointers_row (u_decide_maint.dir_pointers_row),
+    .outcome_write    (u_decide_maint.dir_outcome_write),
+    .outcome_state    (u_decide_maint.dir_outcome_state),
+    .outcome_pointers (u_decide_maint.dir_outcome_pointers)
 );

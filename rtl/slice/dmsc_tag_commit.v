@@ -75,6 +75,9 @@ module dmsc_tag_commit #(
     input [                                          DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row,
     input [                      DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] p3_dir_tag_row,
     input [                                                    DIR_WAYS-1:0] p3_dir_keep,
+    input [                                                    DIR_WAYS-1:0] p3_outcome_write,
+    input [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_outcome_state,
+    input [                                          DIR_WAYS*POINTER_W-1:0] p3_outcome_pointers,
     input                                                                    p3_cmd_valid,
     input [                                          $clog2(CACHE_WAYS)-1:0] p3_cmd_way,
     input                                                                    p3_ctx_read,
@@ -282,6 +285,9 @@ module dmsc_tag_commit #(
   reg [  DIR_WAYS*DSTATE_W-1:0] p4_dir_state_reg;
   reg [ DIR_WAYS*POINTER_W-1:0] p4_dir_pointers_reg;
   reg [    DIR_WAYS*DTAG_W-1:0] p4_dir_tag_reg;
+  reg [           DIR_WAYS-1:0] p4_outcome_write_reg;
+  reg [  DIR_WAYS*DSTATE_W-1:0] p4_outcome_state_reg;
+  reg [ DIR_WAYS*POINTER_W-1:0] p4_outcome_pointers_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -375,6 +381,33 @@ module dmsc_tag_commit #(
     end
   end
 
+  always @(posedge clk) begin
+    if (p3_live) begin
+      p4_outcome_write_reg    <= p3_outcome_write;
+      p4_outcome_state_reg    <= p3_outcome_state;
+      p4_outcome_pointers_reg <= p3_outcome_pointers;
+    end
+  end
+
+  // REMOVED REQUESTER OUTCOME
+  // The ways that a removed requester's pass writes take its outcome over the row as read.
+  reg     [ DIR_WAYS*DSTATE_W-1:0] written_state_row;
+  reg     [DIR_WAYS*POINTER_W-1:0] written_pointers_row;
+  integer                          outcome_way;
+
+  always @* begin
+    written_state_row    = p4_dir_state_reg;
+    written_pointers_row = p4_dir_pointers_reg;
+    for (outcome_way = 0; outcome_way < DIR_WAYS; outcome_way = outcome_way + 1) begin
+      if (p4_outcome_write_reg[outcome_way]) begin
+        written_state_row[outcome_way*DSTATE_W+:DSTATE_W] =
+            p4_outcome_state_reg[outcome_way*DSTATE_W+:DSTATE_W];
+        written_pointers_row[outcome_way*POINTER_W+:POINTER_W] =
+            p4_outcome_pointers_reg[outcome_way*POINTER_W+:POINTER_W];
+      end
+    end
+  end
+
   // P4 DECISION
   // A scan belongs to no tracker, so its result goes to the walker only.
   assign dec_valid          = p4_valid_reg & ~p4_scan_reg;
@@ -411,9 +444,9 @@ module dmsc_tag_commit #(
   assign write_cache_state  = p4_cache_state_reg;
   assign write_cache_tag    = p4_cache_tag_reg;
   assign write_rrpv         = p4_rrpv_reg;
-  assign write_dir_keep     = p4_dir_keep_reg;
-  assign write_dir_state    = p4_dir_state_reg;
-  assign write_dir_pointers = p4_dir_pointers_reg;
+  assign write_dir_keep     = p4_dir_keep_reg & ~p4_outcome_write_reg;
+  assign write_dir_state    = written_state_row;
+  assign write_dir_pointers = written_pointers_row;
   assign write_dir_tag      = p4_dir_tag_reg;
 
   // RECORD SYNDROME

@@ -126,6 +126,9 @@ module dmsc_tag_decide_maint #(
     output reg [                        DIR_WAYS*POINTER_W-1:0] dir_pointers_row,
     output reg [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_row,
     output reg [                                  DIR_WAYS-1:0] dir_keep,
+    output     [                                  DIR_WAYS-1:0] dir_outcome_write,
+    output reg [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_outcome_state,
+    output reg [                        DIR_WAYS*POINTER_W-1:0] dir_outcome_pointers,
     output reg                                                  cmd_valid,
     output reg [                        $clog2(CACHE_WAYS)-1:0] cmd_way,
     output reg                                                  ctx_read,
@@ -336,11 +339,11 @@ module dmsc_tag_decide_maint #(
   // nobody leaves the entry as it is, so an owner's entry stays for the walk to poison.
   // A lost entry is written to I as for any request, so that the rerun finds it in I and
   // completes instead of invalidating every host again. Every way forms its outcome from
-  // the entry the request would leave there, and the match picks one at the end.
+  // the entry the request would leave there, and the match picks one at the end. P4 writes
+  // the outcome over the row as read, because the way's write settles late, after the
+  // directory's allocation, and a row select behind it missed the clock.
   reg [DIR_WAYS-1:0] lowest_match;
   reg match_below;
-  reg [DIR_WAYS*DSTATE_W-1:0] outcome_state_row;
-  reg [DIR_WAYS*POINTER_W-1:0] outcome_pointers_row;
   reg [DIR_WAYS-1:0] outcome_way_write;
   reg [POINTER_W-1:0] outcome_pointers;
   reg [DSTATE_W-1:0] outcome_state;
@@ -358,11 +361,11 @@ module dmsc_tag_decide_maint #(
           (dir_state_double[outcome_way] | (base_next_snoops[outcome_way] &
           (outcome_state != `DMSC_DIR_BROADCAST)));
       if (expand(outcome_pointers) == {HOSTS{1'b0}}) begin
-        outcome_state_row[outcome_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
-        outcome_pointers_row[outcome_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
+        dir_outcome_state[outcome_way*DSTATE_W+:DSTATE_W] = `DMSC_DIR_I;
+        dir_outcome_pointers[outcome_way*POINTER_W+:POINTER_W] = {POINTER_W{1'b0}};
       end else begin
-        outcome_state_row[outcome_way*DSTATE_W+:DSTATE_W] = outcome_state;
-        outcome_pointers_row[outcome_way*POINTER_W+:POINTER_W] = outcome_pointers;
+        dir_outcome_state[outcome_way*DSTATE_W+:DSTATE_W] = outcome_state;
+        dir_outcome_pointers[outcome_way*POINTER_W+:POINTER_W] = outcome_pointers;
       end
     end
   end
@@ -598,6 +601,9 @@ module dmsc_tag_decide_maint #(
 
   // DIRECTORY ROW
   // A line action or a removed requester writes only its chosen way over the row as read.
+  // A removed requester's way is written at P4.
+  assign dir_outcome_write = {DIR_WAYS{requester_removed & ~take}} & outcome_way_write;
+
   integer row_way;
 
   always @* begin
@@ -616,11 +622,6 @@ module dmsc_tag_decide_maint #(
           dir_state_row[row_way*DSTATE_W+:DSTATE_W] = action_state_row[row_way*DSTATE_W+:DSTATE_W];
           dir_pointers_row[row_way*POINTER_W+:POINTER_W] =
               action_pointers_row[row_way*POINTER_W+:POINTER_W];
-        end else if (!take && outcome_way_write[row_way]) begin
-          dir_keep[row_way] = 1'b0;
-          dir_state_row[row_way*DSTATE_W+:DSTATE_W] = outcome_state_row[row_way*DSTATE_W+:DSTATE_W];
-          dir_pointers_row[row_way*POINTER_W+:POINTER_W] =
-              outcome_pointers_row[row_way*POINTER_W+:POINTER_W];
         end
       end
     end

@@ -348,6 +348,9 @@ module dmsc_tag_pipe #(
   wire [ DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row;
   wire [    DIR_WAYS*DTAG_W-1:0] p3_dir_tag_row;
   wire [           DIR_WAYS-1:0] p3_dir_keep;
+  wire [           DIR_WAYS-1:0] p3_outcome_write;
+  wire [  DIR_WAYS*DSTATE_W-1:0] p3_outcome_state;
+  wire [ DIR_WAYS*POINTER_W-1:0] p3_outcome_pointers;
   wire                           p3_cmd_valid;
   wire [             CWAY_W-1:0] p3_cmd_way;
   wire                           p3_ctx_read;
@@ -681,6 +684,9 @@ module dmsc_tag_pipe #(
       .p3_dir_pointers_row       (p3_dir_pointers_row),
       .p3_dir_tag_row            (p3_dir_tag_row),
       .p3_dir_keep               (p3_dir_keep),
+      .p3_outcome_write          (p3_outcome_write),
+      .p3_outcome_state          (p3_outcome_state),
+      .p3_outcome_pointers       (p3_outcome_pointers),
       .p3_cmd_valid              (p3_cmd_valid),
       .p3_cmd_way                (p3_cmd_way),
       .p3_ctx_read               (p3_ctx_read),
@@ -772,6 +778,9 @@ module dmsc_tag_pipe #(
       .p3_dir_pointers_row(p3_dir_pointers_row),
       .p3_dir_tag_row     (p3_dir_tag_row),
       .p3_dir_keep        (p3_dir_keep),
+      .p3_outcome_write   (p3_outcome_write),
+      .p3_outcome_state   (p3_outcome_state),
+      .p3_outcome_pointers(p3_outcome_pointers),
       .p3_cmd_valid       (p3_cmd_valid),
       .p3_cmd_way         (p3_cmd_way),
       .p3_ctx_read        (p3_ctx_read),
