@@ -609,7 +609,46 @@ The changes:
 
 One slice after these changes (``make synth TOP=dmsc_slice``) has no failing endpoint. The worst slack is 48.9 ps, from the memory request unit's write response index into its miss queue, and the next is 90.0 ps into the send unit's read header. No message input, response pick or arbiter mask is among the 20 worst paths. The slice has 383,513 cells against 396,171 before, and the run took 316 processor seconds. The large build has not been synthesized with these changes.
 
-On the final tree, after the removal fixes and the tags without the implied slice bits were merged, one slice (``make synth TOP=dmsc_slice``) misses again by 43.5 ps, with a total negative slack of -183 ps in 7 endpoints. The memory request unit's write response index into its miss queue fails by 43.5 ps (34 levels, 2 endpoints), a path that passed with 48.9 ps in the run above at the same RTL. The P3 directory state into the P4 directory pointers and state fails by 27.5 ps and 8.7 ps (34 levels, 5 endpoints), through the lost-state write that a removed requester's outcome now takes (design review, RV-2). The lost state of each way should be formed from the state code alone and registered with the way's entry at P3 to take it off this path.
+After the removal fixes and the tags without the implied slice bits were merged, one slice (``make synth TOP=dmsc_slice``) missed again by 43.5 ps, with a total negative slack of -183 ps in 7 endpoints. The memory request unit's write response index into its miss queue failed by 43.5 ps (34 levels, 2 endpoints), a path that passed with 48.9 ps in the run above at the same RTL. The P3 directory state into the P4 directory pointers and state failed by 27.5 ps and 8.7 ps (34 levels, 5 endpoints), through the write that a removed requester's outcome takes (design review, RV-2).
+
+Write response and removed requester's outcome
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two groups above, read from the failing paths:
+
+* The write response index register drove the pending-write table's decode of the freed entry, which masks a tail freed in the same cycle out of the read lookup. Its fan-out to the 64 entries and the decode took 984 ps of the 2792 ps path, before the tail match, the lookup's found bit, the candidate release, the queue pop and the miss queue's level count.
+* All five directory endpoints were in way 6. The path ran from the state of way 0 through the directory's victim choice (class, rotate, encode and the add of the rotation) into the allocated way's write, which the removed requester's outcome takes as its way's write bit, and then through the maintenance decision's row select. For a matched way the allocation plays no part in that bit, but synthesis cannot see that.
+
+The changes:
+
+* The write response is also registered one-hot, decoded from the response tag before the register, and the table masks freed tails and clears its entries from it. The index stays for the freed entry's address and the chain and side-list compares.
+* The read issue forms the candidate release and the queue pop for either lookup result, and the lookup picks between them last.
+* The maintenance decision no longer writes a removed requester's outcome into the P3 row. The outcome state and pointers of every way and the ways it writes are registered at P4 beside the row as read, and P4 writes them over it on the way to the array. The write enable of the pass is unchanged, and the pass still decides on the set registered at P3 and writes at P4, so no cycle is added on the hit, miss, fill, CompAck or snoop path.
+
+One slice after these changes (``make synth TOP=dmsc_slice``), 384,832 cells against 381,893, worst slack -44.5 ps, total negative slack -161.9 ps, 5 failing endpoints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - input ``s_ack_host``
+     - ``u_tracker.cand_reg``
+     - 24
+     - 4
+     - -44.5
+   * - input ``s_ack_host``
+     - ``u_tracker.cand_valid_reg``
+     - 24
+     - 1
+     - -13.5
+
+Neither changed group fails, and none of their paths is among the 20 worst, the last of which has 25.3 ps of slack. The new groups start at the CompAck host input, a fifth of a period late, and run through the tracker into its continuation candidate, whose RTL these changes leave as it was. The run before them had no such path among its 20 worst (down to 61.6 ps), so this group moves with the synthesis of the rest of the slice, as the memory request unit's did. In the large build the CompAck crossbar's output register drives the input with the whole period.
+
+The units alone give the same picture. The memory request unit (``make synth TOP=dmsc_mem_req``) has no failing endpoint and 282.4 ps of worst slack, from the read candidate's address through the lookup into the miss queue's prefetch buffer. The tag pipeline (``make synth TOP=dmsc_tag_pipe``) has no directory row path among its 20 worst, but fails by 25.1 ps in one endpoint, from the P3 replacement values through the cache victim choice and the victim token release into ``u_issue.victim_tokens_reg`` (35 levels). The same target on the tree before these changes had no failing endpoint and 116.7 ps of worst slack. That path's RTL is not changed either, and it does not fail in the slice.
 
 Whole large build
 ~~~~~~~~~~~~~~~~~
