@@ -129,7 +129,7 @@ Synthesis of the whole layout build, which `make pnr` runs for the reset check, 
 | Sequential reads, large build, 32768 consecutive cached lines, every host taking the next line | none given; the test requires 70% of host-port bandwidth | 78.7% of host-port bandwidth (seed 1) | `make test-one TEST=large/sequential_read` |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 84 of 160 cycles on the small build, 416 of 640 on the large build, 1768 of 2560 with 64 hosts. With two hosts when the first request misses, 78 of 80 cycles on every build | `make test` (`ownership_contention`) |
-| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | missed. One slice of the large build: -43.5 ps before buffering repair on this tree, 7 failing endpoints in 3 groups, best figure +48.9 ps with no failing endpoint on the tree before the removal and tag width merges. The whole large build was not timed on this tree: its synthesis reached the machine's 24 GB and was stopped. Groups in the design notes (Timing) | `make synth TOP=dmsc_slice`, `make synth` |
+| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | missed. One slice of the large build: -44.5 ps before buffering repair on this tree, 5 failing endpoints in 2 groups from the CompAck host input into the tracker's continuation candidate, best figure +48.9 ps with no failing endpoint on the tree before the removal and tag width merges. The whole large build was not timed on this tree: its synthesis reached the machine's 24 GB and was stopped. Groups in the design notes (Timing) | `make synth TOP=dmsc_slice`, `make synth` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 19 of the 21 units: no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 8 ps over both corners, the tracker at 32 trackers. The AXI master meets timing but the router leaves 296 faults, the tracker's proof of equivalence has no answer, and the line buffer's layout stops in hold repair at clock tree synthesis. The slice and the top as a whole are not laid out | `make pnr`, `make pnr-NAME` |
 | Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.6% of lines (2828 of 2868) and 97.0% of branches (1172 of 1208) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` unit model, three exclusions with reasons. 53 of 55 cover points hit, and WriteBack and CleanEvict meeting a broadcast entry waived as not yet reached | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 36 of the 36 rows in CI killed (38 rows drawn, m02 and m09 waived) | `make mutants-ci` |
