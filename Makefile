@@ -75,7 +75,7 @@ BEGIN { for (i = 1; i < ARGC; i++) expand(ARGV[i]); exit failed }
 endef
 export flatten
 
-.PHONY: all lint elab test test-one model formal synth pnr gate-reset gate-test mutants mutants-ci clean FORCE
+.PHONY: all lint elab test test-one ci model formal synth pnr gate-reset gate-test mutants mutants-ci clean FORCE
 FORCE:
 
 all: lint elab test formal
@@ -90,9 +90,10 @@ LINT_SKIP := -fno-life -fno-life-post -fno-localize -fno-combine -fno-func-opt -
   -fno-merge-cond -fno-dedup -fno-reloop -fno-expand -fno-inline-cfuncs -fno-merge-const-pool \
   -fno-dfg-peephole --no-decoration
 
+LINT_TARGETS = $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) lint-assert-$(b)) $(addprefix lint-unit/,$(UNIT_TESTS))
+
 lint:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget \
-	  $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) lint-assert-$(b)) $(addprefix lint-unit/,$(UNIT_TESTS))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(LINT_TARGETS)
 
 lint-verilator-%: FORCE
 	$(call check,$(VERILATOR) --lint-only -Wall --quiet $(LINT_SKIP) --top-module $(TOP) $(FLAGS_$*) $(WAIVERS) -f $(RTL_LIST),$(BUILD)/lint/verilator-$*.log,lint verilator $*)
@@ -126,8 +127,10 @@ lint-assert-$(1): $(TB_OUT)/$(call lower,$(1))/verilate.status
 endef
 
 # ELABORATION BY SYNTHESIS
+ELAB_TARGETS := $(addprefix elab-,$(ELAB_BUILDS))
+
 elab:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(addprefix elab-,$(ELAB_BUILDS))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(ELAB_TARGETS)
 
 elab-%: FORCE
 	@mkdir -p $(BUILD)/elab
@@ -251,12 +254,16 @@ END {
 endef
 export summary
 
-test:
-	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_RESULTS) $(BUILD)/test/top.result || true
-	@for result in $(UNIT_RESULTS) $(BUILD)/test/top.result; do \
+test_summary = for result in $(1); do \
 	  cat $$result 2> /dev/null || echo "FAIL $$result missing"; \
 	done | awk -v known=$(KNOWN_ISSUES) "$$summary"
+
+# Make starts its goals in the order given, so the top-level tests, whose
+# harness builds are the longest chain, go ahead of the unit tests.
+test:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/test/top.result $(UNIT_RESULTS) || true
+	@$(call test_summary,$(UNIT_RESULTS) $(BUILD)/test/top.result)
 
 test-one:
 	@test -n "$(TEST)" || { echo "FAIL test-one needs TEST=name"; exit 1; }
@@ -286,6 +293,24 @@ else
 formal:
 	@echo "FAIL formal: $(FORMAL_MK) is missing"; exit 1
 endif
+
+# CONTINUOUS INTEGRATION
+# make ci runs the jobs of lint, elab, test and formal and the coverage unit
+# models under one make. Run as separate steps, each step ends on its longest
+# job while the other cores wait. Make starts its goals in the order listed, so
+# the large harness, the longest chain, starts first and its runs lead once it
+# is built. make coverage-report then reads what these runs left.
+CI_TARGETS = $(TB_RESULTS) $(FORMAL_RESULTS) $(if $(strip $(COVERAGE_UNITS)),coverage-units) \
+  $(ELAB_TARGETS) $(LINT_TARGETS) $(UNIT_RESULTS)
+
+ci:
+	@test -n "$(FORMAL_RUNS)" || { echo "FAIL formal: no proof in $(FORMAL_DIR)"; exit 1; }
+	@$(SBY) --version 2> /dev/null | head -1 || echo "FAIL formal: $(SBY) not found"
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(CI_TARGETS) || status=1; \
+	$(call test_summary,$(UNIT_RESULTS) $(TB_RESULTS)) || status=1; \
+	$(FORMAL_SUMMARY) || status=1; \
+	exit $$status
 
 # SYNTHESIS AND LAYOUT
 $(BUILD)/dmsc_files.txt: FORCE

@@ -30,7 +30,7 @@ coverage-runs:
 coverage-units:
 	@mkdir -p $(COVERAGE_DIR)
 	@rm -f $(COVERAGE_UNITS:%=$(COVERAGE_MODEL_OUT)/%/coverage.dat)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_DIR) \
+	@$(MAKE) --no-print-directory -k $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS)) BUILD=$(COVERAGE_DIR) \
 	  'SIM_FLAGS=$(SIM_FLAGS) $(TB_COVERAGE)' \
 	  'SIM_ARGS=$(SIM_ARGS) +verilator+coverage+file+$$(@D)/coverage.dat' \
 	  $(COVERAGE_UNITS:%=$(COVERAGE_MODEL_OUT)/%/result) > $(COVERAGE_DIR)/units.log 2>&1 || true

@@ -33,15 +33,17 @@ $(FORMAL_OUT)/%/result: FORCE
 	elif [ $$status -ne 0 ] || [ "$$verdict" != PASS ]; then echo "FAIL $* $${verdict:-no verdict}, see $(@D)/run.log"; \
 	else echo "PASS $* ($$seconds processor seconds)"; fi > $@
 
+FORMAL_SUMMARY = for result in $(FORMAL_RESULTS); do \
+	  cat $$result 2> /dev/null || echo "FAIL $$result missing"; \
+	done | awk '{ print } $$1 == "PASS" { proved++ } $$1 != "PASS" { failed++ } \
+	  END { printf "proofs: %d proved, %d failed\n", proved, failed; exit (failed > 0) }'
+
 .PHONY: formal formal-one
 formal:
 	@test -n "$(FORMAL_RUNS)" || { echo "FAIL formal: no proof in $(FORMAL_DIR)"; exit 1; }
 	@$(SBY) --version 2> /dev/null | head -1 || echo "FAIL formal: $(SBY) not found"
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_RESULTS) || true
-	@for result in $(FORMAL_RESULTS); do \
-	  cat $$result 2> /dev/null || echo "FAIL $$result missing"; \
-	done | awk '{ print } $$1 == "PASS" { proved++ } $$1 != "PASS" { failed++ } \
-	  END { printf "proofs: %d proved, %d failed\n", proved, failed; exit (failed > 0) }'
+	@$(FORMAL_SUMMARY)
 
 # make formal-one PROOF=fifo/ram_4 runs one proof
 formal-one:
