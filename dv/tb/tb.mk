@@ -40,7 +40,7 @@ TB_CHECKER_LISTS := $(sort $(wildcard rtl/checkers/*_checkers.f)) $(wildcard rtl
 TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2> /dev/null)
 
 # BUILDS
-TB_BUILDS := small large wide fullmap oneslice manyslice
+TB_BUILDS := large small wide fullmap oneslice manyslice
 TB_DEFINE_large :=
 TB_DEFINE_small := DMSC_BUILD_SMALL
 TB_DEFINE_wide := DMSC_BUILD_WIDE
@@ -83,7 +83,13 @@ tb_case_builds = $(if $(filter any,$(1)),small large,$(1))
 $(foreach case,$(TB_CASES),$(foreach build,$(call tb_case_builds,$(call tb_case_config,$(case))), \
   $(eval TB_CASE_RUNS_$(build) += $(basename $(notdir $(case))))))
 
-TB_ALL_RUNS := tb_unit $(foreach build,$(TB_BUILDS),$(addprefix $(build)/,$(TB_TESTS_$(build)) \
+# Make starts the runs in the order listed, so the large build, whose harness
+# and runs take longest, comes first and the longest tests lead each build.
+TB_LONG_TESTS := random_maint flush_range random_removal scrub host_removal invalidate_range maint_reset \
+  sequential_read bandwidth dr13_miss_bandwidth random_mix random_reset random_hot
+tb_long_first = $(foreach test,$(TB_LONG_TESTS),$(filter $(test),$(1))) $(filter-out $(TB_LONG_TESTS),$(1))
+
+TB_ALL_RUNS := tb_unit $(foreach build,$(TB_BUILDS),$(addprefix $(build)/,$(call tb_long_first,$(TB_TESTS_$(build))) \
   $(addprefix case_,$(TB_CASE_RUNS_$(build)))))
 TB_RUNS := $(if $(TOP_TESTS),$(filter $(TOP_TESTS),$(TB_ALL_RUNS)),$(TB_ALL_RUNS))
 TB_RESULTS := $(foreach run,$(TB_RUNS),$(if $(filter tb_unit,$(run)),$(TB_OUT)/unit/result, \
