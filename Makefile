@@ -297,21 +297,36 @@ endif
 
 # CONTINUOUS INTEGRATION
 # make ci runs the jobs of lint, elab, test and formal and the coverage unit
-# models under one make. Run as separate steps, each step ends on its longest
-# job while the other cores wait. Make starts its goals in the order listed, so
-# the large harness, the longest chain, starts first and its runs lead once it
-# is built. make coverage-report then reads what these runs left.
-CI_TARGETS = $(TB_RESULTS) $(FORMAL_RESULTS) $(if $(strip $(COVERAGE_UNITS)),coverage-units) \
-  $(ELAB_TARGETS) $(LINT_TARGETS) $(UNIT_RESULTS)
+# models under one job server. Run as separate steps, each step ends on its
+# longest job while the other cores wait. Make starts a target only on a pass
+# over its goals, and a pass over every other job would hold back the large
+# harness's compile until most of them had started. The large build's harness
+# and runs, the longest chain, therefore go to a make of their own beside the
+# rest. Its checker lint only reads the harness's log, so it comes last. make
+# coverage-report then reads what the runs left.
+CI_FIRST_BUILD ?= large
+CI_FIRST_LINT = lint-assert-$(shell echo $(CI_FIRST_BUILD) | tr a-z A-Z)
+CI_FIRST = $(filter $(TB_OUT)/$(CI_FIRST_BUILD)/%,$(TB_RESULTS))
+CI_REST = $(filter-out $(CI_FIRST),$(TB_RESULTS)) $(FORMAL_RESULTS) \
+  $(if $(strip $(COVERAGE_UNITS)),coverage-units) $(ELAB_TARGETS) \
+  $(filter-out $(CI_FIRST_LINT),$(LINT_TARGETS)) $(UNIT_RESULTS)
 
+.PHONY: ci-first ci-rest
 ci:
 	@test -n "$(FORMAL_RUNS)" || { echo "FAIL formal: no proof in $(FORMAL_DIR)"; exit 1; }
 	@$(SBY) --version 2> /dev/null | head -1 || echo "FAIL formal: $(SBY) not found"
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget $(CI_TARGETS) || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget ci-first ci-rest || status=1; \
+	$(if $(filter $(CI_FIRST_LINT),$(LINT_TARGETS)),$(MAKE) --no-print-directory $(CI_FIRST_LINT) || status=1;) \
 	$(call test_summary,$(UNIT_RESULTS) $(TB_RESULTS)) || status=1; \
 	$(FORMAL_SUMMARY) || status=1; \
 	exit $$status
+
+ci-first:
+	@$(if $(strip $(CI_FIRST)),$(MAKE) --no-print-directory -k $(CI_FIRST),true)
+
+ci-rest:
+	@$(MAKE) --no-print-directory -k -Otarget $(CI_REST)
 
 # SYNTHESIS AND LAYOUT
 $(BUILD)/dmsc_files.txt: FORCE
