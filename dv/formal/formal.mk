@@ -17,7 +17,9 @@ export formal_tasks
 
 formal_runs = $(foreach file,$(wildcard $(FORMAL_DIR)/*.sby),$(or \
   $(addprefix $(basename $(notdir $(file)))/,$(shell awk "$$formal_tasks" $(file))),$(basename $(notdir $(file)))))
-FORMAL_RUNS := $(formal_runs)
+# The longest proofs start first, so that a short one ends the run.
+FORMAL_LONG := tracker error_log/wide_records error_log/small_records fifo/flop_8
+FORMAL_RUNS := $(foreach run,$(FORMAL_LONG),$(filter $(run),$(formal_runs))) $(filter-out $(FORMAL_LONG),$(formal_runs))
 FORMAL_RESULTS := $(FORMAL_RUNS:%=$(FORMAL_OUT)/%/result)
 
 # The prover starts in dv/formal, where the paths in each file begin. Only a PASS verdict
