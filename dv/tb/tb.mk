@@ -85,8 +85,8 @@ $(foreach case,$(TB_CASES),$(foreach build,$(call tb_case_builds,$(call tb_case_
 
 # Make starts the runs in the order listed, so the large build, whose harness
 # and runs take longest, comes first and the longest tests lead each build.
-TB_LONG_TESTS := random_maint flush_range random_removal scrub host_removal invalidate_range maint_reset \
-  sequential_read bandwidth dr13_miss_bandwidth random_mix random_reset random_hot
+TB_LONG_TESTS := random_maint flush_range errors_same_cycle invalidate_range random_removal rewrite_clean_double \
+  scrub host_removal maint_reset sequential_read bandwidth dr13_miss_bandwidth random_mix random_reset random_hot
 tb_long_first = $(foreach test,$(TB_LONG_TESTS),$(filter $(test),$(1))) $(filter-out $(TB_LONG_TESTS),$(1))
 
 TB_ALL_RUNS := tb_unit $(foreach build,$(TB_BUILDS),$(addprefix $(build)/,$(call tb_long_first,$(TB_TESTS_$(build))) \
