@@ -161,7 +161,7 @@ SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(TEST_SEED)
 # value. A compile check comes first, so that a source which does not compile is reported
 # as a build error and not as a failing test.
 $(BUILD)/unit/%/result: FORCE
-	@rm -f $(@D)/*.log $(@D)/status $(@D)/seed $@ && mkdir -p $(@D)
+	@rm -f $(@D)/*.log $(@D)/status $@ && mkdir -p $(@D)
 	@if ! awk "$$flatten" $(SIM_LISTS) $(call unit_list,$*) > $(@D)/files.f 2> $(@D)/build.log \
 	  || ! $(call UNIT_SIM_CHECK,$(@D)/files.f) >> $(@D)/build.log 2>&1; then \
 	  echo "FAIL $* build error, see $(@D)/build.log"; \
@@ -172,7 +172,6 @@ $(BUILD)/unit/%/result: FORCE
 	  elif [ $$status -ne 0 ] || ! grep -q '^PASS' $(@D)/run.log; then echo "FAIL $* see $(@D)/run.log"; \
 	  else echo "PASS $*"; fi; \
 	fi > $@
-	@echo $(TEST_SEED) > $(@D)/seed
 
 # COMPILED UNIT MODELS
 # The same tests also build as compiled models, which can measure line and branch

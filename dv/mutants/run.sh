@@ -81,18 +81,10 @@ export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 # BASELINE
 # Each named test first runs unchanged in this tree. Unit tests have a folder
 # each and run side by side. Top-level tests share their harness folders, so
-# they run one after another. A unit test whose result make test left on this
-# seed, with no source changed since, is not run again. Its time limit there
-# is the shorter one, so a time-out can only drop a row, never add a kill.
+# they run one after another.
 cut -f 9 "$out/rows.tsv" | grep -vx -- - | sort -u > "$out/tests.txt"
 export time_limit
 baseline() {
-  local result=build/unit/$1/result
-  if [[ -s $result && $(cat "build/unit/$1/seed" 2> /dev/null) == "${TEST_SEED:-1}" ]] \
-    && [[ -z $(find rtl dv tools Makefile -newer "$result" -print -quit) ]]; then
-    cat "$result"
-    return
-  fi
   timeout "$((2 * time_limit))" make --no-print-directory -s test-one TEST="$1" \
     TEST_TIMEOUT="$time_limit" 2> /dev/null
 }
