@@ -85,6 +85,9 @@ def main():
         if body is None:
             fail(f"missing section {name} in 6_finish.rpt")
             continue
+        if name == "report_clock_min_period":
+            # The virtual port clock has a line of its own with no period
+            body = [line for line in body if not line.startswith("clk_ports ")]
         if len(body) != 1 or not re.fullmatch(pattern, body[0]):
             fail(f"unparsed line in section {name} of 6_finish.rpt: {body}")
             continue
