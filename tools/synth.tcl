@@ -9,6 +9,11 @@ set_thread_count $::env(SYNTH_THREADS)
 # Registers keep their polarity, so the netlist can be proved against the RTL.
 set_design_rules -same_polarity
 
+# Constant registers and copies stay where the equivalence proof needs them as partners.
+if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS)} {
+  set_keep_registers
+}
+
 # DESIGN
 set channel [open $file_list]
 set files [split [string trim [read $channel]] "\n"]

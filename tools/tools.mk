@@ -9,12 +9,16 @@ ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
   INVBUF_RVT_SS_nldm_220122.lib.gz SEQ_RVT_SS_nldm_220123.lib)
 ASAP7_MACRO_LIBS = $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib $(ASAP7_DIR)/lib/NLDM/fakeregfile_*.lib))
 
-# The first library sets the time unit, so the macros come last.
+# The first library sets the time unit, so the macros come last. SYNTH_KEEP_REGISTERS=1
+# has synth.tcl call set_keep_registers.
 SYNTH_CMD = SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_THREADS=$(NPROC) gatesyn tools/synth.tcl
 
 # LAYOUT
+# PNR_ALIGN_VIRTUAL_CLOCKS has laypnr give the virtual port clock the latency of
+# the unit's own clock tree at every step (align_virtual_clocks -follow).
 FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  OPENROAD_EXE=$(or $(shell command -v laypnr),laypnr-is-missing) NUM_CORES=$(NPROC)
+  OPENROAD_EXE=$(or $(shell command -v laypnr),laypnr-is-missing) NUM_CORES=$(NPROC) \
+  PNR_ALIGN_VIRTUAL_CLOCKS=1
 
 # UNIT TEST SIMULATION
 # Poppy compiles and runs a unit test in one step, in four states, and exits nonzero on
