@@ -14,11 +14,11 @@ ASAP7_MACRO_LIBS = $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib $(ASAP
 SYNTH_CMD = SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_THREADS=$(NPROC) gatesyn tools/synth.tcl
 
 # LAYOUT
-# PNR_ALIGN_VIRTUAL_CLOCKS has laypnr give the virtual port clock the latency of
-# the unit's own clock tree at every step (align_virtual_clocks -follow).
+# The flow here does not read PNR_ALIGN_VIRTUAL_CLOCKS, so a floorplan hook aligns the
+# virtual port clock with the clock tree (align_port_clock.tcl).
 FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(or $(shell command -v laypnr),laypnr-is-missing) NUM_CORES=$(NPROC) \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1
+  POST_FLOORPLAN_TCL=$(abspath tools/align_port_clock.tcl)
 
 # UNIT TEST SIMULATION
 # Poppy compiles and runs a unit test in one step, in four states, and exits nonzero on
