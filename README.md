@@ -54,12 +54,12 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 38,744 | 120 |
 | `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 23,765 | 0 |
 | `dmsc_data_array` | data array of one slice with its write queue | 17,906 | 92 |
-| `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 32,342 | 0 |
+| `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 33,629 | 0 |
 | `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,990 | 14 |
 | `dmsc_snoop_engine` | snoop engine of one slice | 12,859 | 0 |
 | `dmsc_maint_walker` | maintenance walker of one slice | 5,752 | 0 |
 | `dmsc_send` | send unit of one slice | 12,909 | 0 |
-| `dmsc_line_buffer` | line buffer of one slice | 12,051 | 22 |
+| `dmsc_line_buffer` | line buffer of one slice | 12,052 | 22 |
 | `dmsc_request_router` | request router from the host ports to the slices | 1,000 | 0 |
 | `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 226 | 0 |
 | `snprsp_xbar` | snoop response crossbar, hosts to slices (`dmsc_routed_xbar`, 17 bits) | 254 | 0 |
@@ -73,20 +73,20 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `dmsc_regs` | APB registers with the error log and event counters | 5,107 | 0 |
 | `dmsc_maint` | maintenance engine | 924 | 0 |
 
-The tracker has 76,131 cells after synthesis with the layout build's 64 trackers (`make pnr-dmsc_tracker` before it was reduced). It is laid out and proved with 32 (4 for evictions and 2 for maintenance, as on the full-map build), which only shrinks its counts. The memory request unit is past 40,000 cells too, but was laid out whole.
+The tracker has 76,131 cells after synthesis with the layout build's 64 trackers (`make pnr-dmsc_tracker` before it was reduced). It is laid out and proved with 32 (4 for evictions and 2 for maintenance, as on the full-map build), which only shrinks its counts. Its synthesis keeps the registers that it finds constant (see below). The memory request unit is past 40,000 cells too, but was laid out whole.
 
-Every port is timed against the clock with separate minimum and maximum delays. The reset is left out of the input delays until placement, because until placement's repair builds its buffer tree it is one unbuffered net to every register. Its delays are added before clock tree synthesis (`syn/reset_timing.tcl`). Hold repair runs a second time after clock tree synthesis with a larger share of buffers (`syn/hold_repair.tcl`), because the data array's write data inputs reach the write queue's macros directly and the flow's own repair ran out of buffers on them.
+Every port has separate minimum and maximum delays, given against a virtual clock of the same period (`clk_ports`). It stands for the registers of the units around this one, which hang on the same clock tree, so from the floorplan on the layout gives it the latency at which the unit's own tree reaches its registers (see `tools/README.rst`). When the ports were timed against the clock pin, every input reached registers that see the clock 200 to 400 ps after the ideal edge, and hold repair had to pad every input bit by that much. On the line buffer the timing-driven clock tree also put its registers about 200 ps behind its macros, so hold repair ran out of buffers there (see below). The reset is left out of the input delays until placement, because until placement's repair builds its buffer tree it is one unbuffered net to every register. Its delays are added before clock tree synthesis (`syn/reset_timing.tcl`). Hold repair runs a second time after clock tree synthesis with a larger share of buffers (`syn/hold_repair.tcl`), because the data array's write data inputs reach the write queue's macros directly and the flow's own repair ran out of buffers on them.
 
 The write data and line crossbars and the send unit have more pins (1,878, 3,278 and 3,280) than the edge of a die at the common utilization of 30% holds, so their dies are sized for their pins, at 18%, 12% and 20% (`PNR_FLOW_` in the Makefile). This is the only setting that differs between units.
 
-After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. The proof holds for every power-up state of the netlist, except on the register block and the tracker. There synthesis drops registers that it finds constant, the proof from every power-up state ends without an answer, and the proof starts from the reset held for two cycles instead. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`). It then runs one top-level test on that netlist (`make gate-test`, see below).
+After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. The proof holds for every power-up state of the netlist, except on the register block and the tracker. There synthesis drops registers that it finds constant, the proof from every power-up state ends without an answer, and the proof starts from the reset held for two cycles instead. On the tracker even that proof ended without an answer after 1,800 s. Its entries that take no deferred eviction have a `hold_valid_reg` that stays 0 and a `hold_way_reg` that only it lets through, and the proof found no partners for them once synthesis had dropped them. Synthesis of the tracker therefore keeps constant registers (`PNR_KEEP_REGISTERS` in the Makefile), which costs 62 registers and 806 cells (2% of its area) at 32 trackers, and the proof from the reset then passes in under a minute. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`). It then runs one top-level test on that netlist (`make gate-test`, see below).
 
 | Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Router DRC | Flow time (s) | Proof |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `dmsc_tag_pipe` | 57,400 | 6,693 / 10,534 | 579.1 / 1,249.9 | 41.9 / 10.4 | 55,500 | 0 | 199 | equal, 33 s |
 | `dmsc_host_port` | 34,022 | 4,161 / 0 | 1,192.7 / 1,433.4 | 42.1 / 21.0 | 33,487 | 0 | 75 | equal, 16 s |
 | `dmsc_data_array` | 56,733 | 5,249 / 30,118 | 236.2 / 1,175.0 | 36.2 / 24.6 | 54,138 | 0 | 275 | equal, 12 s |
-| `dmsc_tracker` | 38,752 | 4,563 / 0 | 745.3 / 1,212.3 | 47.9 / 29.1 | 37,413 | 0 | 219 | no answer from reset after 1,752 s |
+| `dmsc_tracker` | 41,286 | 4,837 / 0 | 1,075.8 / 1,332.6 | 49.1 / 12.1 | 39,911 | 0 | 285 | equal from reset, 44 s |
 | `dmsc_mem_req` | 96,605 | 11,431 / 1,430 | 752.6 / 1,317.1 | 42.4 / 29.0 | 94,300 | 0 | 463 | equal, 59 s |
 | `dmsc_snoop_engine` | 14,969 | 2,041 / 0 | 1,726.6 / 1,996.3 | 8.1 / 15.2 | 14,002 | 0 | 105 | equal, 11 s |
 | `dmsc_maint_walker` | 8,120 | 1,011 / 0 | 1,249.0 / 1,515.9 | 25.6 / 19.9 | 8,026 | 0 | 113 | equal, 21 s |
@@ -103,18 +103,17 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 | `dmsc_regs` | 7,547 | 943 / 0 | 806.1 / 1,417.7 | 25.8 / 20.5 | 7,846 | 0 | 61 | equal from reset, 248 s |
 | `dmsc_maint` | 1,444 | 165 / 0 | 1,213.5 / 1,843.9 | 27.4 / 31.0 | 1,434 | 0 | 30 | equal, 4 s |
 | `dmsc_send` | 21,175 | 2,359 / 0 | 481.6 / 1,106.0 | 57.7 / 31.5 | 22,640 | 0 | 76 | equal, 5 s |
-| `dmsc_line_buffer` | stopped at clock tree synthesis | | | | | | | |
+| `dmsc_line_buffer` | 28,963 | 2,852 / 3,567 | 748.6 / 1,172.0 | 21.2 / 13.3 | 27,836 | 0 | 200 | equal, 15 s |
 
-The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, whose minimum input delay of 50 ps is well below the clock tree's latency of about 160 ps at the write queue's macros. The proof time is the equivalence check's wall time.
+The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-The first three rows are those of `make pnr` on the merged tree, given in commit f7d3edf, where the data array still had its default tag width of 8 (the slice passes 6, as `make pnr` now does). The other rows come from `make pnr-NAME` on this tree's base (commit 7d6caaa), with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
+The rows of the line buffer and the tracker come from `make pnr-NAME` on this tree, with the ports on the virtual clock. The other rows were measured with the ports timed against the clock pin: the first three by `make pnr` on the merged tree, given in commit f7d3edf, where the data array still had its default tag width of 8 (the slice passes 6, as `make pnr` now does), and the rest by `make pnr-NAME` on this tree's base (commit 7d6caaa). All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
 
-Two units miss:
+One unit misses:
 
 * The AXI master met setup and hold, but the router left 311 faults on its first layout and 296 on a second one, with the die at 15% and its pins four tracks apart (the row above). They are spacing faults and shorts on M4 between signal nets and the power grid, beside the two register-file macros that the macro placer puts at the die's lower left corner. Spreading the pins did not clear them, so the second layout's settings were not kept.
-* The tracker routed cleanly at 32 trackers, but the proof of its routed netlist ran out of its 1,800 s without an answer, so the check fails (see the layout-tracker line of the known issues).
 
-The send unit and the line buffer, which are being changed, were run on this tree's base like the others. The line buffer's first layout stopped at clock tree synthesis, where the flow's hold repair inserted 15,894 buffers, reached its buffer limit and failed (RSZ-0060). It has not been tried again.
+The line buffer's first layout, with the ports timed against the clock pin, stopped at clock tree synthesis. There hold repair inserted 15,894 buffers, reached its buffer limit and failed (RSZ-0060). Its 3,935 failing endpoints were the registers and macro pins that take inputs directly: the host data skid, the fill and update queues, and the write ports of the two halves. The inputs arrive 50 ps after the ideal edge, while the timing-driven tree reached the macros after 166 ps and the registers after up to 377 ps at the slow corner, so the worst input needed 300 ps of padding. With the ports on the virtual clock the tree has 11 ps of skew (216 to 228 ps), and the layout passes with 5,774 hold buffers. The worst of them sit before the write data pins of the update queue's register-file macros, whose hold time is 50 ps.
 
 Synthesis of the whole layout build, which `make pnr` runs for the reset check, reported a worst slack of -260 ps before any repair at the slow corner, from the data array's read bank register into the line buffer (up to 44 levels) and from the tracker into the send unit. The data array now registers its corrected line before the line buffer sees it, and `make pnr` has not been run since. These paths leave the laid-out units, so the slice as a whole would not yet meet 360 MHz (see the timing line of the known issues).
 
