@@ -363,7 +363,7 @@ PNR_FLOW_dmsc_send := CORE_UTILIZATION=20
 PNR_PROOF_FROM_RESET := dmsc_regs dmsc_tracker
 
 # KEPT REGISTERS
-# The tracker's entries that take no deferred eviction hold a hold_valid_reg that
+# The tracker's entries other than the eviction trackers have a hold_valid_reg that
 # stays 0 and a hold_way_reg that only it lets through. Synthesis would drop both,
 # and the proof found no partners for them within its time. Synthesis keeps them
 # on these units.
