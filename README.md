@@ -79,7 +79,7 @@ Every port has separate minimum and maximum delays, given against a virtual cloc
 
 The write data and line crossbars and the send unit have more pins (1,878, 3,278 and 3,280) than the edge of a die at the common utilization of 30% holds, so their dies are sized for their pins, at 18%, 12% and 20% (`PNR_FLOW_` in the Makefile). This is the only setting that differs between units.
 
-After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. The proof holds for every power-up state of the netlist, except on the register block and the tracker. There synthesis drops registers that it finds constant, the proof from every power-up state ends without an answer, and the proof starts from the reset held for two cycles instead. On the tracker even that proof ended without an answer after 1,800 s. Its entries that take no deferred eviction have a `hold_valid_reg` that stays 0 and a `hold_way_reg` that only it lets through, and the proof found no partners for them once synthesis had dropped them. Synthesis of the tracker therefore keeps constant registers (`PNR_KEEP_REGISTERS` in the Makefile), which costs 62 registers and 806 cells (2% of its area) at 32 trackers, and the proof from the reset then passes in under a minute. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`). It then runs one top-level test on that netlist (`make gate-test`, see below).
+After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. The proof holds for every power-up state of the netlist, except on the register block and the tracker. There synthesis drops registers that it finds constant, the proof from every power-up state ends without an answer, and the proof starts from the reset held for two cycles instead. On the tracker even that proof ended without an answer after 1,800 s. Its entries other than the eviction trackers have a `hold_valid_reg` that stays 0 and a `hold_way_reg` that only it lets through, and the proof found no partners for them once synthesis had dropped them. Synthesis of the tracker therefore keeps constant registers (`PNR_KEEP_REGISTERS` in the Makefile), which costs 62 registers and 806 cells (2% of its area) at 32 trackers, and the proof from the reset then passes in under a minute. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`). It then runs one top-level test on that netlist (`make gate-test`, see below).
 
 | Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Router DRC | Flow time (s) | Proof |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
