@@ -51,9 +51,9 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 
 | Unit | Contents | Cells after synthesis | Macros |
 | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 38,744 | 120 |
+| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 40,523 | 140 |
 | `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 23,765 | 0 |
-| `dmsc_data_array` | data array of one slice with its write queue | 17,906 | 92 |
+| `dmsc_data_array` | data array of one slice with its write queue | 18,816 | 92 |
 | `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 33,629 | 0 |
 | `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,990 | 14 |
 | `dmsc_snoop_engine` | snoop engine of one slice | 12,859 | 0 |
@@ -73,7 +73,7 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `dmsc_regs` | APB registers with the error log and event counters | 5,107 | 0 |
 | `dmsc_maint` | maintenance engine | 924 | 0 |
 
-The tracker has 76,131 cells after synthesis with the layout build's 64 trackers (`make pnr-dmsc_tracker` before it was reduced). It is laid out and proved with 32 (4 for evictions and 2 for maintenance, as on the full-map build), which only shrinks its counts. Its synthesis keeps the registers that it finds constant (see below). The memory request unit is past 40,000 cells too, but was laid out whole.
+The tracker has 76,131 cells after synthesis with the layout build's 64 trackers (`make pnr-dmsc_tracker` before it was reduced). It is laid out and proved with 32 (4 for evictions and 2 for maintenance, as on the full-map build), which only shrinks its counts. Its synthesis keeps the registers that it finds constant (see below). The memory request unit and the tag pipeline are past 40,000 cells too, but were laid out whole.
 
 Every port has separate minimum and maximum delays, given against a virtual clock of the same period (`clk_ports`). It stands for the registers of the units around this one, which hang on the same clock tree, so from the floorplan on the layout gives it the latency at which the unit's own tree reaches its registers (see `tools/README.rst`). When the ports were timed against the clock pin, every input reached registers that see the clock 200 to 400 ps after the ideal edge, and hold repair had to pad every input bit by that much. On the line buffer the timing-driven clock tree also put its registers about 200 ps behind its macros, so hold repair ran out of buffers there (see below). The reset is left out of the input delays until placement, because until placement's repair builds its buffer tree it is one unbuffered net to every register. Its delays are added before clock tree synthesis (`syn/reset_timing.tcl`). Hold repair runs a second time after clock tree synthesis with a larger share of buffers (`syn/hold_repair.tcl`), because the data array's write data inputs reach the write queue's macros directly and the flow's own repair ran out of buffers on them.
 
@@ -83,9 +83,9 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 | Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Router DRC | Flow time (s) | Proof |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | 57,400 | 6,693 / 10,534 | 579.1 / 1,249.9 | 41.9 / 10.4 | 55,500 | 0 | 199 | equal, 33 s |
+| `dmsc_tag_pipe` | 70,608 | 7,670 / 9,792 | 688.5 / 1,184.9 | 43.2 / 9.4 | 67,287 | 0 | 382 | equal, 63 s |
 | `dmsc_host_port` | 34,022 | 4,161 / 0 | 1,192.7 / 1,433.4 | 42.1 / 21.0 | 33,487 | 0 | 75 | equal, 16 s |
-| `dmsc_data_array` | 56,733 | 5,249 / 30,118 | 236.2 / 1,175.0 | 36.2 / 24.6 | 54,138 | 0 | 275 | equal, 12 s |
+| `dmsc_data_array` | 52,949 | 4,715 / 30,118 | 896.0 / 1,527.2 | 44.9 / 18.1 | 48,255 | 0 | 495 | equal, 39 s |
 | `dmsc_tracker` | 41,286 | 4,837 / 0 | 1,075.8 / 1,332.6 | 49.1 / 12.1 | 39,911 | 0 | 285 | equal from reset, 44 s |
 | `dmsc_mem_req` | 96,605 | 11,431 / 1,430 | 752.6 / 1,317.1 | 42.4 / 29.0 | 94,300 | 0 | 463 | equal, 59 s |
 | `dmsc_snoop_engine` | 14,969 | 2,041 / 0 | 1,726.6 / 1,996.3 | 8.1 / 15.2 | 14,002 | 0 | 105 | equal, 11 s |
@@ -107,7 +107,7 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-The rows of the line buffer and the tracker come from `make pnr-NAME` on this tree, with the ports on the virtual clock. The other rows were measured with the ports timed against the clock pin: the first three by `make pnr` on the merged tree, given in commit f7d3edf, where the data array still had its default tag width of 8 (the slice passes 6, as `make pnr` now does), and the rest by `make pnr-NAME` on this tree's base (commit 7d6caaa). All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
+The rows of the tag pipeline, the data array, the tracker and the line buffer come from `make pnr-NAME` on this tree, with the ports on the virtual clock. The host port's row comes from `make pnr` on the merged tree, given in commit f7d3edf, and the other rows from `make pnr-NAME` on this tree's base (commit 7d6caaa), both with the ports timed against the clock pin. All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
 
 One unit misses:
 
