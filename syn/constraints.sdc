@@ -7,7 +7,7 @@ create_clock -name clk -period 2778 [get_ports clk]
 # for the registers of the units around this one. Those hang on the same clock
 # tree, so after clock tree synthesis the layout gives this clock the tree's own
 # latency. Timed against the clock pin instead, an input launched at the ideal
-# edge reaches registers that see the clock 200 to 400 ps later, and hold repair
+# edge reaches registers that see the clock up to 400 ps later, and hold repair
 # has to pad every input bit by that much.
 create_clock -name clk_ports -period 2778
 
