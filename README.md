@@ -60,18 +60,18 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `dmsc_maint_walker` | maintenance walker of one slice | 5,752 | 0 |
 | `dmsc_send` | send unit of one slice | 12,909 | 0 |
 | `dmsc_line_buffer` | line buffer of one slice | 12,052 | 22 |
-| `dmsc_request_router` | request router from the host ports to the slices | 1,000 | 0 |
-| `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 226 | 0 |
-| `snprsp_xbar` | snoop response crossbar, hosts to slices (`dmsc_routed_xbar`, 17 bits) | 254 | 0 |
-| `wdat_xbar` | write data crossbar, hosts to slices (`dmsc_routed_xbar`, 308 bits) | 3,197 | 0 |
-| `snoop_xbar` | snoop crossbar, slices to hosts (`dmsc_channel_xbar`, 55 bits) | 313 | 0 |
-| `comp_xbar` | completion crossbar, slices to hosts (`dmsc_routed_xbar`, 22 bits) | 185 | 0 |
+| `dmsc_request_router` | request router from the host ports to the slices | 1,002 | 0 |
+| `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 188 | 0 |
+| `snprsp_xbar` | snoop response crossbar, hosts to slices (`dmsc_routed_xbar`, 17 bits) | 211 | 0 |
+| `wdat_xbar` | write data crossbar, hosts to slices (`dmsc_routed_xbar`, 308 bits) | 2,557 | 0 |
+| `snoop_xbar` | snoop crossbar, slices to hosts (`dmsc_channel_xbar`, 55 bits) | 297 | 0 |
+| `comp_xbar` | completion crossbar, slices to hosts (`dmsc_routed_xbar`, 22 bits) | 177 | 0 |
 | `line_xbar` | line data crossbar, slices to hosts (`dmsc_routed_xbar`, 542 bits) | 5,582 | 0 |
 | `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 9,830 | 0 |
 | `dmsc_mem_xbar_write` | write crossbar between the slices and the memory ports | 9,094 | 0 |
 | `dmsc_axi_master` | one of the two AXI memory ports | 26,110 | 2 |
 | `dmsc_regs` | APB registers with the error log and event counters | 5,107 | 0 |
-| `dmsc_maint` | maintenance engine | 924 | 0 |
+| `dmsc_maint` | maintenance engine | 918 | 0 |
 
 The tracker has 76,131 cells after synthesis with the layout build's 64 trackers (`make pnr-dmsc_tracker` before it was reduced). It is laid out and proved with 32 (4 for evictions and 2 for maintenance, as on the full-map build), which only shrinks its counts. Its synthesis keeps the registers that it finds constant (see below). The memory request unit and the tag pipeline are past 40,000 cells too, but were laid out whole.
 
@@ -90,24 +90,24 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 | `dmsc_mem_req` | 96,605 | 11,431 / 1,430 | 752.6 / 1,317.1 | 42.4 / 29.0 | 94,300 | 0 | 463 | equal, 59 s |
 | `dmsc_snoop_engine` | 14,969 | 2,041 / 0 | 1,726.6 / 1,996.3 | 8.1 / 15.2 | 14,002 | 0 | 105 | equal, 11 s |
 | `dmsc_maint_walker` | 8,120 | 1,011 / 0 | 1,249.0 / 1,515.9 | 25.6 / 19.9 | 8,026 | 0 | 113 | equal, 21 s |
-| `dmsc_request_router` | 1,757 | 196 / 0 | 1,330.5 / 1,503.4 | 41.7 / 35.5 | 2,037 | 0 | 30 | equal, 4 s |
-| `ack_xbar` | 419 | 41 / 0 | 1,080.4 / 1,378.5 | 48.2 / 44.9 | 429 | 0 | 22 | equal, 3 s |
-| `snprsp_xbar` | 470 | 47 / 0 | 1,120.0 / 1,404.0 | 41.1 / 37.2 | 486 | 0 | 21 | equal, 2 s |
-| `wdat_xbar` | 5,882 | 638 / 0 | 1,158.2 / 1,421.1 | 12.2 / 17.3 | 6,577 | 0 | 51 | equal, 7 s |
-| `snoop_xbar` | 760 | 67 / 0 | 1,336.1 / 1,502.9 | 50.2 / 45.5 | 806 | 0 | 20 | equal, 2 s |
-| `comp_xbar` | 413 | 36 / 0 | 1,218.3 / 1,453.0 | 58.2 / 46.1 | 417 | 0 | 19 | equal, 2 s |
+| `dmsc_request_router` | 1,754 | 193 / 0 | 1,301.0 / 1,466.7 | 49.4 / 19.4 | 2,036 | 0 | 35 | equal, 4 s |
+| `ack_xbar` | 370 | 36 / 0 | 1,069.7 / 1,370.9 | 51.3 / 38.0 | 386 | 0 | 24 | equal, 3 s |
+| `snprsp_xbar` | 418 | 42 / 0 | 1,046.4 / 1,363.9 | 55.9 / 41.3 | 440 | 0 | 22 | equal, 3 s |
+| `wdat_xbar` | 4,997 | 568 / 0 | 1,210.3 / 1,423.3 | 29.5 / 11.4 | 5,817 | 0 | 50 | equal, 6 s |
+| `snoop_xbar` | 738 | 64 / 0 | 1,321.0 / 1,487.0 | 57.9 / 56.0 | 786 | 0 | 22 | equal, 3 s |
+| `comp_xbar` | 401 | 35 / 0 | 1,171.7 / 1,422.9 | 62.4 / 49.0 | 407 | 0 | 21 | equal, 3 s |
 | `line_xbar` | 14,176 | 1,453 / 0 | 1,256.9 / 1,468.5 | 33.0 / 25.4 | 14,205 | 0 | 75 | equal, 8 s |
 | `dmsc_mem_xbar_read` | 17,233 | 1,903 / 0 | 1,334.6 / 1,509.5 | 34.1 / 26.5 | 17,670 | 0 | 84 | equal, 9 s |
 | `dmsc_mem_xbar_write` | 18,325 | 2,080 / 0 | 1,335.2 / 1,506.3 | 34.6 / 28.0 | 18,879 | 0 | 91 | equal, 9 s |
 | `dmsc_axi_master` | 46,087 | 5,478 / 562 | 1,021.9 / 1,339.3 | 32.6 / 22.2 | 44,376 | 296 | 370 | not run |
 | `dmsc_regs` | 7,547 | 943 / 0 | 806.1 / 1,417.7 | 25.8 / 20.5 | 7,846 | 0 | 61 | equal from reset, 248 s |
-| `dmsc_maint` | 1,444 | 165 / 0 | 1,213.5 / 1,843.9 | 27.4 / 31.0 | 1,434 | 0 | 30 | equal, 4 s |
+| `dmsc_maint` | 1,355 | 158 / 0 | 1,234.8 / 1,801.5 | 24.2 / 11.3 | 1,345 | 0 | 32 | equal, 4 s |
 | `dmsc_send` | 21,175 | 2,359 / 0 | 481.6 / 1,106.0 | 57.7 / 31.5 | 22,640 | 0 | 76 | equal, 5 s |
 | `dmsc_line_buffer` | 28,963 | 2,852 / 3,567 | 748.6 / 1,172.0 | 21.2 / 13.3 | 27,836 | 0 | 200 | equal, 15 s |
 
 The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-The rows of the tag pipeline, the data array, the tracker and the line buffer come from `make pnr-NAME` on this tree, with the ports on the virtual clock. The host port's row comes from `make pnr` on the merged tree, given in commit f7d3edf, and the other rows from `make pnr-NAME` on this tree's base (commit 7d6caaa), both with the ports timed against the clock pin. All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
+The rows of `dmsc_tag_pipe`, `dmsc_data_array`, `dmsc_tracker`, `dmsc_line_buffer`, `dmsc_maint`, `ack_xbar`, `snprsp_xbar`, `snoop_xbar`, `comp_xbar`, `dmsc_request_router` and `wdat_xbar` come from `make pnr-NAME` on this tree, with the ports on the virtual clock. Those of `dmsc_mem_req`, `dmsc_snoop_engine`, `dmsc_maint_walker`, `line_xbar`, `dmsc_mem_xbar_read`, `dmsc_mem_xbar_write`, `dmsc_axi_master`, `dmsc_regs` and `dmsc_send` come from `make pnr-NAME` on this tree's base (commit 7d6caaa), and the host port's from `make pnr` on the merged tree, given in commit f7d3edf, both with the ports timed against the clock pin. All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
 
 One unit misses:
 
