@@ -57,7 +57,7 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 33,629 | 0 |
 | `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,990 | 14 |
 | `dmsc_snoop_engine` | snoop engine of one slice | 12,859 | 0 |
-| `dmsc_maint_walker` | maintenance walker of one slice | 5,752 | 0 |
+| `dmsc_maint_walker` | maintenance walker of one slice | 5,758 | 0 |
 | `dmsc_send` | send unit of one slice | 12,909 | 0 |
 | `dmsc_line_buffer` | line buffer of one slice | 12,052 | 22 |
 | `dmsc_request_router` | request router from the host ports to the slices | 1,002 | 0 |
@@ -66,9 +66,9 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `wdat_xbar` | write data crossbar, hosts to slices (`dmsc_routed_xbar`, 308 bits) | 2,557 | 0 |
 | `snoop_xbar` | snoop crossbar, slices to hosts (`dmsc_channel_xbar`, 55 bits) | 297 | 0 |
 | `comp_xbar` | completion crossbar, slices to hosts (`dmsc_routed_xbar`, 22 bits) | 177 | 0 |
-| `line_xbar` | line data crossbar, slices to hosts (`dmsc_routed_xbar`, 542 bits) | 5,582 | 0 |
-| `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 9,830 | 0 |
-| `dmsc_mem_xbar_write` | write crossbar between the slices and the memory ports | 9,094 | 0 |
+| `line_xbar` | line data crossbar, slices to hosts (`dmsc_routed_xbar`, 542 bits) | 5,568 | 0 |
+| `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 8,279 | 0 |
+| `dmsc_mem_xbar_write` | write crossbar between the slices and the memory ports | 9,089 | 0 |
 | `dmsc_axi_master` | one of the two AXI memory ports | 26,110 | 2 |
 | `dmsc_regs` | APB registers with the error log and event counters | 5,107 | 0 |
 | `dmsc_maint` | maintenance engine | 918 | 0 |
@@ -89,16 +89,16 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 | `dmsc_tracker` | 41,286 | 4,837 / 0 | 1,075.8 / 1,332.6 | 49.1 / 12.1 | 39,911 | 0 | 285 | equal from reset, 44 s |
 | `dmsc_mem_req` | 96,605 | 11,431 / 1,430 | 752.6 / 1,317.1 | 42.4 / 29.0 | 94,300 | 0 | 463 | equal, 59 s |
 | `dmsc_snoop_engine` | 14,969 | 2,041 / 0 | 1,726.6 / 1,996.3 | 8.1 / 15.2 | 14,002 | 0 | 105 | equal, 11 s |
-| `dmsc_maint_walker` | 8,120 | 1,011 / 0 | 1,249.0 / 1,515.9 | 25.6 / 19.9 | 8,026 | 0 | 113 | equal, 21 s |
+| `dmsc_maint_walker` | 7,325 | 951 / 0 | 1,235.8 / 1,431.6 | 4.7 / 5.3 | 7,231 | 0 | 52 | equal, 7 s |
 | `dmsc_request_router` | 1,754 | 193 / 0 | 1,301.0 / 1,466.7 | 49.4 / 19.4 | 2,036 | 0 | 35 | equal, 4 s |
 | `ack_xbar` | 370 | 36 / 0 | 1,069.7 / 1,370.9 | 51.3 / 38.0 | 386 | 0 | 24 | equal, 3 s |
 | `snprsp_xbar` | 418 | 42 / 0 | 1,046.4 / 1,363.9 | 55.9 / 41.3 | 440 | 0 | 22 | equal, 3 s |
 | `wdat_xbar` | 4,997 | 568 / 0 | 1,210.3 / 1,423.3 | 29.5 / 11.4 | 5,817 | 0 | 50 | equal, 6 s |
 | `snoop_xbar` | 738 | 64 / 0 | 1,321.0 / 1,487.0 | 57.9 / 56.0 | 786 | 0 | 22 | equal, 3 s |
 | `comp_xbar` | 401 | 35 / 0 | 1,171.7 / 1,422.9 | 62.4 / 49.0 | 407 | 0 | 21 | equal, 3 s |
-| `line_xbar` | 14,176 | 1,453 / 0 | 1,256.9 / 1,468.5 | 33.0 / 25.4 | 14,205 | 0 | 75 | equal, 8 s |
-| `dmsc_mem_xbar_read` | 17,233 | 1,903 / 0 | 1,334.6 / 1,509.5 | 34.1 / 26.5 | 17,670 | 0 | 84 | equal, 9 s |
-| `dmsc_mem_xbar_write` | 18,325 | 2,080 / 0 | 1,335.2 / 1,506.3 | 34.6 / 28.0 | 18,879 | 0 | 91 | equal, 9 s |
+| `line_xbar` | 13,648 | 1,429 / 0 | 1,209.5 / 1,411.2 | 8.2 / 15.0 | 13,680 | 0 | 58 | equal, 5 s |
+| `dmsc_mem_xbar_read` | 14,078 | 1,687 / 0 | 1,270.5 / 1,442.0 | 23.0 / 13.2 | 14,539 | 0 | 81 | equal, 10 s |
+| `dmsc_mem_xbar_write` | 18,046 | 2,053 / 0 | 1,255.3 / 1,424.7 | 27.5 / 15.8 | 18,600 | 0 | 87 | equal, 7 s |
 | `dmsc_axi_master` | 46,087 | 5,478 / 562 | 1,021.9 / 1,339.3 | 32.6 / 22.2 | 44,376 | 296 | 370 | not run |
 | `dmsc_regs` | 7,547 | 943 / 0 | 806.1 / 1,417.7 | 25.8 / 20.5 | 7,846 | 0 | 61 | equal from reset, 248 s |
 | `dmsc_maint` | 1,355 | 158 / 0 | 1,234.8 / 1,801.5 | 24.2 / 11.3 | 1,345 | 0 | 32 | equal, 4 s |
@@ -107,7 +107,7 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-The rows of `dmsc_tag_pipe`, `dmsc_data_array`, `dmsc_tracker`, `dmsc_line_buffer`, `dmsc_maint`, `ack_xbar`, `snprsp_xbar`, `snoop_xbar`, `comp_xbar`, `dmsc_request_router` and `wdat_xbar` come from `make pnr-NAME` on this tree, with the ports on the virtual clock. Those of `dmsc_mem_req`, `dmsc_snoop_engine`, `dmsc_maint_walker`, `line_xbar`, `dmsc_mem_xbar_read`, `dmsc_mem_xbar_write`, `dmsc_axi_master`, `dmsc_regs` and `dmsc_send` come from `make pnr-NAME` on this tree's base (commit 7d6caaa), and the host port's from `make pnr` on the merged tree, given in commit f7d3edf, both with the ports timed against the clock pin. All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
+The rows of `dmsc_tag_pipe`, `dmsc_data_array`, `dmsc_tracker`, `dmsc_line_buffer`, `dmsc_maint_walker`, `dmsc_request_router`, `ack_xbar`, `snprsp_xbar`, `wdat_xbar`, `snoop_xbar`, `comp_xbar`, `line_xbar`, `dmsc_mem_xbar_read`, `dmsc_mem_xbar_write` and `dmsc_maint` come from `make pnr-NAME` on this tree, with the ports on the virtual clock. Those of `dmsc_mem_req`, `dmsc_snoop_engine`, `dmsc_axi_master`, `dmsc_regs` and `dmsc_send` come from `make pnr-NAME` on this tree's base (commit 7d6caaa), and the host port's from `make pnr` on the merged tree, given in commit f7d3edf, both with the ports timed against the clock pin. All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
 
 One unit misses:
 
