@@ -56,7 +56,7 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `dmsc_data_array` | data array of one slice with its write queue | 18,816 | 92 |
 | `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 33,629 | 0 |
 | `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,990 | 14 |
-| `dmsc_snoop_engine` | snoop engine of one slice | 12,859 | 0 |
+| `dmsc_snoop_engine` | snoop engine of one slice | 12,870 | 0 |
 | `dmsc_maint_walker` | maintenance walker of one slice | 5,758 | 0 |
 | `dmsc_send` | send unit of one slice | 12,909 | 0 |
 | `dmsc_line_buffer` | line buffer of one slice | 12,052 | 22 |
@@ -88,7 +88,7 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 | `dmsc_data_array` | 52,949 | 4,715 / 30,118 | 896.0 / 1,527.2 | 44.9 / 18.1 | 48,255 | 0 | 495 | equal, 39 s |
 | `dmsc_tracker` | 41,286 | 4,837 / 0 | 1,075.8 / 1,332.6 | 49.1 / 12.1 | 39,911 | 0 | 285 | equal from reset, 44 s |
 | `dmsc_mem_req` | 96,605 | 11,431 / 1,430 | 752.6 / 1,317.1 | 42.4 / 29.0 | 94,300 | 0 | 463 | equal, 59 s |
-| `dmsc_snoop_engine` | 14,969 | 2,041 / 0 | 1,726.6 / 1,996.3 | 8.1 / 15.2 | 14,002 | 0 | 105 | equal, 11 s |
+| `dmsc_snoop_engine` | 14,994 | 2,041 / 0 | 1,601.2 / 1,847.9 | 37.2 / 11.0 | 14,027 | 0 | 81 | equal, 9 s |
 | `dmsc_maint_walker` | 7,325 | 951 / 0 | 1,235.8 / 1,431.6 | 4.7 / 5.3 | 7,231 | 0 | 52 | equal, 7 s |
 | `dmsc_request_router` | 1,754 | 193 / 0 | 1,301.0 / 1,466.7 | 49.4 / 19.4 | 2,036 | 0 | 35 | equal, 4 s |
 | `ack_xbar` | 370 | 36 / 0 | 1,069.7 / 1,370.9 | 51.3 / 38.0 | 386 | 0 | 24 | equal, 3 s |
@@ -107,7 +107,7 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-The rows of `dmsc_tag_pipe`, `dmsc_data_array`, `dmsc_tracker`, `dmsc_line_buffer`, `dmsc_maint_walker`, `dmsc_request_router`, `ack_xbar`, `snprsp_xbar`, `wdat_xbar`, `snoop_xbar`, `comp_xbar`, `line_xbar`, `dmsc_mem_xbar_read`, `dmsc_mem_xbar_write`, `dmsc_regs` and `dmsc_maint` come from `make pnr-NAME` on this tree, with the ports on the virtual clock. Those of `dmsc_mem_req`, `dmsc_snoop_engine`, `dmsc_axi_master` and `dmsc_send` come from `make pnr-NAME` on this tree's base (commit 7d6caaa), and the host port's from `make pnr` on the merged tree, given in commit f7d3edf, both with the ports timed against the clock pin. All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
+The rows of `dmsc_tag_pipe`, `dmsc_data_array`, `dmsc_tracker`, `dmsc_line_buffer`, `dmsc_snoop_engine`, `dmsc_maint_walker`, `dmsc_request_router`, `ack_xbar`, `snprsp_xbar`, `wdat_xbar`, `snoop_xbar`, `comp_xbar`, `line_xbar`, `dmsc_mem_xbar_read`, `dmsc_mem_xbar_write`, `dmsc_regs` and `dmsc_maint` come from `make pnr-NAME` on this tree, with the ports on the virtual clock. Those of `dmsc_mem_req`, `dmsc_axi_master` and `dmsc_send` come from `make pnr-NAME` on this tree's base (commit 7d6caaa), and the host port's from `make pnr` on the merged tree, given in commit f7d3edf, both with the ports timed against the clock pin. All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
 
 One unit misses:
 
