@@ -51,70 +51,69 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 
 | Unit | Contents | Cells after synthesis | Macros |
 | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 38,744 | 120 |
+| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 40,523 | 140 |
 | `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 23,765 | 0 |
-| `dmsc_data_array` | data array of one slice with its write queue | 17,906 | 92 |
-| `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 32,342 | 0 |
+| `dmsc_data_array` | data array of one slice with its write queue | 18,816 | 92 |
+| `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 33,629 | 0 |
 | `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,990 | 14 |
-| `dmsc_snoop_engine` | snoop engine of one slice | 12,859 | 0 |
-| `dmsc_maint_walker` | maintenance walker of one slice | 5,752 | 0 |
+| `dmsc_snoop_engine` | snoop engine of one slice | 12,870 | 0 |
+| `dmsc_maint_walker` | maintenance walker of one slice | 5,758 | 0 |
 | `dmsc_send` | send unit of one slice | 12,909 | 0 |
-| `dmsc_line_buffer` | line buffer of one slice | 12,051 | 22 |
-| `dmsc_request_router` | request router from the host ports to the slices | 1,000 | 0 |
-| `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 226 | 0 |
-| `snprsp_xbar` | snoop response crossbar, hosts to slices (`dmsc_routed_xbar`, 17 bits) | 254 | 0 |
-| `wdat_xbar` | write data crossbar, hosts to slices (`dmsc_routed_xbar`, 308 bits) | 3,197 | 0 |
-| `snoop_xbar` | snoop crossbar, slices to hosts (`dmsc_channel_xbar`, 55 bits) | 313 | 0 |
-| `comp_xbar` | completion crossbar, slices to hosts (`dmsc_routed_xbar`, 22 bits) | 185 | 0 |
-| `line_xbar` | line data crossbar, slices to hosts (`dmsc_routed_xbar`, 542 bits) | 5,582 | 0 |
-| `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 9,830 | 0 |
-| `dmsc_mem_xbar_write` | write crossbar between the slices and the memory ports | 9,094 | 0 |
+| `dmsc_line_buffer` | line buffer of one slice | 12,052 | 22 |
+| `dmsc_request_router` | request router from the host ports to the slices | 1,002 | 0 |
+| `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 188 | 0 |
+| `snprsp_xbar` | snoop response crossbar, hosts to slices (`dmsc_routed_xbar`, 17 bits) | 211 | 0 |
+| `wdat_xbar` | write data crossbar, hosts to slices (`dmsc_routed_xbar`, 308 bits) | 2,557 | 0 |
+| `snoop_xbar` | snoop crossbar, slices to hosts (`dmsc_channel_xbar`, 55 bits) | 297 | 0 |
+| `comp_xbar` | completion crossbar, slices to hosts (`dmsc_routed_xbar`, 22 bits) | 177 | 0 |
+| `line_xbar` | line data crossbar, slices to hosts (`dmsc_routed_xbar`, 542 bits) | 5,568 | 0 |
+| `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 8,279 | 0 |
+| `dmsc_mem_xbar_write` | write crossbar between the slices and the memory ports | 9,089 | 0 |
 | `dmsc_axi_master` | one of the two AXI memory ports | 26,110 | 2 |
-| `dmsc_regs` | APB registers with the error log and event counters | 5,107 | 0 |
-| `dmsc_maint` | maintenance engine | 924 | 0 |
+| `dmsc_regs` | APB registers with the error log and event counters | 5,182 | 0 |
+| `dmsc_maint` | maintenance engine | 918 | 0 |
 
-The tracker has 76,131 cells after synthesis with the layout build's 64 trackers (`make pnr-dmsc_tracker` before it was reduced). It is laid out and proved with 32 (4 for evictions and 2 for maintenance, as on the full-map build), which only shrinks its counts. The memory request unit is past 40,000 cells too, but was laid out whole.
+The tracker has 76,131 cells after synthesis with the layout build's 64 trackers (`make pnr-dmsc_tracker` before it was reduced). It is laid out and proved with 32 (4 for evictions and 2 for maintenance, as on the full-map build), which only shrinks its counts. Its synthesis keeps the registers that it finds constant (see below). The memory request unit and the tag pipeline are past 40,000 cells too, but were laid out whole.
 
-Every port is timed against the clock with separate minimum and maximum delays. The reset is left out of the input delays until placement, because until placement's repair builds its buffer tree it is one unbuffered net to every register. Its delays are added before clock tree synthesis (`syn/reset_timing.tcl`). Hold repair runs a second time after clock tree synthesis with a larger share of buffers (`syn/hold_repair.tcl`), because the data array's write data inputs reach the write queue's macros directly and the flow's own repair ran out of buffers on them.
+Every port has separate minimum and maximum delays, given against a virtual clock of the same period (`clk_ports`). It stands for the registers of the units around this one, which hang on the same clock tree, so from the floorplan on the layout gives it the latency at which the unit's own tree reaches its registers (see `tools/README.rst`). When the ports were timed against the clock pin, every input reached registers that see the clock up to 400 ps after the ideal edge (about 150 ps on most units), and hold repair had to pad every input bit by that much. On the line buffer the timing-driven clock tree also put its registers about 200 ps behind its macros, so hold repair ran out of buffers there (see below). The reset is left out of the input delays until placement, because until placement's repair builds its buffer tree it is one unbuffered net to every register. Its delays are added before clock tree synthesis (`syn/reset_timing.tcl`). Hold repair runs a second time after clock tree synthesis with a larger share of buffers (`syn/hold_repair.tcl`), because the data array's write data inputs reach the write queue's macros directly and the flow's own repair ran out of buffers on them.
 
-The write data and line crossbars and the send unit have more pins (1,878, 3,278 and 3,280) than the edge of a die at the common utilization of 30% holds, so their dies are sized for their pins, at 18%, 12% and 20% (`PNR_FLOW_` in the Makefile). This is the only setting that differs between units.
+The write data and line crossbars and the send unit have more pins (1,878, 3,278 and 3,280) than the edge of a die at the common utilization of 30% holds, so their dies are sized for their pins, at 18%, 12% and 20% (`PNR_FLOW_` in the Makefile). This is the only flow setting that differs between units.
 
-After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. The proof holds for every power-up state of the netlist, except on the register block and the tracker. There synthesis drops registers that it finds constant, the proof from every power-up state ends without an answer, and the proof starts from the reset held for two cycles instead. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`). It then runs one top-level test on that netlist (`make gate-test`, see below).
+After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. The proof holds for every power-up state of the netlist, except on the register block and the tracker. There synthesis drops registers that it finds constant, the proof from every power-up state ends without an answer, and the proof starts from the reset held for two cycles instead. On the tracker even that proof ended without an answer after 1,800 s. Its entries other than the eviction trackers have a `hold_valid_reg` that stays 0 and a `hold_way_reg` that only it lets through, and the proof found no partners for them once synthesis had dropped them. Synthesis of the tracker therefore keeps constant registers (`PNR_KEEP_REGISTERS` in the Makefile), which costs 62 registers and 806 cells (2% of its area) at 32 trackers, and the proof from the reset then passes in under a minute. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`). It then runs one top-level test on that netlist (`make gate-test`, see below).
 
 | Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Router DRC | Flow time (s) | Proof |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | 57,400 | 6,693 / 10,534 | 579.1 / 1,249.9 | 41.9 / 10.4 | 55,500 | 0 | 199 | equal, 33 s |
+| `dmsc_tag_pipe` | 70,608 | 7,670 / 9,792 | 688.5 / 1,184.9 | 43.2 / 9.4 | 67,287 | 0 | 382 | equal, 63 s |
 | `dmsc_host_port` | 34,022 | 4,161 / 0 | 1,192.7 / 1,433.4 | 42.1 / 21.0 | 33,487 | 0 | 75 | equal, 16 s |
-| `dmsc_data_array` | 56,733 | 5,249 / 30,118 | 236.2 / 1,175.0 | 36.2 / 24.6 | 54,138 | 0 | 275 | equal, 12 s |
-| `dmsc_tracker` | 38,752 | 4,563 / 0 | 745.3 / 1,212.3 | 47.9 / 29.1 | 37,413 | 0 | 219 | no answer from reset after 1,752 s |
+| `dmsc_data_array` | 52,949 | 4,715 / 30,118 | 896.0 / 1,527.2 | 44.9 / 18.1 | 48,255 | 0 | 495 | equal, 39 s |
+| `dmsc_tracker` | 41,286 | 4,837 / 0 | 1,075.8 / 1,332.6 | 49.1 / 12.1 | 39,911 | 0 | 285 | equal from reset, 44 s |
 | `dmsc_mem_req` | 96,605 | 11,431 / 1,430 | 752.6 / 1,317.1 | 42.4 / 29.0 | 94,300 | 0 | 463 | equal, 59 s |
-| `dmsc_snoop_engine` | 14,969 | 2,041 / 0 | 1,726.6 / 1,996.3 | 8.1 / 15.2 | 14,002 | 0 | 105 | equal, 11 s |
-| `dmsc_maint_walker` | 8,120 | 1,011 / 0 | 1,249.0 / 1,515.9 | 25.6 / 19.9 | 8,026 | 0 | 113 | equal, 21 s |
-| `dmsc_request_router` | 1,757 | 196 / 0 | 1,330.5 / 1,503.4 | 41.7 / 35.5 | 2,037 | 0 | 30 | equal, 4 s |
-| `ack_xbar` | 419 | 41 / 0 | 1,080.4 / 1,378.5 | 48.2 / 44.9 | 429 | 0 | 22 | equal, 3 s |
-| `snprsp_xbar` | 470 | 47 / 0 | 1,120.0 / 1,404.0 | 41.1 / 37.2 | 486 | 0 | 21 | equal, 2 s |
-| `wdat_xbar` | 5,882 | 638 / 0 | 1,158.2 / 1,421.1 | 12.2 / 17.3 | 6,577 | 0 | 51 | equal, 7 s |
-| `snoop_xbar` | 760 | 67 / 0 | 1,336.1 / 1,502.9 | 50.2 / 45.5 | 806 | 0 | 20 | equal, 2 s |
-| `comp_xbar` | 413 | 36 / 0 | 1,218.3 / 1,453.0 | 58.2 / 46.1 | 417 | 0 | 19 | equal, 2 s |
-| `line_xbar` | 14,176 | 1,453 / 0 | 1,256.9 / 1,468.5 | 33.0 / 25.4 | 14,205 | 0 | 75 | equal, 8 s |
-| `dmsc_mem_xbar_read` | 17,233 | 1,903 / 0 | 1,334.6 / 1,509.5 | 34.1 / 26.5 | 17,670 | 0 | 84 | equal, 9 s |
-| `dmsc_mem_xbar_write` | 18,325 | 2,080 / 0 | 1,335.2 / 1,506.3 | 34.6 / 28.0 | 18,879 | 0 | 91 | equal, 9 s |
+| `dmsc_snoop_engine` | 14,994 | 2,041 / 0 | 1,601.2 / 1,847.9 | 37.2 / 11.0 | 14,027 | 0 | 81 | equal, 9 s |
+| `dmsc_maint_walker` | 7,325 | 951 / 0 | 1,235.8 / 1,431.6 | 4.7 / 5.3 | 7,231 | 0 | 52 | equal, 7 s |
+| `dmsc_request_router` | 1,754 | 193 / 0 | 1,301.0 / 1,466.7 | 49.4 / 19.4 | 2,036 | 0 | 35 | equal, 4 s |
+| `ack_xbar` | 370 | 36 / 0 | 1,069.7 / 1,370.9 | 51.3 / 38.0 | 386 | 0 | 24 | equal, 3 s |
+| `snprsp_xbar` | 418 | 42 / 0 | 1,046.4 / 1,363.9 | 55.9 / 41.3 | 440 | 0 | 22 | equal, 3 s |
+| `wdat_xbar` | 4,997 | 568 / 0 | 1,210.3 / 1,423.3 | 29.5 / 11.4 | 5,817 | 0 | 50 | equal, 6 s |
+| `snoop_xbar` | 738 | 64 / 0 | 1,321.0 / 1,487.0 | 57.9 / 56.0 | 786 | 0 | 22 | equal, 3 s |
+| `comp_xbar` | 401 | 35 / 0 | 1,171.7 / 1,422.9 | 62.4 / 49.0 | 407 | 0 | 21 | equal, 3 s |
+| `line_xbar` | 13,648 | 1,429 / 0 | 1,209.5 / 1,411.2 | 8.2 / 15.0 | 13,680 | 0 | 58 | equal, 5 s |
+| `dmsc_mem_xbar_read` | 14,078 | 1,687 / 0 | 1,270.5 / 1,442.0 | 23.0 / 13.2 | 14,539 | 0 | 81 | equal, 10 s |
+| `dmsc_mem_xbar_write` | 18,046 | 2,053 / 0 | 1,255.3 / 1,424.7 | 27.5 / 15.8 | 18,600 | 0 | 87 | equal, 7 s |
 | `dmsc_axi_master` | 46,087 | 5,478 / 562 | 1,021.9 / 1,339.3 | 32.6 / 22.2 | 44,376 | 296 | 370 | not run |
-| `dmsc_regs` | 7,547 | 943 / 0 | 806.1 / 1,417.7 | 25.8 / 20.5 | 7,846 | 0 | 61 | equal from reset, 248 s |
-| `dmsc_maint` | 1,444 | 165 / 0 | 1,213.5 / 1,843.9 | 27.4 / 31.0 | 1,434 | 0 | 30 | equal, 4 s |
+| `dmsc_regs` | 7,010 | 895 / 0 | 840.7 / 1,422.8 | 12.9 / 4.2 | 7,309 | 0 | 48 | equal from reset, 806 s |
+| `dmsc_maint` | 1,355 | 158 / 0 | 1,234.8 / 1,801.5 | 24.2 / 11.3 | 1,345 | 0 | 32 | equal, 4 s |
 | `dmsc_send` | 21,175 | 2,359 / 0 | 481.6 / 1,106.0 | 57.7 / 31.5 | 22,640 | 0 | 76 | equal, 5 s |
-| `dmsc_line_buffer` | stopped at clock tree synthesis | | | | | | | |
+| `dmsc_line_buffer` | 28,963 | 2,852 / 3,567 | 748.6 / 1,172.0 | 21.2 / 13.3 | 27,836 | 0 | 200 | equal, 15 s |
 
-The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, whose minimum input delay of 50 ps is well below the clock tree's latency of about 160 ps at the write queue's macros. The proof time is the equivalence check's wall time.
+The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-The first three rows are those of `make pnr` on the merged tree, given in commit f7d3edf, where the data array still had its default tag width of 8 (the slice passes 6, as `make pnr` now does). The other rows come from `make pnr-NAME` on this tree's base (commit 7d6caaa), with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
+The rows of `dmsc_tag_pipe`, `dmsc_data_array`, `dmsc_tracker`, `dmsc_line_buffer`, `dmsc_snoop_engine`, `dmsc_maint_walker`, `dmsc_request_router`, `ack_xbar`, `snprsp_xbar`, `wdat_xbar`, `snoop_xbar`, `comp_xbar`, `line_xbar`, `dmsc_mem_xbar_read`, `dmsc_mem_xbar_write`, `dmsc_regs` and `dmsc_maint` come from `make pnr-NAME` on this tree, with the ports on the virtual clock. Those of `dmsc_mem_req`, `dmsc_axi_master` and `dmsc_send` come from `make pnr-NAME` on this tree's base (commit 7d6caaa), and the host port's from `make pnr` on the merged tree, given in commit f7d3edf, both with the ports timed against the clock pin. All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
 
-Two units miss:
+One unit misses:
 
 * The AXI master met setup and hold, but the router left 311 faults on its first layout and 296 on a second one, with the die at 15% and its pins four tracks apart (the row above). They are spacing faults and shorts on M4 between signal nets and the power grid, beside the two register-file macros that the macro placer puts at the die's lower left corner. Spreading the pins did not clear them, so the second layout's settings were not kept.
-* The tracker routed cleanly at 32 trackers, but the proof of its routed netlist ran out of its 1,800 s without an answer, so the check fails (see the layout-tracker line of the known issues).
 
-The send unit and the line buffer, which are being changed, were run on this tree's base like the others. The line buffer's first layout stopped at clock tree synthesis, where the flow's hold repair inserted 15,894 buffers, reached its buffer limit and failed (RSZ-0060). It has not been tried again.
+The line buffer's first layout, with the ports timed against the clock pin, stopped at clock tree synthesis. There hold repair inserted 15,894 buffers, reached its buffer limit and failed (RSZ-0060). Its 3,935 failing endpoints were the registers and macro pins that take inputs directly: the host data skid, the fill and update queues, and the write ports of the two halves. The inputs arrive 50 ps after the ideal edge, while the timing-driven tree reached the macros after 166 ps and the registers after up to 377 ps at the slow corner, so the worst input needed 300 ps of padding. With the ports on the virtual clock the tree has 11 ps of skew (216 to 228 ps), and the layout passes with 5,774 hold buffers. The worst of them sit before the write data pins of the update queue's register-file macros, whose hold time is 50 ps.
 
 Synthesis of the whole layout build in `make gate-reset` on this tree reports a worst slack of -233 ps before any repair at the slow corner, with a total negative slack of -7,153 ps over 68 endpoints. They fall into two groups, both inside the tag pipeline of each slice:
 
