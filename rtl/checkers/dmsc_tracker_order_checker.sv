@@ -24,54 +24,72 @@ module dmsc_tracker_order_checker #(
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
 
   // ARRIVAL ORDER
-  // New requests leave the tracker's queue in the order they were accepted, so a request
-  // is stamped when it leaves the queue. Comparisons loop only when a pass, a send or a
-  // completion needs them.
-  wire                              pop = m_new_valid && m_new_ready;
-  logic            [  TRACKERS-1:0] busy_before;
-  logic            [  TRACKERS-1:0] popped;
-  logic            [`DMSC_LA_W-1:0] line                                [TRACKERS];
-  longint unsigned                  stamp                               [TRACKERS];
-  longint unsigned                  next_stamp;
-  wire             [  TRACKERS-1:0] freed = busy_before & ~tracker_busy;
+  // New requests leave the tracker's queue in the order they were accepted. A request that
+  // leaves records the live requests on its line, which are exactly those that arrived
+  // before it, and its tracker is cleared from every other record, which may still name it
+  // from an earlier allocation. Each order check is then a mask over the trackers.
+  wire                   pop = m_new_valid && m_new_ready;
+  logic [  TRACKERS-1:0] busy_before;
+  logic [  TRACKERS-1:0] popped;
+  logic [`DMSC_LA_W-1:0] line                                [TRACKERS];
+  logic [  TRACKERS-1:0] older                               [TRACKERS];
+  logic [  TRACKERS-1:0] same_line;
+  wire  [  TRACKERS-1:0] freed = busy_before & ~tracker_busy;
 
   always @(posedge clk) begin
     if (rst) begin
       busy_before <= '0;
       popped      <= '0;
-      next_stamp  <= 0;
     end else begin
       busy_before <= tracker_busy;
       popped      <= popped & ~freed;
       if (pop) begin
         popped[m_new_tracker] <= 1'b1;
         line[m_new_tracker]   <= m_new_la;
-        stamp[m_new_tracker]  <= next_stamp;
-        next_stamp            <= next_stamp + 1;
       end
     end
   end
 
-  // Whether a request that arrived earlier on the same line is busy in the given view
-  function automatic bit older_busy(int tracker, logic [TRACKERS-1:0] busy);
-    for (int other = 0; other < REQUEST_POOL; other++) begin
-      if (other != tracker && popped[other] && busy[other] && line[other] == line[tracker] &&
-          stamp[other] < stamp[tracker])
-        return 1'b1;
+  // Record at the pop
+  always_comb begin
+    same_line = '0;
+    if (pop) begin
+      for (int other = 0; other < REQUEST_POOL; other++) begin
+        if (other != int'(m_new_tracker) && popped[other] && line[other] == m_new_la)
+          same_line[other] = 1'b1;
+      end
     end
-    return 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst && pop) begin
+      for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+        older[tracker][m_new_tracker] <= 1'b0;
+      end
+      older[m_new_tracker] <= same_line;
+    end
+  end
+
+  // Whether a request that arrived earlier on the same line is busy in the given view
+  function automatic bit older_busy(logic [$clog2(TRACKERS)-1:0] tracker,
+                                    logic [TRACKERS-1:0] busy);
+    return |(older[tracker] & popped & busy);
   endfunction
 
   function automatic bit early_completion(logic [TRACKERS-1:0] completed);
     for (int tracker = 0; tracker < REQUEST_POOL; tracker++) begin
-      if (completed[tracker] && popped[tracker] && older_busy(tracker, busy_before)) return 1'b1;
+      if (completed[tracker] && popped[tracker] && older_busy(
+              $clog2(TRACKERS)'(tracker), busy_before
+          ))
+        return 1'b1;
     end
     return 1'b0;
   endfunction
 
   function automatic bit early_response(logic [TRACKERS-1:0] ready);
     for (int tracker = 0; tracker < REQUEST_POOL; tracker++) begin
-      if (ready[tracker] && popped[tracker] && older_busy(tracker, tracker_busy)) return 1'b1;
+      if (ready[tracker] && popped[tracker] && older_busy($clog2(TRACKERS)'(tracker), tracker_busy))
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -98,7 +116,7 @@ module dmsc_tracker_order_checker #(
   a_one_head_decides :
   assert property (@(posedge clk) disable iff (rst) dec_valid && int'(dec_tracker) < REQUEST_POOL &&
       popped[dec_tracker] |-> !older_busy(
-      int'(dec_tracker), tracker_busy
+      dec_tracker, tracker_busy
   ));
 
   // A successor may be offered in its predecessor's last cycle, once the CompAck is in.
@@ -116,7 +134,7 @@ module dmsc_tracker_order_checker #(
 
   a_one_head_continues :
   assert property (@(posedge clk) disable iff (rst) offered_reg |-> !older_busy(
-      int'(offered_tracker_reg), tracker_busy
+      offered_tracker_reg, tracker_busy
   ));
 
   a_one_head_responds :
