@@ -74,36 +74,68 @@ module dmsc_tracker_checker #(
     return slot;
   endfunction
 
-  // Whether two of the chosen entries are on one line
-  function automatic logic line_shared(logic [TRACKERS-1:0] chosen,
-                                       logic [TRACKERS*LA_W-1:0] lines);
-    logic [TABLE-1:0] used;
-    logic [TABLE*TRACKER_W-1:0] holder;
-    used   = '0;
-    holder = '0;
+  // Chain heads and tails by line
+  // Both searches share one pass over the entries and read the line addresses in place
+  // instead of copying the address vector into a function argument.
+  // A successor woken by a CompAck runs beside its predecessor's last cycle.
+  wire [TRACKERS-1:0] heads = valid & chained & ~waiting & ~complete;
+  wire [TRACKERS-1:0] tails = valid & tail;
+
+  // Whether two heads, and whether two tails, are on one line
+  function automatic logic [1:0] ends_shared();
+    logic [TABLE-1:0] head_used;
+    logic [TABLE-1:0] tail_used;
+    logic [TRACKER_W-1:0] head_holder[TABLE];
+    logic [TRACKER_W-1:0] tail_holder[TABLE];
+    logic head_shared;
+    logic tail_shared;
+    head_used   = '0;
+    tail_used   = '0;
+    head_shared = 1'b0;
+    tail_shared = 1'b0;
     for (int first = 0; first < TRACKERS; first++) begin
-      logic [LA_W-1:0] line;
-      logic [TABLE_W-1:0] slot;
-      line = lines[first*LA_W+:LA_W];
-      if (chosen[first]) begin
-        slot = slot_of(line);
-        for (int probe = 0; probe < TABLE; probe++) begin
-          if (!used[slot]) begin
-            used[slot] = 1'b1;
-            holder[int'(slot)*TRACKER_W+:TRACKER_W] = TRACKER_W'(first);
+      if (heads[first] || tails[first]) begin
+        logic [LA_W-1:0] line;
+        logic [TABLE_W-1:0] start;
+        logic [TABLE_W-1:0] slot;
+        line  = la[first*LA_W+:LA_W];
+        start = slot_of(line);
+
+        // Heads
+        slot  = start;
+        for (int probe = 0; probe < TABLE && heads[first]; probe++) begin
+          if (!head_used[slot]) begin
+            head_used[slot]   = 1'b1;
+            head_holder[slot] = TRACKER_W'(first);
             break;
           end
-          if (lines[int'(holder[int'(slot)*TRACKER_W+:TRACKER_W])*LA_W+:LA_W] == line) return 1'b1;
+          if (la[int'(head_holder[slot])*LA_W+:LA_W] == line) begin
+            head_shared = 1'b1;
+            break;
+          end
+          slot = slot + 1'b1;
+        end
+
+        // Tails
+        slot = start;
+        for (int probe = 0; probe < TABLE && tails[first]; probe++) begin
+          if (!tail_used[slot]) begin
+            tail_used[slot]   = 1'b1;
+            tail_holder[slot] = TRACKER_W'(first);
+            break;
+          end
+          if (la[int'(tail_holder[slot])*LA_W+:LA_W] == line) begin
+            tail_shared = 1'b1;
+            break;
+          end
           slot = slot + 1'b1;
         end
       end
     end
-    return 1'b0;
+    return {head_shared, tail_shared};
   endfunction
 
-  // A successor woken by a CompAck runs beside its predecessor's last cycle.
-  assign two_heads = line_shared(valid & chained & ~waiting & ~complete, la);
-  assign two_tails = line_shared(valid & tail, la);
+  always_comb {two_heads, two_tails} = ends_shared();
 
   always_comb begin
     shared_predecessor = 1'b0;
