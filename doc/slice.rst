@@ -147,7 +147,7 @@ New requests pass through a two-entry register stage in front of P0, so the set 
      - raw compares and syndromes, ordering (order or join) to the tracker
    * - P3
      - P2 results, pending-way and recorded-way masks
-     - decision, next rows, victims and snoop plan into P4 registers
+     - decision, next rows, victims and snoop plan into P4 registers, and the P4 write's bank decoded one-hot for the tag, RRPV and directory RAMs
    * - P4
      - P4 registers
      - tag, RRPV and directory write, data array command, snoop job, miss, tracker decision, eviction tracker allocation

@@ -2,6 +2,7 @@ rtl/checkers/dmsc_tracker_checker.sv
 rtl/checkers/dmsc_tracker_entry_checker.sv
 rtl/checkers/dmsc_tracker_order_checker.sv
 rtl/checkers/dmsc_tag_issue_checker.sv
+rtl/checkers/dmsc_tag_arrays_checker.sv
 rtl/checkers/dmsc_tag_pipe_checker.sv
 rtl/checkers/dmsc_tag_data_checker.sv
 rtl/checkers/dmsc_directory_checker.sv

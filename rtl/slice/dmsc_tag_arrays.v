@@ -54,11 +54,22 @@ HOSTS
     output [DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_corrected,
     output [(CACHE_WAYS+DIR_WAYS)*8-1:0] way_syndromes,  // cache ways, then directory ways
 
+    // P3 WRITE BANKS
+    input early_write_valid,
+    input early_write_cache,
+    input early_write_dir,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [$clog2(CACHE_SETS)-1:0] early_write_cache_set,  // bank bits only
+    input [$clog2(DIR_SETS)-1:0] early_write_dir_set,  // bank bits only
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // P4 WRITE
-    input write_cache,
-    input write_dir,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input write_cache,  // read by the bound checker
+    input write_dir,  // read by the bound directory monitor
     input [$clog2(CACHE_SETS)-1:0] write_cache_set,
     input [$clog2(DIR_SETS)-1:0] write_dir_set,
+    /* verilator lint_on UNUSEDSIGNAL */
     input [CACHE_WAYS-1:0] write_cache_keep,
     input [CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] write_cache_state,
     input [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] write_cache_tag,
@@ -115,15 +126,36 @@ HOSTS
   wire [ DROW_W-1:0] read_dir_row = read_dir_set[DSET_W-1:BANK_W];
   wire [ DROW_W-1:0] write_dir_row = write_dir_set[DSET_W-1:BANK_W];
   wire [BANK_IW-1:0] read_cache_bank = bank_of(read_cache_set[BANK_IW-1:0]);
-  wire [BANK_IW-1:0] write_cache_bank = bank_of(write_cache_set[BANK_IW-1:0]);
   wire [BANK_IW-1:0] read_dir_bank = bank_of(read_dir_set[BANK_IW-1:0]);
-  wire [BANK_IW-1:0] write_dir_bank = bank_of(write_dir_set[BANK_IW-1:0]);
+  wire [BANK_IW-1:0] early_cache_bank = bank_of(early_write_cache_set[BANK_IW-1:0]);
+  wire [BANK_IW-1:0] early_dir_bank = bank_of(early_write_dir_set[BANK_IW-1:0]);
+
+  // WRITE BANK SELECT
+  // The P4 write's bank is decoded from the P3 set and registered one-hot, so each bank's
+  // address select comes straight from a flop. Decoded at P4, the bank compare and its wide
+  // select sat in front of the flop arrays' read decode and missed the clock.
+  localparam [TAG_BANKS-1:0] FIRST_BANK = 1;
+
+  reg  [TAG_BANKS-1:0] cache_write_bank_reg;
+  reg  [TAG_BANKS-1:0] dir_write_bank_reg;
+  wire [TAG_BANKS-1:0] early_cache_onehot = FIRST_BANK << early_cache_bank;
+  wire [TAG_BANKS-1:0] early_dir_onehot = FIRST_BANK << early_dir_bank;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cache_write_bank_reg <= {TAG_BANKS{1'b0}};
+      dir_write_bank_reg   <= {TAG_BANKS{1'b0}};
+    end else begin
+      cache_write_bank_reg <= early_cache_onehot & {TAG_BANKS{early_write_valid & early_write_cache}};
+      dir_write_bank_reg <= early_dir_onehot & {TAG_BANKS{early_write_valid & early_write_dir}};
+    end
+  end
 
   // INIT WALKER
   // All-zero entries decode as invalid with clean codes, so the walk writes zeros.
-  reg  [ WALK_W-1:0] walk_row_reg;
-  reg                walk_done_reg;
-  wire               walking = ~walk_done_reg;
+  reg  [WALK_W-1:0] walk_row_reg;
+  reg               walk_done_reg;
+  wire              walking = ~walk_done_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -235,9 +267,9 @@ HOSTS
     for (bank = 0; bank < TAG_BANKS; bank = bank + 1) begin : g_bank
       localparam [BANK_IW-1:0] BANK_ID = bank;
       wire cache_read = read_valid & (read_cache_bank == BANK_ID);
-      wire cache_write = write_cache & (write_cache_bank == BANK_ID);
+      wire cache_write = cache_write_bank_reg[bank];
       wire dir_read = read_valid & (read_dir_bank == BANK_ID);
-      wire dir_write = write_dir & (write_dir_bank == BANK_ID);
+      wire dir_write = dir_write_bank_reg[bank];
       wire walk_cache = walking & (walk_row_reg < CACHE_WALK_ROWS);
       wire walk_dir = walking & (walk_row_reg < DIR_WALK_ROWS);
       wire [CROW_W-1:0] walk_cache_row = walk_row_reg[CROW_W-1:0];
