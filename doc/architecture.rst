@@ -615,3 +615,33 @@ Whole large build
 ~~~~~~~~~~~~~~~~~
 
 The whole large build (``make synth``) has not been timed with these changes. Its synthesis grew past 21 GB in the bit-blasting step on two trees of this series and reached the machine's 24 GB on the final one, where it was stopped after 21 minutes without a result. An older tree peaked at about 11 GB. Until it runs, the paths that leave a slice (the crossbars into the slices' message inputs, the slices' error reports into the error log, and the host ports and memory ports) are timed only inside their own units, by ``make pnr-NAME`` (see the README, Layout).
+
+Layout build tag arrays
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole layout build (``make gate-reset``) is synthesized with the same script and corner as ``make synth``. On the tree before this change it failed only in each slice's tag pipeline, from the P4 write set and valid into the read registers of the flop-based RRPV arrays (14 levels). Every bank's tag, RRPV and directory RAM takes the P4 write row when the write set's bank is its own and the read row otherwise, and that compare fed two single-strength gates that each drove 22 address select loads with a 1.4 ns slew, ahead of the array's read decode.
+
+The tag arrays now decode the bank of the P3 set and register it one-hot, gated by the pass being live and by its cache and directory write bits, so each bank's address select is a flop output. The register holds exactly what the P4 compare gave, and a bound assertion checks it against the P4 write in every cycle. No pass gains a cycle and the RAM wrappers are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tree
+     - worst slack (ps)
+     - total negative slack (ps)
+     - failing endpoints
+     - failing groups
+   * - before the change
+     - -233.0
+     - -7,153.2
+     - 68
+     - 2, P4 set and valid into the RRPV read registers
+   * - this tree
+     - -103.6
+     - -125.2
+     - 2
+     - 1, P3 directory state into the P4 eviction address
+
+No path into an RRPV, tag or directory array fails on this tree. The remaining group runs through the P3 decision into ``p4_evict_la_reg`` (31 levels), fails by 103.6 ps in one slice and 21.6 ps in the other, and did not fail in the run before the change, whose RTL differs only in the tag arrays and their wiring. Both runs took about 350 to 390 processor seconds and 3 GB.
+
+One slice of the large build (``make synth TOP=dmsc_slice``) has no failing endpoint on this tree, with a worst slack of 76.9 ps from the P3 directory match into the P4 directory pointers and 382,244 cells. The same target on the tree before the change gave -43.5 ps, a total negative slack of -183.1 ps in 7 endpoints, from the memory request unit's write response index into its miss queue and from the P3 directory state into the P4 directory pointers and state.
