@@ -5,12 +5,12 @@ module dmsc_directory_monitor #(
     parameter HOSTS    = 16,
     parameter POINTERS = 4,
     parameter SLICES   = 8,
-    parameter SLICE_INDEX = 0,
     parameter DIR_WAYS = 8,
     parameter DIR_SETS = 4096
 ) (
     input clk,
     input rst,
+    input [`DMSC_SLICE_ID_W-1:0] slice_index,
     input write_dir,
     input [$clog2(DIR_SETS)-1:0] write_dir_set,
     input [DIR_WAYS-1:0] write_dir_keep,
@@ -50,7 +50,7 @@ HOSTS
     slice_bits = longint'(tag) & ((longint'(1) << KEPT_W) - 1);
     if (KEPT_W == 0 && SET_LSB > 0) begin
       key = (upper << DSET_W) | longint'(set);
-      slice_bits = longint'(SLICE_INDEX);
+      slice_bits = longint'(slice_index);
       for (int lsb = 0; lsb < `DMSC_LA_W; lsb += SET_LSB) begin
         slice_bits ^= (key >> lsb) & ((longint'(1) << SET_LSB) - 1);
       end
@@ -134,7 +134,6 @@ bind dmsc_tag_arrays dmsc_directory_monitor #(
     .HOSTS   (HOSTS),
     .POINTERS(POINTERS),
     .SLICES  (SLICES),
-    .SLICE_INDEX(SLICE_INDEX),
     .DIR_WAYS(DIR_WAYS),
     .DIR_SETS(DIR_SETS)
 ) u_directory_monitor (.*);

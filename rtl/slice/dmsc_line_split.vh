@@ -1,4 +1,4 @@
-// Set and tag of a line address, for a module that defines LA_W, SET_LSB, SLICES and SLICE_INDEX.
+// Set and tag of a line address, for a module that defines LA_W, SET_LSB and SLICES.
 
   // Lint waived for the functions below: each module's copy is reported as hiding the copy in
   // the tag pipeline above it, although every module has its own scope.
@@ -11,7 +11,6 @@
   localparam KEY_W = LA_W - SET_LSB + `DMSC_TAG_SLICE_W(SLICES);  // {tag, set}
   localparam FOLD_STEP = (SET_LSB > 0) ? SET_LSB : 1;
   localparam [LA_W-1:0] SLICE_LOW_MASK = ~({LA_W{1'b1}} << SET_LSB);
-  localparam [LA_W-1:0] OWN_SLICE = SLICE_INDEX;
 
   // A set index is taken from the bits just above the slice bits. Kept slice bits go to the
   // bottom of the tag, so the key {tag, set} is the line address with its low SET_LSB bits
@@ -40,6 +39,8 @@
   function [LA_W-1:0] line_of_key;
     input [KEY_W-1:0] short_key;
     input integer set_width;
+    input [`DMSC_SLICE_ID_W-1:0] slice;
+    reg [LA_W-1:0] own_slice;
     reg [LA_W-1:0] key;
     reg [LA_W-1:0] low_mask;
     reg [LA_W-1:0] low;
@@ -51,11 +52,13 @@
       low_mask = ~({LA_W{1'b1}} << (SET_LSB + set_width));
       low      = key & low_mask;
       fold     = {LA_W{1'b0}};
+      own_slice = {LA_W{1'b0}};
+      own_slice[`DMSC_SLICE_ID_W-1:0] = slice;
       for (group = 0; group * FOLD_STEP < LA_W; group = group + 1) begin
         fold = fold ^ ((key >> (group * FOLD_STEP)) & SLICE_LOW_MASK);
       end
       if (SLICE_IMPLIED) begin
-        line_of_key = (key << SET_LSB) | (OWN_SLICE ^ fold);
+        line_of_key = (key << SET_LSB) | ((own_slice & SLICE_LOW_MASK) ^ fold);
       end else begin
         line_of_key = (key & ~low_mask) | (((low >> set_width) | (low << SET_LSB)) & low_mask);
       end

@@ -2,7 +2,6 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_slice #(
-    parameter SLICE_INDEX    = 0,
     parameter HOSTS          = `DMSC_CFG_HOSTS,
     parameter POINTERS       = `DMSC_CFG_POINTERS,
     parameter SLICES         = `DMSC_CFG_SLICES,
@@ -20,6 +19,7 @@ module dmsc_slice #(
 ) (
     input clk,
     input rst,
+    input [`DMSC_SLICE_ID_W-1:0] slice_index,
 
     // REQUESTS
     input                        s_req_valid,
@@ -581,7 +581,6 @@ module dmsc_slice #(
   // TAG PIPELINE
   dmsc_tag_pipe #(
       .SLICES        (SLICES),
-      .SLICE_INDEX   (SLICE_INDEX),
       .HOSTS         (HOSTS),
       .POINTERS      (POINTERS),
       .CACHE_WAYS    (CACHE_WAYS),
@@ -597,6 +596,7 @@ module dmsc_slice #(
   ) u_tag_pipe (
       .clk                  (clk),
       .rst                  (rst),
+      .slice_index          (slice_index),
       .host_enable          (host_enable),
       .init_done            (init_done),
       .s_cont_valid         (cont_valid),

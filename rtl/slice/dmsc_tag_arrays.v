@@ -2,20 +2,20 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tag_arrays #(
-    parameter HOSTS       = `DMSC_CFG_HOSTS,
-    parameter POINTERS    = `DMSC_CFG_POINTERS,
-    parameter SLICES      = `DMSC_CFG_SLICES,
-    /* verilator lint_off UNUSEDPARAM */
-    parameter SLICE_INDEX = 0,                     // read by the bound directory monitor
-    /* verilator lint_on UNUSEDPARAM */
-    parameter CACHE_WAYS  = `DMSC_CFG_CACHE_WAYS,
-    parameter CACHE_SETS  = `DMSC_CFG_CACHE_SETS,
-    parameter DIR_WAYS    = `DMSC_CFG_DIR_WAYS,
-    parameter DIR_SETS    = `DMSC_CFG_DIR_SETS,
-    parameter TAG_BANKS   = `DMSC_CFG_TAG_BANKS
+    parameter HOSTS      = `DMSC_CFG_HOSTS,
+    parameter POINTERS   = `DMSC_CFG_POINTERS,
+    parameter SLICES     = `DMSC_CFG_SLICES,
+    parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS   = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS   = `DMSC_CFG_DIR_SETS,
+    parameter TAG_BANKS  = `DMSC_CFG_TAG_BANKS
 ) (
     input clk,
     input rst,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [`DMSC_SLICE_ID_W-1:0] slice_index,  // read by the bound directory monitor
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // INIT
     output init_done,

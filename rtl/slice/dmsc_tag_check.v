@@ -5,7 +5,6 @@ module dmsc_tag_check #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
     parameter SLICES = `DMSC_CFG_SLICES,
-    parameter SLICE_INDEX = 0,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -17,6 +16,7 @@ module dmsc_tag_check #(
 ) (
     input clk,
     input rst,
+    input [`DMSC_SLICE_ID_W-1:0] slice_index,
 
     input [HOSTS-1:0] host_enable,
 
@@ -422,15 +422,15 @@ module dmsc_tag_check #(
   assign p3_live = p3_valid_reg & ~p3_killed_reg;
 
   dmsc_tag_decide #(
-      .SLICES     (SLICES),
-      .SLICE_INDEX(SLICE_INDEX),
-      .HOSTS      (HOSTS),
-      .POINTERS   (POINTERS),
-      .CACHE_WAYS (CACHE_WAYS),
-      .CACHE_SETS (CACHE_SETS),
-      .DIR_WAYS   (DIR_WAYS),
-      .DIR_SETS   (DIR_SETS)
+      .SLICES    (SLICES),
+      .HOSTS     (HOSTS),
+      .POINTERS  (POINTERS),
+      .CACHE_WAYS(CACHE_WAYS),
+      .CACHE_SETS(CACHE_SETS),
+      .DIR_WAYS  (DIR_WAYS),
+      .DIR_SETS  (DIR_SETS)
   ) u_decide (
+      .slice_index           (slice_index),
       .kind                  (p3_kind_reg),
       .op                    (p3_op_reg),
       .evict                 (p3_evict_reg),
@@ -531,15 +531,15 @@ module dmsc_tag_check #(
   );
 
   dmsc_tag_decide_maint #(
-      .SLICES     (SLICES),
-      .SLICE_INDEX(SLICE_INDEX),
-      .HOSTS      (HOSTS),
-      .POINTERS   (POINTERS),
-      .CACHE_WAYS (CACHE_WAYS),
-      .CACHE_SETS (CACHE_SETS),
-      .DIR_WAYS   (DIR_WAYS),
-      .DIR_SETS   (DIR_SETS)
+      .SLICES    (SLICES),
+      .HOSTS     (HOSTS),
+      .POINTERS  (POINTERS),
+      .CACHE_WAYS(CACHE_WAYS),
+      .CACHE_SETS(CACHE_SETS),
+      .DIR_WAYS  (DIR_WAYS),
+      .DIR_SETS  (DIR_SETS)
   ) u_decide_maint (
+      .slice_index          (slice_index),
       .mode_op              (maint_op),
       .mode_cache           (maint_cache),
       .mode_host            (maint_host),

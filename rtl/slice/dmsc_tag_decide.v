@@ -5,7 +5,6 @@ module dmsc_tag_decide #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
     parameter SLICES = `DMSC_CFG_SLICES,
-    parameter SLICE_INDEX = 0,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -14,6 +13,8 @@ module dmsc_tag_decide #(
         HOSTS
     ) : 1) + 1)
 ) (
+    input [`DMSC_SLICE_ID_W-1:0] slice_index,
+
     // OPERATION
     input                                         kind,
     input [                   `DMSC_REQ_OP_W-1:0] op,
@@ -445,7 +446,7 @@ module dmsc_tag_decide #(
     cmd_way         = hit_way;
     ctx_read        = 1'b0;
     ctx_victim      = 1'b0;
-    ctx_victim_la   = line_of_key({victim_tag, cache_set}, CSET_W);
+    ctx_victim_la   = line_of_key({victim_tag, cache_set}, CSET_W, slice_index);
     ctx_update      = 1'b0;
     ctx_around      = 1'b0;
     ctx_dirty       = hit_dirty;
@@ -477,11 +478,12 @@ module dmsc_tag_decide #(
       end
       // A tag whose state is unknown is written back as if dirty, then dropped.
       if (bad_state_found && !log_dir && !(|cache_tag_double)) begin
-        cmd_valid     = 1'b1;
-        cmd_way       = bad_state_way;
-        ctx_victim    = 1'b1;
-        ctx_victim_la = line_of_key({cache_tag[bad_state_way*CTAG_W+:CTAG_W], cache_set}, CSET_W);
-        uses_victim   = 1'b1;
+        cmd_valid = 1'b1;
+        cmd_way = bad_state_way;
+        ctx_victim = 1'b1;
+        ctx_victim_la =
+            line_of_key({cache_tag[bad_state_way*CTAG_W+:CTAG_W], cache_set}, CSET_W, slice_index);
+        uses_victim = 1'b1;
       end
       ecc_type = (|cache_tag_double) | (ecc_dir & (|dir_tag_double)) ?
           ERROR_TAG_FATAL : bad_state_found ? ERROR_STATE : (|cache_fix) ? ERROR_TAG_CORRECTED :
@@ -730,7 +732,7 @@ module dmsc_tag_decide #(
 
   assign broadcast = (reserve ? (held_live & held_broadcast) : dir_broadcast) & ~replay;
   assign evict_way = evict_defer ? defer_way : dir_evict_way;
-  assign evict_la = line_of_key({dir_tag[evict_way*DTAG_W+:DTAG_W], dir_set}, DSET_W);
+  assign evict_la = line_of_key({dir_tag[evict_way*DTAG_W+:DTAG_W], dir_set}, DSET_W, slice_index);
   assign evict_targets = evict_defer ? {HOSTS{1'b0}} : dir_evict_targets;
   assign evict_owner = dir_evict_owner & ~evict_defer;
   assign evict_broadcast = dir_evict_broadcast & ~evict_defer;

@@ -5,7 +5,6 @@ module dmsc_tag_decide_maint #(
     parameter HOSTS = `DMSC_CFG_HOSTS,
     parameter POINTERS = `DMSC_CFG_POINTERS,
     parameter SLICES = `DMSC_CFG_SLICES,
-    parameter SLICE_INDEX = 0,
     parameter CACHE_WAYS = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS,
@@ -15,6 +14,8 @@ module dmsc_tag_decide_maint #(
         HOSTS
     ) : 1) + 1)
 ) (
+    input [`DMSC_SLICE_ID_W-1:0] slice_index,
+
     // MODE
     input [                 `DMSC_MAINT_OP_W-1:0] mode_op,
     input                                         mode_cache,
@@ -252,10 +253,10 @@ module dmsc_tag_decide_maint #(
       way_dir_state = `DMSC_DIR_I;
       way_line_state = `DMSC_LINE_INVALID;
       if (mode_cache && way < CACHE_WAYS) begin
-        way_la = line_of_key({cache_tag[way*CTAG_W+:CTAG_W], cache_set}, CSET_W);
+        way_la = line_of_key({cache_tag[way*CTAG_W+:CTAG_W], cache_set}, CSET_W, slice_index);
         way_line_state = cache_state[way*LSTATE_W+:LSTATE_W];
       end else if (!mode_cache && way < DIR_WAYS) begin
-        way_la = line_of_key({dir_tag[way*DTAG_W+:DTAG_W], dir_set}, DSET_W);
+        way_la = line_of_key({dir_tag[way*DTAG_W+:DTAG_W], dir_set}, DSET_W, slice_index);
         way_dir_state = dir_state[way*DSTATE_W+:DSTATE_W];
       end
       way_in_range = (way_la >= mode_start_la) & (way_la <= mode_end_la);

@@ -5,7 +5,6 @@ module dmsc_tag_pipe #(
     parameter HOSTS          = `DMSC_CFG_HOSTS,
     parameter POINTERS       = `DMSC_CFG_POINTERS,
     parameter SLICES         = `DMSC_CFG_SLICES,
-    parameter SLICE_INDEX    = 0,
     parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
     parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
@@ -19,6 +18,7 @@ module dmsc_tag_pipe #(
 ) (
     input clk,
     input rst,
+    input [`DMSC_SLICE_ID_W-1:0] slice_index,
 
     input  [HOSTS-1:0] host_enable,
     output             init_done,
@@ -497,18 +497,18 @@ module dmsc_tag_pipe #(
   // verilator lint_on UNUSEDSIGNAL
 
   dmsc_tag_arrays #(
-      .SLICES     (SLICES),
-      .SLICE_INDEX(SLICE_INDEX),
-      .HOSTS      (HOSTS),
-      .POINTERS   (POINTERS),
-      .CACHE_WAYS (CACHE_WAYS),
-      .CACHE_SETS (CACHE_SETS),
-      .DIR_WAYS   (DIR_WAYS),
-      .DIR_SETS   (DIR_SETS),
-      .TAG_BANKS  (TAG_BANKS)
+      .SLICES    (SLICES),
+      .HOSTS     (HOSTS),
+      .POINTERS  (POINTERS),
+      .CACHE_WAYS(CACHE_WAYS),
+      .CACHE_SETS(CACHE_SETS),
+      .DIR_WAYS  (DIR_WAYS),
+      .DIR_SETS  (DIR_SETS),
+      .TAG_BANKS (TAG_BANKS)
   ) u_arrays (
       .clk                   (clk),
       .rst                   (rst),
+      .slice_index           (slice_index),
       .init_done             (init_done),
       .read_valid            (p1_valid),
       .read_cache_set        (p1_la[SET_LSB+:CSET_W]),
@@ -552,18 +552,18 @@ module dmsc_tag_pipe #(
 
   // P1 TO P3 CHECK AND DECISION
   dmsc_tag_check #(
-      .SLICES     (SLICES),
-      .SLICE_INDEX(SLICE_INDEX),
-      .HOSTS      (HOSTS),
-      .POINTERS   (POINTERS),
-      .CACHE_WAYS (CACHE_WAYS),
-      .CACHE_SETS (CACHE_SETS),
-      .DIR_WAYS   (DIR_WAYS),
-      .DIR_SETS   (DIR_SETS),
-      .TRACKERS   (TRACKERS)
+      .SLICES    (SLICES),
+      .HOSTS     (HOSTS),
+      .POINTERS  (POINTERS),
+      .CACHE_WAYS(CACHE_WAYS),
+      .CACHE_SETS(CACHE_SETS),
+      .DIR_WAYS  (DIR_WAYS),
+      .DIR_SETS  (DIR_SETS),
+      .TRACKERS  (TRACKERS)
   ) u_check (
       .clk                       (clk),
       .rst                       (rst),
+      .slice_index               (slice_index),
       .host_enable               (host_enable),
       .p1_valid                  (p1_valid),
       .p1_kind                   (p1_kind),

@@ -541,6 +541,7 @@ module dmsc_top #(
       wire [`DMSC_STATE_W-1:0] line_state;
       wire [`DMSC_LINE_WORDS-1:0] line_poison;
       wire [`DMSC_LINE_W-1:0] line_data;
+      localparam [`DMSC_SLICE_ID_W-1:0] SLICE_NUMBER = slice;
 
       dmsc_slice #(
           .HOSTS         (HOSTS),
@@ -556,11 +557,11 @@ module dmsc_top #(
           .TAG_BANKS     (TAG_BANKS),
           .VICTIM_LINES  (VICTIM_LINES),
           .WRITE_TABLE   (WRITE_TABLE),
-          .FAILED_TABLE  (FAILED_TABLE),
-          .SLICE_INDEX   (slice)
+          .FAILED_TABLE  (FAILED_TABLE)
       ) u_slice (
           .clk                  (clk),
           .rst                  (rst),
+          .slice_index          (SLICE_NUMBER),
           .s_req_valid          (slice_req_valid[slice]),
           .s_req_ready          (slice_req_ready[slice]),
           .s_req_host           (slice_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W]),

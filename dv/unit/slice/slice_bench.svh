@@ -166,11 +166,10 @@
   wire [ERROR_CHANNELS*16-1:0] error_set;
   wire [ERROR_CHANNELS*4-1:0] error_way;
 
-  dmsc_slice #(
-      .SLICE_INDEX(0)
-  ) dut (
+  dmsc_slice dut (
       .clk                  (clk),
       .rst                  (rst),
+      .slice_index          ('0),
       .s_req_valid          (s_req_valid),
       .s_req_ready          (s_req_ready),
       .s_req_host           (s_req_host),

@@ -71,6 +71,7 @@ module tb;
   ) dut (
       .clk                  (clk),
       .rst                  (rst),
+      .slice_index          ('0),
       .host_enable          ({HOSTS{1'b1}}),
       .init_done            (init_done),
       .s_cont_valid         (cont_valid),
