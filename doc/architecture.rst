@@ -309,6 +309,8 @@ Timing
 
 The block is timed at the ASAP7 slow corner with a 2778 ps clock (360 MHz), and every port has a fifth of the period taken outside the block. Slack is reported before buffering repair, with ideal clocks and wires estimated by fan-out. ``make synth`` times the large build, and ``make synth TOP=dmsc_slice`` times one slice of it in about an eighth of the processor time and a fifth of the memory (200 s and 2.2 GB against 1555 s and 10.7 GB), so we iterate on the slice. Synthesis writes the path of every failing endpoint and folds them into groups that share a start and an end register, with bit and instance indices folded (``failing_groups.txt`` in the synthesis folder). The tables below list those groups.
 
+Each slice takes its index on the input ``slice_index``, which ``dmsc_top`` ties to the slice's number, rather than as a parameter. Every slice is then the same module, so synthesis of the large build builds the slice once and repeats it. The index only fills the slice bits of a line address rebuilt from a tag, which a constant removes in the whole design. As a parameter it made each of the eight slices a module of its own, and synthesis of the large build then ran past 21 GB and could not finish.
+
 One slice before these changes (``make synth TOP=dmsc_slice``), worst slack -246.8 ps, total negative slack -79.9 ns, 730 failing endpoints:
 
 .. list-table::

@@ -96,10 +96,9 @@ TB_RESULTS := $(foreach run,$(TB_RUNS),$(if $(filter tb_unit,$(run)),$(TB_OUT)/u
 # build/tb/wide/build.status).
 TB_SPLIT_FLAGS := --output-split-cfuncs 1000
 
-# Hierarchical verilation does not suit this harness. Every slice has its own
-# SLICE_INDEX and so would be verilated and compiled once per instance, the RAM
-# wrappers' DPI exports would be defined twice at link time, and the block
-# wrappers add UNOPTFLAT warnings to the log that the checker lint reads.
+# Hierarchical verilation does not suit this harness. The RAM wrappers' DPI
+# exports would be defined twice at link time, and the block wrappers add
+# UNOPTFLAT warnings to the log that the checker lint reads.
 
 TB_VERILATOR_FLAGS := --cc --exe -Wall -Wno-fatal --assert --quiet --output-groups 4 $(TB_SPLIT_FLAGS) \
   --x-assign unique --x-initial unique --top-module dmsc_top --prefix Vdmsc_top \
