@@ -677,12 +677,12 @@ The tag arrays now decode the bank of the P3 set and register it one-hot, gated 
      - -7,153.2
      - 68
      - 2, P4 set and valid into the RRPV read registers
-   * - this tree
+   * - with the change
      - -103.6
      - -125.2
      - 2
      - 1, P3 directory state into the P4 eviction address
 
-No path into an RRPV, tag or directory array fails on this tree. The remaining group runs through the P3 decision into ``p4_evict_la_reg`` (31 levels), fails by 103.6 ps in one slice and 21.6 ps in the other, and did not fail in the run before the change, whose RTL differs only in the tag arrays and their wiring. Both runs took about 350 to 390 processor seconds and 3 GB.
+No path into an RRPV, tag or directory array fails with the change. The remaining group runs through the P3 decision into ``p4_evict_la_reg`` (31 levels), fails by 103.6 ps in one slice and 21.6 ps in the other, and did not fail in the run before the change, whose RTL differs only in the tag arrays and their wiring. Both runs took about 350 to 390 processor seconds and 3 GB.
 
-One slice of the large build (``make synth TOP=dmsc_slice``) has no failing endpoint on this tree, with a worst slack of 76.9 ps from the P3 directory match into the P4 directory pointers and 382,244 cells. The same target on the tree before the change gave -43.5 ps, a total negative slack of -183.1 ps in 7 endpoints, from the memory request unit's write response index into its miss queue and from the P3 directory state into the P4 directory pointers and state.
+One slice of the large build (``make synth TOP=dmsc_slice``) had no failing endpoint with the change, with a worst slack of 76.9 ps from the P3 directory match into the P4 directory pointers and 382,244 cells. The same target on the tree before the change gave -43.5 ps, a total negative slack of -183.1 ps in 7 endpoints, from the memory request unit's write response index into its miss queue and from the P3 directory state into the P4 directory pointers and state.

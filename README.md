@@ -51,14 +51,14 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 
 | Unit | Contents | Cells after synthesis | Macros |
 | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 40,523 | 140 |
-| `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 23,765 | 0 |
+| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 40,429 | 140 |
+| `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 23,739 | 0 |
 | `dmsc_data_array` | data array of one slice with its write queue | 18,816 | 92 |
 | `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 33,629 | 0 |
 | `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,990 | 14 |
 | `dmsc_snoop_engine` | snoop engine of one slice | 12,870 | 0 |
 | `dmsc_maint_walker` | maintenance walker of one slice | 5,758 | 0 |
-| `dmsc_send` | send unit of one slice | 12,909 | 0 |
+| `dmsc_send` | send unit of one slice | 11,765 | 0 |
 | `dmsc_line_buffer` | line buffer of one slice | 12,052 | 22 |
 | `dmsc_request_router` | request router from the host ports to the slices | 1,002 | 0 |
 | `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 188 | 0 |
@@ -83,8 +83,8 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 | Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Router DRC | Flow time (s) | Proof |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | 70,608 | 7,670 / 9,792 | 688.5 / 1,184.9 | 43.2 / 9.4 | 67,287 | 0 | 382 | equal, 63 s |
-| `dmsc_host_port` | 34,022 | 4,161 / 0 | 1,192.7 / 1,433.4 | 42.1 / 21.0 | 33,487 | 0 | 75 | equal, 16 s |
+| `dmsc_tag_pipe` | 68,758 | 7,598 / 9,792 | 658.1 / 1,117.0 | 41.4 / 9.4 | 66,446 | 0 | 313 | equal, 29 s |
+| `dmsc_host_port` | 32,719 | 4,080 / 0 | 1,260.6 / 1,422.3 | 30.8 / 16.1 | 32,184 | 0 | 125 | equal, 12 s |
 | `dmsc_data_array` | 52,949 | 4,715 / 30,118 | 896.0 / 1,527.2 | 44.9 / 18.1 | 48,255 | 0 | 495 | equal, 39 s |
 | `dmsc_tracker` | 41,286 | 4,837 / 0 | 1,075.8 / 1,332.6 | 49.1 / 12.1 | 39,911 | 0 | 285 | equal from reset, 44 s |
 | `dmsc_mem_req` | 96,605 | 11,431 / 1,430 | 752.6 / 1,317.1 | 42.4 / 29.0 | 94,300 | 0 | 463 | equal, 59 s |
@@ -102,27 +102,21 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 | `dmsc_axi_master` | 46,087 | 5,478 / 562 | 1,021.9 / 1,339.3 | 32.6 / 22.2 | 44,376 | 296 | 370 | not run |
 | `dmsc_regs` | 7,010 | 895 / 0 | 840.7 / 1,422.8 | 12.9 / 4.2 | 7,309 | 0 | 48 | equal from reset, 806 s |
 | `dmsc_maint` | 1,355 | 158 / 0 | 1,234.8 / 1,801.5 | 24.2 / 11.3 | 1,345 | 0 | 32 | equal, 4 s |
-| `dmsc_send` | 21,175 | 2,359 / 0 | 481.6 / 1,106.0 | 57.7 / 31.5 | 22,640 | 0 | 76 | equal, 5 s |
+| `dmsc_send` | 17,197 | 2,042 / 0 | 967.9 / 1,291.1 | 24.0 / 7.8 | 18,693 | 0 | 99 | equal, 8 s |
 | `dmsc_line_buffer` | 28,963 | 2,852 / 3,567 | 748.6 / 1,172.0 | 21.2 / 13.3 | 27,836 | 0 | 200 | equal, 15 s |
 
 The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-The rows of `dmsc_tag_pipe`, `dmsc_data_array`, `dmsc_tracker`, `dmsc_line_buffer`, `dmsc_snoop_engine`, `dmsc_maint_walker`, `dmsc_request_router`, `ack_xbar`, `snprsp_xbar`, `wdat_xbar`, `snoop_xbar`, `comp_xbar`, `line_xbar`, `dmsc_mem_xbar_read`, `dmsc_mem_xbar_write`, `dmsc_regs` and `dmsc_maint` come from `make pnr-NAME` on this tree, with the ports on the virtual clock. Those of `dmsc_mem_req`, `dmsc_axi_master` and `dmsc_send` come from `make pnr-NAME` on this tree's base (commit 7d6caaa), and the host port's from `make pnr` on the merged tree, given in commit f7d3edf, both with the ports timed against the clock pin. All ran with three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
+The rows of `dmsc_tag_pipe`, `dmsc_host_port` and `dmsc_send` come from `make pnr-NAME` on this tree. Those of `dmsc_data_array`, `dmsc_tracker`, `dmsc_line_buffer`, `dmsc_snoop_engine`, `dmsc_maint_walker`, `dmsc_request_router`, `ack_xbar`, `snprsp_xbar`, `wdat_xbar`, `snoop_xbar`, `comp_xbar`, `line_xbar`, `dmsc_mem_xbar_read`, `dmsc_mem_xbar_write`, `dmsc_regs` and `dmsc_maint` come from `make pnr-NAME` on a tree with the same flow settings and constraints whose RTL of these units is the same as this tree's (commit a6946ab). The rows of `dmsc_mem_req` and `dmsc_axi_master` come from `make pnr-NAME` on the older tree 7d6caaa, with the ports timed against the clock pin. The runs used two or three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
 
-One unit misses:
+Two units miss:
 
 * The AXI master met setup and hold, but the router left 311 faults on its first layout and 296 on a second one, with the die at 15% and its pins four tracks apart (the row above). They are spacing faults and shorts on M4 between signal nets and the power grid, beside the two register-file macros that the macro placer puts at the die's lower left corner. Spreading the pins did not clear them, so the second layout's settings were not kept.
+* The memory request unit routed cleanly on the older tree (the row above), but on this tree global routing ends with congestion (GRT-0116 at the common 30% utilization, GRT-0232 at 22%). The overflow sits in the channel between the left edge of the die and the column of the victim buffer's register-file macros, which 2,556 to 3,260 nets must cross. The tree's changes to the unit are the one-hot write response register and the release pick of the read issue, and the ports now use the virtual clock, so it is not known which of them moved the macros or the pins. The second layout's setting was not kept.
 
 The line buffer's first layout, with the ports timed against the clock pin, stopped at clock tree synthesis. There hold repair inserted 15,894 buffers, reached its buffer limit and failed (RSZ-0060). Its 3,935 failing endpoints were the registers and macro pins that take inputs directly: the host data skid, the fill and update queues, and the write ports of the two halves. The inputs arrive 50 ps after the ideal edge, while the timing-driven tree reached the macros after 166 ps and the registers after up to 377 ps at the slow corner, so the worst input needed 300 ps of padding. With the ports on the virtual clock the tree has 11 ps of skew (216 to 228 ps), and the layout passes with 5,774 hold buffers. The worst of them sit before the write data pins of the update queue's register-file macros, whose hold time is 50 ps.
 
-Synthesis of the whole layout build in `make gate-reset` on this tree reports a worst slack of -233 ps before any repair at the slow corner, with a total negative slack of -7,153 ps over 68 endpoints. They fall into two groups, both inside the tag pipeline of each slice:
-
-| Start | End | Worst slack (ps) | Endpoints | Levels |
-| --- | --- | --- | --- | --- |
-| commit stage's P4 line address (`u_commit.p4_la_reg`) | read register of the RRPV array's flip-flop banks (`u_rrpv_ram.g_flop.read_data_reg`) | -233.0 | 52 | 14 |
-| commit stage's P4 valid (`u_commit.p4_valid_reg`) | the same read registers | -200.9 | 16 | 14 |
-
-The P4 line address is the write row, which the bank's address select passes to the row decode of the flip-flop array. On the worst path two single-strength gates of that select each drive 22 loads at about 100 fF, with a slew of 1.4 ns, and take 1.5 ns of the 2.78 ns cycle. Synthesis left these two nets unbuffered, with its wires estimated from fan-out alone, and the layout's repair sizes and buffers such nets, so we expect these paths to close in the tag pipeline's layout (the row above, an older tree, met setup with 579 ps to spare). If they do not, registering the bank address select, or a copy of the P4 write row for the RRPV banks, takes the decode out of this cycle. The paths between units that failed before, from the data array into the line buffer and from the tracker into the send unit, no longer fail, now that the data array registers its corrected line and the send unit registers its response pick. The slice and the top are not laid out, so the design as a whole is still not shown to meet 360 MHz (see the timing line of the known issues).
+Synthesis of the whole layout build in `make gate-reset` on this tree (652,469 cells) has no failing endpoint at the slow corner before any repair, with a worst slack of 23.9 ps. On the tree before, it failed by 233 ps from each slice's P4 write row into the read registers of the flip-flop RRPV arrays, whose bank address select took a compare of the P4 write set. The tag arrays now register that select one-hot from P3 (design notes, Timing). The paths between units that failed on older trees, from the data array into the line buffer and from the tracker into the send unit, no longer fail. The slice and the top are not laid out, so the whole design's wires are only estimated there.
 
 `make gate-test` runs one top-level test of the C++ harness (`random_mix` by default, `GATE_TEST`) on the netlist that `make gate-reset` wrote. It takes the layout build rather than the small build, because the two differ only in the size of the arrays, which sit in macros, and the small build would need a second synthesis of the whole design. The simulator builds the harness through its Verilator-compatible front end, from the platform's cell models with their sequential tables and the project's macro models, and every register starts from a random value. Verilator itself did not finish verilating this netlist (see the tool notes in `tools/README.rst`). The netlist has no monitors, so the directory view check is turned off (`+no_directory_view`), and `dv/gate/tb_gate_dpi.sv` stands in for the DPI functions of the monitors and the RAM models so that the harness links. The reference model still checks every read.
 
@@ -138,9 +132,9 @@ On this tree `make gate-reset` passes, with every control output known for 2,048
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 84 of 160 cycles on the small build, 416 of 640 on the large build, 1768 of 2560 with 64 hosts. With two hosts when the first request misses, 78 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | missed. One slice of the large build: -44.5 ps before buffering repair on this tree, 5 failing endpoints in 2 groups from the CompAck host input into the tracker's continuation candidate, best figure +48.9 ps with no failing endpoint on the tree before the removal and tag width merges. The whole large build was not timed on this tree: its synthesis reached the machine's 24 GB and was stopped. Groups in the design notes (Timing) | `make synth TOP=dmsc_slice`, `make synth` |
-| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 19 of the 21 units: no DRC violation, every net routed, worst setup slack 236 ps and worst hold slack 8 ps over both corners, the tracker at 32 trackers. The AXI master meets timing but the router leaves 296 faults, the tracker's proof of equivalence has no answer, and the line buffer's layout stops in hold repair at clock tree synthesis. The slice and the top as a whole are not laid out | `make pnr`, `make pnr-NAME` |
-| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (seed 1, 15,128 cycles, 5,079 reads checked). Its synthesis has a worst slack of -233 ps before repair at the slow corner, in two groups inside the tag pipeline (Layout) | `make gate-reset`, `make gate-test` |
-| Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.6% of lines (2828 of 2868) and 97.0% of branches (1172 of 1208) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` unit model, three exclusions with reasons. All 55 cover points hit | `make coverage` |
+| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 19 of the 21 units: no DRC violation, every net routed, worst setup slack 658 ps and worst hold slack 4.2 ps over both corners, each routed netlist proved equal to the RTL, the tracker at 32 trackers. The AXI master meets timing but the router leaves 296 faults (older tree), and the memory request unit, which routed cleanly on the older tree, ends global routing with congestion on this tree. The slice and the top as a whole are not laid out | `make pnr-NAME` |
+| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (seed 1, 15,128 cycles, 5,079 reads checked). Its synthesis has no failing endpoint before repair at the slow corner (worst slack 23.9 ps) | `make gate-reset`, `make gate-test` |
+| Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.6% of lines (2852 of 2892) and 97.0% of branches (1181 of 1217) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` unit model, three exclusions with reasons. All 55 cover points hit | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 36 of the 36 rows in CI killed (38 rows drawn, m02 and m09 waived) | `make mutants-ci` |
 
 Figures without a seed come from `make test`, which runs every test on seed 1.
