@@ -1,4 +1,4 @@
-lassign $argv top out_dir sdc file_list defines parameters
+lassign $argv top out_dir sdc file_list defines parameters blocks
 
 # LIBRARIES
 read_liberty {*}$::env(SYNTH_LIBS)
@@ -12,6 +12,13 @@ set_design_rules -same_polarity
 # Constant registers and copies stay where the equivalence proof needs them as partners.
 if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS)} {
   set_keep_registers
+}
+
+# BLOCKS
+# Each block named is built apart, once for each set of its parameters, and kept in the netlist.
+# Built flat, the whole large build grows past the machine's memory in the bit-blasting step.
+if {[llength $blocks] > 0} {
+  set_keep_hierarchy -ports {*}$blocks
 }
 
 # DESIGN
@@ -44,9 +51,15 @@ close $channel
 
 # FAILING PATH GROUPS
 # One line per start and end register group, with instance and bit indices folded, from the
-# full report of every failing endpoint.
+# full report of every failing endpoint. Levels of kept blocks are joined with a dot, as in a
+# flat netlist.
 proc register_group {pin} {
-  set name [lindex [split [regsub {\$.*} $pin ""] /] 0]
+  if {[string first {$} $pin] >= 0} {
+    set name [regsub {\$.*} $pin ""]
+  } else {
+    set name [regsub {/[^/]*$} $pin ""]
+  }
+  set name [string map {/ .} $name]
   regsub -all {\[[0-9]+\]} $name {[*]} name
   return [string trimright $name ,]
 }
