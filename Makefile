@@ -335,10 +335,15 @@ $(BUILD)/dmsc_files.txt: FORCE
 SYNTH_DIR := $(BUILD)/synth
 PNR_DIR := $(BUILD)/pnr
 
+# Built flat, the whole large build needs more than 20 GB in synthesis. The slice is kept as a
+# block and built apart, once for all slices, which holds the run to about 10 GB. Logic is not
+# optimized across a slice's ports.
+SYNTH_BLOCKS ?= $(if $(filter dmsc_top,$(TOP)),dmsc_slice)
+
 synth: $(BUILD)/dmsc_files.txt
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
-	@$(SYNTH_CMD) $(TOP) $(SYNTH_DIR) syn/constraints.sdc $< "DMSC_ASAP7_MACROS" > $(SYNTH_DIR)/synth.log 2>&1 \
+	@$(SYNTH_CMD) $(TOP) $(SYNTH_DIR) syn/constraints.sdc $< "DMSC_ASAP7_MACROS" "" "$(SYNTH_BLOCKS)" > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -40 $(SYNTH_DIR)/synth.log; echo "FAIL synth"; exit 1; }
 	@grep -qE '^-?[0-9.e+-]+$$' $(SYNTH_DIR)/worst_slack.txt || { echo "FAIL synth: no worst slack"; exit 1; }
 	@cat $(SYNTH_DIR)/summary.txt
