@@ -655,7 +655,55 @@ The units alone give the same picture. The memory request unit (``make synth TOP
 Whole large build
 ~~~~~~~~~~~~~~~~~
 
-The whole large build (``make synth``) has not been timed with these changes. Its synthesis grew past 21 GB in the bit-blasting step on two trees of this series and reached the machine's 24 GB on the final one, where it was stopped after 21 minutes without a result. An older tree peaked at about 11 GB. Until it runs, the paths that leave a slice (the crossbars into the slices' message inputs, the slices' error reports into the error log, and the host ports and memory ports) are timed only inside their own units, by ``make pnr-NAME`` (see the README, Layout).
+The large build has eight slices. Each takes its index on a port, so the slices are one module, and synthesis builds it once. Built flat, the whole design still grew past 15.7 GB with four threads and past 20 GB with two, and both runs were stopped. ``make synth`` therefore keeps the slice as a block and builds it apart, which takes 1,560 processor seconds and 10.2 GB. Logic is not optimized across a slice's ports, and paths that cross them are timed against an estimate of the border.
+
+The whole large build on the final tree (``make synth``), 3,910,786 cells, worst slack -98.3 ps, total negative slack -603.0 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_regs.host_enable_reg``
+     - ``g_host[*].u_host_port.u_rsp_queue.g_flop.valid_reg``
+     - 33
+     - 3
+     - -98.3
+   * - ``u_regs.host_enable_reg``
+     - ``g_host[*].u_host_port.u_rsp_queue.full_reg``
+     - 32
+     - 4
+     - -86.5
+   * - ``u_rsp_queue.g_flop.read_pointer_reg``
+     - ``u_rsp_queue.full_reg``
+     - 35
+     - 1
+     - -68.5
+   * - ``u_rsp_queue.g_flop.read_pointer_reg``
+     - ``u_rsp_queue.g_flop.valid_reg``
+     - 36
+     - 1
+     - -66.6
+   * - ``u_regs.host_enable_reg``
+     - ``u_rsp_queue.level_reg``
+     - 31
+     - 4
+     - -33.1
+   * - ``u_rsp_queue.g_flop.read_pointer_reg``
+     - ``u_rsp_queue.level_reg``
+     - 35
+     - 1
+     - -30.9
+   * - ``u_regs.host_enable_reg``
+     - ``u_rsp_credit.pending_reg``
+     - 31
+     - 4
+     - -18.6
+
+Every failing path ends in a host port's response queue or its response credit, and none starts or ends in a slice. The host enable bits leave the register block and reach the queue's push and pop within the same cycle, and the queue's read pointer runs through its head select into its own full and valid flags. The host port alone of the large build met timing on an older tree, with the enable on an input port a fifth of a period late. Registering the host enable at each host port, or taking the queue's full flag from a registered level, would shorten these paths. We have not made either change.
 
 Layout build tag arrays
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -686,3 +734,8 @@ The tag arrays now decode the bank of the P3 set and register it one-hot, gated 
 No path into an RRPV, tag or directory array fails with the change. The remaining group runs through the P3 decision into ``p4_evict_la_reg`` (31 levels), fails by 103.6 ps in one slice and 21.6 ps in the other, and did not fail in the run before the change, whose RTL differs only in the tag arrays and their wiring. Both runs took about 350 to 390 processor seconds and 3 GB.
 
 One slice of the large build (``make synth TOP=dmsc_slice``) had no failing endpoint with the change, with a worst slack of 76.9 ps from the P3 directory match into the P4 directory pointers and 382,244 cells. The same target on the tree before the change gave -43.5 ps, a total negative slack of -183.1 ps in 7 endpoints, from the memory request unit's write response index into its miss queue and from the P3 directory state into the P4 directory pointers and state.
+
+Final tree
+~~~~~~~~~~
+
+With every change above merged, one slice of the large build (``make synth TOP=dmsc_slice``) has no failing endpoint, with a worst slack of 22.3 ps, 381,972 cells, 318 processor seconds and 2.5 GB. The whole layout build (the synthesis of ``make gate-reset``, 652,469 cells) has no failing endpoint either, with a worst slack of 23.9 ps. The whole large build fails by 98.3 ps in the host ports' response queues, as listed under Whole large build.

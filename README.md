@@ -131,7 +131,7 @@ On this tree `make gate-reset` passes, with every control output known for 2,048
 | Sequential reads, large build, 32768 consecutive cached lines, every host taking the next line | none given; the test requires 70% of host-port bandwidth | 78.7% of host-port bandwidth (seed 1) | `make test-one TEST=large/sequential_read` |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 84 of 160 cycles on the small build, 416 of 640 on the large build, 1768 of 2560 with 64 hosts. With two hosts when the first request misses, 78 of 80 cycles on every build | `make test` (`ownership_contention`) |
-| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | missed. One slice of the large build: -44.5 ps before buffering repair on this tree, 5 failing endpoints in 2 groups from the CompAck host input into the tracker's continuation candidate, best figure +48.9 ps with no failing endpoint on the tree before the removal and tag width merges. The whole large build was not timed on this tree: its synthesis reached the machine's 24 GB and was stopped. Groups in the design notes (Timing) | `make synth TOP=dmsc_slice`, `make synth` |
+| Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | missed by 98.3 ps before buffering repair in the whole large build (3.91 million cells, total negative slack -603 ps, 18 endpoints), every failing path in a host port's response queue, from the register block's host enable and from the queue's own read pointer. One slice of the large build meets it with 22.3 ps to spare, and the whole layout build with 23.9 ps. Groups in the design notes (Timing) | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 19 of the 21 units: no DRC violation, every net routed, worst setup slack 658 ps and worst hold slack 4.2 ps over both corners, each routed netlist proved equal to the RTL, the tracker at 32 trackers. The AXI master meets timing but the router leaves 296 faults (older tree), and the memory request unit, which routed cleanly on the older tree, ends global routing with congestion on this tree. The slice and the top as a whole are not laid out | `make pnr-NAME` |
 | Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (seed 1, 15,128 cycles, 5,079 reads checked). Its synthesis has no failing endpoint before repair at the slow corner (worst slack 23.9 ps) | `make gate-reset`, `make gate-test` |
 | Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.6% of lines (2852 of 2892) and 97.0% of branches (1181 of 1217) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` unit model, three exclusions with reasons. All 55 cover points hit | `make coverage` |
