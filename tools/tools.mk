@@ -16,7 +16,9 @@ SYNTH_CMD = SYNTH_LIBS="$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_THREADS=$(
 # LAYOUT
 # The flow here does not read PNR_ALIGN_VIRTUAL_CLOCKS, so a floorplan hook aligns the
 # virtual port clock with the clock tree (align_port_clock.tcl).
-FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's own steps run one after another, also under make -j, whose job server its
+# Makefile does not take: a parallel run asked for a floorplan constraint file before writing it.
+FLOW_CMD = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(or $(shell command -v laypnr),laypnr-is-missing) NUM_CORES=$(NPROC) \
   POST_FLOORPLAN_TCL=$(abspath tools/align_port_clock.tcl)
 
