@@ -55,7 +55,7 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 23,739 | 0 |
 | `dmsc_data_array` | data array of one slice with its write queue | 18,816 | 92 |
 | `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 33,629 | 0 |
-| `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,990 | 14 |
+| `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,970 | 14 |
 | `dmsc_snoop_engine` | snoop engine of one slice | 12,870 | 0 |
 | `dmsc_maint_walker` | maintenance walker of one slice | 5,758 | 0 |
 | `dmsc_send` | send unit of one slice | 11,765 | 0 |
@@ -69,7 +69,7 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `line_xbar` | line data crossbar, slices to hosts (`dmsc_routed_xbar`, 542 bits) | 5,568 | 0 |
 | `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 8,279 | 0 |
 | `dmsc_mem_xbar_write` | write crossbar between the slices and the memory ports | 9,089 | 0 |
-| `dmsc_axi_master` | one of the two AXI memory ports | 26,110 | 2 |
+| `dmsc_axi_master` | one of the two AXI memory ports | 26,171 | 2 |
 | `dmsc_regs` | APB registers with the error log and event counters | 5,182 | 0 |
 | `dmsc_maint` | maintenance engine | 918 | 0 |
 
@@ -83,36 +83,35 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 | Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Router DRC | Flow time (s) | Proof |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | 68,758 | 7,598 / 9,792 | 658.1 / 1,117.0 | 41.4 / 9.4 | 66,446 | 0 | 313 | equal, 29 s |
-| `dmsc_host_port` | 32,719 | 4,080 / 0 | 1,260.6 / 1,422.3 | 30.8 / 16.1 | 32,184 | 0 | 125 | equal, 12 s |
-| `dmsc_data_array` | 52,949 | 4,715 / 30,118 | 896.0 / 1,527.2 | 44.9 / 18.1 | 48,255 | 0 | 495 | equal, 39 s |
-| `dmsc_tracker` | 41,286 | 4,837 / 0 | 1,075.8 / 1,332.6 | 49.1 / 12.1 | 39,911 | 0 | 285 | equal from reset, 44 s |
-| `dmsc_mem_req` | 96,605 | 11,431 / 1,430 | 752.6 / 1,317.1 | 42.4 / 29.0 | 94,300 | 0 | 463 | equal, 59 s |
-| `dmsc_snoop_engine` | 14,994 | 2,041 / 0 | 1,601.2 / 1,847.9 | 37.2 / 11.0 | 14,027 | 0 | 81 | equal, 9 s |
-| `dmsc_maint_walker` | 7,325 | 951 / 0 | 1,235.8 / 1,431.6 | 4.7 / 5.3 | 7,231 | 0 | 52 | equal, 7 s |
-| `dmsc_request_router` | 1,754 | 193 / 0 | 1,301.0 / 1,466.7 | 49.4 / 19.4 | 2,036 | 0 | 35 | equal, 4 s |
-| `ack_xbar` | 370 | 36 / 0 | 1,069.7 / 1,370.9 | 51.3 / 38.0 | 386 | 0 | 24 | equal, 3 s |
-| `snprsp_xbar` | 418 | 42 / 0 | 1,046.4 / 1,363.9 | 55.9 / 41.3 | 440 | 0 | 22 | equal, 3 s |
-| `wdat_xbar` | 4,997 | 568 / 0 | 1,210.3 / 1,423.3 | 29.5 / 11.4 | 5,817 | 0 | 50 | equal, 6 s |
-| `snoop_xbar` | 738 | 64 / 0 | 1,321.0 / 1,487.0 | 57.9 / 56.0 | 786 | 0 | 22 | equal, 3 s |
-| `comp_xbar` | 401 | 35 / 0 | 1,171.7 / 1,422.9 | 62.4 / 49.0 | 407 | 0 | 21 | equal, 3 s |
-| `line_xbar` | 13,648 | 1,429 / 0 | 1,209.5 / 1,411.2 | 8.2 / 15.0 | 13,680 | 0 | 58 | equal, 5 s |
-| `dmsc_mem_xbar_read` | 14,078 | 1,687 / 0 | 1,270.5 / 1,442.0 | 23.0 / 13.2 | 14,539 | 0 | 81 | equal, 10 s |
-| `dmsc_mem_xbar_write` | 18,046 | 2,053 / 0 | 1,255.3 / 1,424.7 | 27.5 / 15.8 | 18,600 | 0 | 87 | equal, 7 s |
-| `dmsc_axi_master` | 46,087 | 5,478 / 562 | 1,021.9 / 1,339.3 | 32.6 / 22.2 | 44,376 | 296 | 370 | not run |
-| `dmsc_regs` | 7,010 | 895 / 0 | 840.7 / 1,422.8 | 12.9 / 4.2 | 7,309 | 0 | 48 | equal from reset, 806 s |
-| `dmsc_maint` | 1,355 | 158 / 0 | 1,234.8 / 1,801.5 | 24.2 / 11.3 | 1,345 | 0 | 32 | equal, 4 s |
-| `dmsc_send` | 17,197 | 2,042 / 0 | 967.9 / 1,291.1 | 24.0 / 7.8 | 18,693 | 0 | 99 | equal, 8 s |
-| `dmsc_line_buffer` | 28,963 | 2,852 / 3,567 | 748.6 / 1,172.0 | 21.2 / 13.3 | 27,836 | 0 | 200 | equal, 15 s |
+| `dmsc_tag_pipe` | 68,758 | 7,598 / 9,792 | 658.1 / 1,117.0 | 41.4 / 9.4 | 66,446 | 0 | 272 | equal, 24 s |
+| `dmsc_host_port` | 32,719 | 4,080 / 0 | 1,260.6 / 1,422.3 | 30.8 / 16.1 | 32,184 | 0 | 91 | equal, 13 s |
+| `dmsc_data_array` | 52,949 | 4,715 / 30,118 | 896.0 / 1,527.2 | 44.9 / 18.1 | 48,255 | 0 | 314 | equal, 16 s |
+| `dmsc_tracker` | 41,286 | 4,837 / 0 | 1,075.8 / 1,332.6 | 49.1 / 12.1 | 39,911 | 0 | 136 | equal from reset, 10 s |
+| `dmsc_mem_req` | global routing ended with congestion | | | | | | | not run |
+| `dmsc_snoop_engine` | 14,994 | 2,041 / 0 | 1,601.2 / 1,847.9 | 37.2 / 11.0 | 14,027 | 0 | 62 | equal, 4 s |
+| `dmsc_maint_walker` | 7,325 | 951 / 0 | 1,235.8 / 1,431.6 | 4.7 / 5.3 | 7,231 | 0 | 53 | equal, 3 s |
+| `dmsc_request_router` | 1,754 | 193 / 0 | 1,301.0 / 1,466.7 | 49.4 / 19.4 | 2,036 | 0 | 30 | equal, 2 s |
+| `ack_xbar` | 370 | 36 / 0 | 1,069.7 / 1,370.9 | 51.3 / 38.0 | 386 | 0 | 21 | equal, 0 s |
+| `snprsp_xbar` | 418 | 42 / 0 | 1,046.4 / 1,363.9 | 55.9 / 41.3 | 440 | 0 | 24 | equal, 1 s |
+| `wdat_xbar` | 4,997 | 568 / 0 | 1,210.3 / 1,423.3 | 29.5 / 11.4 | 5,817 | 0 | 36 | equal, 2 s |
+| `snoop_xbar` | 738 | 64 / 0 | 1,321.0 / 1,487.0 | 57.9 / 56.0 | 786 | 0 | 21 | equal, 1 s |
+| `comp_xbar` | 401 | 35 / 0 | 1,171.7 / 1,422.9 | 62.4 / 49.0 | 407 | 0 | 18 | equal, 1 s |
+| `line_xbar` | 13,648 | 1,429 / 0 | 1,209.5 / 1,411.2 | 8.2 / 15.0 | 13,680 | 0 | 51 | equal, 2 s |
+| `dmsc_mem_xbar_read` | 14,078 | 1,687 / 0 | 1,270.5 / 1,442.0 | 23.0 / 13.2 | 14,539 | 0 | 67 | equal, 6 s |
+| `dmsc_mem_xbar_write` | 18,046 | 2,053 / 0 | 1,255.3 / 1,424.7 | 27.5 / 15.8 | 18,600 | 0 | 78 | equal, 5 s |
+| `dmsc_axi_master` | 38,183 | 4,680 / 562 | 1,347.2 / 1,456.4 | 34.7 / 16.6 | 37,574 | 0 | 183 | equal, 7 s |
+| `dmsc_regs` | 7,010 | 895 / 0 | 840.7 / 1,422.8 | 12.9 / 4.2 | 7,309 | 0 | 60 | equal from reset, 96 s |
+| `dmsc_maint` | 1,355 | 158 / 0 | 1,234.8 / 1,801.5 | 24.2 / 11.3 | 1,345 | 0 | 36 | equal, 2 s |
+| `dmsc_send` | 17,197 | 2,042 / 0 | 967.9 / 1,291.1 | 24.0 / 7.8 | 18,693 | 0 | 61 | equal, 3 s |
+| `dmsc_line_buffer` | 28,963 | 2,852 / 3,567 | 748.6 / 1,172.0 | 21.2 / 13.3 | 27,836 | 0 | 82 | equal, 4 s |
 
 The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-The rows of `dmsc_tag_pipe`, `dmsc_host_port` and `dmsc_send` come from `make pnr-NAME` on this tree. Those of `dmsc_data_array`, `dmsc_tracker`, `dmsc_line_buffer`, `dmsc_snoop_engine`, `dmsc_maint_walker`, `dmsc_request_router`, `ack_xbar`, `snprsp_xbar`, `wdat_xbar`, `snoop_xbar`, `comp_xbar`, `line_xbar`, `dmsc_mem_xbar_read`, `dmsc_mem_xbar_write`, `dmsc_regs` and `dmsc_maint` come from `make pnr-NAME` on a tree with the same flow settings and constraints whose RTL of these units is the same as this tree's (commit a6946ab). The rows of `dmsc_mem_req` and `dmsc_axi_master` come from `make pnr-NAME` on the older tree 7d6caaa, with the ports timed against the clock pin. The runs used two or three threads on a machine shared with other jobs, so their flow times are only a guide. `make pnr` has not been run whole on this tree.
+Every row comes from `make pnr` on this tree (commit e08d757), run as `make -k -j3 pnr NPROC=2`, so three units were laid out at a time on a machine shared with other jobs and the flow times are only a guide.
 
-Two units miss:
+One unit misses. The memory request unit routed cleanly on the older tree 7d6caaa with the ports timed against the clock pin (96,605 placed cells, setup 752.6 / 1,317.1 ps, hold 42.4 / 29.0 ps, proved equal). On this tree global routing ends with congestion, at the common 30% utilization (GRT-0116) and on a second try at 22% (GRT-0232). The overflow sits in the channel between the left edge of the die and the column of the victim buffer's register-file macros, which 2,556 to 3,260 nets must cross. The tree's changes to the unit are the one-hot write response register and the release pick of the read issue, and the ports now use the virtual clock, so it is not known which of them moved the macros or the pins. The second try's setting was not kept.
 
-* The AXI master met setup and hold, but the router left 311 faults on its first layout and 296 on a second one, with the die at 15% and its pins four tracks apart (the row above). They are spacing faults and shorts on M4 between signal nets and the power grid, beside the two register-file macros that the macro placer puts at the die's lower left corner. Spreading the pins did not clear them, so the second layout's settings were not kept.
-* The memory request unit routed cleanly on the older tree (the row above), but on this tree global routing ends with congestion (GRT-0116 at the common 30% utilization, GRT-0232 at 22%). The overflow sits in the channel between the left edge of the die and the column of the victim buffer's register-file macros, which 2,556 to 3,260 nets must cross. The tree's changes to the unit are the one-hot write response register and the release pick of the read issue, and the ports now use the virtual clock, so it is not known which of them moved the macros or the pins. The second layout's setting was not kept.
+The AXI master left 311 and 296 router faults on M4 beside its register-file macros on the older tree. With the ports on the virtual clock it routes with no fault (the row above).
 
 The line buffer's first layout, with the ports timed against the clock pin, stopped at clock tree synthesis. There hold repair inserted 15,894 buffers, reached its buffer limit and failed (RSZ-0060). Its 3,935 failing endpoints were the registers and macro pins that take inputs directly: the host data skid, the fill and update queues, and the write ports of the two halves. The inputs arrive 50 ps after the ideal edge, while the timing-driven tree reached the macros after 166 ps and the registers after up to 377 ps at the slow corner, so the worst input needed 300 ps of padding. With the ports on the virtual clock the tree has 11 ps of skew (216 to 228 ps), and the layout passes with 5,774 hold buffers. The worst of them sit before the write data pins of the update queue's register-file macros, whose hold time is 50 ps.
 
@@ -132,12 +131,23 @@ On this tree `make gate-reset` passes, with every control output known for 2,048
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
 | All hosts request ownership of one line | each done within hosts x 40 cycles | met on every build: worst 84 of 160 cycles on the small build, 416 of 640 on the large build, 1768 of 2560 with 64 hosts. With two hosts when the first request misses, 78 of 80 cycles on every build | `make test` (`ownership_contention`) |
 | Worst setup slack, large build, ASAP7 slow corner, 360 MHz | 0 ps or more | missed by 98.3 ps before buffering repair in the whole large build (3.91 million cells, total negative slack -603 ps, 18 endpoints), every failing path in a host port's response queue, from the register block's host enable and from the queue's own read pointer. One slice of the large build meets it with 22.3 ps to spare, and the whole layout build with 23.9 ps. Groups in the design notes (Timing) | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
-| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 19 of the 21 units: no DRC violation, every net routed, worst setup slack 658 ps and worst hold slack 4.2 ps over both corners, each routed netlist proved equal to the RTL, the tracker at 32 trackers. The AXI master meets timing but the router leaves 296 faults (older tree), and the memory request unit, which routed cleanly on the older tree, ends global routing with congestion on this tree. The slice and the top as a whole are not laid out | `make pnr-NAME` |
+| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on 20 of the 21 units: no DRC violation, every net routed, worst setup slack 658 ps and worst hold slack 4.2 ps over both corners, each routed netlist proved equal to the RTL, the tracker at 32 trackers. The memory request unit, which routed cleanly on an older tree, ends global routing with congestion. The slice and the top as a whole are not laid out | `make pnr` |
 | Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (seed 1, 15,128 cycles, 5,079 reads checked). Its synthesis has no failing endpoint before repair at the slow corner (worst slack 23.9 ps) | `make gate-reset`, `make gate-test` |
 | Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.6% of lines (2852 of 2892) and 97.0% of branches (1181 of 1217) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` unit model, three exclusions with reasons. All 55 cover points hit | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 36 of the 36 rows in CI killed (38 rows drawn, m02 and m09 waived) | `make mutants-ci` |
 
 Figures without a seed come from `make test`, which runs every test on seed 1.
+
+## Release 1.0
+
+Release 1.0 is the commit that carries this section. Its RTL and tests are those of commit 9ee4c90. Later commits change the documents, the synthesis script, the Makefile's synthesis target and the layout flow's job setting.
+
+| Check | Result | Tree |
+| --- | --- | --- |
+| `.ci/run` | passed: lint and elab clean, 333 tests passed, 23 proofs, coverage above its goals with every cover point hit, 36 of 36 planted faults killed. A clean clone pinned to two cores took 91.7 minutes | 9ee4c90 |
+| `make synth` | ran: 3.91 million cells, worst slack -98.3 ps in the host ports' response queues, so the clock target is missed (Measured results) | 8b6a5fa |
+| `make pnr` | 20 of the 21 units routed, timed and proved equal; the memory request unit fails in global routing. `make gate-reset` passes, and `make gate-test`, which `make pnr` skips after a failed unit, passes when run on its own | e08d757 |
+| `make model` | the five protocol and pipeline models pass | 9ee4c90 |
 
 ## Known issues
 
