@@ -16,6 +16,8 @@
 `define DMSC_CFG_MEM_PORTS 2
 `define DMSC_CFG_TAG_BANKS 4
 `define DMSC_CFG_CLASSES 4
+`define DMSC_CFG_PREFETCH_STREAMS 8
+`define DMSC_CFG_PREFETCH_TRACKERS 8
 
 // small build with each slice cut to 64 KiB for layout
 `elsif DMSC_BUILD_PNR
@@ -32,6 +34,8 @@
 `define DMSC_CFG_MEM_PORTS 2
 `define DMSC_CFG_TAG_BANKS 4
 `define DMSC_CFG_CLASSES 4
+`define DMSC_CFG_PREFETCH_STREAMS 8
+`define DMSC_CFG_PREFETCH_TRACKERS 8
 
 // corner: 64 hosts, one pointer
 `elsif DMSC_BUILD_WIDE
@@ -48,6 +52,8 @@
 `define DMSC_CFG_MEM_PORTS 2
 `define DMSC_CFG_TAG_BANKS 4
 `define DMSC_CFG_CLASSES 16
+`define DMSC_CFG_PREFETCH_STREAMS 4
+`define DMSC_CFG_PREFETCH_TRACKERS 8
 
 // corner: pointers at or above the host count
 `elsif DMSC_BUILD_FULLMAP
@@ -64,6 +70,8 @@
 `define DMSC_CFG_MEM_PORTS 3
 `define DMSC_CFG_TAG_BANKS 2
 `define DMSC_CFG_CLASSES 8
+`define DMSC_CFG_PREFETCH_STREAMS 8
+`define DMSC_CFG_PREFETCH_TRACKERS 4
 
 // corner: one slice
 `elsif DMSC_BUILD_ONESLICE
@@ -80,6 +88,8 @@
 `define DMSC_CFG_MEM_PORTS 1
 `define DMSC_CFG_TAG_BANKS 1
 `define DMSC_CFG_CLASSES 1
+`define DMSC_CFG_PREFETCH_STREAMS 0
+`define DMSC_CFG_PREFETCH_TRACKERS 2
 
 // corner: sixteen slices
 `elsif DMSC_BUILD_MANYSLICE
@@ -96,6 +106,8 @@
 `define DMSC_CFG_MEM_PORTS 16
 `define DMSC_CFG_TAG_BANKS 2
 `define DMSC_CFG_CLASSES 3
+`define DMSC_CFG_PREFETCH_STREAMS 8
+`define DMSC_CFG_PREFETCH_TRACKERS 2
 
 // corner: twelve cache ways and six directory ways
 `elsif DMSC_BUILD_ODDWAYS
@@ -112,6 +124,8 @@
 `define DMSC_CFG_MEM_PORTS 2
 `define DMSC_CFG_TAG_BANKS 2
 `define DMSC_CFG_CLASSES 4
+`define DMSC_CFG_PREFETCH_STREAMS 8
+`define DMSC_CFG_PREFETCH_TRACKERS 4
 
 // large build, the default
 `else
@@ -128,6 +142,8 @@
 `define DMSC_CFG_MEM_PORTS 8
 `define DMSC_CFG_TAG_BANKS 8
 `define DMSC_CFG_CLASSES 16
+`define DMSC_CFG_PREFETCH_STREAMS 8
+`define DMSC_CFG_PREFETCH_TRACKERS 4
 `endif
 
 // Values shared by every build

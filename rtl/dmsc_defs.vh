@@ -44,6 +44,7 @@
 `define DMSC_REQ_WRITE_NO_SNOOP 3'd3
 `define DMSC_REQ_WRITE_BACK 3'd4
 `define DMSC_REQ_CLEAN_EVICT 3'd5
+`define DMSC_REQ_PREFETCH 3'd6  // internal to the block, illegal at a host port
 `define DMSC_REQ_OP_LSB 0
 `define DMSC_REQ_RID_LSB 3
 `define DMSC_REQ_LA_LSB 11
@@ -120,6 +121,7 @@
 `define DMSC_LINE_INVALID 2'd0
 `define DMSC_LINE_CLEAN 2'd1
 `define DMSC_LINE_DIRTY 2'd2
+`define DMSC_LINE_PREFETCHED 2'd3  // filled by a prefetch, clean until its first demand hit
 
 // RRIP
 `define DMSC_RRPV_W 2
@@ -155,6 +157,20 @@
 `define DMSC_BW_BURST_W 12  // 0 to 4095
 `define DMSC_BW_FLOOR_LINES 4096  // debt floor, in lines
 `define DMSC_BW_COUNT_W 24  // signed, floor to burst
+
+// PREFETCH
+// The region is 4 KiB shifted left by its code, up to 2 MiB at code 9. Strides are in lines.
+`define DMSC_PF_REGION_W 4
+`define DMSC_PF_REGION_MAX 9
+`define DMSC_PF_REGION_LINES_LOG2 6  // lines of the 4 KiB region
+`define DMSC_PF_DEGREE_W 3  // 1 to 4
+`define DMSC_PF_DEGREE_MAX 4
+`define DMSC_PF_DISTANCE_W 6  // 1 to 32
+`define DMSC_PF_DISTANCE_MAX 32
+`define DMSC_PF_STRIDE_W 7  // signed, 1 to 63 either way
+`define DMSC_PF_QUEUE 4
+`define DMSC_PF_AGE 16  // cycles at the port head, in the router register or at P0
+`define DMSC_PF_DROP_W 3  // prefetches one port can drop in a cycle
 
 // APB
 `define DMSC_APB_ADDR_W 12
