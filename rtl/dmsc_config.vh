@@ -143,7 +143,7 @@
 `define DMSC_CFG_TAG_BANKS 8
 `define DMSC_CFG_CLASSES 16
 `define DMSC_CFG_PREFETCH_STREAMS 8
-`define DMSC_CFG_PREFETCH_TRACKERS 4
+`define DMSC_CFG_PREFETCH_TRACKERS 16
 `endif
 
 // Values shared by every build
