@@ -257,6 +257,8 @@ Request, host to home (53 bits)
    * - 52:11
      - line address
 
+Opcode 6 is the block's internal prefetch kind (see Prefetch). It stays illegal from a host, so a host can never send a prefetch.
+
 Snoop, home to host (55 bits)
 
 .. list-table::
@@ -935,6 +937,253 @@ Removal and reset
 Removing a host fences its port as for any host. The port drops its queued requests, held or offered. This is one of the two cases, with an illegal oldest request, in which an offer is withdrawn (see Throttle). Requests of the host past the port complete and are charged to their class as usual. Removal changes no class field, mask, limit or count, and a host enabled again may find its class still throttled.
 
 A reset in mid-traffic returns every class field, mask and limit to its reset value and clears ``CLASS_LINES``. Every count is set to the reset burst of 64 lines and no class is throttled. Charges in flight are lost with the transactions that made them.
+
+Prefetch
+--------
+
+The block can fill lines from memory ahead of a host's strided reads. A stride detector at each host port watches the host's reads in arrival order and asks for the lines that a confirmed stream will read next. Its prefetches travel on a prefetch lane of their own to the slice that owns each line, where a prefetch takes a request tracker, reads the line from memory and installs it without telling any host. A later read of the line then hits, or waits on a fill that is already in flight.
+
+Prefetching is enabled per host in ``PREFETCH_ENABLE``, which resets to zero. With every bit clear the block behaves exactly as it does without the feature, apart from the ``VERSION`` and ``PARAM3`` values.
+
+Parameters
+~~~~~~~~~~
+
+``PREFETCH_STREAMS`` is the number of stream entries per host port, and 0 builds no detector. ``PREFETCH_TRACKERS`` is the number of request trackers of a slice that may hold prefetches at once. It is never more than a quarter of the slice's request trackers, and it is unused in a build without a detector. Software reads both in ``PARAM3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``PREFETCH_STREAMS``
+     - ``PREFETCH_TRACKERS``
+     - request trackers per slice
+   * - large
+     - 8
+     - 4
+     - 108
+   * - small, and the layout build
+     - 8
+     - 8
+     - 52
+   * - 64 hosts, one pointer (``WIDE``)
+     - 4
+     - 8
+     - 52
+   * - full map (``FULLMAP``)
+     - 8
+     - 4
+     - 26
+   * - one slice (``ONESLICE``)
+     - 0
+     - 2
+     - 10
+   * - sixteen slices (``MANYSLICE``)
+     - 8
+     - 2
+     - 10
+   * - twelve cache ways (``ODDWAYS``)
+     - 8
+     - 4
+     - 26
+
+Two design values hold on every build: each port's prefetch queue has 4 entries, and the age limit is 16 cycles.
+
+``PREFETCH_CONFIG`` holds three fields for the whole block: the region code c (0 to 9), the degree (1 to 4) and the distance (1 to 32). A region is 64 << c lines (4 KiB << c, up to 2 MiB), and R below is that line count.
+
+Training
+~~~~~~~~
+
+The detector of a port takes every request that the port accepts from its host, in arrival order, at most one per cycle. Only ReadShared, ReadOwn and ReadOnce train. Every other request, an illegal opcode included, leaves the table unchanged. The detector never holds back the port's ingress.
+
+Each stream entry holds these fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - contents
+   * - valid
+     - the entry describes a stream
+   * - last line
+     - the 42-bit line address of the stream's newest access
+   * - stride
+     - signed, 1 to 63 lines either way, or 0 for none
+   * - confidence
+     - 0 to 3, saturating
+   * - ahead
+     - 0 to 32, the strides beyond the last line that the stream has already asked for
+   * - last asked
+     - the offset within the region of the newest line asked for. While ahead is above zero it equals the last line's offset plus ahead x stride
+
+A line's region base is its address with the low log2(R) bits cleared, and its offset is those low bits. An entry matches an access when it is valid and its last line has the access's region base under the current region code. The outcome of the detector must equal the steps below taken one access at a time in arrival order. For an access at line L, with offset o:
+
+1. Lookup. At most one entry matches.
+2. Miss. The entry at the rotating pointer is replaced by a valid entry with last line L, stride 0, confidence 0 and ahead 0, and the pointer advances by one, wrapping at ``PREFETCH_STREAMS``. The pointer is 0 after reset and after every clear. A miss asks for nothing.
+3. Hit. Let d be o less the offset of the entry's last line, as a signed number.
+
+   * With d = 0 nothing changes and nothing is asked for.
+   * With d equal to a nonzero stride, confidence becomes min(confidence + 1, 3), ahead becomes max(ahead - 1, 0), and last line becomes L. The access is confirmed.
+   * Otherwise the stride becomes d if its magnitude is from 1 to 63 and 0 if not, confidence and ahead become 0, and last line becomes L. The access is not confirmed.
+
+4. Candidates. A confirmed access takes its base from last asked when ahead (after step 3) is above zero, and from o when it is zero. Candidate j, for j from 0 to 3, is base + (j + 1) x stride. It is produced when j < degree, ahead + j + 1 <= distance, and its offset lies from 0 to R - 1. The candidates produced are therefore j = 0 to n - 1 for some n <= degree. Then ahead grows by n, and last asked becomes candidate n - 1 when n is above zero.
+
+A stream is thus confirmed by two equal strides in a row, which is three accesses: the second sets the stride and the third matches it. Every line asked for lies in the access's region, from L + stride to L + distance x stride in the stream's direction, and one stream never asks for a line twice between retrains. Degree and distance are read when an access is processed, so a write of either acts from the next access and clears nothing.
+
+For example, with a 4 KiB region, degree 4 and distance 16, reads of lines 0x100, 0x101 and 0x102 confirm a stream at the third read, which asks for 0x103 to 0x106 (ahead 4). A read of 0x103 then asks for 0x107 to 0x10A (ahead 7). Once ahead reaches 16 each further read asks for one line, and no line past 0x13F, the end of the region, is asked for.
+
+Prefetch queue
+~~~~~~~~~~~~~~
+
+Candidates enter the port's prefetch queue of 4 entries in candidate order. An access at the training input in cycle t pushes its candidates at the clock edge that ends cycle t + 2. The room is the number of free entries at the start of cycle t + 2, and an entry that leaves in that cycle makes no room in it. Candidates beyond the room are dropped, and those before them are pushed.
+
+The queue head is offered on the prefetch lane to the slice that the slice hash gives for its line, with the host index and the host's current class. The class is taken in the first cycle of an offer and held while the offer stands. The head is offered in every cycle in which the detector is enabled and the host's class is not throttled, and it leaves the queue at the end of the cycle in which the router takes it. A head that has not been taken after 16 cycles at the head (the first cycle counts as 1) leaves at the end of its 16th cycle and is dropped. The age counts every cycle at the head, throttled or not, and a head taken in its 16th cycle is issued. Unlike a demand offer, a prefetch offer may disappear at any point. Throttling stops the offers but not training.
+
+Clears
+~~~~~~
+
+A port's detector is enabled in a cycle when the host's ``PREFETCH_ENABLE`` bit and its ``HOST_ENABLE`` bit are set, the port is not fenced for removal, and ``PREFETCH_CONFIG.REGION`` is not written. In a cycle in which it is not enabled it ignores the training input and offers nothing, and at the end of the cycle it clears every stream entry, every access in flight in its pipeline, the rotating pointer and the queue. The queue entries cleared are counted as port drops, and the stream entries are not counted. An access whose cycle t + 1 or t + 2 is not enabled is lost to the clear.
+
+A write with its access phase in cycle n acts from cycle n + 1. Every write of ``PREFETCH_CONFIG`` with byte lane 0 strobed counts as a write of the region field, whatever its value, so cycle n + 1 is not enabled at any port. A change of the region code would otherwise leave entries that no longer match their own region.
+
+Router
+~~~~~~
+
+Each slice has a round-robin arbiter over the hosts' prefetch offers for it and a one-entry prefetch register, loaded when it is empty or is emptied in the same cycle. The slice's request input takes the head of the slice's demand queue whenever there is one, and the prefetch register only when the demand queue is empty, so demand order, demand fairness and demand latency are unchanged. A prefetch enters a slice as a request with opcode 6, its host, its line, its class and rid 0.
+
+The register drops its entry in any cycle in which one of these holds, and the entry is then not offered to the slice:
+
+* it has been in the register for 16 cycles (the first counts as 1) and is not taken in the 16th,
+* its host is fenced or disabled, or the host's ``PREFETCH_ENABLE`` bit is clear,
+* the regulator's throttle of the entry's class is high.
+
+The router's report of the hosts that it holds requests of covers its demand queues only, so a removal never waits for a prefetch.
+
+Prefetch in the slice
+~~~~~~~~~~~~~~~~~~~~~
+
+The slice's ready for the router is the same for a prefetch as for demand, a free request tracker. A prefetch takes the tracker only while fewer than ``PREFETCH_TRACKERS`` trackers of the slice hold prefetches. Otherwise the slice takes it and drops it at once. Demand therefore always has the other request trackers.
+
+P0 issues a prefetch's first pass from a slot of its own, and only in a cycle in which no other source offers an operation to P0 (no continuation, no maintenance operation and no new request). Prefetches that wait there are taken oldest first, and each passes the set and bank conflict checks and takes a victim buffer token like any pass. It claims no eviction tracker. A prefetch accepted at the edge that ends cycle t and whose first pass has not issued by cycle t + 16 is dropped at the end of that cycle, and its tracker is freed.
+
+At P2 the prefetch is ordered like any request, except that it never chains. If another tracker is ordered on its line, it is dropped, its tracker is freed and nothing is written. Otherwise it becomes the tail of its line, and every later request to the line chains behind it.
+
+At P3 the prefetch is dropped, with its tracker freed, in the cases of the table. It then writes only what the table gives, which is what a first pass of a demand request would write for the same error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - found at P3
+     - outcome
+   * - the line hits the cache, in any state
+     - dropped
+   * - the line's directory entry is exclusive
+     - dropped, because memory may be older than the owner's copy
+   * - the class's mask is empty, or every allowed way is pending
+     - dropped
+   * - a correctable error in a tag or directory entry of the rows read
+     - the corrected entry is written and logged (type 1 or 2), then dropped
+   * - an uncorrectable address tag
+     - the entry is dropped and logged (type 4), then the prefetch is dropped
+   * - an uncorrectable tag state
+     - the line is written back as dirty, logged (type 5) and charged to the prefetch's class, then the prefetch is dropped
+   * - an uncorrectable state or pointers in the line's directory entry
+     - dropped. The entry is left as stored and nothing is logged, and the next request to the line recovers and logs it
+   * - the line is held in the failed-write table, or the table has overflowed
+     - dropped, not logged
+
+Otherwise the prefetch allocates like a read miss. It chooses an allowed way of its class's mask and ages the mask's ways, sends a dirty victim to memory through the victim buffer and the pending-write table, and reads the line through the miss queue, where the read waits for a pending write of the line. It is charged one line, or two with a dirty victim, to its class. The tag is written at P4 in the PREFETCHED state (line state 3) with RRPV 3, so an unused prefetch is the next victim of its set. The prefetch allocates no directory entry, changes no directory entry and sends no snoop. The way stays pending until the fill is written into the data array, and the prefetch then completes (filled).
+
+A fill that returns poisoned, with an ``rresp`` error or any ``ruser`` bit set, installs nothing. The tracker takes a second pass that writes the way invalid and charges nothing, and the prefetch counts as dropped at P3. Stored poison and a line whose write fails while the read waits are not logged, because memory or the write error has been reported already. An ``rresp`` error on a prefetch read is logged once by the memory port as a memory read error (type 8) with the prefetch flag of the record set.
+
+PREFETCHED behaves as clean everywhere. A victim in that state is not written to memory, and hits, flush range, invalidate range and removal treat it as a clean line. The first pass of a host request other than CleanEvict that hits a PREFETCHED line counts it as useful and writes it CLEAN at its P4, or DIRTY where the request writes it. A CleanEvict leaves the state alone. A demand request that arrives while the prefetch's fill is in flight chains behind the prefetch tracker like any request, and its first pass hits when it wakes, which is counted as useful once. A line that leaves the cache while still PREFETCHED, by an eviction or by invalidate range, counts as unused. A tracker busy with a prefetch at a fence or a drain finishes within the memory latency like any other.
+
+A prefetch pass counts in neither ``HITS`` nor ``MISSES``. Its evictions count in ``EVICTIONS``, and its charges in ``CLASS_LINES``.
+
+What a host sees
+~~~~~~~~~~~~~~~~
+
+A prefetch sends no message to any host. It never allocates or changes a directory entry, except for the ECC correction of the table above, and never allocates outside its class's mask. A line is prefetched only while no host owns it, no tracker is ordered on it, no write of it is pending in memory and none has failed, so a PREFETCHED line holds the data that memory holds and that every host would read. Every read therefore returns the same value with prefetching on as with it off. Timing, the hit and miss counts, the evictions and the charges differ.
+
+Races
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - meeting
+     - outcome
+   * - a prefetch and a request of any kind to one line, the request ordered first
+     - the prefetch is dropped at P2
+   * - a request of any kind to a line whose prefetch is ordered and not yet complete
+     - the request chains behind the prefetch and runs when it completes. It hits the PREFETCHED line if the prefetch filled it, and otherwise finds the line as the prefetch found it
+   * - a ReadOwn completed before the prefetch's P2
+     - the entry is exclusive, or the line hits, so the prefetch is dropped at P3
+   * - a granted WriteBack of the line
+     - its tracker is ordered until its data has arrived, so the prefetch is dropped at P2. After it completes the line hits the cache or has a write pending, and the prefetch is dropped at P3 or waits for the write response
+   * - a WriteNoSnoop or WriteBack written around the cache, or a dirty victim of the line, still in memory's write path
+     - the prefetch's read waits for the write response. If the write fails meanwhile, the fill is poisoned and installs nothing
+   * - a CleanEvict behind a filled prefetch
+     - runs as usual, and the line stays PREFETCHED
+   * - a directory eviction tracker or a maintenance action pass on the line
+     - ordered like a request, as in the first two rows
+   * - a range command's cache walk and a prefetch in the same set
+     - the order is free. A line filled after its set was scanned is still PREFETCHED when the command ends. Flush range leaves a PREFETCHED line as it is, and invalidate range drops every one it scans
+   * - two prefetches of one line, from one host or two
+     - the second is dropped at P2, or at P3 by the hit
+   * - a prefetch and a demand request at the router's slice input in one cycle
+     - the demand request is taken
+   * - prefetch offers of several hosts to one slice
+     - round-robin, one per cycle into the prefetch register
+   * - a prefetch and an operation of another line in the same cache or directory set
+     - the set and bank conflict checks apply to both as to any pass. A demand request that reaches P0 after the prefetch has issued can be held for up to three cycles, as behind any pass
+   * - a mask write and a prefetch in flight
+     - the prefetch uses the mask in its slice's copy at its P2
+   * - a throttle that rises while a prefetch of the class is queued, in a router register or in a slice
+     - the port stops offering, the router drops its entry, and a prefetch that holds a tracker runs on and is charged
+   * - a host removal and the host's prefetches
+     - the port clears its queue and the router drops its entries from the fence. A prefetch already in a slice, or taken in the cycle of the fence, runs on, and the removal walk does not depend on it because it changes no directory entry
+
+Bounds
+~~~~~~
+
+A prefetch waits at most 16 cycles at the port's queue head, 16 in the router register and 16 at P0. After that it waits only for its memory read and one pass. The removal drain waits for the demand requests at the router and for the trackers busy at the fence, prefetch trackers included, and so ends as before.
+
+The bounds of Bandwidth regulation hold unchanged when a prefetch counts as a request of its class, outstanding from its push into the port's queue until it completes or is dropped. A prefetch charges at most two lines. The router drops on the regulator's throttle, which shows a charge that leaves a slice in cycle n from cycle n + 2, so every prefetch that enters a slice after that charge was already in a port's queue or a router register in cycle n.
+
+Counters
+~~~~~~~~
+
+Nine 48-bit counters follow each prefetch (see Registers). A port, a router register or a slice can report more than one event in a cycle, so each counter takes a count per source per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - counts
+   * - ``PF_ISSUED``
+     - queue heads taken by the router
+   * - ``PF_DROP_PORT``
+     - candidates that found the queue full, heads that aged, and queue entries cleared
+   * - ``PF_DROP_ROUTER``
+     - entries dropped by a router prefetch register
+   * - ``PF_DROP_SLICE``
+     - prefetches dropped at acceptance for the tracker budget, and at P0 for their age
+   * - ``PF_DROP_ORDER``
+     - prefetches dropped at P2
+   * - ``PF_DROP_OUTCOME``
+     - prefetches dropped at P3, and poisoned fills
+   * - ``PF_FILLED``
+     - fills written into the data array
+   * - ``PF_USEFUL``
+     - PREFETCHED lines hit by a host request
+   * - ``PF_UNUSED``
+     - PREFETCHED lines evicted or invalidated
+
+When no prefetch is in a router register or a slice, the counts satisfy
+
+  ``PF_ISSUED`` = ``PF_DROP_ROUTER`` + ``PF_DROP_SLICE`` + ``PF_DROP_ORDER`` + ``PF_DROP_OUTCOME`` + ``PF_FILLED``,
+
+and the candidates produced equal ``PF_ISSUED`` + ``PF_DROP_PORT`` plus those still queued. ``PF_FILLED`` equals ``PF_USEFUL`` + ``PF_UNUSED`` plus the lines still PREFETCHED in the cache, less any line whose tag was lost to an uncorrectable error.
 
 Registers
 ---------
