@@ -24,7 +24,7 @@ Register map
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010100
+     - 0x00010200
      - register map version
    * - 0x008
      - ``PARAM0``
@@ -50,7 +50,7 @@ Register map
      - ``PARAM3``
      - RO
      - build
-     - class count
+     - class count and prefetch sizes
    * - 0x020
      - ``HOST_ENABLE_LO``
      - RW
@@ -160,7 +160,7 @@ Register map
      - ``COUNTER_CONTROL``
      - WO
      - none
-     - clears the event counters and the class line counters
+     - clears the event counters, the class line counters and the prefetch counters
    * - 0x200 to 0x21C
      - ``HOST_CLASS0`` to ``HOST_CLASS7``
      - RW
@@ -181,6 +181,26 @@ Register map
      - RO
      - 0
      - sixteen 48-bit counts of charged memory lines, low word then high word
+   * - 0x380 to 0x3C4
+     - prefetch counters
+     - RO
+     - 0
+     - nine 48-bit prefetch counters, low word then high word
+   * - 0x3D0
+     - ``PREFETCH_ENABLE_LO``
+     - RW
+     - 0
+     - prefetch enable of hosts 31 to 0
+   * - 0x3D4
+     - ``PREFETCH_ENABLE_HI``
+     - RW
+     - 0
+     - prefetch enable of hosts 63 to 32
+   * - 0x3D8
+     - ``PREFETCH_CONFIG``
+     - RW
+     - 0x00100400
+     - prefetch region, degree and distance
 
 Identification and parameters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -231,7 +251,13 @@ Identification and parameters
      - 7:0
      - ``CLASSES``
    * -
-     - 31:8
+     - 15:8
+     - ``PREFETCH_STREAMS`` per host port, 0 when the build has no detector
+   * -
+     - 23:16
+     - ``PREFETCH_TRACKERS`` per slice, as built
+   * -
+     - 31:24
      - zero
    * - ``STATUS``
      - 0
@@ -395,7 +421,7 @@ Each record holds an info word, a line address and a syndrome. What the fields h
      - way
      - as reported
    * - memory port
-     - 8 or 9
+     - 8 or 9, with the prefetch flag in bit 12
      - port
      - 0
      - 0
@@ -435,7 +461,7 @@ A tag or directory record carries the syndrome of the entry named by its set and
 
 Errors that a directory scrub finds are reported by the slice like errors found by a request, with the set and way of the entry. A type 5 record from a scrub carries the entry's line address and the syndrome of its state code, and a type 2 record the syndrome of the code that was corrected. A memory write error during a flush or invalidate is logged as type 9 like any other. Poisoning a line for a removed host is not logged.
 
-Bits 15:12 of the info word read as zero. The line address is split over ``ADDR_LO`` (bits 31 to 0) and ``ADDR_HI`` (bits 41 to 32 in bits 9:0). The syndrome is in bits 7:0.
+Bit 12 of the info word is the prefetch flag. The memory port sets it in a type 8 record whose read was issued for a prefetch, and it reads as zero in every other record. Bits 15:13 read as zero. The line address is split over ``ADDR_LO`` (bits 31 to 0) and ``ADDR_HI`` (bits 41 to 32 in bits 9:0). The syndrome is in bits 7:0.
 
 Several errors can arrive in one cycle. They are ordered by source:
 
@@ -494,7 +520,7 @@ Seven 48-bit counters add up events from all slices. Several slices can report i
      - ``POISONED_READS``
      - reads answered with poisoned data
 
-A low word holds counter bits 31 to 0. Reading it also copies bits 47 to 32 of the same sample into a shadow register of that counter, and a read of the high word returns the shadow in bits 15:0. Software reads the low word first and then the high word to get a consistent 48-bit value. A high word read without a low word read before it returns the shadow of the last low word read, or zero after reset. The counters wrap at 2^48. Writing one to ``COUNTER_CONTROL`` bit 0 (with byte lane 0 strobed) clears all seven counters and the ``CLASS_LINES`` counts.
+A low word holds counter bits 31 to 0. Reading it also copies bits 47 to 32 of the same sample into a shadow register of that counter, and a read of the high word returns the shadow in bits 15:0. Software reads the low word first and then the high word to get a consistent 48-bit value. A high word read without a low word read before it returns the shadow of the last low word read, or zero after reset. The counters wrap at 2^48. Writing one to ``COUNTER_CONTROL`` bit 0 (with byte lane 0 strobed) clears all seven counters, the ``CLASS_LINES`` counts and the nine prefetch counters.
 
 Classes
 ~~~~~~~
@@ -584,6 +610,94 @@ A ``CLASS_WAY_MASK`` of a class below ``CLASSES`` resets to every way of the bui
 
 ``CLASS_LINES`` counts every memory line charged to the class, whether the class is enabled or not. The counts are read like the event counters. A read of a low word copies bits 47 to 32 of the same sample into a shadow register of that count, which a read of its high word returns. The counts wrap at 2^48, and writing ``COUNTER_CONTROL`` clears them with the event counters.
 
+Prefetch
+~~~~~~~~
+
+These registers control the stride prefetcher and count what becomes of its prefetches. Their behaviour is described in the interface specification (Prefetch). Every address below is in the map at every build, also a build with no detector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - register
+     - bits
+     - field
+   * - ``PREFETCH_ENABLE_LO``
+     - 31:0
+     - prefetch enable of hosts 31 to 0, host h at bit h
+   * - ``PREFETCH_ENABLE_HI``
+     - 31:0
+     - prefetch enable of hosts 63 to 32, host h at bit h - 32
+   * - ``PREFETCH_CONFIG``
+     - 3:0
+     - ``REGION``, region of 4 KiB << code, 0 to 9 (2 MiB)
+   * -
+     - 7:4
+     - zero
+   * -
+     - 10:8
+     - ``DEGREE``, candidates per confirmed access, 1 to 4
+   * -
+     - 15:11
+     - zero
+   * -
+     - 21:16
+     - ``DISTANCE``, strides ahead of the newest access, 1 to 32
+   * -
+     - 31:22
+     - zero
+
+The enable bits reset to zero and may be written either way at any time. Bits of hosts that the build does not have read as zero and ignore writes, and on a build whose ``PREFETCH_STREAMS`` is 0 every bit does. A removal leaves a host's bit as it is, so a host enabled again resumes prefetching if its bit is still set.
+
+``PREFETCH_CONFIG`` resets to 0x00100400, a 4 KiB region, degree 4 and distance 16. A write forms each field from its strobed bytes and the old value of its other bytes, as ``CLASS_BW`` does, and then clamps it. A ``REGION`` above 9 is stored as 9, a ``DEGREE`` of 0 as 1 and above 4 as 4, and a ``DISTANCE`` of 0 as 1 and above 32 as 32. A read returns the stored value. Every write with byte lane 0 strobed counts as a write of ``REGION`` and clears every port's stream table and prefetch queue, even when the value is unchanged.
+
+The prefetch counters are read like the event counters, and ``COUNTER_CONTROL`` clears them with the event counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 26 46
+
+   * - low word
+     - high word
+     - name
+     - counts
+   * - 0x380
+     - 0x384
+     - ``PF_ISSUED``
+     - prefetches taken from the ports by the router
+   * - 0x388
+     - 0x38C
+     - ``PF_DROP_PORT``
+     - dropped at a port: queue full, head aged, or cleared
+   * - 0x390
+     - 0x394
+     - ``PF_DROP_ROUTER``
+     - dropped from a router prefetch register
+   * - 0x398
+     - 0x39C
+     - ``PF_DROP_SLICE``
+     - dropped by a slice for its tracker budget or at P0 for age
+   * - 0x3A0
+     - 0x3A4
+     - ``PF_DROP_ORDER``
+     - dropped at P2 behind another tracker on the line
+   * - 0x3A8
+     - 0x3AC
+     - ``PF_DROP_OUTCOME``
+     - dropped at P3, or by a poisoned fill
+   * - 0x3B0
+     - 0x3B4
+     - ``PF_FILLED``
+     - prefetch fills written into the data array
+   * - 0x3B8
+     - 0x3BC
+     - ``PF_USEFUL``
+     - prefetched lines hit by a host request
+   * - 0x3C0
+     - 0x3C4
+     - ``PF_UNUSED``
+     - prefetched lines evicted or invalidated before any hit
+
 Timing of the log and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -603,5 +717,7 @@ The log and the counters are pipelined, so a pulse shows in the registers a few 
      - n + 3 or later
    * - ``CLASS_LINES``, from a charge that leaves its slice in cycle n
      - n + 2 or later
+   * - prefetch counters, from an event at a port, a router register or a slice in cycle n
+     - n + 3 or later
    * - ``IRQ_STATUS`` bit 5 from ``maint_done``
      - n + 1 or later
