@@ -58,9 +58,35 @@
 #define DMSC_CLASS_LINES_HI(cls)    (0x304u + 8u * (cls))
 #define DMSC_CLASS_MAX              16u
 
+/* Prefetch counters, enables and configuration */
+#define DMSC_PF_ISSUED_LO           0x380u
+#define DMSC_PF_ISSUED_HI           0x384u
+#define DMSC_PF_DROP_PORT_LO        0x388u
+#define DMSC_PF_DROP_PORT_HI        0x38Cu
+#define DMSC_PF_DROP_ROUTER_LO      0x390u
+#define DMSC_PF_DROP_ROUTER_HI      0x394u
+#define DMSC_PF_DROP_SLICE_LO       0x398u
+#define DMSC_PF_DROP_SLICE_HI       0x39Cu
+#define DMSC_PF_DROP_ORDER_LO       0x3A0u
+#define DMSC_PF_DROP_ORDER_HI       0x3A4u
+#define DMSC_PF_DROP_OUTCOME_LO     0x3A8u
+#define DMSC_PF_DROP_OUTCOME_HI     0x3ACu
+#define DMSC_PF_FILLED_LO           0x3B0u
+#define DMSC_PF_FILLED_HI           0x3B4u
+#define DMSC_PF_USEFUL_LO           0x3B8u
+#define DMSC_PF_USEFUL_HI           0x3BCu
+#define DMSC_PF_UNUSED_LO           0x3C0u
+#define DMSC_PF_UNUSED_HI           0x3C4u
+#define DMSC_PF_COUNTER_LO(n)       (0x380u + 8u * (n))   /* n from 0 (ISSUED) to 8 (UNUSED) */
+#define DMSC_PF_COUNTER_HI(n)       (0x384u + 8u * (n))
+#define DMSC_PF_COUNTERS            9u
+#define DMSC_PREFETCH_ENABLE_LO     0x3D0u
+#define DMSC_PREFETCH_ENABLE_HI     0x3D4u
+#define DMSC_PREFETCH_CONFIG        0x3D8u
+
 /* Fixed values */
 #define DMSC_ID_VALUE               0x444D5343u
-#define DMSC_VERSION_VALUE          0x00010100u
+#define DMSC_VERSION_VALUE          0x00010200u
 
 /* PARAM0 */
 #define DMSC_PARAM0_HOSTS_SHIFT          0u
@@ -93,6 +119,10 @@
 /* PARAM3 */
 #define DMSC_PARAM3_CLASSES_SHIFT        0u
 #define DMSC_PARAM3_CLASSES_MASK         0x000000FFu
+#define DMSC_PARAM3_PF_STREAMS_SHIFT     8u
+#define DMSC_PARAM3_PF_STREAMS_MASK      0x0000FF00u
+#define DMSC_PARAM3_PF_TRACKERS_SHIFT    16u
+#define DMSC_PARAM3_PF_TRACKERS_MASK     0x00FF0000u
 
 /* STATUS */
 #define DMSC_STATUS_INIT_DONE            0x00000001u
@@ -142,6 +172,7 @@
 #define DMSC_ERR_INFO_SOURCE_MASK        0x000000F0u
 #define DMSC_ERR_INFO_WAY_SHIFT          8u
 #define DMSC_ERR_INFO_WAY_MASK           0x00000F00u
+#define DMSC_ERR_INFO_PREFETCH           0x00001000u /* memory read error of a prefetch */
 #define DMSC_ERR_INFO_SET_SHIFT          16u
 #define DMSC_ERR_INFO_SET_MASK           0xFFFF0000u
 #define DMSC_ERR_INFO_REGISTER_SOURCE    0xFFFFu /* set field of a refused command */
@@ -181,6 +212,18 @@
 #define DMSC_CLASS_BW_RATE_UNIT          1024u   /* cycles */
 #define DMSC_CLASS_BW_RATE_MAX           1024u
 #define DMSC_CLASS_BW_FLOOR_LINES        4096u   /* debt floor */
+
+/* PREFETCH_CONFIG: region of 4 KiB << code, candidates per access, strides ahead */
+#define DMSC_PF_CONFIG_REGION_SHIFT      0u
+#define DMSC_PF_CONFIG_REGION_MASK       0x0000000Fu
+#define DMSC_PF_CONFIG_DEGREE_SHIFT      8u
+#define DMSC_PF_CONFIG_DEGREE_MASK       0x00000700u
+#define DMSC_PF_CONFIG_DISTANCE_SHIFT    16u
+#define DMSC_PF_CONFIG_DISTANCE_MASK     0x003F0000u
+#define DMSC_PF_CONFIG_RESET             0x00100400u
+#define DMSC_PF_REGION_MAX               9u      /* 2 MiB */
+#define DMSC_PF_DEGREE_MAX               4u
+#define DMSC_PF_DISTANCE_MAX             32u
 
 /* Counter high words hold bits 47:32 */
 #define DMSC_COUNTER_HI_MASK             0x0000FFFFu

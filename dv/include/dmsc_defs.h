@@ -35,6 +35,7 @@ enum ReqOp : uint32_t {
   kWriteNoSnoop = 3,
   kWriteBack = 4,
   kCleanEvict = 5,
+  kPrefetch = 6,  // internal to the block, illegal from a host
 };
 constexpr int kReqOpLsb = 0;
 constexpr int kReqOpWidth = 3;
@@ -111,6 +112,25 @@ enum DirState : uint32_t {
   kDirBroadcast = 2,
   kDirExclusive = 3,
 };
+
+// CACHE LINE STATES
+enum CacheLineState : uint32_t {
+  kCacheInvalid = 0,
+  kCacheClean = 1,
+  kCacheDirty = 2,
+  kCachePrefetched = 3,
+};
+
+// PREFETCH
+// The region is 64 lines shifted left by its code. Strides are in lines.
+constexpr int kPrefetchRegionMax = 9;
+constexpr int kPrefetchRegionLinesLog2 = 6;
+constexpr int kPrefetchDegreeMax = 4;
+constexpr int kPrefetchDistanceMax = 32;
+constexpr int kPrefetchStrideMax = 63;
+constexpr int kPrefetchConfidenceMax = 3;
+constexpr int kPrefetchQueue = 4;
+constexpr int kPrefetchAge = 16;  // cycles at the port head, in the router register and at P0
 
 // AXI
 constexpr int kAxiIdWidth = 8;
