@@ -23,10 +23,10 @@ Units
                               dmsc_regs (APB), dmsc_maint
 
 Per host port
-  ``dmsc_host_port`` holds ingress queues for requests, responses and data, each returning its own credits, and egress queues for snoops, responses and data, each spending credits that the host returns. The snoop path has its own queue and credits. A snoop that finds its egress queue empty goes from the crossbar straight to the port's output register. The request queue offers each slice the oldest request queued for it (see Request window). Line data reaches the port one cycle after its crossbar handshake (see Read data path). Responses leave their queue through a two-entry head stage, and the port registers its fence (see Timing, Host port fence and response head). A table of snoops outstanding at the host lets the port answer for a removed host.
+  ``dmsc_host_port`` holds ingress queues for requests, responses and data, each returning its own credits, and egress queues for snoops, responses and data, each spending credits that the host returns. The snoop path has its own queue and credits. A snoop that finds its egress queue empty goes from the crossbar straight to the port's output register. The request queue offers each slice the oldest request queued for it (see Request window). Line data reaches the port one cycle after its crossbar handshake (see Read data path). Responses leave their queue through a two-entry head stage, and the port registers its fence (see Timing, Host port fence and response head). A table of snoops outstanding at the host lets the port answer for a removed host. Beside the request window, a stride detector (``dmsc_prefetcher``) watches the host's reads and offers prefetches on a lane of their own (see Stride prefetcher).
 
 Between ports, slices and memory
-  ``dmsc_request_router`` arbitrates per slice, round-robin over the hosts that offer to it, into a two-entry queue per slice. Crossbars carry snoops, responses and whole lines from slices to host ports, CompAck and snoop responses on two separate paths from host ports to slices, data beats by home ID, and memory reads, writes and returns between slices and memory ports. Every crossbar output arbitrates round-robin.
+  ``dmsc_request_router`` arbitrates per slice, round-robin over the hosts that offer to it, into a two-entry queue per slice. A second arbiter per slice loads a one-entry prefetch register, which the slice takes only when the demand queue is empty. Crossbars carry snoops, responses and whole lines from slices to host ports, CompAck and snoop responses on two separate paths from host ports to slices, data beats by home ID, and memory reads, writes and returns between slices and memory ports. Every crossbar output arbitrates round-robin.
 
 Per slice
   ``dmsc_tracker`` holds every accepted request until it completes. ``dmsc_tag_pipe`` runs one operation per cycle over the tag, RRPV and directory arrays. ``dmsc_directory`` encodes and decodes entries, adds and removes pointers, and picks directory victims. ``dmsc_data_array`` holds the lines in banked single-port RAMs with SECDED per 64-bit word. ``dmsc_snoop_engine`` fans a tracker's snoop job out to the hosts. ``dmsc_mem_req`` keeps the miss queue, the victim buffer, the pending-write table and the failed-write table.
@@ -376,6 +376,219 @@ We counted the registers from the design above, not from a synthesized netlist.
      - 64 + 256 + 384 + 256, 960
 
 The large build adds about 10,500 registers in all, under 2% of its 538,000.
+
+Stride prefetcher
+-----------------
+
+The interface specification gives the behaviour (Prefetch). A detector at each host port sees its host's stream before the slice hash spreads it, because consecutive lines go to different slices and no slice sees a constant stride. Its prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle. In the slice a prefetch is a request tracker with opcode 6 and a pass that allocates like a read miss and touches no directory entry. With every ``PREFETCH_ENABLE`` bit clear no detector trains or offers, the router's prefetch registers stay empty, and no pass behaves differently from before. We have not built or synthesized any of this yet.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - prefetch work
+   * - ``dmsc_prefetcher`` (new, one per host port)
+     - stream table, rotating pointer, the three-stage training pipeline, the 4-entry queue with its head age, and the offer to the head's slice
+   * - ``dmsc_host_port``
+     - instantiates the detector beside the request window when ``PREFETCH_STREAMS`` is above zero, and feeds it every request the window accepts
+   * - ``dmsc_request_router``
+     - per slice a second round-robin arbiter over the prefetch offers, a one-entry prefetch register with its age and drop conditions, and a 2:1 select after the demand queue's head register
+   * - ``dmsc_slice``
+     - the tracker budget, the P0 prefetch slot, the P2 drop, the P3 prefetch decision, the poisoned-fill pass and the prefetch events (see the slice notes, Prefetch)
+   * - ``dmsc_axi_master``
+     - a prefetch bit per read ID, so an ``rresp`` error on a prefetch read is reported with the prefetch flag
+   * - ``dmsc_regs``
+     - ``PREFETCH_ENABLE``, ``PREFETCH_CONFIG`` with its clamps and the region write pulse, ``PARAM3`` fields, and the nine counters behind sum trees
+
+Detector
+~~~~~~~~
+
+The detector processes one access per cycle in three stages, so the outcome equals the one-at-a-time steps of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t, compare
+     - the access's region base, masked by the region code, is compared with every entry's last line. The entry that the access in the update stage is writing is masked from the compare and replaced by a compare with that access's own region, so a back-to-back access to the same region finds the entry that the access ahead of it is creating or updating. The one-hot match and the access are registered
+   * - t + 1, update
+     - the matched entry, or the entry at the rotating pointer, is read, the signed difference of offsets is formed, and the entry and the pointer are written at the end of the cycle. The up to four candidates, the count n and each candidate's slice, hashed here with the demand hash, are registered
+   * - t + 2, push
+     - the candidates that fit in the room at the start of the cycle are written into the queue at the end of it, and the rest are counted as port drops
+
+An access in the update stage reads the table after the previous access has written it, so only the match needs forwarding, never an entry. Degree and distance are read in the update stage. The head's offer, its class register and its age are registers, so ``m_pf_valid`` depends only on them and on the enable, fence, region write and throttle inputs. A cycle that is not enabled clears the table, the pointer, both stage registers and the queue.
+
+An entry holds 73 bits: valid, a 42-bit last line, a 7-bit stride, a 2-bit confidence, a 6-bit ahead and a 15-bit last asked offset (a 2 MiB region has 32,768 lines). A queue entry holds the line and its slice.
+
+Router
+~~~~~~
+
+Each slice's router path keeps its demand queue as it is. Beside it a round-robin arbiter over the hosts' prefetch offers for the slice loads a one-entry register with the line, host, class and a 4-bit age. The register loads when it is empty, when the slice takes it, or when it drops its entry in the same cycle. The slice's request input is driven by one 2:1 select after the demand queue's head register: the head when its valid is set, the prefetch register otherwise, with opcode 6 and rid 0. The select is steered by the head's valid, a register, so demand gains no cycle and no arbitration depth. The register's drop conditions come from registers too: its age, ``host_enable`` and the host's ``PREFETCH_ENABLE`` bit, and the regulator's throttle of the entry's class, selected by the stored class. ``host_held``, which the removal drain waits on, still looks only at the demand queue.
+
+Slice
+~~~~~
+
+The slice notes give the stage plan. In short, a prefetch takes a free request tracker like demand only while the slice's prefetch count is below ``PREFETCH_TRACKERS``, waits in a slot of its own that P0 serves only when no other source offers, is dropped at P2 instead of chaining, and at P3 is either dropped or allocates a way in the PREFETCHED state at RRPV 3 with a memory read. Its tracker completes when the fill is written into the data array. The memory read carries a prefetch bit through the memory crossbar to the AXI master's ID table.
+
+Unit ports
+~~~~~~~~~~
+
+``dmsc_prefetcher`` is in ``rtl/host/dmsc_prefetcher.v``, listed in ``rtl/host/host.f``. Its parameters are ``STREAMS`` (``DMSC_CFG_PREFETCH_STREAMS``, 1 or more) and ``SLICES`` (``DMSC_CFG_SLICES``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst``
+     - in
+     - 1
+     - block clock, synchronous reset, active high
+   * - ``prefetch_enable``
+     - in
+     - 1
+     - this host's ``PREFETCH_ENABLE`` bit
+   * - ``host_enable``
+     - in
+     - 1
+     - this host's ``HOST_ENABLE`` bit
+   * - ``fence``
+     - in
+     - 1
+     - the port is fenced for removal
+   * - ``region_code``
+     - in
+     - 4
+     - ``PREFETCH_CONFIG.REGION``, 0 to 9
+   * - ``region_write``
+     - in
+     - 1
+     - one-cycle pulse, the region field was written
+   * - ``degree``
+     - in
+     - 3
+     - 1 to 4
+   * - ``distance``
+     - in
+     - 6
+     - 1 to 32
+   * - ``host_class``
+     - in
+     - ``DMSC_CLASS_W``
+     - the host's current class
+   * - ``throttle``
+     - in
+     - 1
+     - the host's class is throttled
+   * - ``s_train_valid``
+     - in
+     - 1
+     - the port accepted a request from its host this cycle
+   * - ``s_train_op``
+     - in
+     - ``DMSC_REQ_OP_W``
+     - its opcode
+   * - ``s_train_la``
+     - in
+     - ``DMSC_LA_W``
+     - its line address
+   * - ``m_pf_valid``
+     - out
+     - ``SLICES``
+     - offer of the queue head to the slice that the slice hash gives, at most one bit set
+   * - ``m_pf_ready``
+     - in
+     - ``SLICES``
+     - the router takes the offer this cycle
+   * - ``m_pf_la``
+     - out
+     - ``DMSC_LA_W``
+     - line address of the offer
+   * - ``m_pf_class``
+     - out
+     - ``DMSC_CLASS_W``
+     - class of the offer, taken from ``host_class`` in the first cycle of the offer and held while it stands
+   * - ``issued``
+     - out
+     - 1
+     - the head was taken this cycle
+   * - ``dropped``
+     - out
+     - ``DMSC_PF_DROP_W``
+     - prefetches dropped at the port this cycle, 0 to 5
+
+The other units gain these ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - ports
+   * - ``dmsc_regs``
+     - out ``prefetch_enable`` (``HOSTS``), ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. In the per-source event counts of the nine counters
+   * - ``dmsc_host_port``
+     - in ``prefetch_enable``, ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. Out ``m_pf_valid``, ``m_pf_la``, ``m_pf_class`` (per slice), in ``m_pf_ready``, out ``pf_issued``, ``pf_dropped``
+   * - ``dmsc_request_router``
+     - in ``s_pf_valid``, ``s_pf_la``, ``s_pf_class`` (per host and slice), out ``s_pf_ready``, in ``prefetch_enable`` (``HOSTS``) and ``class_throttle`` (``CLASSES``), out ``pf_drop`` (``SLICES``)
+   * - ``dmsc_slice``
+     - out ``pf_drop_slice`` (2 bits), ``pf_drop_order``, ``pf_drop_outcome``, ``pf_filled``, ``pf_useful``, ``pf_unused``, registered at the boundary like the other events
+   * - ``dmsc_axi_master``
+     - in a prefetch bit beside each read address, out the prefetch flag beside its read error report
+
+State added
+~~~~~~~~~~~
+
+We counted the registers from the design above, not from a netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - where
+     - registers
+     - large build
+   * - each host port
+     - 8 entries of 73 bits, the pointer, the compare and update stage registers with four candidates and their slices, a 4-entry queue of line and slice, the head age and the offer's class
+     - 584 + 3 + 300 + 184 + 10, about 1,080
+   * - router
+     - per slice a prefetch register with line, host, class, age and valid
+     - 8 x 56, 448
+   * - each slice
+     - a prefetch flag per request tracker, the prefetch count, the P0 slot's tracker indices and ages, a prefetch bit in P0 to P4, the event registers
+     - 108 + 3 + 4 x 12 + 5 + 10, about 175
+   * - registers
+     - enables, configuration, nine 48-bit counters with 16-bit shadows
+     - 64 + 13 + 576, about 650
+
+The large build adds about 19,800 registers in all, under 4% of its 538,000. The AXI masters' ID tables gain one bit per read ID.
+
+Budgets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - how the design meets it
+   * - no cycle on the hit path
+     - the detector sits beside the request window, not in front of it. The router adds one 2:1 select after its head register, steered by the head's valid. The slice's P0 slot is served only when no other source offers, and the prefetch decision sits beside the read-miss decision at P3. A demand request that meets a prefetch pass in P1 to P3 can still wait on a set conflict or miss the new-request stage's skip, as behind any pass, but an unloaded hit takes 12 cycles as before
+   * - no cycle on the two-host ownership path
+     - a ReadOwn never waits for a prefetch at the router or at P0, and a prefetch of the line that the ownership race is on is dropped at P2 or P3
+   * - demand trackers
+     - demand keeps at least the request trackers less ``PREFETCH_TRACKERS`` in every slice, 104 of 108 in the large build, so 8 x 104 against the 576 lines in flight of the trackers and memory budget
+   * - regulator bounds
+     - the router drops a prefetch of a throttled class from the regulator's throttle register, a cycle before the ports gate demand, so only prefetches already past the port at a charge can enter a slice after it (interface specification, Prefetch, Bounds)
+   * - removal
+     - ``host_held`` covers demand only, and every prefetch of the host at the port or the router is dropped from the fence
+   * - no streams confirmed by uniform random reads, prefetches under 1% of demand reads, and 70% bandwidth on the large build with prefetching on
+     - a stream needs three reads in one region at two equal strides in a row. Not yet measured
+   * - a cold sequential stream from one host at least 75% served without its own memory read, and 1.5 times the lines per cycle of prefetching off
+     - the design review's estimate is about 0.46 lines per cycle against 0.28, because a prefetch leads its demand by one read window's latency. Not yet measured
 
 Budgets
 -------
