@@ -18,13 +18,13 @@ Units
    * - ``dmsc_tracker_entry``
      - state of one tracker: request, chain links, pass requests, snoop targets, data and response waits, and the held way of an eviction tracker
    * - ``dmsc_tracker_issue``
-     - request tracker allocation, the new-request queue, the continuation arbiter and candidate
+     - request tracker allocation, the new-request queue, the continuation arbiter and candidate, the prefetch count and the P0 prefetch slot
    * - ``dmsc_tracker_compare``
      - the address compare of P1 and P2 and the victim line compare of P4 and P5
    * - ``dmsc_tag_pipe``
      - the tag pipeline, P0 to P7, connecting the three stage units below to the tag arrays
    * - ``dmsc_tag_issue``
-     - P0: set and bank conflict check, resource reservation, victim buffer tokens, source select
+     - P0: set and bank conflict check, resource reservation, victim buffer tokens, source select over four sources with the prefetch slot last
    * - ``dmsc_tag_check``
      - P1 to P3: array read and compare, ordering at P2, the P3 decision
    * - ``dmsc_tag_commit``
@@ -340,6 +340,37 @@ P4 counts the memory lines that the pass issues, from the decision that P3 regis
      - 1
 
 P4 forms the sum (zero, one or two) from its registers, with the class. A pass of a maintenance tracker, a scan or a forget pass charges nothing. The slice registers every nonzero sum at its boundary, so ``charge_valid``, ``charge_class`` and ``charge_lines`` leave the slice in the cycle after P4. A tag whose state code is uncorrectable is written back as a dirty victim and counts as one, charged to the class of the pass that found it. The pass is then repeated, so a request can be charged once for each such tag in its set.
+
+Prefetch
+--------
+
+A prefetch arrives on the request input with opcode 6, like a new request, and runs as a request tracker with a prefetch flag. The interface specification gives its outcomes (Prefetch). With no prefetch in the slice no pass behaves differently from before, and at reset values none arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - where
+     - prefetch work
+   * - acceptance
+     - ``s_req_ready`` is the free-tracker pick as for demand. ``dmsc_tracker_issue`` keeps a count of the request trackers with the prefetch flag. Below ``PREFETCH_TRACKERS`` the prefetch takes the picked tracker and the flag is set. At the limit it is taken and dropped in the same cycle, with no tracker, and counted as a slice drop. It never enters the new-request queue
+   * - P0 slot
+     - ``dmsc_tracker_issue`` keeps the prefetch trackers that wait for their first pass in acceptance order, each with a 4-bit age. ``dmsc_tag_issue`` takes the oldest as a fourth source, below continuations, maintenance and new requests, only in a cycle in which none of those three offers and the new-request stage is empty. It passes the set and bank conflict checks and takes a victim buffer token, and claims no eviction tracker. A prefetch whose age reaches 16 leaves the slot, its tracker is freed and a slice drop is counted
+   * - P1
+     - reads as any first pass, the failed-write table lookup included. The tracker array returns the class
+   * - P2
+     - ordering. A prefetch that finds a chained tail on its line does not join. It is marked killed, returns its reservations at P3, and its tracker is freed at P4 with an order drop. Otherwise it takes the tail mark, so later requests chain behind it. The class's mask and the allowed ways are registered as for any pass
+   * - P3
+     - ``dmsc_tag_decide`` gains a prefetch branch beside the read miss. It drops on a hit, an exclusive directory entry, no allowed way, a failed line or an overflowed failed-write table, and after a replay's correction, a dropped address tag, a lost tag state write-back or a lost directory state, which it leaves as stored. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It sets no snoop targets, no directory write, no record, no read data and no response
+   * - P4
+     - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch frees its tracker here and counts an outcome drop. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
+   * - P5 to P7
+     - only a dirty victim's read and push to the victim buffer, as for a read miss
+   * - fill
+     - the fill goes to the line buffer and the bank write queue as for a read miss. The tracker completes after the bank write and counts filled. A fill with an ``rresp`` error or any ``ruser`` bit, and a fill that the memory request unit returns poisoned for a failed write, is not written. The tracker asks for an invalidate pass instead, the refetch pass's tag write without its miss, which writes the way invalid, and completes after it with an outcome drop
+
+The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's RRPV write at P4. The P0 slot adds one one-hot term to the source select, steered by the three valids that already exist, and its conflict check runs on its own registered sets in parallel with the others. A demand request whose first pass meets a prefetch in P1 to P3 on the same set waits on the conflict check, and one that arrives while a prefetch is in P1 to P3 goes through the new-request stage, in both cases as behind any pass.
+
+The slice adds a prefetch flag per request tracker, the prefetch count, the P0 slot's tracker indices and ages, a prefetch bit in each stage from P0 to P4, and the six event outputs. The memory read carries the prefetch bit to the memory port, and the invalidate pass reuses the refetch pass's decision.
 
 Events
 ------
