@@ -605,3 +605,43 @@ The plan for host classes, way masks and the bandwidth regulator was reviewed be
      - low
      - ``CLASS_LINES`` is seen by a read with its setup phase in cycle n + 2. The ports gate from cycle n + 3. A count that returns to zero or above in the update at the end of cycle m lets the ports offer from cycle m + 2, which is cycle n + 3 for a disable written in cycle n. The interface specification and the design notes give the same cycles.
      - top-level tests ``bw_enable_toggle``, ``wp3_wait_bound`` and ``bw_accuracy``
+
+Stride prefetcher
+-----------------
+
+The plan for the stride prefetcher was reviewed before design work on the same terms, by one reviewer with the requirements and the whole plan. No coherence or data fault was found, because a prefetch is kept from every place where memory can be older than the line: a host owner, a dirty cache line, an ordered tracker, the victim buffer, and a pending or failed write. The review recomputed the budgets and found that they hold except for the regulator bounds (PF-2). The fixes below are in the interface specification and the design notes. None of the tests that cover them has been written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PF-1
+     - Host 0 streams with prefetching on, and slice 3's router prefetch register holds its prefetch of X while hosts 1 to 15 keep slice 3's demand queue busy in every cycle. When host 0 is removed, the register still holds a request of host 0, so the removal drain never ends while the load lasts, or the prefetch enters after the walk under a host that is gone. A port head aimed at a saturated slice also blocks every later prefetch of its host.
+     - high
+     - A prefetch is dropped after 16 cycles at the port's queue head, in the router's prefetch register or at P0. The router drops its entry when the host is fenced or disabled, when its prefetch enable is off, or when its class is throttled. The removal drain waits for demand requests only.
+     - top-level test ``prefetch_removal_saturated``, not yet written: removal of a streaming host with every slice saturated by other hosts, with the drain's end and the port and router drop counters checked
+   * - PF-2
+     - Class 0 (host 0 alone) runs at rate 1 and burst 0. Just before its throttle rises, seven router registers hold prefetches of host 0. They enter in later idle cycles, each charging up to two lines, and push the count back each time it nears zero. The held demand request waits about 14K cycles past the stated bound, and the class moves 14 lines past its window bound.
+     - medium
+     - The router drops the prefetches of a throttled class, using the regulator's throttle, which shows a charge a cycle before the ports gate demand. Only prefetches already past the port when a charge leaves its slice can then enter a slice, and the bounds hold with a prefetch counted as a request of its class from its push into the port's queue.
+     - top-level tests ``bw_accuracy`` and ``wp3_wait_bound`` run again with prefetching on for every host, not yet written
+   * - PF-3
+     - Slice s takes prefetch P (set 40) in an idle cycle, and demand request D (a hit, or a CleanEvict to set 900) is queued behind it. P0 cannot issue P for three cycles (a set conflict, or no victim buffer entry), so D's hit takes 15 cycles, or the CleanEvict waits as long as P.
+     - low
+     - A prefetch's first pass issues from its own slot at P0, only in a cycle in which no other source offers an operation, and it is dropped after 16 cycles there. A demand request never waits behind a prefetch in issue order.
+     - top-level test ``prefetch_hit_latency``, not yet written: hit latency with a stream beside it on the same slice, and a checker assertion that a prefetch issues only in a cycle in which no continuation, maintenance operation or new request is offered to P0
+   * - PF-4
+     - A poisoned dirty line is evicted to memory with its poison in ``wuser``. Host B loops over its region with prefetching on, and on every loop the prefetch of X reads the stored poison, installs nothing and logs a memory read error on sound memory. A line held in the failed-write table would likewise gain a read error record on every loop.
+     - low
+     - Stored poison and a failed line are outcome drops and are not logged. Only an ``rresp`` error on a prefetch read is logged, once, as a memory read error with the prefetch flag (bit 12 of the info word) set.
+     - top-level test ``prefetch_poison``, not yet written: prefetches over stored poison, over a failed address and into an injected ``rresp`` error, with the error log and the prefetch counters checked
+   * - PF-5
+     - A prefetch meets an injected double-bit directory state error, and a checker that a prefetch never changes a directory entry fires on a correct design if the prefetch recovers the entry. An injected SLVERR lands on a prefetch instead of the demand request, the demand request then reads good data, and a model that predicted poison fails.
+     - low
+     - A prefetch leaves a lost directory state as stored and logs nothing, so the next request recovers it, and the checker exempts only the ECC correction that any first pass writes. The harness tells the model which AXI read served each demand read.
+     - random suite ``random_prefetch`` with error injection and prefetching on, not yet written
