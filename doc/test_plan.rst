@@ -269,6 +269,79 @@ A bound checker asserts on every pass that an allocated way is in the requester'
    * - a directory eviction tracker created by a hit that charges its class
      - ``random_classes``
 
+Stride prefetcher
+-----------------
+
+These tests are planned and none of them has been written or run. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
+
+Unit test
+~~~~~~~~~
+
+``prefetcher`` drives ``dmsc_prefetcher`` alone with random and strided training accesses of every opcode, random readiness at each slice, throttle, enable, fence and region write pulses, and compares every offer, ``issued`` and ``dropped`` with a model written from the interface specification in every cycle. It runs at 1, 4 and 8 streams and at 1, 2, 3 and 16 slices, and covers every region code, degree and distance at their limits, strides of -63, -1, 1, 2, 5 and 63, streams that leave their region, and back-to-back accesses to one region on a miss and on a retrain.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - stimulus and pass condition
+   * - ``prefetch_stream``
+     - One host reads a cold sequential stream with 16 outstanding, degree 4, distance 16 and 64 KiB regions, then strides of -1, 2 and 5 lines and a 4 KiB region. At least 75% of its demand reads must be served with no memory read of their own, and it must complete at least 1.5 times the lines per cycle that it completes with prefetching off. The test reports both figures for each case
+   * - ``prefetch_random``
+     - Uniform random reads from every host with prefetching on. Prefetches issued must stay under 1% of demand reads, and on the large build the 70% bandwidth target must still hold
+   * - ``prefetch_removal_saturated``
+     - PF-1. A host streams with prefetching on while the other hosts keep every slice's demand queue busy, and the host is removed. The removal must end within the bound of the other removal tests, no prefetch of the host may enter a slice from the cycle after the fence, and the port and router drop counters must count the dropped entries
+   * - ``prefetch_hit_latency``
+     - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0
+   * - ``prefetch_poison``
+     - PF-4. Prefetches over a line with stored poison, over a failed address, and into an injected ``rresp`` error. Only the last may be logged, once, as type 8 with the prefetch flag. None may install the line, each must count as an outcome drop, and a later demand read must get the poison from memory, or good data after the injected error
+   * - ``prefetch_races``
+     - Each request kind to a line whose prefetch is ordered, chained behind it, or ordered ahead of it, and a prefetch of a line that is exclusively owned, has a WriteBack in flight, sits in the victim buffer, or is in a range command. Every outcome must match the Races table, and the counters must satisfy the accounting identities
+   * - ``prefetch_config``
+     - Enables, region, degree and distance are written under traffic. A region write must clear every queue, counted as port drops, and a degree or distance write must clear nothing. Clamped values must read back as stored
+   * - ``bw_accuracy`` and ``wp3_wait_bound`` with prefetching
+     - PF-2. The regulation tests run again with prefetching on for every host, against the bounds as stated
+   * - ``random_prefetch``
+     - PF-5. The random suite with prefetching on, drawn configurations and error injection, on every build. Every read is checked, the prefetch checkers must hold, and the counters must satisfy the identities at the end
+
+The prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
+
+Checkers and cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bound checker asserts on every prefetch pass that it sends no snoop, no response and no data to a host, writes no directory entry except the ECC correction of a first pass, and allocates only in its class's mask. The host port checker asserts that a prefetch offer depends on no ready, and the router checker that the slice takes the prefetch register only when the demand queue is empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - test
+   * - a stream confirmed by its third access
+     - ``prefetcher``, ``prefetch_stream``
+   * - a push that finds the queue full
+     - ``prefetcher``, ``prefetch_stream``
+   * - a head dropped for its age at the port
+     - ``prefetcher``, ``prefetch_removal_saturated``
+   * - a router register entry dropped for age, fence, enable and throttle
+     - ``prefetch_removal_saturated``, ``bw_accuracy`` with prefetching
+   * - a prefetch dropped at acceptance with the tracker budget full
+     - ``prefetch_stream``
+   * - a prefetch dropped at P0 for its age
+     - ``prefetch_hit_latency``
+   * - a prefetch dropped at P2
+     - ``prefetch_races``
+   * - each P3 drop of the Prefetch in the slice table
+     - ``prefetch_races``, ``random_prefetch``
+   * - a late prefetch, with a demand read chained behind its fill
+     - ``prefetch_stream``
+   * - a PREFETCHED line hit (useful) and one evicted unhit (unused)
+     - ``prefetch_stream``, ``prefetch_random``
+   * - a poisoned fill that installs nothing
+     - ``prefetch_poison``
+
 Formal proofs
 -------------
 
