@@ -18,6 +18,12 @@
 `define DMSC_HOME_TRACKER_LSB 0
 `define DMSC_HOME_SLICE_LSB 8
 
+// TRACKER GROUPS
+// The double-bit flags of a P7 read reach the tracker entries decoded by groups of 16.
+`define DMSC_TRACKER_GROUP_W 4
+`define DMSC_TRACKER_GROUPS(trackers) \
+    (((trackers) + (1 << `DMSC_TRACKER_GROUP_W) - 1) >> `DMSC_TRACKER_GROUP_W)
+
 // LINE ADDRESS SPLIT
 // Sets start just above the slice bits of the line address.
 `define DMSC_SET_LSB(slices) (((slices) > 1) ? $clog2(slices) : 0)

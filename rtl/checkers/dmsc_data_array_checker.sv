@@ -1,10 +1,12 @@
 // Assertions on the data array pipeline and the bank write queue.
+`include "dmsc_defs.vh"
 module dmsc_data_array_checker #(
     parameter CACHE_WAYS        = 4,
     parameter CACHE_SETS        = 64,
     parameter DATA_BANKS        = 8,
     parameter TAG_W             = 8,
-    parameter WRITE_QUEUE_DEPTH = 8
+    parameter WRITE_QUEUE_DEPTH = 8,
+    parameter TAG_GROUPS        = 1
 ) (
     input                                                   clk,
     input                                                   rst,
@@ -15,6 +17,8 @@ module dmsc_data_array_checker #(
     input [                                      TAG_W-1:0] s_cmd_tag,
     input                                                   m_rd_valid,
     input [                                      TAG_W-1:0] m_rd_tag,
+    input [                                            7:0] m_rd_double,
+    input [                               TAG_GROUPS*8-1:0] m_rd_double_group,
     input                                                   s_bwq_valid,
     input                                                   s_bwq_ready,
     input [                         $clog2(CACHE_SETS)-1:0] s_bwq_set,
@@ -80,6 +84,22 @@ module dmsc_data_array_checker #(
       s_cmd_valid && !s_cmd_write, 3
   ));
 
+  // DOUBLE-BIT FLAGS BY TAG GROUP
+  function automatic logic [TAG_GROUPS*8-1:0] double_by_group(
+      input logic valid, input logic [TAG_W-1:0] tag, input logic [7:0] double);
+    double_by_group = '0;
+    for (int group = 0; group < TAG_GROUPS; group++) begin
+      if (valid && (TAG_GROUPS == 1 || (int'(tag) >> `DMSC_TRACKER_GROUP_W) == group)) begin
+        double_by_group[group*8+:8] = double;
+      end
+    end
+  endfunction
+
+  a_double_group :
+  assert property (@(posedge clk) disable iff (rst) m_rd_double_group == double_by_group(
+      m_rd_valid, m_rd_tag, m_rd_double
+  ));
+
   // LINE HAZARD
   // The array does not forward queued writes, so the caller must not send a P4 command to
   // a line whose queued write is not yet done.
@@ -130,5 +150,6 @@ bind dmsc_data_array dmsc_data_array_checker #(
     .CACHE_SETS       (CACHE_SETS),
     .DATA_BANKS       (DATA_BANKS),
     .TAG_W            (TAG_W),
-    .WRITE_QUEUE_DEPTH(WRITE_QUEUE_DEPTH)
+    .WRITE_QUEUE_DEPTH(WRITE_QUEUE_DEPTH),
+    .TAG_GROUPS       (TAG_GROUPS)
 ) u_checker (.*);

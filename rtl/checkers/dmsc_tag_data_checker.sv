@@ -2,6 +2,7 @@
 `include "dmsc_defs.vh"
 
 module dmsc_tag_data_checker #(
+    parameter TRACKERS       = 64,
     parameter EVICT_TRACKERS = 8
 ) (
     input                                                           clk,
@@ -22,6 +23,15 @@ module dmsc_tag_data_checker #(
     input                                                           rewrite_check,
     input                                                           rewrite_drop,
     input                                                           refetch_now,
+    input                                                           p7_data_valid,
+    input                                                           p7_done_valid,
+    input                                                           s_rd_valid,
+    input [                                   `DMSC_LINE_WORDS-1:0] s_rd_double,
+    input [                     `DMSC_TRACKER_GROUPS(TRACKERS)-1:0] group_here,
+    input [                     `DMSC_TRACKER_GROUPS(TRACKERS)-1:0] group_read_drop,
+    input [                     `DMSC_TRACKER_GROUPS(TRACKERS)-1:0] p7_data_group,
+    input [                     `DMSC_TRACKER_GROUPS(TRACKERS)-1:0] p7_refetch_group,
+    input [                     `DMSC_TRACKER_GROUPS(TRACKERS)-1:0] p7_rewrite_group,
     input [                                   `DMSC_LINE_WORDS-1:0] new_double,
     input [                                   `DMSC_LINE_WORDS-1:0] logged_double,
     input [                                   `DMSC_LINE_WORDS-1:0] seen_any,
@@ -72,6 +82,28 @@ module dmsc_tag_data_checker #(
   assert property (@(posedge clk) disable iff (rst) rewrite_drop |=> data_error_valid &&
       data_error_type == 4'd6);
 
+  // GROUP RESULTS
+  // The drop taken from the group copy matches the result's own flags, and each group's
+  // results are the pipeline's results for a tracker of that group. A scan has no tracker.
+  a_group_read_drop :
+  assert property (@(posedge clk) disable iff (rst) (|group_read_drop) == (p7_valid_reg &&
+      p7_read_reg && s_rd_valid && s_rd_double != '0 && !p7_dirty_reg));
+
+  a_group_one :
+  assert property (@(posedge clk) disable iff (rst) p7_done_valid |-> $onehot(group_here));
+
+  a_group_refetch :
+  assert property (@(posedge clk) disable iff (rst) p7_refetch_group == (refetch_now ? group_here :
+      '0));
+
+  a_group_rewrite :
+  assert property (@(posedge clk) disable iff (rst) p7_rewrite_group == (rewrite_now ? group_here :
+      '0));
+
+  a_group_data :
+  assert property (@(posedge clk) disable iff (rst) p7_data_group == (p7_data_valid ? group_here :
+      '0));
+
   // Cover the paths that the unit test must reach.
   c_victim_written :
   cover property (@(posedge clk) disable iff (rst) m_victim_valid);
@@ -90,4 +122,7 @@ module dmsc_tag_data_checker #(
 
 endmodule
 
-bind dmsc_tag_data dmsc_tag_data_checker #(.EVICT_TRACKERS(EVICT_TRACKERS)) u_checker (.*);
+bind dmsc_tag_data dmsc_tag_data_checker #(
+    .TRACKERS      (TRACKERS),
+    .EVICT_TRACKERS(EVICT_TRACKERS)
+) u_checker (.*);

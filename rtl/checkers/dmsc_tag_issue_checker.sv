@@ -8,7 +8,9 @@ module dmsc_tag_issue_checker #(
     input       issue,
     input       victim_available,
     input       victim_reserve,
-    input [2:0] victim_tokens_reg
+    input [2:0] victim_tokens_reg,
+    input       token_release,
+    input       token_release_reg
 );
 
   localparam VICTIM_TOKENS = (VICTIM_LINES < 5) ? VICTIM_LINES : 5;
@@ -21,7 +23,23 @@ module dmsc_tag_issue_checker #(
   assert property (@(posedge clk) disable iff (rst) victim_reserve |-> victim_available);
 
   a_tokens_bounded :
-  assert property (@(posedge clk) disable iff (rst) int'(victim_tokens_reg) <= VICTIM_TOKENS);
+  assert property (@(posedge clk) disable iff (rst) int'(victim_tokens_reg) +
+      int'(token_release_reg) <= VICTIM_TOKENS);
+
+  // The pool with the registered release counts as the pool that took the release at P3.
+  int free_tokens;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_tokens <= 0;
+    end else begin
+      free_tokens <= free_tokens + int'(victim_reserve) + int'(token_release) - int'(issue);
+    end
+  end
+
+  a_tokens_in_time :
+  assert property (@(posedge clk) disable iff (rst) free_tokens ==
+      int'(victim_tokens_reg) + int'(token_release_reg));
 
 endmodule
 

@@ -7,7 +7,8 @@ module dmsc_data_array #(
     parameter CACHE_SETS        = `DMSC_CFG_CACHE_SETS,
     parameter DATA_BANKS        = 8,
     parameter TAG_W             = 8,
-    parameter WRITE_QUEUE_DEPTH = 8
+    parameter WRITE_QUEUE_DEPTH = 8,
+    parameter TAG_GROUPS        = 1
 ) (
     input clk,
     input rst,
@@ -29,6 +30,9 @@ module dmsc_data_array #(
     output [  `DMSC_LINE_WORDS-1:0] m_rd_single,
     output [  `DMSC_LINE_WORDS-1:0] m_rd_double,
     output [`DMSC_LINE_WORDS*8-1:0] m_rd_syndromes,
+
+    // P7 DOUBLE-BIT FLAGS BY TAG GROUP
+    output [TAG_GROUPS*`DMSC_LINE_WORDS-1:0] m_rd_double_group,
 
     // BANK WRITE QUEUE
     input                           s_bwq_valid,
@@ -361,12 +365,49 @@ module dmsc_data_array #(
     end
   end
 
-  assign m_rd_valid     = result_valid_reg;
-  assign m_rd_tag       = result_tag_reg;
-  assign m_rd_data      = result_data_reg;
-  assign m_rd_poison    = result_poison_reg;
-  assign m_rd_single    = result_single_reg;
-  assign m_rd_double    = result_double_reg;
-  assign m_rd_syndromes = result_syndromes_reg;
+  // P7 DOUBLE-BIT FLAGS BY TAG GROUP
+  // The result's double-bit flags also mark the line's poison and drive over a hundred loads.
+  // The decision at P7 and the tracker entries take this copy instead, one set of flags for
+  // each group of tags, zero unless the read's tag is in the group, so no flag drives more
+  // than one group's logic.
+  localparam GROUP_W = `DMSC_TRACKER_GROUP_W;
+
+  reg  [TAG_GROUPS*WORDS-1:0] result_double_group_reg;
+  wire [      TAG_GROUPS-1:0] read_group;
+
+  genvar group;
+  generate
+    for (group = 0; group < TAG_GROUPS; group = group + 1) begin : g_group
+      if (TAG_GROUPS > 1) begin : g_tag
+        localparam [TAG_W-1:0] GROUP_BASE = group << GROUP_W;
+        assign read_group[group] = read_valid_reg &
+            (read_tag_reg[TAG_W-1:GROUP_W] == GROUP_BASE[TAG_W-1:GROUP_W]);
+      end else begin : g_all
+        assign read_group[group] = read_valid_reg;
+      end
+    end
+  endgenerate
+
+  integer group_index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      result_double_group_reg <= {(TAG_GROUPS * WORDS) {1'b0}};
+    end else begin
+      for (group_index = 0; group_index < TAG_GROUPS; group_index = group_index + 1) begin
+        result_double_group_reg[group_index*WORDS+:WORDS] <=
+            correct_double & {WORDS{read_group[group_index]}};
+      end
+    end
+  end
+
+  assign m_rd_valid        = result_valid_reg;
+  assign m_rd_tag          = result_tag_reg;
+  assign m_rd_data         = result_data_reg;
+  assign m_rd_poison       = result_poison_reg;
+  assign m_rd_single       = result_single_reg;
+  assign m_rd_double       = result_double_reg;
+  assign m_rd_syndromes    = result_syndromes_reg;
+  assign m_rd_double_group = result_double_group_reg;
 
 endmodule

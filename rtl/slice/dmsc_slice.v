@@ -153,6 +153,7 @@ module dmsc_slice #(
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam TRACKER_W = $clog2(TRACKERS);
+  localparam GROUPS = `DMSC_TRACKER_GROUPS(TRACKERS);
   localparam CSET_W = $clog2(CACHE_SETS);
   localparam CWAY_W = $clog2(CACHE_WAYS);
   localparam DWAY_W = $clog2(DIR_WAYS);
@@ -298,6 +299,7 @@ module dmsc_slice #(
   wire [                   WORDS-1:0] rd_single;
   wire [                   WORDS-1:0] rd_double;
   wire [                 WORDS*8-1:0] rd_syndromes;
+  wire [            GROUPS*WORDS-1:0] rd_double_group;
 
   // P6 AND P7 LINE BUFFER
   wire                                p6_read;
@@ -308,9 +310,10 @@ module dmsc_slice #(
   wire                                p7_done_valid;
   wire [               TRACKER_W-1:0] p7_done_tracker;
   wire                                p7_data_valid;
-  wire                                p7_refetch;
-  wire                                p7_rewrite;
   wire                                p7_bypass;
+  wire [                  GROUPS-1:0] p7_data_group;
+  wire [                  GROUPS-1:0] p7_refetch_group;
+  wire [                  GROUPS-1:0] p7_rewrite_group;
   wire [                  LINE_W-1:0] p7_data;
   wire [                   WORDS-1:0] p7_poison;
   wire                                victim_valid;
@@ -604,9 +607,9 @@ module dmsc_slice #(
       .evict_free          (evict_free),
       .p6_done_valid       (p7_done_valid),
       .p6_done_tracker     (p7_done_tracker),
-      .p6_data_valid       (p7_data_valid),
-      .p6_refetch          (p7_refetch),
-      .p6_rewrite          (p7_rewrite),
+      .p6_data_group       (p7_data_group),
+      .p6_refetch_group    (p7_refetch_group),
+      .p6_rewrite_group    (p7_rewrite_group),
       .bypass_sent         (bypass_sent),
       .fill_sent           (fill_sent),
       .send_data_ready     (send_data_ready),
@@ -772,6 +775,7 @@ module dmsc_slice #(
       .s_rd_single          (rd_single),
       .s_rd_double          (rd_double),
       .s_rd_syndromes       (rd_syndromes),
+      .s_rd_double_group    (rd_double_group),
       .lb_read_valid        (p6_read),
       .lb_read_index        (p6_index),
       .lb_read_data         (lb_data),
@@ -780,9 +784,10 @@ module dmsc_slice #(
       .p7_done_valid        (p7_done_valid),
       .p7_done_tracker      (p7_done_tracker),
       .p7_data_valid        (p7_data_valid),
-      .p7_refetch           (p7_refetch),
-      .p7_rewrite           (p7_rewrite),
       .p7_bypass            (p7_bypass),
+      .p7_data_group        (p7_data_group),
+      .p7_refetch_group     (p7_refetch_group),
+      .p7_rewrite_group     (p7_rewrite_group),
       .p7_data              (p7_data),
       .p7_poison            (p7_poison),
       .m_victim_valid       (victim_valid),
@@ -962,33 +967,35 @@ module dmsc_slice #(
       .CACHE_WAYS(CACHE_WAYS),
       .CACHE_SETS(CACHE_SETS),
       .DATA_BANKS(DATA_BANKS),
-      .TAG_W     (TRACKER_W)
+      .TAG_W     (TRACKER_W),
+      .TAG_GROUPS(GROUPS)
   ) u_data_array (
-      .clk             (clk),
-      .rst             (rst),
-      .s_cmd_valid     (cmd_valid),
-      .s_cmd_write     (cmd_write),
-      .s_cmd_set       (cmd_set),
-      .s_cmd_way       (cmd_way),
-      .s_cmd_tag       (cmd_tag),
-      .s_cmd_data      ({LINE_W{1'b0}}),
-      .s_cmd_poison    ({WORDS{1'b0}}),
-      .m_rd_valid      (rd_valid),
-      .m_rd_tag        (rd_tag),
-      .m_rd_data       (rd_data),
-      .m_rd_poison     (rd_poison),
-      .m_rd_single     (rd_single),
-      .m_rd_double     (rd_double),
-      .m_rd_syndromes  (rd_syndromes),
-      .s_bwq_valid     (bwq_valid),
-      .s_bwq_ready     (bwq_ready),
-      .s_bwq_set       (bwq_set),
-      .s_bwq_way       (bwq_way),
-      .s_bwq_tag       (bwq_tag),
-      .s_bwq_data      (bwq_data),
-      .s_bwq_poison    (bwq_poison),
-      .m_bwq_done_valid(bwq_done_valid),
-      .m_bwq_done_tag  (bwq_done_tag)
+      .clk              (clk),
+      .rst              (rst),
+      .s_cmd_valid      (cmd_valid),
+      .s_cmd_write      (cmd_write),
+      .s_cmd_set        (cmd_set),
+      .s_cmd_way        (cmd_way),
+      .s_cmd_tag        (cmd_tag),
+      .s_cmd_data       ({LINE_W{1'b0}}),
+      .s_cmd_poison     ({WORDS{1'b0}}),
+      .m_rd_valid       (rd_valid),
+      .m_rd_tag         (rd_tag),
+      .m_rd_data        (rd_data),
+      .m_rd_poison      (rd_poison),
+      .m_rd_single      (rd_single),
+      .m_rd_double      (rd_double),
+      .m_rd_syndromes   (rd_syndromes),
+      .m_rd_double_group(rd_double_group),
+      .s_bwq_valid      (bwq_valid),
+      .s_bwq_ready      (bwq_ready),
+      .s_bwq_set        (bwq_set),
+      .s_bwq_way        (bwq_way),
+      .s_bwq_tag        (bwq_tag),
+      .s_bwq_data       (bwq_data),
+      .s_bwq_poison     (bwq_poison),
+      .m_bwq_done_valid (bwq_done_valid),
+      .m_bwq_done_tag   (bwq_done_tag)
   );
 
   // SNOOP ENGINE

@@ -91,17 +91,18 @@ module dmsc_tag_data #(
     output [      `DMSC_LA_W-1:0] m_miss_la,
 
     // DATA ARRAY COMMAND AT P4, RESULT AT P7
-    output                          m_cmd_valid,
-    output                          m_cmd_write,
-    output [$clog2(CACHE_SETS)-1:0] m_cmd_set,
-    output [$clog2(CACHE_WAYS)-1:0] m_cmd_way,
-    output [  $clog2(TRACKERS)-1:0] m_cmd_tag,
-    input                           s_rd_valid,
-    input  [      `DMSC_LINE_W-1:0] s_rd_data,
-    input  [  `DMSC_LINE_WORDS-1:0] s_rd_poison,
-    input  [  `DMSC_LINE_WORDS-1:0] s_rd_single,
-    input  [  `DMSC_LINE_WORDS-1:0] s_rd_double,
-    input  [`DMSC_LINE_WORDS*8-1:0] s_rd_syndromes,
+    output                                                       m_cmd_valid,
+    output                                                       m_cmd_write,
+    output [                             $clog2(CACHE_SETS)-1:0] m_cmd_set,
+    output [                             $clog2(CACHE_WAYS)-1:0] m_cmd_way,
+    output [                               $clog2(TRACKERS)-1:0] m_cmd_tag,
+    input                                                        s_rd_valid,
+    input  [                                   `DMSC_LINE_W-1:0] s_rd_data,
+    input  [                               `DMSC_LINE_WORDS-1:0] s_rd_poison,
+    input  [                               `DMSC_LINE_WORDS-1:0] s_rd_single,
+    input  [                               `DMSC_LINE_WORDS-1:0] s_rd_double,
+    input  [                             `DMSC_LINE_WORDS*8-1:0] s_rd_syndromes,
+    input  [`DMSC_TRACKER_GROUPS(TRACKERS)*`DMSC_LINE_WORDS-1:0] s_rd_double_group,
 
     // LINE BUFFER READ AT P6, DATA AT P7
     output                         lb_read_valid,
@@ -111,25 +112,26 @@ module dmsc_tag_data #(
     input  [ `DMSC_LINE_WORDS-1:0] lb_read_poison,
 
     // P7 RESULTS
-    output                          p7_done_valid,
-    output [  $clog2(TRACKERS)-1:0] p7_done_tracker,
-    output                          p7_data_valid,
-    output                          p7_refetch,
-    output                          p7_rewrite,
-    output                          p7_bypass,
-    output [      `DMSC_LINE_W-1:0] p7_data,
-    output [  `DMSC_LINE_WORDS-1:0] p7_poison,
-    output                          m_victim_valid,
-    output [        `DMSC_LA_W-1:0] m_victim_la,
-    output [      `DMSC_LINE_W-1:0] m_victim_data,
-    output [ `DMSC_LINE_MASK_W-1:0] m_victim_strb,
-    output [  `DMSC_LINE_WORDS-1:0] m_victim_poison,
-    output                          m_bwq_valid,
-    output [$clog2(CACHE_SETS)-1:0] m_bwq_set,
-    output [$clog2(CACHE_WAYS)-1:0] m_bwq_way,
-    output [  $clog2(TRACKERS)-1:0] m_bwq_tag,
-    output [      `DMSC_LINE_W-1:0] m_bwq_data,
-    output [  `DMSC_LINE_WORDS-1:0] m_bwq_poison,
+    output                                      p7_done_valid,
+    output [              $clog2(TRACKERS)-1:0] p7_done_tracker,
+    output                                      p7_data_valid,
+    output                                      p7_bypass,
+    output [`DMSC_TRACKER_GROUPS(TRACKERS)-1:0] p7_data_group,
+    output [`DMSC_TRACKER_GROUPS(TRACKERS)-1:0] p7_refetch_group,
+    output [`DMSC_TRACKER_GROUPS(TRACKERS)-1:0] p7_rewrite_group,
+    output [                  `DMSC_LINE_W-1:0] p7_data,
+    output [              `DMSC_LINE_WORDS-1:0] p7_poison,
+    output                                      m_victim_valid,
+    output [                    `DMSC_LA_W-1:0] m_victim_la,
+    output [                  `DMSC_LINE_W-1:0] m_victim_data,
+    output [             `DMSC_LINE_MASK_W-1:0] m_victim_strb,
+    output [              `DMSC_LINE_WORDS-1:0] m_victim_poison,
+    output                                      m_bwq_valid,
+    output [            $clog2(CACHE_SETS)-1:0] m_bwq_set,
+    output [            $clog2(CACHE_WAYS)-1:0] m_bwq_way,
+    output [              $clog2(TRACKERS)-1:0] m_bwq_tag,
+    output [                  `DMSC_LINE_W-1:0] m_bwq_data,
+    output [              `DMSC_LINE_WORDS-1:0] m_bwq_poison,
 
     // EVENTS AND ERRORS
     output        event_hit,
@@ -163,6 +165,8 @@ module dmsc_tag_data #(
   localparam WORD_W = `DMSC_WORD_W;
   localparam EVICT_W = (EVICT_TRACKERS > 1) ? $clog2(EVICT_TRACKERS) : 1;
   localparam WORD_INDEX_W = $clog2(`DMSC_LINE_WORDS);
+  localparam GROUPS = `DMSC_TRACKER_GROUPS(TRACKERS);
+  localparam GROUP_W = `DMSC_TRACKER_GROUP_W;
 
   // Error log types
   localparam [3:0] ERROR_DATA_CORRECTED = 4'd3;
@@ -443,10 +447,9 @@ module dmsc_tag_data #(
   // since writing it would turn the error into poison. A flushed line keeps the double-bit
   // errors its flush found, which memory already holds as poison, so they are written
   // poisoned.
-  wire rewrite_check = p7_valid_reg & p7_rewrite_reg & p7_update_reg & s_rd_valid;
-  wire [WORDS-1:0] new_double = s_rd_double & ~seen_double;
-  wire [WORDS-1:0] new_single = s_rd_single & ~seen_any;
-  wire rewrite_drop = rewrite_check & (|new_double) & ~p7_dirty_reg;
+  wire              rewrite_check = p7_valid_reg & p7_rewrite_reg & p7_update_reg & s_rd_valid;
+  wire [ WORDS-1:0] new_double = s_rd_double & ~seen_double;
+  wire [ WORDS-1:0] new_single = s_rd_single & ~seen_any;
 
   // P7 RESULTS
   // A read that finds a double-bit error on a clean line drops the data, and its tracker
@@ -454,19 +457,54 @@ module dmsc_tag_data #(
   // data error on a read makes the tracker take a rewrite pass, which writes the corrected
   // words, and the poison of a dirty line, back into the cache. A flush that leaves the line
   // cached takes a rewrite pass too, because its data went only to memory.
-  wire read_error = s_rd_valid & ((|s_rd_single) | (|s_rd_double));
-  wire read_drop = p7_valid_reg & p7_read_reg & s_rd_valid & (|s_rd_double) & ~p7_dirty_reg;
-  wire refetch_now = read_drop | rewrite_drop;
-  wire rewrite_now = p7_valid_reg & (p7_read_reg | p7_flush_reg) & read_error & ~refetch_now;
+  //
+  // The drop is decided per tracker group from the data array's copy of the double-bit
+  // flags, which holds flags only in the group of the read's tracker. The pipeline's own
+  // results are the OR over the groups, so the result register's fan-out stays off them.
+  wire              read_single = |s_rd_single;
+  wire [GROUPS-1:0] group_double;
+  wire [GROUPS-1:0] group_read_drop;
+  wire [GROUPS-1:0] group_rewrite_drop;
+  wire [GROUPS-1:0] group_here;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      wire [WORDS-1:0] words = s_rd_double_group[group*WORDS+:WORDS];
+
+      if (GROUPS > 1) begin : g_decode
+        localparam [TRACKER_W-1:0] GROUP_BASE = group << GROUP_W;
+        assign group_here[group] =
+            (p7_tracker_reg[TRACKER_W-1:GROUP_W] == GROUP_BASE[TRACKER_W-1:GROUP_W]);
+      end else begin : g_single
+        assign group_here[group] = 1'b1;
+      end
+
+      assign group_double[group] = |words;
+      assign group_read_drop[group] = p7_valid_reg & p7_read_reg & (|words) & ~p7_dirty_reg;
+      assign group_rewrite_drop[group] = p7_valid_reg & p7_rewrite_reg & p7_update_reg &
+          (|(words & ~seen_double)) & ~p7_dirty_reg;
+    end
+  endgenerate
+
+  wire [GROUPS-1:0] group_refetch = (group_read_drop | group_rewrite_drop) & group_here;
+  wire rewrite_drop = |group_rewrite_drop;
+  wire refetch_now = (|group_read_drop) | rewrite_drop;
+  wire rewrite_base = p7_valid_reg & (p7_read_reg | p7_flush_reg) & s_rd_valid;
+  wire rewrite_now = rewrite_base & (read_single | (|group_double)) & ~refetch_now;
 
   assign rewrite_write = rewrite_now;
 
   assign p7_done_valid = p7_valid_reg & ~p7_scan_reg;
   assign p7_done_tracker = p7_tracker_reg;
   assign p7_data_valid = p7_valid_reg & p7_read_reg & ~refetch_now;
-  assign p7_refetch = refetch_now;
-  assign p7_rewrite = rewrite_now;
   assign p7_bypass = p7_bypass_ok_reg & ~refetch_now;
+
+  // Each group's results name a tracker of that group alone.
+  assign p7_refetch_group = group_refetch;
+  assign p7_rewrite_group = {GROUPS{rewrite_base}} & ({GROUPS{read_single}} | group_double) &
+      ~group_refetch & group_here;
+  assign p7_data_group = {GROUPS{p7_valid_reg & p7_read_reg}} & ~group_refetch & group_here;
   assign p7_data = s_rd_data;
   // A read of a line whose write to memory failed returns every word poisoned.
   assign p7_poison = array_poison | {WORDS{p7_failed_reg}};

@@ -191,6 +191,7 @@ module dmsc_tag_issue #(
   // Every pass holds a victim buffer token from P0 to P3, and every first pass of a request
   // holds an eviction tracker claim from P0 to P4, so nothing after P0 can stall.
   reg     [      TOKEN_W-1:0] victim_tokens_reg;
+  reg                         token_release_reg;
   wire    [EVICT_COUNT_W-1:0] evict_free_count;
   reg     [EVICT_COUNT_W-1:0] evict_count_sum;
   integer                     evict_bit;
@@ -218,7 +219,7 @@ module dmsc_tag_issue #(
       {{(BWQ_W - 1) {1'b0}}, p7_valid & p7_update};
   wire bwq_ok = (bwq_free > update_claims);
 
-  wire victim_ok = (victim_tokens_reg != {TOKEN_W{1'b0}});
+  wire victim_ok = (victim_tokens_reg != {TOKEN_W{1'b0}}) | token_release_reg;
 
   // P0 NEW REQUEST STAGE
   // New requests are registered ahead of P0, so the set compare starts from a register and
@@ -311,9 +312,12 @@ module dmsc_tag_issue #(
   end
 
   // TOKEN ACCOUNTING
+  // The release comes from the P3 decision, so the count takes it from a register a cycle
+  // later. The registered release counts as a free token meanwhile, so no issue or
+  // reservation waits for it.
   wire [TOKEN_W-1:0] token_held = victim_tokens_reg +
-      {{(TOKEN_W - 1) {1'b0}}, p1_valid_reg} + {{(TOKEN_W - 1) {1'b0}}, p2_valid} +
-      {{(TOKEN_W - 1) {1'b0}}, p3_valid};
+      {{(TOKEN_W - 1) {1'b0}}, token_release_reg} + {{(TOKEN_W - 1) {1'b0}}, p1_valid_reg} +
+      {{(TOKEN_W - 1) {1'b0}}, p2_valid} + {{(TOKEN_W - 1) {1'b0}}, p3_valid};
   wire reserve = victim_available & (token_held < VICTIM_TOKENS[TOKEN_W-1:0]);
 
   assign victim_reserve = reserve;
@@ -321,9 +325,11 @@ module dmsc_tag_issue #(
   always @(posedge clk) begin
     if (rst) begin
       victim_tokens_reg <= {TOKEN_W{1'b0}};
+      token_release_reg <= 1'b0;
     end else begin
       victim_tokens_reg <= victim_tokens_reg + {{(TOKEN_W - 1) {1'b0}}, reserve} +
-          {{(TOKEN_W - 1) {1'b0}}, token_release} - {{(TOKEN_W - 1) {1'b0}}, issue};
+          {{(TOKEN_W - 1) {1'b0}}, token_release_reg} - {{(TOKEN_W - 1) {1'b0}}, issue};
+      token_release_reg <= token_release;
     end
   end
 

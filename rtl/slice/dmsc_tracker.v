@@ -164,13 +164,13 @@ module dmsc_tracker #(
     output [    EVICT_TRACKERS-1:0] evict_free,
 
     // P6
-    input                        p6_done_valid,
-    input [$clog2(TRACKERS)-1:0] p6_done_tracker,
-    input                        p6_data_valid,
-    input                        p6_refetch,
-    input                        p6_rewrite,
-    input                        bypass_sent,
-    input                        fill_sent,
+    input                                      p6_done_valid,
+    input [              $clog2(TRACKERS)-1:0] p6_done_tracker,
+    input [`DMSC_TRACKER_GROUPS(TRACKERS)-1:0] p6_data_group,
+    input [`DMSC_TRACKER_GROUPS(TRACKERS)-1:0] p6_refetch_group,
+    input [`DMSC_TRACKER_GROUPS(TRACKERS)-1:0] p6_rewrite_group,
+    input                                      bypass_sent,
+    input                                      fill_sent,
 
     // SEND SCHEDULER
     output [                                  TRACKERS-1:0] send_data_ready,
@@ -212,6 +212,8 @@ module dmsc_tracker #(
   localparam LA_W = `DMSC_LA_W;
   localparam OP_W = `DMSC_REQ_OP_W;
   localparam [`DMSC_HOST_ID_W:0] HOST_COUNT = HOSTS;
+  localparam GROUPS = `DMSC_TRACKER_GROUPS(TRACKERS);
+  localparam GROUP_LOW_W = (GROUPS > 1) ? `DMSC_TRACKER_GROUP_W : TRACKER_W;
 
   // ENTRY STATE
   wire [TRACKERS-1:0] valid;
@@ -458,6 +460,9 @@ module dmsc_tracker #(
       localparam IS_EVICT = (index >= REQUEST_POOL) && (index < REQUEST_POOL + EVICT_TRACKERS);
       localparam IS_MAINT = (index >= MAINT_BASE);
       wire [TRACKER_W-1:0] prev = prev_index[index*TRACKER_W+:TRACKER_W];
+      // The P7 read results come decoded by group, so the entry matches its index within it.
+      localparam GROUP = index >> `DMSC_TRACKER_GROUP_W;
+      wire p6_here = (p6_done_tracker[GROUP_LOW_W-1:0] == ID[GROUP_LOW_W-1:0]);
       wire order_here = order_valid & (order_tracker == ID);
       wire settle_here = settle_valid & (settle_index == ID) & IS_EVICT;
       wire alloc_here = IS_EVICT ? (evict_alloc_valid & (evict_alloc_index == ID)) :
@@ -520,9 +525,9 @@ module dmsc_tracker #(
           .dec_pending_valid(dec_pending_valid),
           .dec_pending_way(dec_pending_way),
           .p6_done(p6_done_valid & (p6_done_tracker == ID)),
-          .p6_data(p6_data_valid & (p6_done_tracker == ID)),
-          .p6_refetch(p6_refetch & (p6_done_tracker == ID)),
-          .p6_rewrite(p6_rewrite & (p6_done_tracker == ID)),
+          .p6_data(p6_data_group[GROUP] & p6_here),
+          .p6_refetch(p6_refetch_group[GROUP] & p6_here),
+          .p6_rewrite(p6_rewrite_group[GROUP] & p6_here),
           .bypass_sent((bypass_sent & (p6_done_tracker == ID)) | (fill_sent & (fill_index == ID))),
           .wake(wake_here),
           .wake_record_valid(wait_reserve[index] ? reserve_here : source_record),

@@ -10,6 +10,7 @@ module tb;
   `include "tb_random.svh"
 
   localparam TAG_W = 8;
+  localparam TAG_GROUPS = 16;  // 16 tags in each
   localparam SET_W = $clog2(CACHE_SETS);
   localparam WAY_W = $clog2(CACHE_WAYS);
   localparam LINES = CACHE_SETS * CACHE_WAYS;
@@ -33,6 +34,7 @@ module tb;
   logic [      7:0] m_rd_single;
   logic [      7:0] m_rd_double;
   logic [     63:0] m_rd_syndromes;
+  logic [    127:0] m_rd_double_group;  // TAG_GROUPS x 8
   logic             s_bwq_valid;
   logic             s_bwq_ready;
   logic [SET_W-1:0] s_bwq_set;
@@ -47,33 +49,35 @@ module tb;
       .CACHE_WAYS(CACHE_WAYS),
       .CACHE_SETS(CACHE_SETS),
       .DATA_BANKS(DATA_BANKS),
-      .TAG_W     (TAG_W)
+      .TAG_W     (TAG_W),
+      .TAG_GROUPS(TAG_GROUPS)
   ) dut (
-      .clk             (clk),
-      .rst             (rst),
-      .s_cmd_valid     (s_cmd_valid),
-      .s_cmd_write     (s_cmd_write),
-      .s_cmd_set       (s_cmd_set),
-      .s_cmd_way       (s_cmd_way),
-      .s_cmd_tag       (s_cmd_tag),
-      .s_cmd_data      (s_cmd_data),
-      .s_cmd_poison    (s_cmd_poison),
-      .m_rd_valid      (m_rd_valid),
-      .m_rd_tag        (m_rd_tag),
-      .m_rd_data       (m_rd_data),
-      .m_rd_poison     (m_rd_poison),
-      .m_rd_single     (m_rd_single),
-      .m_rd_double     (m_rd_double),
-      .m_rd_syndromes  (m_rd_syndromes),
-      .s_bwq_valid     (s_bwq_valid),
-      .s_bwq_ready     (s_bwq_ready),
-      .s_bwq_set       (s_bwq_set),
-      .s_bwq_way       (s_bwq_way),
-      .s_bwq_tag       (s_bwq_tag),
-      .s_bwq_data      (s_bwq_data),
-      .s_bwq_poison    (s_bwq_poison),
-      .m_bwq_done_valid(m_bwq_done_valid),
-      .m_bwq_done_tag  (m_bwq_done_tag)
+      .clk              (clk),
+      .rst              (rst),
+      .s_cmd_valid      (s_cmd_valid),
+      .s_cmd_write      (s_cmd_write),
+      .s_cmd_set        (s_cmd_set),
+      .s_cmd_way        (s_cmd_way),
+      .s_cmd_tag        (s_cmd_tag),
+      .s_cmd_data       (s_cmd_data),
+      .s_cmd_poison     (s_cmd_poison),
+      .m_rd_valid       (m_rd_valid),
+      .m_rd_tag         (m_rd_tag),
+      .m_rd_data        (m_rd_data),
+      .m_rd_poison      (m_rd_poison),
+      .m_rd_single      (m_rd_single),
+      .m_rd_double      (m_rd_double),
+      .m_rd_syndromes   (m_rd_syndromes),
+      .m_rd_double_group(m_rd_double_group),
+      .s_bwq_valid      (s_bwq_valid),
+      .s_bwq_ready      (s_bwq_ready),
+      .s_bwq_set        (s_bwq_set),
+      .s_bwq_way        (s_bwq_way),
+      .s_bwq_tag        (s_bwq_tag),
+      .s_bwq_data       (s_bwq_data),
+      .s_bwq_poison     (s_bwq_poison),
+      .m_bwq_done_valid (m_bwq_done_valid),
+      .m_bwq_done_tag   (m_bwq_done_tag)
   );
 
   // BIT FLIPS
@@ -287,6 +291,12 @@ module tb;
       end
     end else if (m_rd_valid) begin
       $fatal(1, "cycle %0d: unexpected read result", cycle);
+    end
+
+    // The group copy holds the double-bit flags in the read tag's group alone.
+    if (m_rd_double_group != (m_rd_valid ? 128'(m_rd_double) << (8 * (m_rd_tag >> 4)) : '0)) begin
+      $fatal(1, "cycle %0d: tag %0d double %h, group copy %h", cycle, m_rd_tag, m_rd_double,
+             m_rd_double_group);
     end
 
     if (m_bwq_done_valid) begin
