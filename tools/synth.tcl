@@ -44,10 +44,11 @@ set channel [open $out_dir/worst_slack.txt w]
 puts $channel [worst_slack]
 close $channel
 
-# FAILING PATH GROUPS
-# One line per start and end register group, with instance and bit indices folded, from the
-# full report of every failing endpoint. Levels of kept blocks are joined with a dot, as in a
-# flat netlist.
+# PATH GROUPS
+# One line per start and end register group, with instance and bit indices folded, from a
+# full path report: every failing endpoint into failing_groups.txt, and the 2,000 worst
+# endpoints, whatever their slack, into worst_groups.txt, so a run that meets the clock still
+# shows its closest groups. Levels of kept blocks are joined with a dot, as in a flat netlist.
 proc register_group {pin} {
   if {[string first {$} $pin] >= 0} {
     set name [regsub {\$.*} $pin ""]
@@ -59,38 +60,44 @@ proc register_group {pin} {
   return [string trimright $name ,]
 }
 
-set channel [open $out_dir/failing_paths.txt]
-set report [read $channel]
-close $channel
-array set worst {}
-array set count {}
-array set levels {}
-foreach block [lrange [split [string map [list "\nEndpoint " \x01] "\n$report"] \x01] 1 end] {
-  if {![regexp {^(\S+), slack (\S+)} $block -> end_pin slack]} continue
-  if {![regexp {Startpoint (\S+)} $block -> start_pin]} continue
-  set key [list [register_group $start_pin] [register_group $end_pin]]
-  set depth [expr {[regexp -all { -> } $block] - 1}]
-  if {![info exists count($key)]} {
-    set count($key) 0
-    set worst($key) $slack
-    set levels($key) $depth
+proc write_groups {paths_file groups_file} {
+  set channel [open $paths_file]
+  set report [read $channel]
+  close $channel
+  array set worst {}
+  array set count {}
+  array set levels {}
+  foreach block [lrange [split [string map [list "\nEndpoint " \x01] "\n$report"] \x01] 1 end] {
+    if {![regexp {^(\S+), slack (\S+)} $block -> end_pin slack]} continue
+    if {![regexp {Startpoint (\S+)} $block -> start_pin]} continue
+    set key [list [register_group $start_pin] [register_group $end_pin]]
+    set depth [expr {[regexp -all { -> } $block] - 1}]
+    if {![info exists count($key)]} {
+      set count($key) 0
+      set worst($key) $slack
+      set levels($key) $depth
+    }
+    incr count($key)
+    if {$slack < $worst($key)} {
+      set worst($key) $slack
+    }
+    if {$depth > $levels($key)} {
+      set levels($key) $depth
+    }
   }
-  incr count($key)
-  if {$slack < $worst($key)} {
-    set worst($key) $slack
+  set rows {}
+  foreach key [array names count] {
+    lappend rows [list $worst($key) $count($key) $levels($key) {*}$key]
   }
-  if {$depth > $levels($key)} {
-    set levels($key) $depth
+  set channel [open $groups_file w]
+  puts $channel [format "%10s %9s %6s  %s" slack endpoints levels "start -> end"]
+  foreach row [lsort -real -index 0 $rows] {
+    lassign $row slack endpoints depth start end
+    puts $channel [format "%10.1f %9d %6d  %s -> %s" $slack $endpoints $depth $start $end]
   }
+  close $channel
 }
-set rows {}
-foreach key [array names count] {
-  lappend rows [list $worst($key) $count($key) $levels($key) {*}$key]
-}
-set channel [open $out_dir/failing_groups.txt w]
-puts $channel [format "%10s %9s %6s  %s" slack endpoints levels "start -> end"]
-foreach row [lsort -real -index 0 $rows] {
-  lassign $row slack endpoints depth start end
-  puts $channel [format "%10.1f %9d %6d  %s -> %s" $slack $endpoints $depth $start $end]
-}
-close $channel
+
+write_groups $out_dir/failing_paths.txt $out_dir/failing_groups.txt
+report_checks -path_count 2000 > $out_dir/worst_paths.txt
+write_groups $out_dir/worst_paths.txt $out_dir/worst_groups.txt
