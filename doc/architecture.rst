@@ -1124,4 +1124,79 @@ No group starts at the directory match. The worst group now runs from the data a
 
 On the small build ``hit_latency`` gives 12 cycles and ``ownership_contention`` 78 cycles for the two-host miss with this change (``make test-one TEST=small/hit_latency`` and ``small/ownership_contention``).
 
-On 23a7ab4, which adds classes, way masks and the bandwidth regulator to these changes, one slice (``make synth TOP=dmsc_slice``) gives the same groups and figures, and the whole large build (``make synth``, the slice kept as a block) has no failing endpoint, with a worst slack of +156.1 ps, 3,912,974 cells and 580,513 registers (11.0 GB at its peak). A per-entry decode of the double-bit result, registered beside ``result_double_reg`` in the data array, would take the 131-load fan-out off the worst group. We have not made that change.
+On 23a7ab4, which adds classes, way masks and the bandwidth regulator to these changes, one slice (``make synth TOP=dmsc_slice``) gives the same groups and figures, and the whole large build (``make synth``, the slice kept as a block) has no failing endpoint, with a worst slack of +156.1 ps, 3,912,974 cells and 580,513 registers (11.0 GB at its peak). A per-entry decode of the double-bit result, registered beside ``result_double_reg`` in the data array, would take the 131-load fan-out off the worst group (next section).
+
+Double-bit flags and victim tokens
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On f4b92bf, one slice of the large build (``make synth TOP=dmsc_slice``) still failed in the two groups above, with a worst slack of -109.8 ps, a total negative slack of -542.2 ps in 15 endpoints and 389,522 cells. The worst path spent its first 750 ps in ``result_double_reg`` and its inverter, with 131 and 132 loads. It then reduced the flags to the P7 drop, which went to every tracker entry and, through the line buffer's write port, to the host data arbitration and every entry's beat flags. The token path ran the P3 victim choice into the victim's dirty state, the pass's use of a victim buffer entry and the token release, and then through the pool's adder.
+
+The changes:
+
+* The data array registers the double-bit flags a second time at the end of P6, split by groups of 16 trackers (``result_double_group_reg``, eight groups in the large build). A group's flags are zero unless the read's tracker is in the group. P7 forms the drop, the rewrite request and the data result once for each group, and each entry takes its group's results and compares only the low four bits of the tracker index. The pipeline's own results (the line buffer write, the bypass, the bank write and the error store) are the OR over the groups. ``result_double_reg`` keeps the poison, the error log and the error store's data.
+* The token release is registered at P4 (``u_issue.token_release_reg``) and reaches the pool a cycle later. P0 counts the registered release as a free token, both for the issue and for the reservation from the memory request unit.
+
+No event moves by a cycle. The group results are the same signals as before in the same cycle, and the pool with its registered release holds what the pool held when it took the release at P3. The tag data checker asserts that the drop taken from the group copy matches the result's own flags and that each group's results are the pipeline's results for a tracker of that group. The issue checker keeps a count that takes the release at P3 and asserts that it equals the pool plus the registered release. The slice unit tests (``make test-one TEST=slice``, ``slice/directed`` and ``slice/wide``) print the same log line for line as before the change, including the 9-cycle read hit and the worst ReadOwn latency. On the small build ``hit_latency`` gives 12 cycles and ``ownership_contention`` 78 cycles for the two-host miss, as before (``make test-one TEST=small/hit_latency`` and ``small/ownership_contention``). These two and ``random_mix``, ``read_error_poison``, ``dirty_double_bit_read``, ``dirty_single_bit_read``, ``rewrite_second_upset``, ``rewrite_clean_double``, ``errors_same_cycle``, ``flush_corrected_word`` and ``dr6_bresp_poison`` pass on the small build with the checkers on and print the same logs as before the change.
+
+One slice after the change (``make synth TOP=dmsc_slice`` with the RTL of 21b5486) has no failing endpoint, with a worst slack of +145.5 ps, 390,651 cells and 49,125 registers, against 49,054 before. Synthesis now also folds the 2,000 worst endpoints into groups whatever their slack (``worst_groups.txt``). The ten worst groups:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_send.u_data_arbiter.last_reg``
+     - ``u_send.read_header_reg``
+     - 33
+     - 13
+     - 145.5
+   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
+     - ``u_tracker.g_entry[*].u_entry.record_valid_reg``
+     - 31
+     - 2
+     - 148.6
+   * - ``u_send.u_data_arbiter.last_reg``
+     - the line buffer's ``u_high`` macros
+     - 25
+     - 5
+     - 175.0
+   * - ``u_send.u_data_arbiter.last_reg``
+     - the line buffer's ``u_low`` macros
+     - 25
+     - 5
+     - 175.0
+   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
+     - ``u_tracker.g_entry[*].u_entry.wait_reserve_reg``
+     - 30
+     - 2
+     - 181.2
+   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
+     - ``u_tracker.g_entry[*].u_entry.read_reg``
+     - 31
+     - 2
+     - 190.9
+   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
+     - ``u_tracker.g_entry[*].u_entry.targets_reg``
+     - 30
+     - 15
+     - 230.5
+   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
+     - ``u_tracker.g_entry[*].u_entry.grant_reg``
+     - 30
+     - 2
+     - 230.7
+   * - ``u_send.u_data_arbiter.last_reg``
+     - ``u_tracker.g_entry[*].u_entry.data_leaving_reg``
+     - 31
+     - 9
+     - 235.2
+   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
+     - ``u_tracker.g_entry[*].u_entry.rsp_op_reg``
+     - 30
+     - 2
+     - 240.7
+
+None of the 2,000 worst endpoints, whose slack reaches 313.5 ps, has its worst path start in the data array's result registers or in the tag check's P3 RRPV, and neither the token pool nor the registered release is among them. The two groups that now lead, from the send unit's data arbiter and from the maintenance walker's result queue into the tracker entries, are not changed here. The large build has not been synthesized with this change.

@@ -165,7 +165,7 @@ New requests pass through a two-entry register stage in front of P0, so the set 
      - corrected line and its word classes, line buffer data
      - line buffer write or bypass send, victim buffer push, merged line into the bank write queue
 
-Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. P4 chooses among the free eviction trackers of the cycle before, less the one it allocated in that cycle, so the choice starts from registers. A tracker freed in that cycle is seen a cycle late, which the claims allow for, since they count only trackers that were free at P0. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P7.
+Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. The return comes from the P3 decision and is registered before the pool takes it, and P0 counts the registered return as a free token, so no issue or reservation waits for it. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. P4 chooses among the free eviction trackers of the cycle before, less the one it allocated in that cycle, so the choice starts from registers. A tracker freed in that cycle is seen a cycle late, which the claims allow for, since they count only trackers that were free at P0. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P7.
 
 Pass kinds
 ----------
@@ -206,7 +206,7 @@ Each slice reports its errors on three channels: the data channel, registered on
 
 Every tracker entry checks a CompAck, snoop response or data beat against its own index, requester, snoop targets and expected data, and takes the message only if it passes. A message that no entry takes is dropped. The tracker array registers that error and the message's tracker index, and reads the line address by the registered index in the next cycle, so the protocol channel forms its record one cycle after the message and the record reaches the error log two cycles after it. An entry allocated in that cycle gives its new line address. No message index selects an address in the cycle it arrives.
 
-A read that finds an uncorrectable word in a clean line drops the data at P7 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory. A refetch that a rewrite pass asks for takes the same pass. The read's line is then already in the line buffer, so the read leaves from there if it has not left yet, and the fill only reaches the buffer.
+A read that finds an uncorrectable word in a clean line drops the data at P7 and sends no bypass. Its tracker then asks for a refetch pass, an update pass that writes the way as invalid and sends a miss that fills only the line buffer, and the read is answered from memory without poison. Dirty snoop data that arrives before the refetch pass replaces it, since that line is newer than memory. A refetch that a rewrite pass asks for takes the same pass. The read's line is then already in the line buffer, so the read leaves from there if it has not left yet, and the fill only reaches the buffer. The drop, the rewrite request and the read's data result come from a copy of the double-bit flags that the data array registers beside its result, once for each group of 16 trackers and zero outside the read's group, and each tracker entry takes its own group's results.
 
 The input ``release_failed`` clears the failed-write table and its overflow flag in one cycle. The maintenance engine drives it in the cycle after the release command starts and reports the command done in the same cycle.
 
