@@ -11,6 +11,8 @@ MURPHI_RUNS := \
   protocol_one_line:protocol:ADDR_COUNT=1,TOTAL_REQUESTS=3,READ_ONCE=true,WRITE_NO_SNOOP=true \
   protocol_one_pointer:protocol:POINTER_COUNT=1 \
   protocol_no_allocate:protocol:ADDR_COUNT=1,TOTAL_REQUESTS=2,READ_ONCE=true,WRITE_NO_SNOOP=true,NO_ALLOCATE=true \
+  protocol_prefetch:protocol:PREFETCH=true,HOST_COUNT=2,READ_ONCE=true,WRITE_NO_SNOOP=true \
+  protocol_prefetch_one_line:protocol:PREFETCH=true,ADDR_COUNT=1,TOTAL_REQUESTS=3,READ_ONCE=true,WRITE_NO_SNOOP=true,NO_ALLOCATE=true \
   pipeline:pipeline: \
   pipeline_one_way:pipeline:WAY_COUNT=1,MAINTENANCE=true
 

@@ -16,6 +16,10 @@ const
   NO_ALLOCATE: false;
   -- Dirty snoop data for a request that allocated nothing goes to memory.
   WRITE_AROUND: true;
+  -- The home fills idle lines from memory by prefetches, with the cache and
+  -- memory held apart as under NO_ALLOCATE.
+  PREFETCH: false;
+  PREFETCH_TRACKERS: 1;
 
 type
   Host: scalarset(HOST_COUNT);
@@ -34,7 +38,7 @@ type
   HostResponse: enum { HostNone, CompAck, SnpResp };
   DirState: enum { DirShared, DirExclusive, DirBroadcast, DirReserved };
   Phase: enum { PhaseStart, PhaseWaitWay, PhaseActive };
-  Kind: enum { KindRequest, KindEvict };
+  Kind: enum { KindRequest, KindEvict, KindPrefetch };
 
   -- HOST CACHE LINE
   HostLine: record
@@ -118,6 +122,7 @@ var
   memory: array[Addr] of Value;
   memoryWrite: array[Addr] of boolean;
   memoryWriteValue: array[Addr] of Value;
+  prefetched: array[Addr] of boolean;   -- filled by a prefetch, no demand hit yet
 
 -- HELPERS
 
@@ -217,12 +222,17 @@ begin
   return n;
 end;
 
+function HeadIsPrefetch(a: Addr): boolean;
+begin
+  return chain[a].count > 0 & chain[a].entry[0].kind = KindPrefetch;
+end;
+
 function Named(h: Host; a: Addr): boolean;
 begin
   if HasEntry(a) & (directory.state = DirBroadcast | directory.sharer[h]) then
     return true;
   end;
-  if chain[a].count > 0 & tracker[a].phase = PhaseActive then
+  if chain[a].count > 0 & tracker[a].phase = PhaseActive & !HeadIsPrefetch(a) then
     if tracker[a].pending[h] then
       return true;
     end;
@@ -231,6 +241,35 @@ begin
     end;
   end;
   return false;
+end;
+
+-- Memory is not read while the cache holds a line that is not prefetched,
+-- since an eviction writes the line back first, nor while a write of the
+-- line is pending. Only the prefetch runs forget it, so the other runs keep
+-- their state counts.
+procedure ForgetMemory(a: Addr);
+begin
+  if PREFETCH then
+    undefine memory[a];
+    undefine memoryWriteValue[a];
+  end;
+end;
+
+procedure WriteMemory(a: Addr; value: Value);
+begin
+  if PREFETCH then
+    undefine memory[a];
+  end;
+  memoryWrite[a] := true;
+  memoryWriteValue[a] := value;
+end;
+
+-- Any write of the home copy turns a prefetched line into an ordinary one.
+procedure WriteHome(a: Addr; value: Value);
+begin
+  home[a] := value;
+  prefetched[a] := false;
+  ForgetMemory(a);
 end;
 
 procedure ClearDirectory();
@@ -433,7 +472,7 @@ end;
 
 procedure Advance(a: Addr);
 begin
-  if chain[a].count = 0 | tracker[a].phase != PhaseActive then
+  if chain[a].count = 0 | tracker[a].phase != PhaseActive | HeadIsPrefetch(a) then
     return;
   end;
   if !SnoopsDone(a) then
@@ -446,7 +485,7 @@ begin
       return;
     end;
     cached[a] := true;
-    home[a] := memory[a];
+    WriteHome(a, memory[a]);
     tracker[a].fillPending := false;
   end;
 
@@ -454,14 +493,13 @@ begin
   -- the cache, or around it to memory when the request allocated nothing
   if tracker[a].dataArrived then
     if cached[a] then
-      home[a] := tracker[a].dataValue;
+      WriteHome(a, tracker[a].dataValue);
     else
       if WRITE_AROUND then
         if memoryWrite[a] then
           return;
         end;
-        memoryWrite[a] := true;
-        memoryWriteValue[a] := tracker[a].dataValue;
+        WriteMemory(a, tracker[a].dataValue);
       end;
       tracker[a].forward := true;
       tracker[a].forwardValue := tracker[a].dataValue;
@@ -500,13 +538,12 @@ begin
     if tracker[a].writeMask then
       -- WriteNoSnoop never allocates, and a miss is written around
       if cached[a] then
-        home[a] := tracker[a].writeValue;
+        WriteHome(a, tracker[a].writeValue);
       else
         if memoryWrite[a] then
           return;
         end;
-        memoryWrite[a] := true;
-        memoryWriteValue[a] := tracker[a].writeValue;
+        WriteMemory(a, tracker[a].writeValue);
       end;
       ghost[a] := tracker[a].writeValue;
     end;
@@ -572,7 +609,8 @@ begin
 end;
 
 -- A read that misses either allocates a way, filled from memory, or finds
--- no allowed way and allocates nothing for the rest of its life.
+-- no allowed way and allocates nothing for the rest of its life. A hit on a
+-- prefetched line writes it clean.
 procedure ChooseAllocation(a: Addr);
 begin
   if !cached[a] then
@@ -581,6 +619,9 @@ begin
     else
       tracker[a].noAllocate := true;
     end;
+  elsif prefetched[a] then
+    prefetched[a] := false;
+    ForgetMemory(a);
   end;
 end;
 
@@ -662,11 +703,27 @@ begin
   Advance(a);
 end;
 
+-- A prefetch that hits, or finds an owner that may have written the line,
+-- leaves without writing anything. Otherwise its memory read is in flight
+-- until the fill rule, and nothing else of the tracker is used.
+procedure PrefetchPass(a: Addr);
+begin
+  if cached[a] | (HasEntry(a) & directory.state = DirExclusive) then
+    Pop(a);
+    return;
+  end;
+  tracker[a].phase := PhaseActive;
+end;
+
 procedure FirstPass(a: Addr);
 var r: Host; op: Op; owner: Host;
 begin
   if chain[a].entry[0].kind = KindEvict then
     EvictPass(a);
+    return;
+  end;
+  if chain[a].entry[0].kind = KindPrefetch then
+    PrefetchPass(a);
     return;
   end;
   r := chain[a].entry[0].host;
@@ -795,14 +852,15 @@ begin
     undefine memoryWriteValue[a];
     for v: Value do
       ghost[a] := v;
-      if NO_ALLOCATE then
+      if NO_ALLOCATE | PREFETCH then
         memory[a] := v;
       else
         home[a] := v;
       end;
     end;
-    cached[a] := !NO_ALLOCATE;
+    cached[a] := !(NO_ALLOCATE | PREFETCH);
     memoryWrite[a] := false;
+    prefetched[a] := false;
   end;
   ClearDirectory();
 end;
@@ -1113,13 +1171,12 @@ ruleset h: Host; a: Addr do
     if chain[a].entry[0].op = WriteBack then
       assert channel[h][a].writeValue = ghost[a] "writeback data is not the last write";
       if cached[a] then
-        home[a] := channel[h][a].writeValue;
+        WriteHome(a, channel[h][a].writeValue);
       elsif tracker[a].noAllocate then
-        memoryWrite[a] := true;
-        memoryWriteValue[a] := channel[h][a].writeValue;
+        WriteMemory(a, channel[h][a].writeValue);
       else
         cached[a] := true;
-        home[a] := channel[h][a].writeValue;
+        WriteHome(a, channel[h][a].writeValue);
       end;
       tracker[a].writePending := false;
     else
@@ -1142,11 +1199,10 @@ ruleset a: Addr do
 
   -- Another line's miss takes the way of an idle line and writes it back.
   rule "home evicts a cached line"
-    NO_ALLOCATE & cached[a] & chain[a].count = 0 & !memoryWrite[a]
+    (NO_ALLOCATE | PREFETCH) & cached[a] & !prefetched[a] & chain[a].count = 0 & !memoryWrite[a]
   ==>
   begin
-    memoryWrite[a] := true;
-    memoryWriteValue[a] := home[a];
+    WriteMemory(a, home[a]);
     cached[a] := false;
     undefine home[a];
   end;
@@ -1155,11 +1211,74 @@ ruleset a: Addr do
     memoryWrite[a]
   ==>
   begin
-    memory[a] := memoryWriteValue[a];
+    if !(PREFETCH & cached[a]) then
+      memory[a] := memoryWriteValue[a];
+    end;
     memoryWrite[a] := false;
     undefine memoryWriteValue[a];
     Advance(a);
     RunHeads();
+  end;
+
+end;
+
+-- PREFETCH
+
+function PrefetchCount(): 0..ADDR_COUNT;
+var n: 0..ADDR_COUNT;
+begin
+  n := 0;
+  for a: Addr do
+    if HeadIsPrefetch(a) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+ruleset a: Addr do
+
+  -- A prefetch that finds another tracker ordered on its line is dropped
+  -- and changes nothing, so only the one that finds the line idle is kept.
+  rule "home takes a prefetch"
+    PREFETCH & chain[a].count = 0 & PrefetchCount() < PREFETCH_TRACKERS
+  ==>
+  begin
+    chain[a].entry[0].kind := KindPrefetch;
+    chain[a].count := 1;
+    StartTracker(a);
+    RunHeads();
+  end;
+
+  -- The memory read waits for a write of the line in the pending-write table.
+  rule "memory returns a prefetch fill"
+    HeadIsPrefetch(a) & tracker[a].phase = PhaseActive & !memoryWrite[a]
+  ==>
+  begin
+    cached[a] := true;
+    home[a] := memory[a];
+    prefetched[a] := true;
+    Pop(a);
+    RunHeads();
+  end;
+
+  -- A poisoned fill installs nothing, and a demand chained behind then misses.
+  rule "memory returns a poisoned prefetch fill"
+    HeadIsPrefetch(a) & tracker[a].phase = PhaseActive & !memoryWrite[a]
+  ==>
+  begin
+    Pop(a);
+    RunHeads();
+  end;
+
+  -- A prefetched line is clean, so its eviction writes nothing.
+  rule "home evicts a prefetched line"
+    prefetched[a] & chain[a].count = 0
+  ==>
+  begin
+    cached[a] := false;
+    prefetched[a] := false;
+    undefine home[a];
   end;
 
 end;
@@ -1191,6 +1310,12 @@ invariant "every copy holds the last write"
       & ((channel[h][a].readData & channel[h][a].readGrant != GrantI)
            -> channel[h][a].readValue = ghost[a])
     endforall
+  endforall;
+
+invariant "a prefetched line is current and clean"
+  forall a: Addr do
+    prefetched[a] -> (cached[a] & !memoryWrite[a]
+                      & home[a] = memory[a] & home[a] = ghost[a])
   endforall;
 
 invariant "one entry per way"
