@@ -49,6 +49,26 @@ it. The cache can also evict a line that no tracker holds, which writes the
 line back. ``WRITE_AROUND`` false drops the write-around of dirty snoop data,
 to show that the check finds the fault that the rule prevents.
 
+With ``PREFETCH`` set, the home also fills lines by prefetches, and the cache
+and memory are held apart as above, with every line starting in memory only.
+A prefetch is ordered on its line like a request. It is taken only when no
+tracker is ordered on the line, because one that finds another tracker is
+dropped and changes nothing. Its pass drops it when the line is cached or the
+directory entry is exclusive. Otherwise its memory read is in flight, and it
+stays at the head of the line's chain, so a request or a directory eviction
+that arrives meanwhile chains behind it. The read waits for a pending write of
+the line and then either installs the line as prefetched or, standing for a
+poisoned fill, installs nothing. The prefetch never touches the directory and
+sends nothing to a host. A read hit turns a prefetched line into an ordinary
+one, as does any write of the home copy. A prefetched line is evicted without
+a write to memory, and the other cached lines are written back as before.
+``PREFETCH_TRACKERS`` (1 in both runs) limits the prefetches in flight.
+
+To keep the state count down, the prefetch runs leave memory undefined while
+the cache holds an ordinary copy of the line or a write of the line is
+pending, since nothing reads it then. The other runs keep memory defined and
+their earlier state counts.
+
 We check these properties:
 
 * single writer, counting read data in flight as held;
@@ -58,6 +78,8 @@ We check these properties:
 * every cached copy, writeback buffer and read data in flight holds the ghost
   value, the home holds the ghost value at every read and every WriteGrant,
   and writeback data and merged writes leave the home with the ghost value;
+* a prefetched line is cached, has no write pending, and holds both the
+  memory value and the ghost value;
 * from every state, every host's request can complete and every chain can
   drain (rumur ``liveness``), and no state is stuck (rumur deadlock check).
 
@@ -100,8 +122,8 @@ to free (``liveness``).
 Runs
 ----
 
-``make model`` runs six configurations. The second, third, fourth and sixth
-change constants of the same files.
+``make model`` runs eight configurations. All but ``protocol`` and
+``pipeline`` change constants of the same files.
 
 .. list-table::
    :header-rows: 1
@@ -114,36 +136,48 @@ change constants of the same files.
      - three hosts, two lines, one request in flight, ReadShared, ReadOwn,
        WriteBack, CleanEvict, silent drops and stores
      - 512,259
-     - 85 s
+     - 65 s
    * - protocol_one_line
      - three hosts, one line, three requests in flight, every request type
      - 33,749
-     - 4 s
+     - 3 s
    * - protocol_one_pointer
      - as protocol, with one pointer per entry, so an owner and a reader
        never both fit
      - 142,281
-     - 24 s
+     - 17 s
    * - protocol_no_allocate
      - three hosts, one line, two requests in flight, every request type,
        requests that allocate or not, cache evictions and memory writes in
        flight
      - 447,821
-     - 50 s
+     - 46 s
+   * - protocol_prefetch
+     - two hosts, two lines, two pointers, one request in flight, every
+       request type, prefetches, cache evictions and memory writes in flight
+     - 1,025,205
+     - 77 s
+   * - protocol_prefetch_one_line
+     - three hosts, one line, three requests in flight, every request type,
+       requests that allocate or not, prefetches, cache evictions and memory
+       writes in flight
+     - 425,489
+     - 36 s
    * - pipeline
      - two ways, three addresses, two request trackers, requests that read
        and requests that free the entry
      - 314,512
-     - 16 s
+     - 8 s
    * - pipeline_one_way
      - one way, three addresses, two request trackers and the maintenance
        tracker, so every way is recorded
      - 343,746
-     - 16 s
+     - 8 s
 
 The times are wall clock from one ``make model`` on a shared eight-core
-machine with other jobs running, on the tree that added the no-allocate run.
-Every run passed. This table gave 273,492 and 306,292 states for the two
+machine with other jobs running, on the tree that added the prefetch runs.
+Every run passed, and the six earlier runs reached the same state counts as
+before. This table gave 273,492 and 306,292 states for the two
 pipeline runs before. The pipeline model is unchanged on this tree, and we
 did not trace which earlier tree gave those counts. The protocol runs other than
 ``protocol_no_allocate`` leave ``NO_ALLOCATE`` false and reach the same
@@ -204,6 +238,16 @@ that the specification leaves open.
    and written around to memory, and the tracker stays ordered on the line
    until the write is in the pending-write table. A later read of the line
    then waits for the write response.
+#. A prefetch whose pass fills the line stays ordered on the line until the
+   fill is written or found poisoned. Requests and directory evictions of
+   the line chain behind it, and the first of them runs its pass after that.
+#. A prefetch's memory read waits for a pending write of the line, like a
+   demand read, rather than dropping the prefetch.
+#. A read hit on a prefetched line writes it clean. A write of the line's
+   home copy (WriteBack data, a WriteNoSnoop merge or dirty snoop data)
+   makes it an ordinary line, and a CleanEvict or a directory eviction that
+   brings back no data leaves it prefetched. A prefetched line is evicted
+   without a write to memory.
 
 Counterexamples
 ---------------
@@ -235,6 +279,23 @@ write at WriteGrant after 464 states. These runs are not part of
 ``fill_then_hit.case`` drives the read that follows a miss at every small
 distance, for rule 14.
 
+We also ran the two prefetch runs, single-threaded, with a prefetch that
+fills in spite of an exclusive entry, and with a prefetch that fills beside a
+tracker ordered on its line. Every one reported the prefetched line invariant.
+Without the exclusive check, a host takes the line by ReadOwn, stores into
+it, and the prefetch fills the old value (8 rules and 14,020 states in
+``protocol_prefetch``, 6 rules and 7,520 states in
+``protocol_prefetch_one_line``). The unordered prefetch fills the old value
+while the owner is being snooped. In ``protocol_prefetch`` a read of the
+other line evicts the owner's directory entry and the prefetch fills beside
+the eviction tracker (8 rules, 15,403 states). In
+``protocol_prefetch_one_line`` a ReadShared has turned the entry shared and
+waits for the owner's snoop data (6 rules, 8,090 states). With the invariant
+removed, neither fault led to a stale read in either run. Every dirty owner's data reaches the home before
+the home copy is read again, and the model's home writes into the cache
+whenever the line is cached at that moment, even for a request whose pass
+missed. These runs are not part of ``make model``.
+
 With ``WRITE_AROUND`` false, ``protocol_no_allocate`` should report a stale
 read. Host A takes the line by a ReadOwn that allocates nothing and stores
 into it. Host B's ReadShared, which also allocates nothing, snoops A, which
@@ -263,7 +324,18 @@ The message model:
   out bandwidth regulation;
 * with ``NO_ALLOCATE``, evicts only lines that no tracker holds, writes an
   eviction tracker's dirty data around whenever the line is not cached, and
-  answers an overflow probe's read after the probe when it must read memory.
+  answers an overflow probe's read after the probe when it must read memory;
+* checks prefetches at two lines with two hosts only, because three hosts at
+  two lines did not complete within five minutes and had passed five
+  million states, and checks them beside requests that allocate nothing
+  only on one line;
+* holds one prefetch in flight at a time, and leaves out the prefetch's
+  drops at the router, for the slice budget, at the P0 age limit, for an
+  empty class mask or pending ways, and on ECC replay, since each leaves the
+  model's state as a prefetch that never arrived would;
+* leaves out failed writes, so the drop of a prefetch on a line held failed
+  is not checked, and lets a poisoned fill stand for every fill that installs
+  nothing.
 
 The pipeline model:
 
