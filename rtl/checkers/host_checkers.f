@@ -5,3 +5,4 @@ rtl/checkers/dmsc_host_port_checker.sv
 rtl/checkers/dmsc_request_router_checker.sv
 rtl/checkers/dmsc_channel_xbar_checker.sv
 rtl/checkers/dmsc_routed_xbar_checker.sv
+rtl/checkers/dmsc_prefetcher_checker.sv
