@@ -181,7 +181,8 @@ module dmsc_prefetcher_checker #(
       candidate_taken
   )) && (candidate_taken & (candidate_taken + 1'b1)) == '0);
 
-  // The lines pushed lie in the region of the access that made them.
+  // The lines pushed lie in the region of the access that made them. A cycle that is not
+  // enabled pushes nothing, and its candidates can belong to an access already cleared.
   logic [`DMSC_LA_W-1:0] update_la_before;
   logic pushed_outside;
 
@@ -192,7 +193,7 @@ module dmsc_prefetcher_checker #(
   always_comb begin
     pushed_outside = 1'b0;
     for (int step = 0; step < CANDIDATES; step++) begin
-      if (step < int'(push_count_reg) &&
+      if (enabled && step < int'(push_count_reg) &&
           ((candidate_la[step] ^ update_la_before) & region_mask) != '0) begin
         pushed_outside = 1'b1;
       end

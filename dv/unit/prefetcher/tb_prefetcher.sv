@@ -317,6 +317,8 @@ module tb_prefetcher #(
 
     have_head = model_queue.size() > 0;
     offered   = enabled_now() && !throttle && have_head;
+    // An offer that stops ends, and the next offer of the same head takes the class anew.
+    if (have_head && !offered) model_queue[0].stamped = 1'b0;
     if (offered) begin
       if (!model_queue[0].stamped) begin
         if (model_queue[0].age > 0) stamps_after_throttle++;
@@ -814,7 +816,7 @@ module tb_prefetcher #(
     end_case("age", 1);
   endtask
 
-  // The offer carries the class of the cycle it is first offered in, throttled cycles aside.
+  // The offer carries the class of its first cycle after the throttle falls.
   task automatic class_case();
     logic [CLASS_W-1:0] first_class;
     quiet_router();
