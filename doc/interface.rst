@@ -1036,7 +1036,7 @@ Prefetch queue
 
 Candidates enter the port's prefetch queue of 4 entries in candidate order. An access at the training input in cycle t pushes its candidates at the clock edge that ends cycle t + 2. The room is the number of free entries at the start of cycle t + 2, and an entry that leaves in that cycle makes no room in it. Candidates beyond the room are dropped, and those before them are pushed.
 
-The queue head is offered on the prefetch lane to the slice that the slice hash gives for its line, with the host index and the host's current class. The class is taken in the first cycle of an offer and held while the offer stands. The head is offered in every cycle in which the detector is enabled and the host's class is not throttled, and it leaves the queue at the end of the cycle in which the router takes it. A head that has not been taken after 16 cycles at the head (the first cycle counts as 1) leaves at the end of its 16th cycle and is dropped. The age counts every cycle at the head, throttled or not, and a head taken in its 16th cycle is issued. Unlike a demand offer, a prefetch offer may disappear at any point. Throttling stops the offers but not training.
+The queue head is offered on the prefetch lane to the slice that the slice hash gives for its line, with the host index and a class. The head is offered in every cycle in which the detector is enabled and the throttle of the class it carries is low, and it leaves the queue at the end of the cycle in which the router takes it. A head that has not been taken after 16 cycles at the head (the first cycle counts as 1) leaves at the end of its 16th cycle and is dropped. The age counts every cycle at the head, throttled or not, and a head taken in its 16th cycle is issued. Unlike a demand offer, a prefetch offer may disappear at any point. An offer stands in consecutive cycles only. Its first cycle takes the host's current class, under the same rule as a demand offer (a class write in cycle n applies from cycle n + 2), and later cycles keep that class. A cycle without an offer ends it, and the next offer of the same head takes the class anew. Throttling stops the offers but not training. The hold that an illegal oldest request puts on the port's demand offers does not apply to the prefetch head.
 
 Clears
 ~~~~~~
@@ -1090,12 +1090,14 @@ At P3 the prefetch is dropped, with its tracker freed, in the cases of the table
      - dropped. The entry is left as stored and nothing is logged, and the next request to the line recovers and logs it
    * - the line is held in the failed-write table, or the table has overflowed
      - dropped, not logged
+   * - an invalidate range command is busy
+     - dropped, whether or not the line is in the range
 
 Otherwise the prefetch allocates like a read miss. It chooses an allowed way of its class's mask and ages the mask's ways, sends a dirty victim to memory through the victim buffer and the pending-write table, and reads the line through the miss queue, where the read waits for a pending write of the line. It is charged one line, or two with a dirty victim, to its class. The tag is written at P4 in the PREFETCHED state (line state 3) with RRPV 3, so an unused prefetch is the next victim of its set. The prefetch allocates no directory entry, changes no directory entry and sends no snoop. The way stays pending until the fill is written into the data array, and the prefetch then completes (filled).
 
 A fill that returns poisoned, with an ``rresp`` error or any ``ruser`` bit set, installs nothing. The tracker takes a second pass that writes the way invalid and charges nothing, and the prefetch counts as dropped at P3. Stored poison and a line whose write fails while the read waits are not logged, because memory or the write error has been reported already. An ``rresp`` error on a prefetch read is logged once by the memory port as a memory read error (type 8) with the prefetch flag of the record set.
 
-PREFETCHED behaves as clean everywhere. A victim in that state is not written to memory, and hits, flush range, invalidate range and removal treat it as a clean line. The first pass of a host request other than CleanEvict that hits a PREFETCHED line counts it as useful and writes it CLEAN at its P4, or DIRTY where the request writes it. A CleanEvict leaves the state alone. A demand request that arrives while the prefetch's fill is in flight chains behind the prefetch tracker like any request, and its first pass hits when it wakes, which is counted as useful once. A line that leaves the cache while still PREFETCHED, by an eviction or by invalidate range, counts as unused. A tracker busy with a prefetch at a fence or a drain finishes within the memory latency like any other.
+PREFETCHED behaves as clean everywhere. A victim in that state is not written to memory, and hits, flush range, invalidate range and removal treat it as a clean line. The first pass of a host request other than CleanEvict that hits a PREFETCHED line counts it as useful and writes it CLEAN at its P4, or DIRTY where the request writes it. This holds for the first pass of a WriteNoSnoop and of a WriteBack that gets WbCancel too. A pass that replays to correct an ECC error writes only the corrected entry, so it neither changes the state nor counts, and the line is counted once, by the pass that writes its state. A CleanEvict leaves the state alone. A demand request that arrives while the prefetch's fill is in flight chains behind the prefetch tracker like any request, and its first pass hits when it wakes, which is counted as useful once. A line that leaves the cache while still PREFETCHED, by an eviction or by invalidate range, counts as unused. A tracker busy with a prefetch at a fence or a drain finishes within the memory latency like any other.
 
 A prefetch pass counts in neither ``HITS`` nor ``MISSES``. Its evictions count in ``EVICTIONS``, and its charges in ``CLASS_LINES``.
 
@@ -1126,8 +1128,10 @@ Races
      - runs as usual, and the line stays PREFETCHED
    * - a directory eviction tracker or a maintenance action pass on the line
      - ordered like a request, as in the first two rows
-   * - a range command's cache walk and a prefetch in the same set
-     - the order is free. A line filled after its set was scanned is still PREFETCHED when the command ends. Flush range leaves a PREFETCHED line as it is, and invalidate range drops every one it scans
+   * - a flush range command's cache walk and a prefetch in the same set
+     - the order is free. A line filled after its set was scanned is still PREFETCHED when the command ends, and flush range leaves every PREFETCHED line as it is
+   * - an invalidate range command and a prefetch
+     - a prefetch that reaches P3 while the command is busy is dropped there. One that passed P3 before is busy at the drain that ends the directory walk, so the cache walk finds its line and drops it. With no request to the range during the command, no line of the range is cached when it ends, as without prefetching
    * - two prefetches of one line, from one host or two
      - the second is dropped at P2, or at P3 by the hit
    * - a prefetch and a demand request at the router's slice input in one cycle
@@ -1183,7 +1187,7 @@ When no prefetch is in a router register or a slice, the counts satisfy
 
   ``PF_ISSUED`` = ``PF_DROP_ROUTER`` + ``PF_DROP_SLICE`` + ``PF_DROP_ORDER`` + ``PF_DROP_OUTCOME`` + ``PF_FILLED``,
 
-and the candidates produced equal ``PF_ISSUED`` + ``PF_DROP_PORT`` plus those still queued. ``PF_FILLED`` equals ``PF_USEFUL`` + ``PF_UNUSED`` plus the lines still PREFETCHED in the cache, less any line whose tag was lost to an uncorrectable error.
+and the candidates produced equal ``PF_ISSUED`` + ``PF_DROP_PORT`` plus those still queued. ``PF_FILLED`` equals ``PF_USEFUL`` + ``PF_UNUSED`` plus the lines still PREFETCHED in the cache, plus every PREFETCHED line whose tag was lost to an uncorrectable error (a dropped address tag or a lost tag state), which is counted neither useful nor unused.
 
 Registers
 ---------

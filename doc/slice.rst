@@ -360,15 +360,15 @@ A prefetch arrives on the request input with opcode 6, like a new request, and r
    * - P2
      - ordering. A prefetch that finds a chained tail on its line does not join. It is marked killed, returns its reservations at P3, and its tracker is freed at P4 with an order drop. Otherwise it takes the tail mark, so later requests chain behind it. The class's mask and the allowed ways are registered as for any pass
    * - P3
-     - ``dmsc_tag_decide`` gains a prefetch branch beside the read miss. It drops on a hit, an exclusive directory entry, no allowed way, a failed line or an overflowed failed-write table, and after a replay's correction, a dropped address tag, a lost tag state write-back or a lost directory state, which it leaves as stored. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It sets no snoop targets, no directory write, no record, no read data and no response
+     - ``dmsc_tag_decide`` gains a prefetch branch beside the read miss. It drops on a hit, an exclusive directory entry, no allowed way, a failed line, an overflowed failed-write table or a busy invalidate range command, and after a replay's correction, a dropped address tag, a lost tag state write-back or a lost directory state, which it leaves as stored. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It records the directory way of its line's entry when the lookup finds one, as any first pass does, so victim choice passes over that way while the prefetch heads the line's chain and a waiter inherits it. It sets no snoop targets, no directory write, no read data and no response
    * - P4
-     - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch frees its tracker here and counts an outcome drop. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
+     - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch frees its tracker here and counts an outcome drop. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. The first passes of a WriteNoSnoop and of a WriteBack that gets WbCancel write no cache row otherwise, so on a PREFETCHED hit they write the row with that way CLEAN and every RRPV as read. An ECC replay writes only its corrected entry and counts nothing. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
    * - P5 to P7
      - only a dirty victim's read and push to the victim buffer, as for a read miss
    * - fill
      - the fill goes to the line buffer and the bank write queue as for a read miss. The tracker completes after the bank write and counts filled. A fill with an ``rresp`` error or any ``ruser`` bit, and a fill that the memory request unit returns poisoned for a failed write, is not written. The tracker asks for an invalidate pass instead, the refetch pass's tag write without its miss, which writes the way invalid, and completes after it with an outcome drop
 
-The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's RRPV write at P4. The P0 slot adds one one-hot term to the source select, steered by the three valids that already exist, and its conflict check runs on its own registered sets in parallel with the others. A demand request whose first pass meets a prefetch in P1 to P3 on the same set waits on the conflict check, and one that arrives while a prefetch is in P1 to P3 goes through the new-request stage, in both cases as behind any pass.
+The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's row write at P4. The two first passes that gain a row write on a PREFETCHED hit need no new hold, because P0 already holds the bank of every pass in P3. The P0 slot adds one one-hot term to the source select, steered by the three valids that already exist, and its conflict check runs on its own registered sets in parallel with the others. A demand request whose first pass meets a prefetch in P1 to P3 on the same set waits on the conflict check, and one that arrives while a prefetch is in P1 to P3 goes through the new-request stage, in both cases as behind any pass.
 
 The slice adds a prefetch flag per request tracker, the prefetch count, the P0 slot's tracker indices and ages, a prefetch bit in each stage from P0 to P4, and the six event outputs. The memory read carries the prefetch bit to the memory port, and the invalidate pass reuses the refetch pass's decision.
 
