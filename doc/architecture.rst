@@ -422,7 +422,7 @@ The detector processes one access per cycle in three stages, so the outcome equa
 
 An access in the update stage reads the table after the previous access has written it, so only the match needs forwarding, never an entry. Degree and distance are read in the update stage. The head's offer, its class register and its age are registers, so ``m_pf_valid`` depends only on them and on the enable, fence, region write and throttle inputs. A cycle that is not enabled clears the table, the pointer, both stage registers and the queue.
 
-An entry holds 73 bits: valid, a 42-bit last line, a 7-bit stride, a 2-bit confidence, a 6-bit ahead and a 15-bit last asked offset (a 2 MiB region has 32,768 lines). A queue entry holds the line and its slice.
+An entry holds 71 bits: valid, a 42-bit last line, a 7-bit stride, a 6-bit ahead and a 15-bit last asked offset (a 2 MiB region has 32,768 lines). A queue entry holds the line and its slice.
 
 Router
 ~~~~~~

@@ -611,7 +611,7 @@ Stride prefetcher
 
 The plan for the stride prefetcher was reviewed before design work on the same terms, by one reviewer with the requirements and the whole plan. No coherence or data fault was found, because a prefetch is kept from every place where memory can be older than the line: a host owner, a dirty cache line, an ordered tracker, the victim buffer, and a pending or failed write. The review recomputed the budgets and found that they hold except for the regulator bounds (PF-2). The fixes below are in the interface specification and the design notes. None of the tests that cover them has been written yet.
 
-PF-6 to PF-13 came from a second review of the specification and the slice's stage plan, before the RTL and on the same terms, which also read the slice RTL that the plan extends. It recomputed the budgets with prefetching on. A read hit that meets a prefetch pass leaves by cycle 15 at worst, within the target's 16, and the regulator bounds and the demand tracker budget hold, but the two-host ownership bound does not (PF-6, PF-7). The fixes of PF-8 to PF-12 are in the interface specification and the slice notes. PF-6, PF-7 and PF-13 change the design and are not yet in the specification.
+PF-6 to PF-13 came from a second review of the specification and the slice's stage plan, before the RTL and on the same terms, which also read the slice RTL that the plan extends. It recomputed the budgets with prefetching on. A read hit that meets a prefetch pass leaves by cycle 15 at worst, within the target's 16, and the regulator bounds and the demand tracker budget hold, but the two-host ownership bound does not (PF-6, PF-7). The fixes of PF-6 to PF-13 are in the interface specification, and those of PF-8 to PF-12 in the slice notes as well.
 
 .. list-table::
    :header-rows: 1

@@ -959,7 +959,7 @@ Parameters
      - request trackers per slice
    * - large
      - 8
-     - 4
+     - 16
      - 108
    * - small, and the layout build
      - 8
@@ -1008,8 +1008,6 @@ Each stream entry holds these fields.
      - the 42-bit line address of the stream's newest access
    * - stride
      - signed, 1 to 63 lines either way, or 0 for none
-   * - confidence
-     - 0 to 3, saturating
    * - ahead
      - 0 to 32, the strides beyond the last line that the stream has already asked for
    * - last asked
@@ -1018,12 +1016,12 @@ Each stream entry holds these fields.
 A line's region base is its address with the low log2(R) bits cleared, and its offset is those low bits. An entry matches an access when it is valid and its last line has the access's region base under the current region code. The outcome of the detector must equal the steps below taken one access at a time in arrival order. For an access at line L, with offset o:
 
 1. Lookup. At most one entry matches.
-2. Miss. The entry at the rotating pointer is replaced by a valid entry with last line L, stride 0, confidence 0 and ahead 0, and the pointer advances by one, wrapping at ``PREFETCH_STREAMS``. The pointer is 0 after reset and after every clear. A miss asks for nothing.
+2. Miss. The entry at the rotating pointer is replaced by a valid entry with last line L, stride 0 and ahead 0, and the pointer advances by one, wrapping at ``PREFETCH_STREAMS``. The pointer is 0 after reset and after every clear. A miss asks for nothing.
 3. Hit. Let d be o less the offset of the entry's last line, as a signed number.
 
    * With d = 0 nothing changes and nothing is asked for.
-   * With d equal to a nonzero stride, confidence becomes min(confidence + 1, 3), ahead becomes max(ahead - 1, 0), and last line becomes L. The access is confirmed.
-   * Otherwise the stride becomes d if its magnitude is from 1 to 63 and 0 if not, confidence and ahead become 0, and last line becomes L. The access is not confirmed.
+   * With d equal to a nonzero stride, ahead becomes max(ahead - 1, 0), and last line becomes L. The access is confirmed.
+   * Otherwise the stride becomes d if its magnitude is from 1 to 63 and 0 if not, ahead becomes 0, and last line becomes L. The access is not confirmed.
 
 4. Candidates. A confirmed access takes its base from last asked when ahead (after step 3) is above zero, and from o when it is zero. Candidate j, for j from 0 to 3, is base + (j + 1) x stride. It is produced when j < degree, ahead + j + 1 <= distance, and its offset lies from 0 to R - 1. The candidates produced are therefore j = 0 to n - 1 for some n <= degree. Then ahead grows by n, and last asked becomes candidate n - 1 when n is above zero.
 
@@ -1067,6 +1065,10 @@ P0 issues a prefetch's first pass from a slot of its own, and only in a cycle in
 
 At P2 the prefetch is ordered like any request, except that it never chains. If another tracker is ordered on its line, it is dropped, its tracker is freed and nothing is written. Otherwise it becomes the tail of its line, and every later request to the line chains behind it.
 
+A prefetch pass never holds another operation at P0. When a continuation, a maintenance operation or a new request is offered to P0 and its set or bank conflict check fails only on prefetch passes in P1 to P3, it issues in that cycle and those prefetch passes are killed. A killed pass writes nothing, returns its reservations, is left out of the tail compare of later passes, and its tracker is freed with an order drop. A new request likewise goes straight to P0, past the new-request stage, when only prefetch passes are in P1 to P3.
+
+A read (ReadShared, ReadOwn or ReadOnce) that reaches P2 while a prefetch of its line heads the line's order and that prefetch's fill has not yet arrived takes the prefetch over instead of chaining behind it. Its first pass runs at once and becomes the tail of the line. At P3 it finds the line in the prefetch's way, takes that way as its own allocation in the state its opcode writes, updates the directory and answers as a read miss does, and sends no memory read. The prefetch's read becomes the read's own, so its fill reaches the host through the fill bypass and is written into the data array by the read's tracker. The prefetch's tracker is freed at that P4, and the line counts as filled and useful there. Every other request kind, and a read that reaches P2 after the fill has arrived, chains behind the prefetch and runs when it completes.
+
 At P3 the prefetch is dropped, with its tracker freed, in the cases of the table. It then writes only what the table gives, which is what a first pass of a demand request would write for the same error.
 
 .. list-table::
@@ -1097,7 +1099,7 @@ Otherwise the prefetch allocates like a read miss. It chooses an allowed way of 
 
 A fill that returns poisoned, with an ``rresp`` error or any ``ruser`` bit set, installs nothing. The tracker takes a second pass that writes the way invalid and charges nothing, and the prefetch counts as dropped at P3. Stored poison and a line whose write fails while the read waits are not logged, because memory or the write error has been reported already. An ``rresp`` error on a prefetch read is logged once by the memory port as a memory read error (type 8) with the prefetch flag of the record set.
 
-PREFETCHED behaves as clean everywhere. A victim in that state is not written to memory, and hits, flush range, invalidate range and removal treat it as a clean line. The first pass of a host request other than CleanEvict that hits a PREFETCHED line counts it as useful and writes it CLEAN at its P4, or DIRTY where the request writes it. This holds for the first pass of a WriteNoSnoop and of a WriteBack that gets WbCancel too. A pass that replays to correct an ECC error writes only the corrected entry, so it neither changes the state nor counts, and the line is counted once, by the pass that writes its state. A CleanEvict leaves the state alone. A demand request that arrives while the prefetch's fill is in flight chains behind the prefetch tracker like any request, and its first pass hits when it wakes, which is counted as useful once. A line that leaves the cache while still PREFETCHED, by an eviction or by invalidate range, counts as unused. A tracker busy with a prefetch at a fence or a drain finishes within the memory latency like any other.
+PREFETCHED behaves as clean everywhere. A victim in that state is not written to memory, and hits, flush range, invalidate range and removal treat it as a clean line. The first pass of a host request other than CleanEvict that hits a PREFETCHED line counts it as useful and writes it CLEAN at its P4, or DIRTY where the request writes it. This holds for the first pass of a WriteNoSnoop and of a WriteBack that gets WbCancel too. A pass that replays to correct an ECC error writes only the corrected entry, so it neither changes the state nor counts, and the line is counted once, by the pass that writes its state. A CleanEvict leaves the state alone. A read that arrives while the prefetch's fill is in flight takes the prefetch over, as above, and counts the line as useful once. Another request kind chains behind the prefetch tracker, and its first pass hits when it wakes, which is counted as useful once. A line that leaves the cache while still PREFETCHED, by an eviction or by invalidate range, counts as unused. A tracker busy with a prefetch at a fence or a drain finishes within the memory latency like any other.
 
 A prefetch pass counts in neither ``HITS`` nor ``MISSES``. Its evictions count in ``EVICTIONS``, and its charges in ``CLASS_LINES``.
 
@@ -1117,7 +1119,7 @@ Races
    * - a prefetch and a request of any kind to one line, the request ordered first
      - the prefetch is dropped at P2
    * - a request of any kind to a line whose prefetch is ordered and not yet complete
-     - the request chains behind the prefetch and runs when it completes. It hits the PREFETCHED line if the prefetch filled it, and otherwise finds the line as the prefetch found it
+     - a read that arrives before the fill takes the prefetch over and receives its fill. Any other request, and a read that arrives after the fill, chains behind the prefetch and runs when it completes. It hits the PREFETCHED line if the prefetch filled it, and otherwise finds the line as the prefetch found it
    * - a ReadOwn completed before the prefetch's P2
      - the entry is exclusive, or the line hits, so the prefetch is dropped at P3
    * - a granted WriteBack of the line
@@ -1139,7 +1141,7 @@ Races
    * - prefetch offers of several hosts to one slice
      - round-robin, one per cycle into the prefetch register
    * - a prefetch and an operation of another line in the same cache or directory set
-     - the set and bank conflict checks apply to both as to any pass. A demand request that reaches P0 after the prefetch has issued can be held for up to three cycles, as behind any pass
+     - a prefetch issues from its slot only in a cycle in which no other operation is offered, and an operation offered while prefetch passes of its set or bank are in P1 to P3 issues at once and kills them (order drop). A prefetch never holds another operation at P0
    * - a mask write and a prefetch in flight
      - the prefetch uses the mask in its slice's copy at its P2
    * - a throttle that rises while a prefetch of the class is queued, in a router register or in a slice

@@ -680,7 +680,7 @@ The prefetch counters are read like the event counters, and ``COUNTER_CONTROL`` 
    * - 0x3A0
      - 0x3A4
      - ``PF_DROP_ORDER``
-     - dropped at P2 behind another tracker on the line
+     - dropped at P2 behind another tracker on the line, or killed at P1 to P3 by an operation issued to P0
    * - 0x3A8
      - 0x3AC
      - ``PF_DROP_OUTCOME``
@@ -688,7 +688,7 @@ The prefetch counters are read like the event counters, and ``COUNTER_CONTROL`` 
    * - 0x3B0
      - 0x3B4
      - ``PF_FILLED``
-     - prefetch fills written into the data array
+     - prefetch fills written into the data array, and prefetches taken over by a read before their fill
    * - 0x3B8
      - 0x3BC
      - ``PF_USEFUL``
