@@ -537,9 +537,9 @@ The other units gain these ports.
    * - ``dmsc_request_router``
      - in ``s_pf_valid``, ``s_pf_la``, ``s_pf_class`` (per host and slice), out ``s_pf_ready``, in ``prefetch_enable`` (``HOSTS``) and ``class_throttle`` (``CLASSES``), out ``pf_drop`` (``SLICES``)
    * - ``dmsc_slice``
-     - out ``pf_drop_slice`` (2 bits), ``pf_drop_order``, ``pf_drop_outcome``, ``pf_filled``, ``pf_useful``, ``pf_unused``, registered at the boundary like the other events
+     - out the counts ``pf_drop_slice``, ``pf_drop_order`` and ``pf_filled`` (2 bits each) and the pulses ``pf_drop_outcome``, ``pf_useful`` and ``pf_unused``, registered at the boundary like the other events, and ``m_mrd_prefetch`` beside the memory read address
    * - ``dmsc_axi_master``
-     - in a prefetch bit beside each read address, out the prefetch flag beside its read error report
+     - in a prefetch bit beside each read address, out the prefetch flag beside its read error report. ``dmsc_mem_xbar_read`` carries the bit from the slices to the ports
 
 State added
 ~~~~~~~~~~~
