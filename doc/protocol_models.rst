@@ -56,7 +56,7 @@ tracker is ordered on the line, because one that finds another tracker is
 dropped and changes nothing. Its pass drops it when the line is cached or the
 directory entry is exclusive. Otherwise its memory read is in flight, and it
 stays at the head of the line's chain, so a request or a directory eviction
-that arrives meanwhile chains behind it. The read waits for a pending write of
+that arrives meanwhile chains behind it. A read at the head of that chain may instead take the prefetch over, as the slice does when the fill has not arrived: the prefetch leaves the chain, and the read runs its first pass at once and allocates the way, with the fill it would have sent. The model reads memory when a fill arrives, so the takeover reaches exactly the states that a poisoned prefetch fill followed by the read's own miss reaches, and both prefetch runs found the same state counts with the rule as without it. The read waits for a pending write of
 the line and then either installs the line as prefetched or, standing for a
 poisoned fill, installs nothing. The prefetch never touches the directory and
 sends nothing to a host. A read hit turns a prefetched line into an ordinary

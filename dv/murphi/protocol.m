@@ -1271,6 +1271,20 @@ ruleset a: Addr do
     RunHeads();
   end;
 
+  -- A read that finds the prefetch's memory read in flight takes it over. It
+  -- becomes the head and allocates the prefetch's way, and the read it would
+  -- have sent is the prefetch's, which reads memory at the same point.
+  rule "a read takes over a prefetch"
+    HeadIsPrefetch(a) & tracker[a].phase = PhaseActive & chain[a].count > 1
+    & chain[a].entry[1].kind = KindRequest
+    & (chain[a].entry[1].op = ReadShared | chain[a].entry[1].op = ReadOwn | chain[a].entry[1].op = ReadOnce)
+  ==>
+  begin
+    Pop(a);
+    chain[a].entry[0].allocate := true;
+    RunHeads();
+  end;
+
   -- A prefetched line is clean, so its eviction writes nothing.
   rule "home evicts a prefetched line"
     prefetched[a] & chain[a].count = 0
