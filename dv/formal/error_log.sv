@@ -19,6 +19,7 @@ module error_log_proof #(
     input [                             MEM_PORTS-1:0] mem_error_read,
     input [                             MEM_PORTS-1:0] mem_error_write,
     input [                  MEM_PORTS*`DMSC_LA_W-1:0] mem_error_la,
+    input [                             MEM_PORTS-1:0] mem_error_prefetch,
     input [                                 HOSTS-1:0] host_error_valid,
     input [                               HOSTS*4-1:0] host_error_cause,
     input [                      HOSTS*`DMSC_LA_W-1:0] host_error_la,
@@ -62,6 +63,7 @@ module error_log_proof #(
       .mem_error_read      (mem_error_read),
       .mem_error_write     (mem_error_write),
       .mem_error_la        (mem_error_la),
+      .mem_error_prefetch  (mem_error_prefetch),
       .host_error_valid    (host_error_valid),
       .host_error_cause    (host_error_cause),
       .host_error_la       (host_error_la),
@@ -153,7 +155,16 @@ module error_log_proof #(
     end
     for (int port = 0; port < MEM_PORTS; port++) begin
       if (mem_error_read[port]) begin
-        record = {16'd0, 8'd0, 4'(port), 4'd8, mem_error_la[port*LA_W+:LA_W], 8'd0};
+        record = {
+          16'd0,
+          3'd0,
+          mem_error_prefetch[port],
+          4'd0,
+          4'(port),
+          4'd8,
+          mem_error_la[port*LA_W+:LA_W],
+          8'd0
+        };
         if (!any_in) earliest_in = record;
         latest_in = record;
         any_in = 1'b1;

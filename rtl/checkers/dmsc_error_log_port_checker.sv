@@ -18,6 +18,7 @@ module dmsc_error_log_port_checker #(
     input [                             MEM_PORTS-1:0] mem_error_read,
     input [                             MEM_PORTS-1:0] mem_error_write,
     input [                  MEM_PORTS*`DMSC_LA_W-1:0] mem_error_la,
+    input [                             MEM_PORTS-1:0] mem_error_prefetch,
     input [                                 HOSTS-1:0] host_error_valid,
     input [                               HOSTS*4-1:0] host_error_cause,
     input [                      HOSTS*`DMSC_LA_W-1:0] host_error_la,
@@ -114,7 +115,16 @@ module dmsc_error_log_port_checker #(
     end
     for (int port = 0; port < MEM_PORTS; port++) begin
       if (mem_error_read[port]) begin
-        take({16'd0, 8'd0, 4'(port), 4'd8, mem_error_la[port*LA_W+:LA_W], 8'd0});
+        take({
+             16'd0,
+             3'd0,
+             mem_error_prefetch[port],
+             4'd0,
+             4'(port),
+             4'd8,
+             mem_error_la[port*LA_W+:LA_W],
+             8'd0
+             });
         other_in = other_in + 1'b1;
         memory_seen = 1'b1;
       end

@@ -22,6 +22,7 @@ module dmsc_error_log #(
     input [           MEM_PORTS-1:0] mem_error_read,
     input [           MEM_PORTS-1:0] mem_error_write,
     input [MEM_PORTS*`DMSC_LA_W-1:0] mem_error_la,
+    input [           MEM_PORTS-1:0] mem_error_prefetch, // the failed read was a prefetch
 
     // HOST PROTOCOL ERRORS
     input [           HOSTS-1:0] host_error_valid,
@@ -61,7 +62,7 @@ module dmsc_error_log #(
   localparam [3:0] TYPE_PROTOCOL = 4'd10;
 
   // RECORD FIELDS
-  localparam RECORD_W = 4 + 4 + 4 + 16 + `DMSC_LA_W + 8;
+  localparam RECORD_W = 1 + 4 + 4 + 4 + 16 + `DMSC_LA_W + 8;
   localparam CHANNELS = `DMSC_ERROR_CHANNELS;
   localparam SLICE_SOURCES = SLICES * CHANNELS;
   localparam MEM_SOURCES = 2 * MEM_PORTS;
@@ -71,6 +72,7 @@ module dmsc_error_log #(
   localparam [15:0] REGISTER_SOURCE = 16'hFFFF;  // set field of a register interface error
 
   function [RECORD_W-1:0] record;
+    input record_prefetch;
     input [3:0] record_type;
     input [3:0] record_source;
     input [3:0] record_way;
@@ -78,7 +80,15 @@ module dmsc_error_log #(
     input [`DMSC_LA_W-1:0] record_la;
     input [7:0] record_syndrome;
     begin
-      record = {record_type, record_source, record_way, record_set, record_la, record_syndrome};
+      record = {
+        record_prefetch,
+        record_type,
+        record_source,
+        record_way,
+        record_set,
+        record_la,
+        record_syndrome
+      };
     end
   endfunction
 
@@ -158,6 +168,7 @@ module dmsc_error_log #(
     for (source = 0; source < SLICE_SOURCES; source = source + 1) begin : g_slice_record
       localparam integer SLICE = source / CHANNELS;
       assign slice_records[source*RECORD_W+:RECORD_W] = record(
+          1'b0,
           slice_error_type[source*4+:4],
           SLICE[3:0],
           slice_error_way[source*4+:4],
@@ -219,11 +230,16 @@ module dmsc_error_log #(
   function [RECORD_W-1:0] mem_record;
     input [MEM_INDEX_W-1:0] source_index;
     input [MEM_PORTS*`DMSC_LA_W-1:0] addresses;
-    reg [4:0] wide_index;
+    input [MEM_PORTS-1:0] prefetches;
+    reg [ 4:0] wide_index;
+    reg [15:0] wide_prefetches;
     begin
       wide_index = 5'd0;
       wide_index[MEM_INDEX_W-1:0] = source_index;
+      wide_prefetches = 16'd0;
+      wide_prefetches[MEM_PORTS-1:0] = prefetches;
       mem_record = record(
+          ~wide_index[0] & wide_prefetches[wide_index[4:1]],
           wide_index[0] ? TYPE_MEMORY_WRITE : TYPE_MEMORY_READ,
           wide_index[4:1],
           4'd0,
@@ -265,6 +281,7 @@ module dmsc_error_log #(
       set = 16'd0;
       set[HOST_INDEX_W-1:0] = error_host;
       host_record = record(
+          1'b0,
           TYPE_PROTOCOL,
           4'd0,
           4'd0,
@@ -353,8 +370,8 @@ module dmsc_error_log #(
   always @(posedge clk) begin
     slice_first_reg <= slice_slots[slice_low*RECORD_W+:RECORD_W];
     slice_last_reg <= slice_slots[slice_high*RECORD_W+:RECORD_W];
-    mem_first_reg <= mem_record(mem_low, mem_error_la);
-    mem_last_reg <= mem_record(mem_high, mem_error_la);
+    mem_first_reg <= mem_record(mem_low, mem_error_la, mem_error_prefetch);
+    mem_last_reg <= mem_record(mem_high, mem_error_la, mem_error_prefetch);
     host_first_reg <= host_record(host_low, host_error_la, host_error_cause);
     host_last_reg <= host_record(host_high, host_error_la, host_error_cause);
   end
@@ -369,7 +386,7 @@ module dmsc_error_log #(
   // STAGE 2, LOG UPDATE
   // ===========================================================================================
   localparam [RECORD_W-1:0] REGISTER_RECORD = {
-    TYPE_PROTOCOL, 4'd0, 4'd0, REGISTER_SOURCE, {`DMSC_LA_W{1'b0}}, 8'd0
+    1'b0, TYPE_PROTOCOL, 4'd0, 4'd0, REGISTER_SOURCE, {`DMSC_LA_W{1'b0}}, 8'd0
   };
 
   wire cycle_any = slice_any_reg | mem_any_reg | host_any_reg | register_error_reg;
@@ -502,22 +519,24 @@ module dmsc_error_log #(
   end
 
   // OUTPUTS
-  // Info word: set in 31:16, way in 11:8, source in 7:4, type in 3:0.
+  // Info word: set in 31:16, prefetch in 12, way in 11:8, source in 7:4, type in 3:0.
   assign first_info = {
-    first_reg[RECORD_W-13-:16],
-    4'd0,
-    first_reg[RECORD_W-9-:4],
-    first_reg[RECORD_W-5-:4],
-    first_reg[RECORD_W-1-:4]
+    first_reg[RECORD_W-14-:16],
+    3'd0,
+    first_reg[RECORD_W-1],
+    first_reg[RECORD_W-10-:4],
+    first_reg[RECORD_W-6-:4],
+    first_reg[RECORD_W-2-:4]
   };
   assign first_la = first_reg[8+:`DMSC_LA_W];
   assign first_syndrome = first_reg[7:0];
   assign last_info = {
-    last_reg[RECORD_W-13-:16],
-    4'd0,
-    last_reg[RECORD_W-9-:4],
-    last_reg[RECORD_W-5-:4],
-    last_reg[RECORD_W-1-:4]
+    last_reg[RECORD_W-14-:16],
+    3'd0,
+    last_reg[RECORD_W-1],
+    last_reg[RECORD_W-10-:4],
+    last_reg[RECORD_W-6-:4],
+    last_reg[RECORD_W-2-:4]
   };
   assign last_la = last_reg[8+:`DMSC_LA_W];
   assign last_syndrome = last_reg[7:0];

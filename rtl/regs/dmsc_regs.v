@@ -73,6 +73,7 @@ module dmsc_regs #(
     input [           MEM_PORTS-1:0] mem_error_read,
     input [           MEM_PORTS-1:0] mem_error_write,
     input [MEM_PORTS*`DMSC_LA_W-1:0] mem_error_la,
+    input [           MEM_PORTS-1:0] mem_error_prefetch,
 
     // HOST PROTOCOL ERRORS
     input [           HOSTS-1:0] host_error_valid,
@@ -380,6 +381,7 @@ module dmsc_regs #(
       .mem_error_read      (mem_error_read),
       .mem_error_write     (mem_error_write),
       .mem_error_la        (mem_error_la),
+      .mem_error_prefetch  (mem_error_prefetch),
       .host_error_valid    (host_error_valid),
       .host_error_cause    (host_error_cause),
       .host_error_la       (host_error_la),

@@ -974,6 +974,7 @@ module dmsc_top #(
       .mem_error_read       (port_error_read),
       .mem_error_write      (port_error_write),
       .mem_error_la         (port_error_la),
+      .mem_error_prefetch   ({MEM_PORTS{1'b0}}),
       .host_error_valid     (host_error_valid),
       .host_error_cause     (host_error_cause),
       .host_error_la        (host_error_la),

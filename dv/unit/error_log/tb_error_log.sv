@@ -33,6 +33,7 @@ module tb_error_log #(
   logic [     MEM_PORTS-1:0] mem_error_read;
   logic [     MEM_PORTS-1:0] mem_error_write;
   logic [MEM_PORTS*LA_W-1:0] mem_error_la;
+  logic [     MEM_PORTS-1:0] mem_error_prefetch;
   logic [         HOSTS-1:0] host_error_valid;
   logic [       HOSTS*4-1:0] host_error_cause;
   logic [    HOSTS*LA_W-1:0] host_error_la;
@@ -71,6 +72,7 @@ module tb_error_log #(
       .mem_error_read      (mem_error_read),
       .mem_error_write     (mem_error_write),
       .mem_error_la        (mem_error_la),
+      .mem_error_prefetch  (mem_error_prefetch),
       .host_error_valid    (host_error_valid),
       .host_error_cause    (host_error_cause),
       .host_error_la       (host_error_la),
@@ -198,7 +200,8 @@ module tb_error_log #(
     end
     for (int port = 0; port < MEM_PORTS; port++) begin
       if (mem_error_read[port]) begin
-        take(reports, {16'd0, 8'd0, 4'(port), 4'd8, mem_error_la[port*LA_W+:LA_W], 8'd0});
+        take(reports, {16'd0, 3'd0, mem_error_prefetch[port], 4'd0, 4'(port), 4'd8,
+                       mem_error_la[port*LA_W+:LA_W], 8'd0});
         reports.other++;
         reports.causes[1] = 1;
       end
@@ -368,6 +371,7 @@ module tb_error_log #(
       mem_error_read[port] = random_chance(percent);
       mem_error_write[port] = random_chance(percent);
       mem_error_la[port*LA_W+:LA_W] = random_la();
+      mem_error_prefetch[port] = random_chance(50);
     end
     for (int host = 0; host < HOSTS; host++) begin
       host_error_valid[host] = random_chance(percent);
@@ -543,6 +547,26 @@ module tb_error_log #(
       if (overflow !== 1'b0 || count_uncorrected !== 32'd0) begin
         $fatal(1, "tb_error_log %0d: cycle %0d overflow %b and %0d uncorrected after the clear", SEED,
                cycle, overflow, count_uncorrected);
+      end
+    end
+
+    // A read error of a prefetch sets bit 12 of the info word, and a write error never does,
+    // whatever the flag.
+    for (int kind = 0; kind < 2; kind++) begin
+      drive_idle();
+      clear = 1'b1;
+      step("prefetch flag");
+      drive_idle();
+      mem_error_read[MEM_PORTS-1] = kind == 0;
+      mem_error_write[MEM_PORTS-1] = kind == 1;
+      mem_error_prefetch = '1;
+      step("prefetch flag");
+      drive_idle();
+      repeat (3) step("prefetch flag");
+      if (first_info[12] !== (kind == 0) || last_info[12] !== (kind == 0) ||
+          first_info[15:13] !== 3'd0) begin
+        $fatal(1, "tb_error_log %0d: %s error of a prefetch logged with info %h", SEED,
+               kind == 0 ? "read" : "write", first_info);
       end
     end
 

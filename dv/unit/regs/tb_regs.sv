@@ -77,6 +77,7 @@ module tb_regs #(
   logic [         MEM_PORTS-1:0] mem_error_read;
   logic [         MEM_PORTS-1:0] mem_error_write;
   logic [    MEM_PORTS*LA_W-1:0] mem_error_la;
+  logic [         MEM_PORTS-1:0] mem_error_prefetch;
   logic [             HOSTS-1:0] host_error_valid;
   logic [           HOSTS*4-1:0] host_error_cause;
   logic [        HOSTS*LA_W-1:0] host_error_la;
@@ -144,6 +145,7 @@ module tb_regs #(
       .mem_error_read       (mem_error_read),
       .mem_error_write      (mem_error_write),
       .mem_error_la         (mem_error_la),
+      .mem_error_prefetch   (mem_error_prefetch),
       .host_error_valid     (host_error_valid),
       .host_error_cause     (host_error_cause),
       .host_error_la        (host_error_la),
@@ -534,8 +536,9 @@ module tb_regs #(
       mem_error_read[port] = random_chance(error_percent / 2);
       mem_error_write[port] = random_chance(error_percent / 2);
       mem_error_la[port*LA_W+:LA_W] = random_la();
+      mem_error_prefetch[port] = random_chance(50);
       if (mem_error_read[port]) begin
-        driven.records.push_back('{{16'd0, 4'd0, 4'd0, 4'(port), 4'd8},
+        driven.records.push_back('{{16'd0, 3'd0, mem_error_prefetch[port], 4'd0, 4'(port), 4'd8},
                                  mem_error_la[port*LA_W+:LA_W], 8'd0});
       end
       if (mem_error_write[port]) begin
