@@ -61,7 +61,8 @@ module dmsc_axi_master_checker #(
     input                        m_axi_rlast,
 
     input error_read,
-    input error_write
+    input error_write,
+    input error_prefetch
 );
 
   localparam IDS = 1 << `DMSC_AXI_ID_W;
@@ -128,6 +129,9 @@ module dmsc_axi_master_checker #(
 
   a_error_one_at_a_time :
   assert property (@(posedge clk) disable iff (rst) !(error_read && error_write));
+
+  a_prefetch_flag_on_read :
+  assert property (@(posedge clk) disable iff (rst) error_prefetch |-> error_read);
 
   // ID USE
   logic [IDS-1:0] read_outstanding;

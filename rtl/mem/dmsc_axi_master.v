@@ -15,6 +15,7 @@ module dmsc_axi_master #(
     input  [`DMSC_SLICE_ID_W-1:0] s_rd_slice,
     input  [ `DMSC_MEM_TAG_W-1:0] s_rd_tag,
     input  [      `DMSC_LA_W-1:0] s_rd_la,
+    input                         s_rd_prefetch,
 
     // READ RETURNS TO THE CROSSBAR
     output                        m_rd_valid,
@@ -94,13 +95,15 @@ module dmsc_axi_master #(
     // ERROR PULSES
     output                  error_read,
     output                  error_write,
-    output [`DMSC_LA_W-1:0] error_la
+    output [`DMSC_LA_W-1:0] error_la,
+    output                  error_prefetch  // with error_read, the read was a prefetch
 );
 
   localparam READ_INDEX_W = (AXI_READS > 1) ? $clog2(AXI_READS) : 1;
   localparam WRITE_INDEX_W = (AXI_WRITES > 1) ? $clog2(AXI_WRITES) : 1;
   localparam SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
   localparam ENTRY_W = SLICE_W + `DMSC_MEM_TAG_W + `DMSC_LA_W;  // ID table entry
+  localparam READ_ENTRY_W = 1 + ENTRY_W;  // with the prefetch flag
   localparam RETURN_DEPTH = 4;  // covers the loop from RREADY to the crossbar pop
   localparam WRITE_DEPTH = 4;  // W beats not yet taken
   localparam READ_DATA_W = `DMSC_LINE_W + `DMSC_LINE_WORDS + 1;
@@ -144,10 +147,10 @@ module dmsc_axi_master #(
 
   // READ ID TABLE
   wire                        read_lookup;
-  wire [         ENTRY_W-1:0] read_entry;
+  wire [    READ_ENTRY_W-1:0] read_entry;
 
   dmsc_ram_1r1w #(
-      .WIDTH(ENTRY_W),
+      .WIDTH(READ_ENTRY_W),
       .DEPTH(AXI_READS)
   ) u_read_table (
       .clk          (clk),
@@ -156,7 +159,7 @@ module dmsc_axi_master #(
       .read_data    (read_entry),
       .write_enable (read_accept),
       .write_address(read_id),
-      .write_data   ({read_slice_field[SLICE_W-1:0], s_rd_tag, s_rd_la})
+      .write_data   ({s_rd_prefetch, read_slice_field[SLICE_W-1:0], s_rd_tag, s_rd_la})
   );
 
   // AR CHANNEL
@@ -219,11 +222,12 @@ module dmsc_axi_master #(
   // A beat whose ID is not outstanding, such as one left over from before a reset, is
   // dropped at the queue head.
   wire r1_known = ({1'b0, r1_id_reg} < READ_LIMIT) & read_outstanding[r1_id_reg[READ_INDEX_W-1:0]];
+  wire r1_prefetch;
   wire [SLICE_W-1:0] r1_slice;
   wire [`DMSC_MEM_TAG_W-1:0] r1_tag;
   wire [`DMSC_LA_W-1:0] r1_la;
 
-  assign {r1_slice, r1_tag, r1_la} = read_entry;
+  assign {r1_prefetch, r1_slice, r1_tag, r1_la} = read_entry;
   assign read_release    = r1_valid_reg & r1_known;
   assign read_release_id = r1_id_reg[READ_INDEX_W-1:0];
 
@@ -519,8 +523,29 @@ module dmsc_axi_master #(
     end
   end
 
-  assign error_read  = error_read_reg;
-  assign error_write = error_write_reg;
-  assign error_la    = error_la_reg;
+  // PREFETCH FLAG
+  reg  read_held_prefetch_reg;
+  reg  error_prefetch_reg;
+
+  wire read_pending_prefetch = read_held_reg ? read_held_prefetch_reg : r1_prefetch;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      error_prefetch_reg <= 1'b0;
+    end else begin
+      error_prefetch_reg <= report_read & read_pending_prefetch;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_event) begin
+      read_held_prefetch_reg <= r1_prefetch;
+    end
+  end
+
+  assign error_read     = error_read_reg;
+  assign error_write    = error_write_reg;
+  assign error_la       = error_la_reg;
+  assign error_prefetch = error_prefetch_reg;
 
 endmodule

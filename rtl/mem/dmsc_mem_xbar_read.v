@@ -13,6 +13,7 @@ module dmsc_mem_xbar_read #(
     output [                SLICES-1:0] s_slice_rd_ready,
     input  [     SLICES*`DMSC_LA_W-1:0] s_slice_rd_la,
     input  [SLICES*`DMSC_MEM_TAG_W-1:0] s_slice_rd_tag,
+    input  [                SLICES-1:0] s_slice_rd_prefetch,
 
     // PORT READS
     output [                 MEM_PORTS-1:0] m_port_rd_valid,
@@ -20,6 +21,7 @@ module dmsc_mem_xbar_read #(
     output [MEM_PORTS*`DMSC_SLICE_ID_W-1:0] m_port_rd_slice,
     output [ MEM_PORTS*`DMSC_MEM_TAG_W-1:0] m_port_rd_tag,
     output [      MEM_PORTS*`DMSC_LA_W-1:0] m_port_rd_la,
+    output [                 MEM_PORTS-1:0] m_port_rd_prefetch,
 
     // PORT RETURNS
     input  [                 MEM_PORTS-1:0] s_port_ret_valid,
@@ -40,27 +42,44 @@ module dmsc_mem_xbar_read #(
 );
 
   localparam TAG_W = `DMSC_MEM_TAG_W;
+  localparam REQUEST_W = 1 + TAG_W;  // prefetch flag and tag
   localparam RETURN_W = TAG_W + `DMSC_LINE_W + `DMSC_LINE_WORDS + 1;
 
   genvar index;
 
   // REQUESTS
+  wire [   SLICES*REQUEST_W-1:0] slice_request;
+  wire [MEM_PORTS*REQUEST_W-1:0] port_request;
+
+  generate
+    for (index = 0; index < SLICES; index = index + 1) begin : g_slice_request
+      assign slice_request[index*REQUEST_W+:REQUEST_W] = {
+        s_slice_rd_prefetch[index], s_slice_rd_tag[index*TAG_W+:TAG_W]
+      };
+    end
+
+    for (index = 0; index < MEM_PORTS; index = index + 1) begin : g_port_request
+      assign {m_port_rd_prefetch[index], m_port_rd_tag[index*TAG_W+:TAG_W]} =
+          port_request[index*REQUEST_W+:REQUEST_W];
+    end
+  endgenerate
+
   dmsc_mem_slice_to_port #(
       .SLICES   (SLICES),
       .MEM_PORTS(MEM_PORTS),
-      .PAYLOAD_W(TAG_W)
+      .PAYLOAD_W(REQUEST_W)
   ) u_request (
       .clk      (clk),
       .rst      (rst),
       .s_valid  (s_slice_rd_valid),
       .s_ready  (s_slice_rd_ready),
       .s_la     (s_slice_rd_la),
-      .s_payload(s_slice_rd_tag),
+      .s_payload(slice_request),
       .m_valid  (m_port_rd_valid),
       .m_ready  (m_port_rd_ready),
       .m_slice  (m_port_rd_slice),
       .m_la     (m_port_rd_la),
-      .m_payload(m_port_rd_tag)
+      .m_payload(port_request)
   );
 
   // RETURNS

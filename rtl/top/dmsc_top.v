@@ -220,6 +220,7 @@ module dmsc_top #(
   wire [ MEM_PORTS*`DMSC_SLICE_ID_W-1:0] port_rd_slice;
   wire [  MEM_PORTS*`DMSC_MEM_TAG_W-1:0] port_rd_tag;
   wire [       MEM_PORTS*`DMSC_LA_W-1:0] port_rd_la;
+  wire [                  MEM_PORTS-1:0] port_rd_prefetch;
   wire [                  MEM_PORTS-1:0] port_ret_valid;
   wire [                  MEM_PORTS-1:0] port_ret_ready;
   wire [ MEM_PORTS*`DMSC_SLICE_ID_W-1:0] port_ret_slice;
@@ -294,6 +295,7 @@ module dmsc_top #(
   wire [                  MEM_PORTS-1:0] port_error_read;
   wire [                  MEM_PORTS-1:0] port_error_write;
   wire [       MEM_PORTS*`DMSC_LA_W-1:0] port_error_la;
+  wire [                  MEM_PORTS-1:0] port_error_prefetch;
 
   // HOST PORTS
   genvar host;
@@ -726,11 +728,13 @@ module dmsc_top #(
       .s_slice_rd_ready  (mrd_ready),
       .s_slice_rd_la     (mrd_la),
       .s_slice_rd_tag    (mrd_tag),
+      .s_slice_rd_prefetch({SLICES{1'b0}}),
       .m_port_rd_valid   (port_rd_valid),
       .m_port_rd_ready   (port_rd_ready),
       .m_port_rd_slice   (port_rd_slice),
       .m_port_rd_tag     (port_rd_tag),
       .m_port_rd_la      (port_rd_la),
+      .m_port_rd_prefetch(port_rd_prefetch),
       .s_port_ret_valid  (port_ret_valid),
       .s_port_ret_ready  (port_ret_ready),
       .s_port_ret_slice  (port_ret_slice),
@@ -793,6 +797,7 @@ module dmsc_top #(
           .s_rd_slice   (port_rd_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
           .s_rd_tag     (port_rd_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
           .s_rd_la      (port_rd_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .s_rd_prefetch(port_rd_prefetch[port]),
           .m_rd_valid   (port_ret_valid[port]),
           .m_rd_ready   (port_ret_ready[port]),
           .m_rd_slice   (port_ret_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
@@ -846,7 +851,8 @@ module dmsc_top #(
           .m_axi_ruser  (m_axi_ruser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
           .error_read   (port_error_read[port]),
           .error_write  (port_error_write[port]),
-          .error_la     (port_error_la[port*`DMSC_LA_W+:`DMSC_LA_W])
+          .error_la     (port_error_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .error_prefetch(port_error_prefetch[port])
       );
     end
   endgenerate
@@ -974,7 +980,7 @@ module dmsc_top #(
       .mem_error_read       (port_error_read),
       .mem_error_write      (port_error_write),
       .mem_error_la         (port_error_la),
-      .mem_error_prefetch   ({MEM_PORTS{1'b0}}),
+      .mem_error_prefetch   (port_error_prefetch),
       .host_error_valid     (host_error_valid),
       .host_error_cause     (host_error_cause),
       .host_error_la        (host_error_la),

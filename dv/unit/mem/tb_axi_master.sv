@@ -22,6 +22,7 @@ module tb_axi_master #(
   logic [  3:0] s_rd_slice;
   logic [  7:0] s_rd_tag;
   logic [ 41:0] s_rd_la;
+  logic         s_rd_prefetch;
   logic         m_rd_valid;
   logic         m_rd_ready;
   logic [  3:0] m_rd_slice;
@@ -76,73 +77,76 @@ module tb_axi_master #(
   logic         error_read;
   logic         error_write;
   logic [ 41:0] error_la;
+  logic         error_prefetch;
 
   dmsc_axi_master #(
       .SLICES    (SLICES),
       .AXI_READS (AXI_READS),
       .AXI_WRITES(AXI_WRITES)
   ) u_dut (
-      .clk          (clk),
-      .rst          (rst),
-      .s_rd_valid   (s_rd_valid),
-      .s_rd_ready   (s_rd_ready),
-      .s_rd_slice   (s_rd_slice),
-      .s_rd_tag     (s_rd_tag),
-      .s_rd_la      (s_rd_la),
-      .m_rd_valid   (m_rd_valid),
-      .m_rd_ready   (m_rd_ready),
-      .m_rd_slice   (m_rd_slice),
-      .m_rd_tag     (m_rd_tag),
-      .m_rd_data    (m_rd_data),
-      .m_rd_poison  (m_rd_poison),
-      .m_rd_error   (m_rd_error),
-      .s_wr_valid   (s_wr_valid),
-      .s_wr_ready   (s_wr_ready),
-      .s_wr_slice   (s_wr_slice),
-      .s_wr_tag     (s_wr_tag),
-      .s_wr_la      (s_wr_la),
-      .s_wr_data    (s_wr_data),
-      .s_wr_strb    (s_wr_strb),
-      .s_wr_poison  (s_wr_poison),
-      .m_wresp_valid(m_wresp_valid),
-      .m_wresp_ready(m_wresp_ready),
-      .m_wresp_slice(m_wresp_slice),
-      .m_wresp_tag  (m_wresp_tag),
-      .m_wresp_error(m_wresp_error),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_awid   (awid),
-      .m_axi_awaddr (awaddr),
-      .m_axi_awlen  (awlen),
-      .m_axi_awsize (awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_wvalid (wvalid),
-      .m_axi_wready (wready),
-      .m_axi_wdata  (wdata),
-      .m_axi_wstrb  (wstrb),
-      .m_axi_wlast  (wlast),
-      .m_axi_wuser  (wuser),
-      .m_axi_bvalid (bvalid),
-      .m_axi_bready (bready),
-      .m_axi_bid    (bid),
-      .m_axi_bresp  (bresp),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_arid   (arid),
-      .m_axi_araddr (araddr),
-      .m_axi_arlen  (arlen),
-      .m_axi_arsize (arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (rready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_ruser  (ruser),
-      .error_read   (error_read),
-      .error_write  (error_write),
-      .error_la     (error_la)
+      .clk           (clk),
+      .rst           (rst),
+      .s_rd_valid    (s_rd_valid),
+      .s_rd_ready    (s_rd_ready),
+      .s_rd_slice    (s_rd_slice),
+      .s_rd_tag      (s_rd_tag),
+      .s_rd_la       (s_rd_la),
+      .s_rd_prefetch (s_rd_prefetch),
+      .m_rd_valid    (m_rd_valid),
+      .m_rd_ready    (m_rd_ready),
+      .m_rd_slice    (m_rd_slice),
+      .m_rd_tag      (m_rd_tag),
+      .m_rd_data     (m_rd_data),
+      .m_rd_poison   (m_rd_poison),
+      .m_rd_error    (m_rd_error),
+      .s_wr_valid    (s_wr_valid),
+      .s_wr_ready    (s_wr_ready),
+      .s_wr_slice    (s_wr_slice),
+      .s_wr_tag      (s_wr_tag),
+      .s_wr_la       (s_wr_la),
+      .s_wr_data     (s_wr_data),
+      .s_wr_strb     (s_wr_strb),
+      .s_wr_poison   (s_wr_poison),
+      .m_wresp_valid (m_wresp_valid),
+      .m_wresp_ready (m_wresp_ready),
+      .m_wresp_slice (m_wresp_slice),
+      .m_wresp_tag   (m_wresp_tag),
+      .m_wresp_error (m_wresp_error),
+      .m_axi_awvalid (awvalid),
+      .m_axi_awready (awready),
+      .m_axi_awid    (awid),
+      .m_axi_awaddr  (awaddr),
+      .m_axi_awlen   (awlen),
+      .m_axi_awsize  (awsize),
+      .m_axi_awburst (awburst),
+      .m_axi_wvalid  (wvalid),
+      .m_axi_wready  (wready),
+      .m_axi_wdata   (wdata),
+      .m_axi_wstrb   (wstrb),
+      .m_axi_wlast   (wlast),
+      .m_axi_wuser   (wuser),
+      .m_axi_bvalid  (bvalid),
+      .m_axi_bready  (bready),
+      .m_axi_bid     (bid),
+      .m_axi_bresp   (bresp),
+      .m_axi_arvalid (arvalid),
+      .m_axi_arready (arready),
+      .m_axi_arid    (arid),
+      .m_axi_araddr  (araddr),
+      .m_axi_arlen   (arlen),
+      .m_axi_arsize  (arsize),
+      .m_axi_arburst (arburst),
+      .m_axi_rvalid  (rvalid),
+      .m_axi_rready  (rready),
+      .m_axi_rid     (rid),
+      .m_axi_rdata   (rdata),
+      .m_axi_rresp   (rresp),
+      .m_axi_rlast   (rlast),
+      .m_axi_ruser   (ruser),
+      .error_read    (error_read),
+      .error_write   (error_write),
+      .error_la      (error_la),
+      .error_prefetch(error_prefetch)
   );
 
   // SCOREBOARD TYPES
@@ -150,6 +154,7 @@ module tb_axi_master #(
     logic [3:0]  slice;
     logic [7:0]  tag;
     logic [41:0] la;
+    logic        prefetch;
   } read_t;
 
   typedef struct {
@@ -192,6 +197,7 @@ module tb_axi_master #(
   write_response_t        write_responses    [$];
   logic            [41:0] read_error_la      [$];
   logic            [41:0] write_error_la     [$];
+  logic                   read_error_prefetch[$];
 
   function automatic logic [511:0] random_line();
     logic [511:0] value;
@@ -223,6 +229,7 @@ module tb_axi_master #(
     write_responses.delete();
     read_error_la.delete();
     write_error_la.delete();
+    read_error_prefetch.delete();
   endfunction
 
   function automatic bit models_empty();
@@ -264,6 +271,7 @@ module tb_axi_master #(
   int reads_done;
   int writes_done;
   int read_faults;
+  int prefetch_faults;  // read faults of prefetch reads
   int write_faults;
   int read_stalls;
   int write_stalls;
@@ -281,6 +289,7 @@ module tb_axi_master #(
       s_rd_slice = 4'(random_below(SLICES));
       s_rd_tag   = 8'(random_word());
       s_rd_la    = {10'(random_word()), random_word()};
+      s_rd_prefetch = random_chance(50);
     end
     if (!s_wr_valid || s_wr_ready) begin
       s_wr_valid  = issue && random_chance(request_percent);
@@ -328,7 +337,9 @@ module tb_axi_master #(
 
   task automatic observe();
     // requests taken from the crossbar side
-    if (s_rd_valid && s_rd_ready) reads_accepted.push_back('{s_rd_slice, s_rd_tag, s_rd_la});
+    if (s_rd_valid && s_rd_ready) begin
+      reads_accepted.push_back('{s_rd_slice, s_rd_tag, s_rd_la, s_rd_prefetch});
+    end
     if (s_wr_valid && s_wr_ready) begin
       write_t request = '{s_wr_slice, s_wr_tag, s_wr_la, s_wr_data, s_wr_strb, s_wr_poison};
       writes_for_aw.push_back(request);
@@ -395,7 +406,9 @@ module tb_axi_master #(
       read_returns.push_back('{request.slice, request.tag, rdata, fault ? 8'hFF : ruser, fault});
       if (fault) begin
         read_error_la.push_back(request.la);
+        read_error_prefetch.push_back(request.prefetch);
         read_faults++;
+        if (request.prefetch) prefetch_faults++;
       end
     end
     if (bvalid && bready) begin
@@ -442,6 +455,11 @@ module tb_axi_master #(
     if (error_read) begin
       if (read_error_la.size() == 0) $fatal(1, "tb_axi_master: unexpected read error pulse");
       if (error_la != read_error_la.pop_front()) $fatal(1, "tb_axi_master: read error address");
+      if (error_prefetch != read_error_prefetch.pop_front()) begin
+        $fatal(1, "tb_axi_master: read error prefetch flag %0b", error_prefetch);
+      end
+    end else if (error_prefetch) begin
+      $fatal(1, "tb_axi_master: prefetch flag without a read error");
     end
     if (error_write) begin
       if (write_error_la.size() == 0) $fatal(1, "tb_axi_master: unexpected write error pulse");
@@ -554,6 +572,7 @@ module tb_axi_master #(
     reads_done = 0;
     writes_done = 0;
     read_faults = 0;
+    prefetch_faults = 0;
     write_faults = 0;
     read_stalls = 0;
     write_stalls = 0;
@@ -570,6 +589,7 @@ module tb_axi_master #(
     // its fields are defined from the start.
     s_rd_tag = '0;
     s_rd_la = '0;
+    s_rd_prefetch = 1'b0;
     s_wr_tag = '0;
     s_wr_la = '0;
     s_wr_data = '0;
@@ -665,9 +685,11 @@ module tb_axi_master #(
              write_by_id.num(), read_returns.size());
     end
     if (read_faults == 0 || write_faults == 0 || read_stalls == 0 || write_stalls == 0 ||
-        aw_waited == 0 || w_waited == 0 || w_first == 0) begin
-      $fatal(1, "tb_axi_master: a case was never reached, %0d %0d %0d %0d %0d %0d %0d",
-             read_faults, write_faults, read_stalls, write_stalls, aw_waited, w_waited, w_first);
+        aw_waited == 0 || w_waited == 0 || w_first == 0 || prefetch_faults == 0 ||
+        prefetch_faults == read_faults) begin
+      $fatal(1, "tb_axi_master: a case was never reached, %0d %0d %0d %0d %0d %0d %0d %0d",
+             read_faults, write_faults, read_stalls, write_stalls, aw_waited, w_waited, w_first,
+             prefetch_faults);
     end
     $display(
         "PASS axi_master READS=%0d WRITES=%0d (%0d reads, %0d writes, %0d/%0d errors, %0d W before AW)",

@@ -23,11 +23,13 @@ module tb_mem_xbar #(
   logic [     S-1:0] s_slice_rd_ready;
   logic [S*LA_W-1:0] s_slice_rd_la;
   logic [   S*8-1:0] s_slice_rd_tag;
+  logic [     S-1:0] s_slice_rd_prefetch;
   logic [     M-1:0] m_port_rd_valid;
   logic [     M-1:0] m_port_rd_ready;
   logic [   M*4-1:0] m_port_rd_slice;
   logic [   M*8-1:0] m_port_rd_tag;
   logic [M*LA_W-1:0] m_port_rd_la;
+  logic [     M-1:0] m_port_rd_prefetch;
   logic [     M-1:0] s_port_ret_valid;
   logic [     M-1:0] s_port_ret_ready;
   logic [   M*4-1:0] s_port_ret_slice;
@@ -70,30 +72,32 @@ module tb_mem_xbar #(
       .SLICES   (S),
       .MEM_PORTS(M)
   ) u_read (
-      .clk               (clk),
-      .rst               (rst),
-      .s_slice_rd_valid  (s_slice_rd_valid),
-      .s_slice_rd_ready  (s_slice_rd_ready),
-      .s_slice_rd_la     (s_slice_rd_la),
-      .s_slice_rd_tag    (s_slice_rd_tag),
-      .m_port_rd_valid   (m_port_rd_valid),
-      .m_port_rd_ready   (m_port_rd_ready),
-      .m_port_rd_slice   (m_port_rd_slice),
-      .m_port_rd_tag     (m_port_rd_tag),
-      .m_port_rd_la      (m_port_rd_la),
-      .s_port_ret_valid  (s_port_ret_valid),
-      .s_port_ret_ready  (s_port_ret_ready),
-      .s_port_ret_slice  (s_port_ret_slice),
-      .s_port_ret_tag    (s_port_ret_tag),
-      .s_port_ret_data   (s_port_ret_data),
-      .s_port_ret_poison (s_port_ret_poison),
-      .s_port_ret_error  (s_port_ret_error),
-      .m_slice_ret_valid (m_slice_ret_valid),
-      .m_slice_ret_ready (m_slice_ret_ready),
-      .m_slice_ret_tag   (m_slice_ret_tag),
-      .m_slice_ret_data  (m_slice_ret_data),
-      .m_slice_ret_poison(m_slice_ret_poison),
-      .m_slice_ret_error (m_slice_ret_error)
+      .clk                (clk),
+      .rst                (rst),
+      .s_slice_rd_valid   (s_slice_rd_valid),
+      .s_slice_rd_ready   (s_slice_rd_ready),
+      .s_slice_rd_la      (s_slice_rd_la),
+      .s_slice_rd_tag     (s_slice_rd_tag),
+      .s_slice_rd_prefetch(s_slice_rd_prefetch),
+      .m_port_rd_valid    (m_port_rd_valid),
+      .m_port_rd_ready    (m_port_rd_ready),
+      .m_port_rd_slice    (m_port_rd_slice),
+      .m_port_rd_tag      (m_port_rd_tag),
+      .m_port_rd_la       (m_port_rd_la),
+      .m_port_rd_prefetch (m_port_rd_prefetch),
+      .s_port_ret_valid   (s_port_ret_valid),
+      .s_port_ret_ready   (s_port_ret_ready),
+      .s_port_ret_slice   (s_port_ret_slice),
+      .s_port_ret_tag     (s_port_ret_tag),
+      .s_port_ret_data    (s_port_ret_data),
+      .s_port_ret_poison  (s_port_ret_poison),
+      .s_port_ret_error   (s_port_ret_error),
+      .m_slice_ret_valid  (m_slice_ret_valid),
+      .m_slice_ret_ready  (m_slice_ret_ready),
+      .m_slice_ret_tag    (m_slice_ret_tag),
+      .m_slice_ret_data   (m_slice_ret_data),
+      .m_slice_ret_poison (m_slice_ret_poison),
+      .m_slice_ret_error  (m_slice_ret_error)
   );
 
   dmsc_mem_xbar_write #(
@@ -163,6 +167,7 @@ module tb_mem_xbar #(
     logic [511:0]    data;
     logic [63:0]     strb;
     logic [7:0]      poison;
+    logic            prefetch;
   } request_t;
 
   typedef struct {
@@ -214,6 +219,7 @@ module tb_mem_xbar #(
         s_slice_rd_valid[slice] = may_send(slice, M) && random_chance(request_percent);
         s_slice_rd_la[slice*LA_W+:LA_W] = pick_la(slice);
         s_slice_rd_tag[slice*8+:8] = 8'(random_word());
+        s_slice_rd_prefetch[slice] = random_chance(50);
       end
       if (!s_slice_wr_valid[slice] || s_slice_wr_ready[slice]) begin
         s_slice_wr_valid[slice] = may_send(slice, M) && random_chance(request_percent);
@@ -250,13 +256,13 @@ module tb_mem_xbar #(
     for (int slice = 0; slice < S; slice++) begin
       if (s_slice_rd_valid[slice] && s_slice_rd_ready[slice]) begin
         read_queue[slice].push_back('{s_slice_rd_la[slice*LA_W+:LA_W], s_slice_rd_tag[slice*8+:8],
-                                    '0, '0, '0});
+                                    '0, '0, '0, s_slice_rd_prefetch[slice]});
         read_taken[slice]++;
       end
       if (s_slice_wr_valid[slice] && s_slice_wr_ready[slice]) begin
         write_queue[slice].push_back('{s_slice_wr_la[slice*LA_W+:LA_W], s_slice_wr_tag[slice*8+:8],
                                      s_slice_wr_data[slice*512+:512], s_slice_wr_strb[slice*64+:64],
-                                     s_slice_wr_poison[slice*8+:8]});
+                                     s_slice_wr_poison[slice*8+:8], 1'b0});
         write_taken[slice]++;
       end
     end
@@ -292,7 +298,8 @@ module tb_mem_xbar #(
         end
         expected = read_queue[slice].pop_front();
         if (m_port_rd_la[port*LA_W+:LA_W] != expected.la ||
-            m_port_rd_tag[port*8+:8] != expected.tag) begin
+            m_port_rd_tag[port*8+:8] != expected.tag ||
+            m_port_rd_prefetch[port] != expected.prefetch) begin
           $fatal(1, "tb_mem_xbar: read at port %0d does not match slice %0d", port, slice);
         end
         if (port_of(expected.la) != port) begin
