@@ -9,6 +9,10 @@ module dmsc_mem_req_checker #(
     input                                                     s_miss_valid,
     input [                             $clog2(TRACKERS)-1:0] s_miss_tracker,
     input [                                             41:0] s_miss_la,
+    input                                                     s_miss_prefetch,
+    input                                                     s_handover_valid,
+    input [                             $clog2(TRACKERS)-1:0] s_handover_from,
+    input [                             $clog2(TRACKERS)-1:0] s_handover_to,
     input                                                     victim_available,
     input                                                     victim_reserve,
     input                                                     s_victim_valid,
@@ -16,12 +20,14 @@ module dmsc_mem_req_checker #(
     input                                                     m_fill_valid,
     input                                                     m_fill_ready,
     input [                             $clog2(TRACKERS)-1:0] m_fill_tracker,
+    input [                             $clog2(TRACKERS)-1:0] m_fill_origin,
     input [                                            511:0] m_fill_data,
     input [                                              7:0] m_fill_poison,
     input                                                     m_mrd_valid,
     input                                                     m_mrd_ready,
     input [                                             41:0] m_mrd_la,
     input [                                              7:0] m_mrd_tag,
+    input                                                     m_mrd_prefetch,
     input                                                     s_mrd_valid,
     input                                                     s_mrd_ready,
     input [                                              7:0] s_mrd_tag,
@@ -45,11 +51,13 @@ module dmsc_mem_req_checker #(
     input [((WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1)-1:0] w2_index_reg
 );
 
+  localparam TRACKER_W = $clog2(TRACKERS);
+
   // HANDSHAKES
   a_mrd_stable :
   assert property (@(posedge clk) disable iff (rst) m_mrd_valid && !m_mrd_ready |=> m_mrd_valid &&
       $stable(
-      {m_mrd_la, m_mrd_tag}
+      {m_mrd_la, m_mrd_tag, m_mrd_prefetch}
   ));
 
   a_mwr_stable :
@@ -58,11 +66,17 @@ module dmsc_mem_req_checker #(
       {m_mwr_la, m_mwr_tag, m_mwr_data, m_mwr_strb, m_mwr_poison}
   ));
 
+  // A handover may retarget a fill while it is offered, so only the target can change.
   a_fill_stable :
   assert property (@(posedge clk) disable iff (rst) m_fill_valid && !m_fill_ready |=> m_fill_valid &&
       $stable(
-      {m_fill_tracker, m_fill_data, m_fill_poison}
+      {m_fill_origin, m_fill_data, m_fill_poison}
   ));
+
+  a_fill_target_stable :
+  assert property (@(posedge clk) disable iff (rst) m_fill_valid && !m_fill_ready |=> $stable(
+      m_fill_tracker
+  ) || (s_handover_valid && s_handover_from == m_fill_origin));
 
   a_mrd_return_stable :
   assert property (@(posedge clk) disable iff (rst) s_mrd_valid && !s_mrd_ready |=> s_mrd_valid &&
@@ -127,6 +141,10 @@ module dmsc_mem_req_checker #(
   // overtaken by a younger one.
   bit [41:0] read_la[TRACKERS];
   bit [TRACKERS-1:0] read_busy;
+  bit [TRACKERS-1:0] read_prefetch;
+  bit [TRACKERS-1:0] handed_over;
+  bit [TRACKER_W-1:0] handed_to[TRACKERS];
+  bit [TRACKERS-1:0] handover_target;  // a tracker that waits for another tracker's read
   logic read_conflict;
   logic write_conflict;
 
@@ -142,19 +160,39 @@ module dmsc_mem_req_checker #(
   always_ff @(posedge clk) begin
     if (rst) begin
       read_busy <= '0;
+      handed_over <= '0;
+      handover_target <= '0;
     end else begin
+      if (s_handover_valid) begin
+        handed_over[s_handover_from] <= 1'b1;
+        handed_to[s_handover_from] <= s_handover_to;
+        handover_target[s_handover_to] <= 1'b1;
+      end
       if (m_fill_valid && m_fill_ready) begin
-        read_busy[m_fill_tracker] <= 1'b0;
+        read_busy[m_fill_origin] <= 1'b0;
+        handed_over[m_fill_origin] <= 1'b0;
+        handover_target[m_fill_tracker] <= 1'b0;
       end
       if (s_miss_valid) begin
         read_busy[s_miss_tracker] <= 1'b1;
-        read_la[s_miss_tracker]   <= s_miss_la;
+        read_la[s_miss_tracker] <= s_miss_la;
+        read_prefetch[s_miss_tracker] <= s_miss_prefetch;
       end
     end
   end
 
+  // The target that the fill on offer must carry.
+  logic [TRACKER_W-1:0] expected_target;
+
+  always_comb begin
+    if (s_handover_valid && s_handover_from == m_fill_origin) expected_target = s_handover_to;
+    else if (handed_over[m_fill_origin]) expected_target = handed_to[m_fill_origin];
+    else expected_target = m_fill_origin;
+  end
+
   a_miss_tracker_free :
-  assert property (@(posedge clk) disable iff (rst) s_miss_valid |-> !read_busy[s_miss_tracker]);
+  assert property (@(posedge clk) disable iff (rst) s_miss_valid |-> !read_busy[s_miss_tracker] &&
+      !handover_target[s_miss_tracker]);
 
   a_one_read_per_address :
   assert property (@(posedge clk) disable iff (rst) s_miss_valid |-> !read_conflict);
@@ -163,7 +201,23 @@ module dmsc_mem_req_checker #(
   assert property (@(posedge clk) disable iff (rst) s_victim_valid |-> !write_conflict);
 
   a_fill_expected :
-  assert property (@(posedge clk) disable iff (rst) m_fill_valid |-> read_busy[m_fill_tracker]);
+  assert property (@(posedge clk) disable iff (rst) m_fill_valid |-> read_busy[m_fill_origin]);
+
+  a_mrd_prefetch :
+  assert property (@(posedge clk) disable iff (rst) m_mrd_valid |->
+      m_mrd_prefetch == read_prefetch[m_mrd_tag[TRACKER_W-1:0]]);
+
+  // HANDOVER
+  // A handover names a read that is outstanding or sent in the same cycle and not yet
+  // handed over, to a tracker with no read and no handover of its own.
+  a_handover_read :
+  assert property (@(posedge clk) disable iff (rst) s_handover_valid |->
+      (read_busy[s_handover_from] || (s_miss_valid && s_miss_tracker == s_handover_from)) &&
+      !handed_over[s_handover_from] && s_handover_to != s_handover_from &&
+      !read_busy[s_handover_to] && !handover_target[s_handover_to]);
+
+  a_handover_target :
+  assert property (@(posedge clk) disable iff (rst) m_fill_valid |-> m_fill_tracker == expected_target);
 
 endmodule
 

@@ -16,6 +16,12 @@ module dmsc_mem_req #(
     input                        s_miss_valid,
     input [$clog2(TRACKERS)-1:0] s_miss_tracker,
     input [      `DMSC_LA_W-1:0] s_miss_la,
+    input                        s_miss_prefetch,
+
+    // READ HANDOVER
+    input                        s_handover_valid,
+    input [$clog2(TRACKERS)-1:0] s_handover_from,
+    input [$clog2(TRACKERS)-1:0] s_handover_to,
 
     // VICTIM RESERVATION AT P0
     output victim_available,
@@ -32,6 +38,7 @@ module dmsc_mem_req #(
     output                        m_fill_valid,
     input                         m_fill_ready,
     output [$clog2(TRACKERS)-1:0] m_fill_tracker,
+    output [$clog2(TRACKERS)-1:0] m_fill_origin,   // the tracker that sent the read
     output [    `DMSC_LINE_W-1:0] m_fill_data,
     output [`DMSC_LINE_WORDS-1:0] m_fill_poison,
 
@@ -40,6 +47,7 @@ module dmsc_mem_req #(
     input                        m_mrd_ready,
     output [     `DMSC_LA_W-1:0] m_mrd_la,
     output [`DMSC_MEM_TAG_W-1:0] m_mrd_tag,
+    output                       m_mrd_prefetch,
 
     input                         s_mrd_valid,
     output                        s_mrd_ready,
@@ -302,6 +310,7 @@ module dmsc_mem_req #(
       .s_miss_valid     (s_miss_valid),
       .s_miss_tracker   (s_miss_tracker),
       .s_miss_la        (s_miss_la),
+      .s_miss_prefetch  (s_miss_prefetch),
       .lookup_la        (lookup_la),
       .lookup_blocked   (lookup_blocked),
       .lookup_wait_index(lookup_wait_index),
@@ -310,7 +319,8 @@ module dmsc_mem_req #(
       .m_mrd_valid      (m_mrd_valid),
       .m_mrd_ready      (m_mrd_ready),
       .m_mrd_la         (m_mrd_la),
-      .m_mrd_tag        (m_mrd_tag)
+      .m_mrd_tag        (m_mrd_tag),
+      .m_mrd_prefetch   (m_mrd_prefetch)
   );
 
   // MISS ADDRESSES
@@ -353,19 +363,72 @@ module dmsc_mem_req #(
       .hit_failed   (hit_failed)
   );
 
+  // READ HANDOVER
+  // A handover names the read of tracker from, whose fill then goes to tracker to. The entry
+  // stays until that fill is taken, so a handover may come before the read returns.
+  reg  [ TRACKERS-1:0] handover_valid_reg;
+  reg  [TRACKER_W-1:0] handover_to_reg    [0:TRACKERS-1];
+  wire [ TRACKERS-1:0] handover_select;
+  wire [ TRACKERS-1:0] taken_select;
+  wire                 fill_taken;
+
+  assign fill_taken = m_fill_valid & m_fill_ready;
+
+  dmsc_decode #(
+      .N(TRACKERS)
+  ) u_handover_select (
+      .valid (s_handover_valid),
+      .index (s_handover_from),
+      .select(handover_select)
+  );
+
+  dmsc_decode #(
+      .N(TRACKERS)
+  ) u_taken_select (
+      .valid (fill_taken),
+      .index (m_fill_origin),
+      .select(taken_select)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      handover_valid_reg <= {TRACKERS{1'b0}};
+    end else begin
+      handover_valid_reg <= (handover_valid_reg | handover_select) & ~taken_select;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_handover_valid) begin
+      handover_to_reg[s_handover_from] <= s_handover_to;
+    end
+  end
+
+  // The target of a returning read is looked up as it enters the fill stage. A fill that is
+  // already past the lookup compares its origin with the handover of the cycle.
+  wire [TRACKER_W-1:0] return_origin = s_mrd_tag[TRACKER_W-1:0];
+  wire [TRACKER_W-1:0] return_target;
+
+  assign return_target = (s_handover_valid && s_handover_from == return_origin) ? s_handover_to :
+      handover_valid_reg[return_origin] ? handover_to_reg[return_origin] : return_origin;
+
   // FILL STAGE
   // A read error waits one cycle when a write error takes the log port in the same cycle.
   reg                  f1_valid_reg;
-  reg  [TRACKER_W-1:0] f1_tracker_reg;
+  reg  [TRACKER_W-1:0] f1_tracker_reg;  // origin
+  reg  [TRACKER_W-1:0] f1_target_reg;
   reg  [   LINE_W-1:0] f1_data_reg;
   reg  [    WORDS-1:0] f1_poison_reg;
   reg                  f1_error_reg;
 
-  wire                 fill_skid_ready;
+  wire                 hold_ready;
   wire                 f1_conflict = f1_error_reg & write_failed;
-  wire                 f1_move = f1_valid_reg & ~f1_conflict & fill_skid_ready;
+  wire                 f1_move = f1_valid_reg & ~f1_conflict & hold_ready;
   wire [    WORDS-1:0] f1_poison = (f1_error_reg | fill_failed) ? {WORDS{1'b1}} : f1_poison_reg;
+  wire [TRACKER_W-1:0] f1_target;
 
+  assign f1_target = (s_handover_valid && s_handover_from == f1_tracker_reg) ? s_handover_to :
+      f1_target_reg;
   assign s_mrd_ready = ~f1_valid_reg | f1_move;
 
   always @(posedge clk) begin
@@ -378,38 +441,86 @@ module dmsc_mem_req #(
 
   always @(posedge clk) begin
     if (fill_accept) begin
-      f1_tracker_reg <= s_mrd_tag[TRACKER_W-1:0];
+      f1_tracker_reg <= return_origin;
+      f1_target_reg  <= return_target;
       f1_data_reg    <= s_mrd_data;
       f1_poison_reg  <= s_mrd_poison;
       f1_error_reg   <= s_mrd_error;
+    end else begin
+      f1_target_reg <= f1_target;
     end
   end
 
-  // A fill that finds the skid empty is offered straight from the fill stage, and is held in
-  // the skid only if the line buffer does not take it in that cycle.
-  wire              fill_held;
-  wire [FILL_W-1:0] fill_held_data;
-  wire              f1_offer = f1_valid_reg & ~f1_conflict;
-  wire [FILL_W-1:0] f1_fill = {f1_tracker_reg, f1_poison, f1_data_reg};
-  wire              f1_direct = f1_offer & ~fill_held & m_fill_ready;
-  wire [FILL_W-1:0] fill_out = fill_held ? fill_held_data : f1_fill;
+  // FILL OUTPUT
+  // A fill that finds the output stage empty is offered straight from the fill stage, and is
+  // held only if the line buffer does not take it in that cycle. The stage is the two-entry
+  // skid of dmsc_skid written out, so that a handover can retarget a fill held in it.
+  reg                  held_valid_reg;
+  reg  [   FILL_W-1:0] held_fill_reg;  // origin, poison, data
+  reg  [TRACKER_W-1:0] held_target_reg;
+  reg                  spare_valid_reg;  // also the inverse of the stage's ready
+  reg  [   FILL_W-1:0] spare_fill_reg;
+  reg  [TRACKER_W-1:0] spare_target_reg;
 
-  dmsc_skid #(
-      .WIDTH(FILL_W)
-  ) u_fill_skid (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(f1_offer & ~f1_direct),
-      .s_ready(fill_skid_ready),
-      .s_data (f1_fill),
-      .m_valid(fill_held),
-      .m_ready(m_fill_ready & fill_held),
-      .m_data (fill_held_data)
-  );
+  wire                 f1_offer = f1_valid_reg & ~f1_conflict;
+  wire [   FILL_W-1:0] f1_fill = {f1_tracker_reg, f1_poison, f1_data_reg};
+  wire                 f1_direct = f1_offer & ~held_valid_reg & m_fill_ready;
+  wire                 hold_push = f1_offer & ~f1_direct & ~spare_valid_reg;
+  wire                 hold_pop = held_valid_reg & m_fill_ready;
+  wire                 held_open = hold_pop | ~held_valid_reg;
+  wire [TRACKER_W-1:0] held_origin = held_fill_reg[FILL_W-1-:TRACKER_W];
+  wire [TRACKER_W-1:0] spare_origin = spare_fill_reg[FILL_W-1-:TRACKER_W];
+  wire [TRACKER_W-1:0] held_target;
+  wire [TRACKER_W-1:0] spare_target;
 
-  assign m_fill_valid = fill_held | f1_offer;
+  assign held_target = (s_handover_valid && s_handover_from == held_origin) ? s_handover_to :
+      held_target_reg;
+  assign spare_target = (s_handover_valid && s_handover_from == spare_origin) ? s_handover_to :
+      spare_target_reg;
+  assign hold_ready = ~spare_valid_reg;
 
-  assign m_fill_tracker = fill_out[FILL_W-1-:TRACKER_W];
+  always @(posedge clk) begin
+    if (rst) begin
+      held_valid_reg  <= 1'b0;
+      spare_valid_reg <= 1'b0;
+    end else if (spare_valid_reg) begin
+      if (hold_pop) begin
+        spare_valid_reg <= 1'b0;
+      end
+    end else if (hold_push) begin
+      held_valid_reg  <= 1'b1;
+      spare_valid_reg <= ~held_open;
+    end else if (hold_pop) begin
+      held_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spare_valid_reg && hold_pop) begin
+      held_fill_reg   <= spare_fill_reg;
+      held_target_reg <= spare_target;
+    end else if (hold_push && held_open) begin
+      held_fill_reg   <= f1_fill;
+      held_target_reg <= f1_target;
+    end else begin
+      held_target_reg <= held_target;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_push && !held_open) begin
+      spare_fill_reg   <= f1_fill;
+      spare_target_reg <= f1_target;
+    end else begin
+      spare_target_reg <= spare_target;
+    end
+  end
+
+  wire [FILL_W-1:0] fill_out = held_valid_reg ? held_fill_reg : f1_fill;
+
+  assign m_fill_valid   = held_valid_reg | f1_offer;
+  assign m_fill_tracker = held_valid_reg ? held_target : f1_target;
+  assign m_fill_origin  = fill_out[FILL_W-1-:TRACKER_W];
   assign m_fill_poison  = fill_out[LINE_W+:WORDS];
   assign m_fill_data    = fill_out[LINE_W-1:0];
 

@@ -14,6 +14,7 @@ module dmsc_mem_req_read_issue #(
     input                        s_miss_valid,
     input [$clog2(TRACKERS)-1:0] s_miss_tracker,
     input [      `DMSC_LA_W-1:0] s_miss_la,
+    input                        s_miss_prefetch,
 
     // PENDING-WRITE LOOKUP
     output [                                   `DMSC_LA_W-1:0] lookup_la,
@@ -26,14 +27,15 @@ module dmsc_mem_req_read_issue #(
     output                       m_mrd_valid,
     input                        m_mrd_ready,
     output [     `DMSC_LA_W-1:0] m_mrd_la,
-    output [`DMSC_MEM_TAG_W-1:0] m_mrd_tag
+    output [`DMSC_MEM_TAG_W-1:0] m_mrd_tag,
+    output                       m_mrd_prefetch
 );
 
   localparam TRACKER_W = $clog2(TRACKERS);
   localparam LA_W = `DMSC_LA_W;
   localparam WAIT_W = (WRITE_TABLE > 1) ? $clog2(WRITE_TABLE) : 1;
   localparam BLOCKED_W = (BLOCKED_READS > 1) ? $clog2(BLOCKED_READS) : 1;
-  localparam ENTRY_W = TRACKER_W + LA_W;
+  localparam ENTRY_W = 1 + TRACKER_W + LA_W;  // prefetch, tracker, line
   localparam LEVEL_W = $clog2(TRACKERS + 1);
 
   // MISS QUEUE
@@ -55,7 +57,7 @@ module dmsc_mem_req_read_issue #(
       .rst    (rst),
       .s_valid(s_miss_valid),
       .s_ready(queue_ready),
-      .s_data ({s_miss_tracker, s_miss_la}),
+      .s_data ({s_miss_prefetch, s_miss_tracker, s_miss_la}),
       .m_valid(queue_valid),
       .m_ready(queue_pop),
       .m_data (queue_data),
@@ -65,6 +67,7 @@ module dmsc_mem_req_read_issue #(
   // BLOCKED READS
   reg  [BLOCKED_READS-1:0] blocked_valid_reg;
   reg  [BLOCKED_READS-1:0] blocked_ready_reg;  // its write response has arrived
+  reg  [BLOCKED_READS-1:0] blocked_prefetch_reg;
   reg  [    TRACKER_W-1:0] blocked_tracker_reg                                  [0:BLOCKED_READS-1];
   reg  [         LA_W-1:0] blocked_la_reg                                       [0:BLOCKED_READS-1];
   reg  [       WAIT_W-1:0] blocked_wait_reg                                     [0:BLOCKED_READS-1];
@@ -97,10 +100,12 @@ module dmsc_mem_req_read_issue #(
   reg                  candidate_valid_reg;
   reg  [TRACKER_W-1:0] candidate_tracker_reg;
   reg  [     LA_W-1:0] candidate_la_reg;
+  reg                  candidate_prefetch_reg;
 
   reg                  out_valid_reg;
   reg  [TRACKER_W-1:0] out_tracker_reg;
   reg  [     LA_W-1:0] out_la_reg;
+  reg                  out_prefetch_reg;
 
   wire                 out_open = ~out_valid_reg | m_mrd_ready;
   wire                 candidate_issue = candidate_valid_reg & ~lookup_blocked & out_open;
@@ -128,11 +133,13 @@ module dmsc_mem_req_read_issue #(
 
   always @(posedge clk) begin
     if (take_retry) begin
-      candidate_tracker_reg <= blocked_tracker_reg[retry_slot];
-      candidate_la_reg      <= blocked_la_reg[retry_slot];
+      candidate_tracker_reg  <= blocked_tracker_reg[retry_slot];
+      candidate_la_reg       <= blocked_la_reg[retry_slot];
+      candidate_prefetch_reg <= blocked_prefetch_reg[retry_slot];
     end else if (queue_pop) begin
-      candidate_tracker_reg <= queue_data[ENTRY_W-1:LA_W];
-      candidate_la_reg      <= queue_data[LA_W-1:0];
+      candidate_tracker_reg  <= queue_data[LA_W+:TRACKER_W];
+      candidate_la_reg       <= queue_data[LA_W-1:0];
+      candidate_prefetch_reg <= queue_data[ENTRY_W-1];
     end
   end
 
@@ -179,9 +186,10 @@ module dmsc_mem_req_read_issue #(
 
   always @(posedge clk) begin
     if (candidate_park) begin
-      blocked_tracker_reg[park_slot] <= candidate_tracker_reg;
-      blocked_la_reg[park_slot]      <= candidate_la_reg;
-      blocked_wait_reg[park_slot]    <= lookup_wait_index;
+      blocked_tracker_reg[park_slot]  <= candidate_tracker_reg;
+      blocked_la_reg[park_slot]       <= candidate_la_reg;
+      blocked_wait_reg[park_slot]     <= lookup_wait_index;
+      blocked_prefetch_reg[park_slot] <= candidate_prefetch_reg;
     end
   end
 
@@ -196,8 +204,9 @@ module dmsc_mem_req_read_issue #(
 
   always @(posedge clk) begin
     if (candidate_issue) begin
-      out_tracker_reg <= candidate_tracker_reg;
-      out_la_reg      <= candidate_la_reg;
+      out_tracker_reg  <= candidate_tracker_reg;
+      out_la_reg       <= candidate_la_reg;
+      out_prefetch_reg <= candidate_prefetch_reg;
     end
   end
 
@@ -210,5 +219,6 @@ module dmsc_mem_req_read_issue #(
   assign m_mrd_valid = out_valid_reg;
   assign m_mrd_la    = out_la_reg;
   assign m_mrd_tag   = read_tag;
+  assign m_mrd_prefetch = out_prefetch_reg;
 
 endmodule

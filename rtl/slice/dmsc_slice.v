@@ -86,6 +86,7 @@ module dmsc_slice #(
     input                         m_mrd_ready,
     output [      `DMSC_LA_W-1:0] m_mrd_la,
     output [ `DMSC_MEM_TAG_W-1:0] m_mrd_tag,
+    output                        m_mrd_prefetch,
     input                         s_mrd_valid,
     output                        s_mrd_ready,
     input  [ `DMSC_MEM_TAG_W-1:0] s_mrd_tag,
@@ -340,6 +341,10 @@ module dmsc_slice #(
   wire                                fill_valid;
   wire                                fill_ready;
   wire [               TRACKER_W-1:0] fill_tracker;
+  // Equal to the fill's tracker until a read takes over a prefetch.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               TRACKER_W-1:0] fill_origin;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                  LINE_W-1:0] fill_data;
   wire [                   WORDS-1:0] fill_poison;
   wire                                fill_taken;
@@ -1034,6 +1039,10 @@ module dmsc_slice #(
       .s_miss_valid    (miss_valid),
       .s_miss_tracker  (miss_tracker),
       .s_miss_la       (miss_la),
+      .s_miss_prefetch (1'b0),
+      .s_handover_valid(1'b0),
+      .s_handover_from ({TRACKER_W{1'b0}}),
+      .s_handover_to   ({TRACKER_W{1'b0}}),
       .victim_available(victim_available),
       .victim_reserve  (victim_reserve),
       .s_victim_valid  (victim_valid),
@@ -1044,12 +1053,14 @@ module dmsc_slice #(
       .m_fill_valid    (fill_valid),
       .m_fill_ready    (fill_ready),
       .m_fill_tracker  (fill_tracker),
+      .m_fill_origin   (fill_origin),
       .m_fill_data     (fill_data),
       .m_fill_poison   (fill_poison),
       .m_mrd_valid     (m_mrd_valid),
       .m_mrd_ready     (m_mrd_ready),
       .m_mrd_la        (m_mrd_la),
       .m_mrd_tag       (m_mrd_tag),
+      .m_mrd_prefetch  (m_mrd_prefetch),
       .s_mrd_valid     (s_mrd_valid),
       .s_mrd_ready     (s_mrd_ready),
       .s_mrd_tag       (s_mrd_tag),

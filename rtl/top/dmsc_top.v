@@ -196,6 +196,7 @@ module dmsc_top #(
   wire [                     SLICES-1:0] mrd_ready;
   wire [          SLICES*`DMSC_LA_W-1:0] mrd_la;
   wire [     SLICES*`DMSC_MEM_TAG_W-1:0] mrd_tag;
+  wire [                     SLICES-1:0] mrd_prefetch;
   wire [                     SLICES-1:0] mrd_ret_valid;
   wire [                     SLICES-1:0] mrd_ret_ready;
   wire [     SLICES*`DMSC_MEM_TAG_W-1:0] mrd_ret_tag;
@@ -659,6 +660,7 @@ module dmsc_top #(
           .m_mrd_ready          (mrd_ready[slice]),
           .m_mrd_la             (mrd_la[slice*`DMSC_LA_W+:`DMSC_LA_W]),
           .m_mrd_tag            (mrd_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .m_mrd_prefetch       (mrd_prefetch[slice]),
           .s_mrd_valid          (mrd_ret_valid[slice]),
           .s_mrd_ready          (mrd_ret_ready[slice]),
           .s_mrd_tag            (mrd_ret_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
@@ -728,7 +730,7 @@ module dmsc_top #(
       .s_slice_rd_ready  (mrd_ready),
       .s_slice_rd_la     (mrd_la),
       .s_slice_rd_tag    (mrd_tag),
-      .s_slice_rd_prefetch({SLICES{1'b0}}),
+      .s_slice_rd_prefetch(mrd_prefetch),
       .m_port_rd_valid   (port_rd_valid),
       .m_port_rd_ready   (port_rd_ready),
       .m_port_rd_slice   (port_rd_slice),

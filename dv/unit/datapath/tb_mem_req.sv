@@ -1,4 +1,4 @@
-// Memory request unit test: random misses and victims against a reordering memory model.
+// Memory request unit test: random misses, victims and handovers against a reordering memory model.
 // Integer indices below use only their low bits.
 /* verilator lint_off UNUSEDSIGNAL */
 module tb;
@@ -23,6 +23,10 @@ module tb;
   logic                 s_miss_valid;
   logic [TRACKER_W-1:0] s_miss_tracker;
   logic [         41:0] s_miss_la;
+  logic                 s_miss_prefetch;
+  logic                 s_handover_valid;
+  logic [TRACKER_W-1:0] s_handover_from;
+  logic [TRACKER_W-1:0] s_handover_to;
   logic                 victim_available;
   logic                 victim_reserve;
   logic                 s_victim_valid;
@@ -33,12 +37,14 @@ module tb;
   logic                 m_fill_valid;
   logic                 m_fill_ready;
   logic [TRACKER_W-1:0] m_fill_tracker;
+  logic [TRACKER_W-1:0] m_fill_origin;
   logic [        511:0] m_fill_data;
   logic [          7:0] m_fill_poison;
   logic                 m_mrd_valid;
   logic                 m_mrd_ready;
   logic [         41:0] m_mrd_la;
   logic [          7:0] m_mrd_tag;
+  logic                 m_mrd_prefetch;
   logic                 s_mrd_valid;
   logic                 s_mrd_ready;
   logic [          7:0] s_mrd_tag;
@@ -72,6 +78,10 @@ module tb;
       .s_miss_valid    (s_miss_valid),
       .s_miss_tracker  (s_miss_tracker),
       .s_miss_la       (s_miss_la),
+      .s_miss_prefetch (s_miss_prefetch),
+      .s_handover_valid(s_handover_valid),
+      .s_handover_from (s_handover_from),
+      .s_handover_to   (s_handover_to),
       .victim_available(victim_available),
       .victim_reserve  (victim_reserve),
       .s_victim_valid  (s_victim_valid),
@@ -82,12 +92,14 @@ module tb;
       .m_fill_valid    (m_fill_valid),
       .m_fill_ready    (m_fill_ready),
       .m_fill_tracker  (m_fill_tracker),
+      .m_fill_origin   (m_fill_origin),
       .m_fill_data     (m_fill_data),
       .m_fill_poison   (m_fill_poison),
       .m_mrd_valid     (m_mrd_valid),
       .m_mrd_ready     (m_mrd_ready),
       .m_mrd_la        (m_mrd_la),
       .m_mrd_tag       (m_mrd_tag),
+      .m_mrd_prefetch  (m_mrd_prefetch),
       .s_mrd_valid     (s_mrd_valid),
       .s_mrd_ready     (s_mrd_ready),
       .s_mrd_tag       (s_mrd_tag),
@@ -160,6 +172,10 @@ module tb;
   bit [7:0] tracker_poison[TRACKERS];
   bit tracker_error[TRACKERS];
   bit tracker_overflow[TRACKERS];
+  bit tracker_prefetch[TRACKERS];
+  bit tracker_handed[TRACKERS];  // its read goes to tracker_target
+  int tracker_target[TRACKERS];
+  bit tracker_waiting[TRACKERS];  // takes another tracker's fill
 
   int cycle;
   int tokens;
@@ -176,6 +192,14 @@ module tb;
   int victim_percent;
   int ready_percent;
   int error_percent;
+  int handover_percent;
+  int prefetch_reads;
+  int parked_prefetches;
+  int handovers_early;  // before the read returned
+  int handovers_staged;  // fill in the fill stage
+  int handovers_held;  // fill in the output stage
+  int handovers_spare;  // fill behind another in the output stage
+  int handovers_taken;  // fill taken in the cycle of the handover
 
   // R CHANNEL
   bit r_active;
@@ -208,6 +232,10 @@ module tb;
       if (tracker_busy[tracker] && tracker_la[tracker] == la) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic bit tracker_free(int tracker);
+    return !tracker_busy[tracker] && !tracker_waiting[tracker];
   endfunction
 
   function automatic int count(bit [41:0] la, ref int table_of[bit [41:0]]);
@@ -247,7 +275,11 @@ module tb;
     failed.delete();
     failed_overflow = 1'b0;
     response_valid  = 1'b0;
-    for (int tracker = 0; tracker < TRACKERS; tracker++) tracker_busy[tracker] = 1'b0;
+    for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+      tracker_busy[tracker] = 1'b0;
+      tracker_handed[tracker] = 1'b0;
+      tracker_waiting[tracker] = 1'b0;
+    end
     tokens = 0;
     r_active = 1'b0;
     s_mrd_valid = 1'b0;
@@ -266,6 +298,10 @@ module tb;
         $fatal(1, "cycle %0d: unexpected read tag %0d", cycle, m_mrd_tag);
       end
       if (m_mrd_la != tracker_la[tracker]) $fatal(1, "read tag %0d with wrong address", tracker);
+      if (m_mrd_prefetch != tracker_prefetch[tracker]) begin
+        $fatal(1, "cycle %0d: read tag %0d with prefetch flag %0b", cycle, tracker, m_mrd_prefetch);
+      end
+      if (m_mrd_prefetch) prefetch_reads++;
       if (count(m_mrd_la, completed_writes) < tracker_needed[tracker]) begin
         $fatal(1, "cycle %0d: read of %h issued before %0d older writes completed", cycle,
                m_mrd_la, tracker_needed[tracker] - count(m_mrd_la, completed_writes));
@@ -314,12 +350,21 @@ module tb;
 
     // fill
     fill_taken = m_fill_valid && m_fill_ready;
+    if (m_fill_valid) begin
+      int expected_target;
+      expected_target = tracker_handed[m_fill_origin] ? tracker_target[m_fill_origin] :
+          int'(m_fill_origin);
+      if (int'(m_fill_tracker) != expected_target) begin
+        $fatal(1, "cycle %0d: fill of tracker %0d offered to %0d, expected %0d", cycle,
+               m_fill_origin, m_fill_tracker, expected_target);
+      end
+    end
     if (fill_taken) begin
       int tracker;
       bit [7:0] plain;
       bit [7:0] expected_poison;
       bit either;
-      tracker = int'(m_fill_tracker);
+      tracker = int'(m_fill_origin);
       if (!tracker_busy[tracker] || !tracker_returned[tracker]) begin
         $fatal(1, "cycle %0d: unexpected fill for tracker %0d", cycle, tracker);
       end
@@ -342,6 +387,10 @@ module tb;
       end
       if (m_fill_poison == 8'hff && plain != 8'hff) poisoned_fills++;
       tracker_busy[tracker] = 1'b0;
+      if (tracker_handed[tracker]) begin
+        tracker_handed[tracker] = 1'b0;
+        tracker_waiting[tracker_target[tracker]] = 1'b0;
+      end
       reads_done++;
     end
   endtask
@@ -417,6 +466,8 @@ module tb;
   // SLICE SIDE
   task automatic drive_slice(input bit traffic);
     s_miss_valid = 1'b0;
+    s_miss_prefetch = 1'b0;
+    s_handover_valid = 1'b0;
     s_victim_valid = 1'b0;
     victim_reserve = 1'b0;
     release_all = 1'b0;
@@ -444,17 +495,23 @@ module tb;
         bit [41:0] la;
         tracker = (start + step) % TRACKERS;
         la = address_pool[random_below(ADDRESSES)];
-        if (!tracker_busy[tracker] && !la_read_busy(la)) begin
-          s_miss_valid = 1'b1;
-          s_miss_tracker = TRACKER_W'(tracker);
-          s_miss_la = la;
-          tracker_busy[tracker] = 1'b1;
-          tracker_issued[tracker] = 1'b0;
-          tracker_returned[tracker] = 1'b0;
-          tracker_la[tracker] = la;
-          tracker_needed[tracker] = count(la, accepted_writes);
+        if (tracker_free(tracker) && !la_read_busy(la)) begin
+          start_miss(tracker, la, random_chance(30));
           break;
         end
+      end
+    end
+
+    // handover of an outstanding read to a free tracker
+    if (random_chance(handover_percent)) begin
+      int from;
+      int to;
+      from = random_below(TRACKERS);
+      to   = random_below(TRACKERS);
+      if (tracker_busy[from] && !tracker_handed[from] && tracker_free(
+              to
+          ) && !(s_miss_valid && int'(s_miss_tracker) == to)) begin
+        drive_handover(from, to);
       end
     end
 
@@ -482,6 +539,35 @@ module tb;
         failed_overflow = 1'b0;
       end
     end
+  endtask
+
+  task automatic start_miss(int tracker, bit [41:0] la, bit prefetch);
+    s_miss_valid = 1'b1;
+    s_miss_tracker = TRACKER_W'(tracker);
+    s_miss_la = la;
+    s_miss_prefetch = prefetch;
+    tracker_busy[tracker] = 1'b1;
+    tracker_issued[tracker] = 1'b0;
+    tracker_returned[tracker] = 1'b0;
+    tracker_la[tracker] = la;
+    tracker_needed[tracker] = count(la, accepted_writes);
+    tracker_prefetch[tracker] = prefetch;
+    tracker_handed[tracker] = 1'b0;
+  endtask
+
+  // Outputs that depend on registers only are settled at the falling edge, so the place of
+  // the handed-over fill is read from them.
+  task automatic drive_handover(int from, int to);
+    s_handover_valid = 1'b1;
+    s_handover_from = TRACKER_W'(from);
+    s_handover_to = TRACKER_W'(to);
+    tracker_handed[from] = 1'b1;
+    tracker_target[from] = to;
+    tracker_waiting[to] = 1'b1;
+    if (dut.spare_valid_reg && int'(dut.spare_origin) == from) handovers_spare++;
+    else if (dut.held_valid_reg && int'(dut.held_origin) == from) handovers_held++;
+    else if (dut.f1_valid_reg && int'(dut.f1_tracker_reg) == from) handovers_staged++;
+    else handovers_early++;
   endtask
 
   task automatic drive_victim(bit [41:0] la);
@@ -517,6 +603,17 @@ module tb;
   bit step_late_victim;  // a victim after the checks, checked again a step later
   int step_inject_tracker;
   bit [41:0] step_inject_la;
+  bit step_inject_prefetch;
+  bit step_handover;
+  int step_handover_from;
+  int step_handover_to;
+  int step_fill_ready;  // 0 or 1 forces the fill ready, -1 leaves it random
+  bit step_watch;  // follow the fill of step_handover_from while it is offered
+  int step_watch_handover;  // the offer cycle of the handover, counted from 1
+  int step_watch_release;  // the offer cycle from which the fill may be taken
+  int watch_offers;
+  int watch_own;  // offer cycles with the origin as target
+  int watch_handed;  // offer cycles with the handover's target
 
   task automatic model_cycle();
     @(negedge clk);
@@ -542,21 +639,30 @@ module tb;
       drive_memory();
       drive_slice(step_traffic);
       if (step_expect_response && !s_mwr_valid) $fatal(1, "race: response not sent");
-      if (step_inject_miss) begin
-        s_miss_valid = 1'b1;
-        s_miss_tracker = TRACKER_W'(step_inject_tracker);
-        s_miss_la = step_inject_la;
-        tracker_busy[step_inject_tracker] = 1'b1;
-        tracker_issued[step_inject_tracker] = 1'b0;
-        tracker_returned[step_inject_tracker] = 1'b0;
-        tracker_la[step_inject_tracker] = step_inject_la;
-        tracker_needed[step_inject_tracker] = count(step_inject_la, accepted_writes);
-      end
+      if (step_inject_miss) start_miss(step_inject_tracker, step_inject_la, step_inject_prefetch);
       if (step_inject_victim) drive_victim(step_inject_la);
       if (step_drop_hold) hold_la_valid = 1'b0;
+      if (step_handover) drive_handover(step_handover_from, step_handover_to);
+      if (step_fill_ready >= 0) m_fill_ready = step_fill_ready[0];
+      if (step_watch && m_fill_valid && int'(m_fill_origin) == step_handover_from) begin
+        watch_offers++;
+        if (watch_offers == step_watch_handover)
+          drive_handover(step_handover_from, step_handover_to);
+        m_fill_ready = watch_offers >= step_watch_release;
+      end
     end
     #1;
-    if (step_count_parked && dut.u_read_issue.candidate_park) parked_reads++;
+    if (step_watch && m_fill_valid && int'(m_fill_origin) == step_handover_from) begin
+      if (int'(m_fill_tracker) == step_handover_from) watch_own++;
+      else watch_handed++;
+    end
+    if (s_handover_valid && m_fill_valid && m_fill_ready && m_fill_origin == s_handover_from) begin
+      handovers_taken++;
+    end
+    if (step_count_parked && dut.u_read_issue.candidate_park) begin
+      parked_reads++;
+      if (dut.u_read_issue.candidate_prefetch_reg) parked_prefetches++;
+    end
     check_transfers();
 
     if (step_late_victim) begin
@@ -584,6 +690,10 @@ module tb;
     step_inject_miss = 1'b0;
     step_inject_victim = 1'b0;
     step_late_victim = 1'b0;
+    step_inject_prefetch = 1'b0;
+    step_handover = 1'b0;
+    step_fill_ready = -1;
+    step_watch = 1'b0;
   endtask
 
   task automatic run_step();
@@ -641,6 +751,7 @@ module tb;
       step_inject_victim = race_cycle == offset && !read_case;
       step_inject_tracker = 0;
       step_inject_la = la;
+      step_inject_prefetch = offset[0];
       run_step();
       if (read_case && m_mrd_valid && m_mrd_ready && m_mrd_la == la) issue = race_cycle;
       if (!read_case && m_mwr_valid && m_mwr_ready && m_mwr_la == la) issue = race_cycle;
@@ -653,8 +764,65 @@ module tb;
     if (!all_idle()) $fatal(1, "race traffic not drained");
   endtask
 
+  // HANDOVER
+  // A prefetch read of tracker 0 is handed to tracker 1 while it is still at memory (mode 0),
+  // in the cycle its fill is first offered and taken (mode 1), or in the third cycle of an
+  // offer that the line buffer holds off for four cycles (mode 2).
+  task automatic handover_test(input int mode);
+    bit [41:0] la;
+    int own;
+    int handed;
+    la = address_pool[3];
+    error_percent = 0;
+    ready_percent = 100;
+    watch_offers = 0;
+    watch_own = 0;
+    watch_handed = 0;
+    clear_step_options();
+    step_traffic = 1'b0;
+    step_inject_miss = 1'b1;
+    step_inject_tracker = 0;
+    step_inject_la = la;
+    step_inject_prefetch = 1'b1;
+    run_step();
+    while (!tracker_issued[0]) step(1'b0);
+
+    // Keep the read at memory long enough for a handover before it returns.
+    foreach (memory_reads[entry]) begin
+      if (memory_reads[entry].tracker == 0) memory_reads[entry].due = cycle + 8;
+    end
+
+    for (int wait_cycle = 0; wait_cycle < 100 && tracker_busy[0]; wait_cycle++) begin
+      clear_step_options();
+      step_traffic = 1'b0;
+      step_handover_from = 0;
+      step_handover_to = 1;
+      step_handover = mode == 0 && wait_cycle == 0;
+      step_watch = 1'b1;
+      step_watch_handover = mode == 1 ? 1 : mode == 2 ? 3 : 0;
+      step_watch_release = mode == 2 ? 5 : 1;
+      run_step();
+    end
+    own = mode == 2 ? 2 : 0;
+    handed = mode == 2 ? 3 : 1;
+    if (tracker_busy[0] || watch_own != own || watch_handed != handed) begin
+      $fatal(
+          1,
+          "handover mode %0d: %0d offers to the origin and %0d to the target, expected %0d and %0d",
+          mode, watch_own, watch_handed, own, handed);
+    end
+    // The entry is cleared at the edge that ends the cycle of the take.
+    step(1'b0);
+    for (int drain = 0; drain < 20 && !all_idle(); drain++) step(1'b0);
+    if (!all_idle() || dut.handover_valid_reg != '0) begin
+      $fatal(1, "handover mode %0d: entry left after the fill", mode);
+    end
+  endtask
+
   function automatic bit all_idle();
-    for (int tracker = 0; tracker < TRACKERS; tracker++) if (tracker_busy[tracker]) return 1'b0;
+    for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+      if (tracker_busy[tracker] || tracker_waiting[tracker]) return 1'b0;
+    end
     foreach (victim_queue[la]) if (victim_queue[la].size() != 0) return 1'b0;
     return memory_writes.size() == 0 && memory_reads.size() == 0 && !r_active && tokens == 0;
   endfunction
@@ -705,7 +873,23 @@ module tb;
     victim_percent = 30;
     ready_percent = 70;
     error_percent = 5;
-    for (int tracker = 0; tracker < TRACKERS; tracker++) tracker_busy[tracker] = 1'b0;
+    handover_percent = 5;
+    prefetch_reads = 0;
+    parked_prefetches = 0;
+    handovers_early = 0;
+    handovers_staged = 0;
+    handovers_held = 0;
+    handovers_spare = 0;
+    handovers_taken = 0;
+    s_miss_prefetch = 1'b0;
+    s_handover_valid = 1'b0;
+    s_handover_from = '0;
+    s_handover_to = '0;
+    for (int tracker = 0; tracker < TRACKERS; tracker++) begin
+      tracker_busy[tracker] = 1'b0;
+      tracker_handed[tracker] = 1'b0;
+      tracker_waiting[tracker] = 1'b0;
+    end
     repeat (3) @(negedge clk);
     rst = 1'b0;
 
@@ -770,6 +954,7 @@ module tb;
         step_inject_miss = wait_cycle == 0 || wait_cycle == 1;
         step_inject_tracker = wait_cycle;
         step_inject_la = (wait_cycle == 0) ? blocked_la : other_la;
+        step_inject_prefetch = wait_cycle == 0;
         step_drop_hold = wait_cycle == 40;
         run_step();
         if (m_mrd_valid && m_mrd_ready) begin
@@ -789,6 +974,8 @@ module tb;
       race_test(1'b0, offset);
     end
 
+    for (int mode = 0; mode < 3; mode++) handover_test(mode);
+
     if (write_errors == 0 || read_errors == 0 || poisoned_fills == 0 || parked_reads == 0 ||
         chained_writes == 0 || overflows == 0 || reads_done < CYCLES / 20) begin
       $fatal(
@@ -797,10 +984,20 @@ module tb;
           write_errors, read_errors, poisoned_fills, parked_reads, chained_writes, overflows,
           reads_done);
     end
+    if (prefetch_reads == 0 || parked_prefetches == 0 || handovers_early == 0 ||
+        handovers_staged == 0 || handovers_held == 0 || handovers_spare == 0 ||
+        handovers_taken == 0) begin
+      $fatal(
+          1,
+          "weak handover coverage: %0d prefetch reads, %0d parked, handovers %0d early, %0d staged, %0d held, %0d spare, %0d taken at once",
+          prefetch_reads, parked_prefetches, handovers_early, handovers_staged, handovers_held,
+          handovers_spare, handovers_taken);
+    end
     $display(
-        "PASS mem_req TRACKERS=%0d VICTIM_LINES=%0d WRITE_TABLE=%0d FAILED_TABLE=%0d SEED=%0d (%0d reads, %0d writes, %0d parked, %0d chained, %0d write errors, %0d overflows)",
+        "PASS mem_req TRACKERS=%0d VICTIM_LINES=%0d WRITE_TABLE=%0d FAILED_TABLE=%0d SEED=%0d (%0d reads, %0d writes, %0d parked, %0d chained, %0d write errors, %0d overflows, %0d prefetch reads, %0d handovers)",
         TRACKERS, VICTIM_LINES, WRITE_TABLE, FAILED_TABLE, SEED, reads_done, writes_done,
-        parked_reads, chained_writes, write_errors, overflows);
+        parked_reads, chained_writes, write_errors, overflows, prefetch_reads,
+        handovers_early + handovers_staged + handovers_held + handovers_spare);
     $finish;
   end
 

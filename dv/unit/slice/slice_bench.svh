@@ -125,6 +125,7 @@
   logic m_mrd_ready = 0;
   wire [41:0] m_mrd_la;
   wire [7:0] m_mrd_tag;
+  wire m_mrd_prefetch;
   logic s_mrd_valid = 0;
   wire s_mrd_ready;
   logic [7:0] s_mrd_tag = 0;
@@ -228,6 +229,7 @@
       .m_mrd_ready          (m_mrd_ready),
       .m_mrd_la             (m_mrd_la),
       .m_mrd_tag            (m_mrd_tag),
+      .m_mrd_prefetch       (m_mrd_prefetch),
       .s_mrd_valid          (s_mrd_valid),
       .s_mrd_ready          (s_mrd_ready),
       .s_mrd_tag            (s_mrd_tag),
