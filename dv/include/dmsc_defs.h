@@ -128,7 +128,6 @@ constexpr int kPrefetchRegionLinesLog2 = 6;
 constexpr int kPrefetchDegreeMax = 4;
 constexpr int kPrefetchDistanceMax = 32;
 constexpr int kPrefetchStrideMax = 63;
-constexpr int kPrefetchConfidenceMax = 3;
 constexpr int kPrefetchQueue = 4;
 constexpr int kPrefetchAge = 16;  // cycles at the port head, in the router register and at P0
 

@@ -41,7 +41,6 @@ module dmsc_prefetcher #(
   localparam DEGREE_W = `DMSC_PF_DEGREE_W;
   localparam DISTANCE_W = `DMSC_PF_DISTANCE_W;
   localparam AHEAD_W = DISTANCE_W;
-  localparam CONFIDENCE_W = 2;
   localparam SLICE_W = `DMSC_SLICE_ID_W;
   localparam SLICE_INDEX_W = (SLICES > 1) ? $clog2(SLICES) : 1;
   localparam ENTRY_W = (STREAMS > 1) ? $clog2(STREAMS) : 1;
@@ -58,7 +57,6 @@ module dmsc_prefetcher #(
   localparam integer LAST_ENTRY_INDEX = STREAMS - 1;
   localparam [AGE_W-1:0] LAST_AGE = LAST_AGE_COUNT[AGE_W-1:0];
   localparam [ENTRY_W-1:0] LAST_ENTRY = LAST_ENTRY_INDEX[ENTRY_W-1:0];
-  localparam [CONFIDENCE_W-1:0] FULL_CONFIDENCE = {CONFIDENCE_W{1'b1}};
 
   // ENABLE
   // Every cycle that is not enabled clears the table, the pipeline and the queue.
@@ -86,14 +84,13 @@ module dmsc_prefetcher #(
   endgenerate
 
   // STREAM TABLE
-  reg  [     STREAMS-1:0] entry_valid_reg;
-  reg  [        LA_W-1:0] entry_line_reg      [0:STREAMS-1];
-  reg  [    STRIDE_W-1:0] entry_stride_reg    [0:STREAMS-1];
-  reg  [CONFIDENCE_W-1:0] entry_confidence_reg[0:STREAMS-1];
-  reg  [     AHEAD_W-1:0] entry_ahead_reg     [0:STREAMS-1];
-  reg  [       LOW_W-1:0] entry_asked_reg     [0:STREAMS-1];
-  reg  [     ENTRY_W-1:0] pointer_reg;
-  wire [     STREAMS-1:0] pointer_onehot;
+  reg  [ STREAMS-1:0] entry_valid_reg;
+  reg  [    LA_W-1:0] entry_line_reg  [0:STREAMS-1];
+  reg  [STRIDE_W-1:0] entry_stride_reg[0:STREAMS-1];
+  reg  [ AHEAD_W-1:0] entry_ahead_reg [0:STREAMS-1];
+  reg  [   LOW_W-1:0] entry_asked_reg [0:STREAMS-1];
+  reg  [ ENTRY_W-1:0] pointer_reg;
+  wire [ STREAMS-1:0] pointer_onehot;
 
   dmsc_decode #(
       .N(STREAMS)
@@ -117,13 +114,11 @@ module dmsc_prefetcher #(
   reg [DISTANCE_W-1:0] update_distance_reg;
   reg [LOW_W-1:0] update_last_low_reg;
   reg [STRIDE_W-1:0] update_stride_reg;
-  reg [CONFIDENCE_W-1:0] update_confidence_reg;
   reg [AHEAD_W-1:0] update_ahead_reg;
   reg [LOW_W-1:0] update_asked_reg;
   reg [LOW_W-1:0] update_base_reg;
   reg [STRIDE_W+1:0] update_triple_reg;  // three strides
   wire [STRIDE_W-1:0] written_stride;
-  wire [CONFIDENCE_W-1:0] written_confidence;
   wire [AHEAD_W-1:0] written_ahead;
   wire [LOW_W-1:0] written_asked;
 
@@ -147,27 +142,24 @@ module dmsc_prefetcher #(
     end
   endgenerate
 
-  wire    [     STREAMS-1:0] lookup_match = follow ? update_write : table_match;
+  wire    [ STREAMS-1:0] lookup_match = follow ? update_write : table_match;
 
   // ENTRY READ
-  reg     [       LOW_W-1:0] table_last_low;
-  reg     [    STRIDE_W-1:0] table_stride;
-  reg     [CONFIDENCE_W-1:0] table_confidence;
-  reg     [     AHEAD_W-1:0] table_ahead;
-  reg     [       LOW_W-1:0] table_asked;
-  integer                    read_index;
+  reg     [   LOW_W-1:0] table_last_low;
+  reg     [STRIDE_W-1:0] table_stride;
+  reg     [ AHEAD_W-1:0] table_ahead;
+  reg     [   LOW_W-1:0] table_asked;
+  integer                read_index;
 
   always @* begin
     table_last_low = {LOW_W{1'b0}};
     table_stride = {STRIDE_W{1'b0}};
-    table_confidence = {CONFIDENCE_W{1'b0}};
     table_ahead = {AHEAD_W{1'b0}};
     table_asked = {LOW_W{1'b0}};
     for (read_index = 0; read_index < STREAMS; read_index = read_index + 1) begin
       if (table_match[read_index]) begin
         table_last_low = table_last_low | entry_line_reg[read_index][LOW_W-1:0];
         table_stride = table_stride | entry_stride_reg[read_index];
-        table_confidence = table_confidence | entry_confidence_reg[read_index];
         table_ahead = table_ahead | entry_ahead_reg[read_index];
         table_asked = table_asked | entry_asked_reg[read_index];
       end
@@ -202,21 +194,19 @@ module dmsc_prefetcher #(
     update_degree_reg <= degree;
     update_distance_reg <= distance;
     if (follow) begin
-      update_last_low_reg   <= update_la_reg[LOW_W-1:0];
-      update_stride_reg     <= written_stride;
-      update_confidence_reg <= written_confidence;
-      update_ahead_reg      <= written_ahead;
-      update_asked_reg      <= written_asked;
-      update_base_reg       <= follow_base;
-      update_triple_reg     <= follow_triple;
+      update_last_low_reg <= update_la_reg[LOW_W-1:0];
+      update_stride_reg   <= written_stride;
+      update_ahead_reg    <= written_ahead;
+      update_asked_reg    <= written_asked;
+      update_base_reg     <= follow_base;
+      update_triple_reg   <= follow_triple;
     end else begin
-      update_last_low_reg   <= table_last_low;
-      update_stride_reg     <= table_stride;
-      update_confidence_reg <= table_confidence;
-      update_ahead_reg      <= table_ahead;
-      update_asked_reg      <= table_asked;
-      update_base_reg       <= table_base;
-      update_triple_reg     <= table_triple;
+      update_last_low_reg <= table_last_low;
+      update_stride_reg   <= table_stride;
+      update_ahead_reg    <= table_ahead;
+      update_asked_reg    <= table_asked;
+      update_base_reg     <= table_base;
+      update_triple_reg   <= table_triple;
     end
   end
 
@@ -282,13 +272,8 @@ module dmsc_prefetcher #(
       {2'b00, candidate_taken[1]} + {2'b00, candidate_taken[2]} + {2'b00, candidate_taken[3]};
 
   // NEW ENTRY FIELDS
-  wire [CONFIDENCE_W-1:0] confidence_more = (update_confidence_reg == FULL_CONFIDENCE) ?
-      FULL_CONFIDENCE : update_confidence_reg + 1'b1;
-
   assign written_stride = (confirmed | same_line) ? update_stride_reg :
       (hit & difference_short) ? difference_stride : {STRIDE_W{1'b0}};
-  assign written_confidence = confirmed ? confidence_more :
-      same_line ? update_confidence_reg : {CONFIDENCE_W{1'b0}};
 
   // The sums of the new ahead count are formed beside the candidates and picked by the prefix.
   wire [ AHEAD_W-1:0] ahead_after[0:CANDIDATES];
@@ -326,11 +311,10 @@ module dmsc_prefetcher #(
 
       always @(posedge clk) begin
         if (update_write[entry]) begin
-          entry_line_reg[entry]       <= update_la_reg;
-          entry_stride_reg[entry]     <= written_stride;
-          entry_confidence_reg[entry] <= written_confidence;
-          entry_ahead_reg[entry]      <= written_ahead;
-          entry_asked_reg[entry]      <= written_asked;
+          entry_line_reg[entry]   <= update_la_reg;
+          entry_stride_reg[entry] <= written_stride;
+          entry_ahead_reg[entry]  <= written_ahead;
+          entry_asked_reg[entry]  <= written_asked;
         end
       end
     end

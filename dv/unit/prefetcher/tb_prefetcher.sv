@@ -28,7 +28,6 @@ module tb_prefetcher #(
   localparam DEGREE_MAX = `DMSC_PF_DEGREE_MAX;
   localparam DISTANCE_MAX = `DMSC_PF_DISTANCE_MAX;
   localparam STRIDE_MAX = 63;
-  localparam CONFIDENCE_MAX = 3;
   localparam STRIDES = 8;
   localparam int STRIDE[STRIDES] = '{1, -1, 2, 5, -7, 63, -63, 64};
   localparam REGION_CODES = 3;
@@ -96,7 +95,6 @@ module tb_prefetcher #(
     bit valid;
     logic [LA_W-1:0] last;
     int stride;
-    int confidence;
     int ahead;
     int asked;  // offset within the region
   } stream_t;
@@ -179,14 +177,7 @@ module tb_prefetcher #(
 
   function automatic void model_clear();
     for (int s = 0; s < STREAMS; s++) begin
-      model_stream[s] = '{
-          valid: 1'b0,
-          last: '0,
-          stride: 0,
-          confidence: 0,
-          ahead: 0,
-          asked: 0
-      };
+      model_stream[s] = '{valid: 1'b0, last: '0, stride: 0, ahead: 0, asked: 0};
     end
     model_pointer = 0;
     model_queue.delete();
@@ -221,14 +212,7 @@ module tb_prefetcher #(
 
     // Miss
     if (match < 0) begin
-      model_stream[model_pointer] = '{
-          valid: 1'b1,
-          last: line,
-          stride: 0,
-          confidence: 0,
-          ahead: 0,
-          asked: 0
-      };
+      model_stream[model_pointer] = '{valid: 1'b1, last: line, stride: 0, ahead: 0, asked: 0};
       model_pointer = (model_pointer + 1) % STREAMS;
       replacements++;
       return;
@@ -240,7 +224,6 @@ module tb_prefetcher #(
     if (d == 0) return;
     if (entry.stride == 0 || d != entry.stride) begin
       entry.stride = (d >= -STRIDE_MAX && d <= STRIDE_MAX) ? d : 0;
-      entry.confidence = 0;
       entry.ahead = 0;
       entry.last = line;
       model_stream[match] = entry;
@@ -248,7 +231,6 @@ module tb_prefetcher #(
       return;
     end
     confirmed++;
-    if (entry.confidence < CONFIDENCE_MAX) entry.confidence++;
     if (entry.ahead > 0) entry.ahead--;
     entry.last = line;
 
