@@ -40,11 +40,12 @@ TB_TEST(registers) {
   uint32_t param2 = static_cast<uint32_t>(config.trackers | config.evict_trackers << 16 | config.maint_trackers << 24);
   uint64_t enabled = config.hosts >= 64 ? ~uint64_t{0} : (uint64_t{1} << config.hosts) - 1;
   bool ok = ReadExpect(env, kId, 0x444D5343, "ID");
-  ok = ReadExpect(env, kVersion, 0x00010100, "VERSION") && ok;
+  ok = ReadExpect(env, kVersion, 0x00010200, "VERSION") && ok;
   ok = ReadExpect(env, kParam0, param0, "PARAM0") && ok;
   ok = ReadExpect(env, kParam1, param1, "PARAM1") && ok;
   ok = ReadExpect(env, kParam2, param2, "PARAM2") && ok;
-  ok = ReadExpect(env, kParam3, DMSC_CFG_CLASSES, "PARAM3") && ok;
+  uint32_t param3 = static_cast<uint32_t>(DMSC_CFG_CLASSES | DMSC_CFG_PREFETCH_STREAMS << 8 | DMSC_CFG_PREFETCH_TRACKERS << 16);
+  ok = ReadExpect(env, kParam3, param3, "PARAM3") && ok;
   ok = ReadExpect(env, kStatus, 1, "STATUS after initialization") && ok;
   ok = ReadExpect(env, kHostEnableLow, static_cast<uint32_t>(enabled), "HOST_ENABLE_LO") && ok;
   ok = ReadExpect(env, kHostEnableHigh, static_cast<uint32_t>(enabled >> 32), "HOST_ENABLE_HI") && ok;

@@ -13,7 +13,9 @@ module dmsc_regs #(
     parameter EVICT_TRACKERS = 16,
     parameter MAINT_TRACKERS = 4,
     parameter MEM_PORTS = 8,
-    parameter CLASSES = 16
+    parameter CLASSES = 16,
+    parameter PREFETCH_STREAMS = 8,
+    parameter PREFETCH_TRACKERS = 16
 ) (
     input clk,
     input rst,
@@ -86,7 +88,25 @@ module dmsc_regs #(
     output [ CLASSES*`DMSC_BW_RATE_W-1:0] bw_rate,
     output [CLASSES*`DMSC_BW_BURST_W-1:0] bw_burst,
     input  [              CLASSES*48-1:0] class_lines,
-    output                                class_counter_clear
+    output                                class_counter_clear,
+
+    // PREFETCH SETTINGS
+    output [              HOSTS-1:0] prefetch_enable,
+    output [  `DMSC_PF_REGION_W-1:0] pf_region,
+    output                           pf_region_write,
+    output [  `DMSC_PF_DEGREE_W-1:0] pf_degree,
+    output [`DMSC_PF_DISTANCE_W-1:0] pf_distance,
+
+    // PREFETCH EVENTS FROM THE PORTS, THE ROUTER AND THE SLICES
+    input [                HOSTS-1:0] pf_issued,
+    input [HOSTS*`DMSC_PF_DROP_W-1:0] pf_drop_port,
+    input [               SLICES-1:0] pf_drop_router,
+    input [             SLICES*2-1:0] pf_drop_slice,
+    input [             SLICES*2-1:0] pf_drop_order,
+    input [               SLICES-1:0] pf_drop_outcome,
+    input [             SLICES*2-1:0] pf_filled,
+    input [               SLICES-1:0] pf_useful,
+    input [               SLICES-1:0] pf_unused
 );
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
@@ -131,10 +151,14 @@ module dmsc_regs #(
   localparam [11:0] ADDR_CLASS_WAY_MASK_BASE = 12'h240;  // one word a class
   localparam [11:0] ADDR_CLASS_BW_BASE = 12'h280;  // one word a class
   localparam [11:0] ADDR_CLASS_LINES_BASE = 12'h300;  // LO at base + 8c, HI at base + 8c + 4
+  localparam [11:0] ADDR_PF_COUNTER_BASE = 12'h380;  // LO at base + 8k, HI at base + 8k + 4
+  localparam [11:0] ADDR_PREFETCH_ENABLE_LO = 12'h3D0;
+  localparam [11:0] ADDR_PREFETCH_ENABLE_HI = 12'h3D4;
+  localparam [11:0] ADDR_PREFETCH_CONFIG = 12'h3D8;
 
   // FIXED VALUES
   localparam [31:0] ID_VALUE = 32'h444D_5343;
-  localparam [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam [31:0] VERSION_VALUE = 32'h0001_0200;
   localparam [7:0] HOSTS_FIELD = HOSTS[7:0];
   localparam [7:0] POINTERS_FIELD = POINTERS[7:0];
   localparam [7:0] SLICES_FIELD = SLICES[7:0];
@@ -149,6 +173,8 @@ module dmsc_regs #(
   localparam [7:0] EVICT_TRACKERS_FIELD = EVICT_TRACKERS[7:0];
   localparam [7:0] MAINT_TRACKERS_FIELD = MAINT_TRACKERS[7:0];
   localparam [7:0] CLASSES_FIELD = CLASSES[7:0];
+  localparam [7:0] PF_STREAMS_FIELD = PREFETCH_STREAMS[7:0];
+  localparam [7:0] PF_TRACKERS_FIELD = PREFETCH_TRACKERS[7:0];
 
   // MAINTENANCE OPCODES
   localparam [2:0] OP_FLUSH = 3'd1;
@@ -576,6 +602,231 @@ module dmsc_regs #(
   endgenerate
 
   // ===========================================================================================
+  // PREFETCH
+  // ===========================================================================================
+  localparam REGION_W = `DMSC_PF_REGION_W;
+  localparam DEGREE_W = `DMSC_PF_DEGREE_W;
+  localparam DISTANCE_W = `DMSC_PF_DISTANCE_W;
+  localparam PF_COUNTERS = 9;
+  localparam PF_COUNTER_SLOTS = 16;
+  localparam [REGION_W-1:0] REGION_MAX = `DMSC_PF_REGION_MAX;
+  localparam [DEGREE_W-1:0] DEGREE_MAX = `DMSC_PF_DEGREE_MAX;
+  localparam [DISTANCE_W-1:0] DISTANCE_MAX = `DMSC_PF_DISTANCE_MAX;
+  localparam [31:0] PF_CONFIG_RESET = 32'h0010_0400;  // 4 KiB region, degree 4, distance 16
+
+  // ENABLES
+  // A build without a detector keeps every bit at zero.
+  reg  [HOSTS-1:0] prefetch_enable_reg;
+  reg  [     63:0] prefetch_enable_view;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [     63:0] prefetch_enable_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire             prefetch_built = (PREFETCH_STREAMS > 0);
+
+  always @* begin
+    prefetch_enable_view = 64'd0;
+    prefetch_enable_view[HOSTS-1:0] = prefetch_enable_reg;
+    prefetch_enable_next = prefetch_enable_view;
+    if (write_hit(write_access, address, ADDR_PREFETCH_ENABLE_LO)) begin
+      prefetch_enable_next[31:0] =
+          merge_bytes(prefetch_enable_view[31:0], s_apb_pwdata, s_apb_pstrb);
+    end
+    if (write_hit(write_access, address, ADDR_PREFETCH_ENABLE_HI)) begin
+      prefetch_enable_next[63:32] =
+          merge_bytes(prefetch_enable_view[63:32], s_apb_pwdata, s_apb_pstrb);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || !prefetch_built) begin
+      prefetch_enable_reg <= {HOSTS{1'b0}};
+    end else begin
+      prefetch_enable_reg <= prefetch_enable_next[HOSTS-1:0];
+    end
+  end
+
+  // CONFIGURATION
+  // Each field is merged from its strobed byte and then clamped to its range.
+  reg [REGION_W-1:0] pf_region_reg;
+  reg [DEGREE_W-1:0] pf_degree_reg;
+  reg [DISTANCE_W-1:0] pf_distance_reg;
+  reg pf_region_write_reg;
+
+  wire [31:0] pf_config_word = {10'd0, pf_distance_reg, 5'd0, pf_degree_reg, 4'd0, pf_region_reg};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] pf_config_merged = merge_bytes(pf_config_word, s_apb_pwdata, s_apb_pstrb);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [REGION_W-1:0] region_written = pf_config_merged[0+:REGION_W];
+  wire [DEGREE_W-1:0] degree_written = pf_config_merged[8+:DEGREE_W];
+  wire [DISTANCE_W-1:0] distance_written = pf_config_merged[16+:DISTANCE_W];
+  wire pf_config_write = write_hit(write_access, address, ADDR_PREFETCH_CONFIG);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_region_reg       <= PF_CONFIG_RESET[0+:REGION_W];
+      pf_degree_reg       <= PF_CONFIG_RESET[8+:DEGREE_W];
+      pf_distance_reg     <= PF_CONFIG_RESET[16+:DISTANCE_W];
+      pf_region_write_reg <= 1'b0;
+    end else begin
+      // Every write with byte lane 0 strobed clears the stream tables, even with the same code.
+      pf_region_write_reg <= pf_config_write & s_apb_pstrb[0];
+      if (pf_config_write) begin
+        pf_region_reg <= (region_written > REGION_MAX) ? REGION_MAX : region_written;
+        pf_degree_reg <= (degree_written == {DEGREE_W{1'b0}}) ? {{(DEGREE_W - 1) {1'b0}}, 1'b1} :
+            (degree_written > DEGREE_MAX) ? DEGREE_MAX : degree_written;
+        pf_distance_reg <= (distance_written == {DISTANCE_W{1'b0}}) ?
+            {{(DISTANCE_W - 1) {1'b0}}, 1'b1} :
+            (distance_written > DISTANCE_MAX) ? DISTANCE_MAX : distance_written;
+      end
+    end
+  end
+
+  assign prefetch_enable = prefetch_enable_reg;
+  assign pf_region       = pf_region_reg;
+  assign pf_region_write = pf_region_write_reg;
+  assign pf_degree       = pf_degree_reg;
+  assign pf_distance     = pf_distance_reg;
+
+  // COUNTERS
+  // Counter k sits at ADDR_PF_COUNTER_BASE + 8k, from PF_ISSUED to PF_UNUSED.
+  wire [PF_COUNTERS*48-1:0] pf_counters;
+
+  dmsc_event_counter #(
+      .SLICES (HOSTS),
+      .EVENT_W(1)
+  ) u_pf_issued (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(pf_issued),
+      .count (pf_counters[0*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (HOSTS),
+      .EVENT_W(`DMSC_PF_DROP_W)
+  ) u_pf_drop_port (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(pf_drop_port),
+      .count (pf_counters[1*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(1)
+  ) u_pf_drop_router (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(pf_drop_router),
+      .count (pf_counters[2*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(2)
+  ) u_pf_drop_slice (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(pf_drop_slice),
+      .count (pf_counters[3*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(2)
+  ) u_pf_drop_order (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(pf_drop_order),
+      .count (pf_counters[4*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(1)
+  ) u_pf_drop_outcome (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(pf_drop_outcome),
+      .count (pf_counters[5*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(2)
+  ) u_pf_filled (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(pf_filled),
+      .count (pf_counters[6*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(1)
+  ) u_pf_useful (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(pf_useful),
+      .count (pf_counters[7*48+:48])
+  );
+
+  dmsc_event_counter #(
+      .SLICES (SLICES),
+      .EVENT_W(1)
+  ) u_pf_unused (
+      .clk   (clk),
+      .rst   (rst),
+      .clear (counter_clear),
+      .events(pf_unused),
+      .count (pf_counters[8*48+:48])
+  );
+
+  // PREFETCH COUNTER SHADOWS
+  wire pf_counter_window = (address[11:7] == ADDR_PF_COUNTER_BASE[11:7]) &
+      (address[6:3] < PF_COUNTERS[3:0]) & (address[1:0] == 2'd0);
+  wire [3:0] pf_counter_index = address[6:3];
+
+  // The slots past the last counter are never read, since the window stops at PF_UNUSED.
+  wire [PF_COUNTER_SLOTS*48-1:0] pf_counter_slots = {
+    {((PF_COUNTER_SLOTS - PF_COUNTERS) * 48) {1'b0}}, pf_counters
+  };
+
+  reg [15:0] pf_shadow_reg[0:PF_COUNTERS-1];
+  integer pf_counter;
+
+  always @(posedge clk) begin
+    for (pf_counter = 0; pf_counter < PF_COUNTERS; pf_counter = pf_counter + 1) begin
+      if (rst) begin
+        pf_shadow_reg[pf_counter] <= 16'd0;
+      end else if (capture && !s_apb_pwrite && pf_counter_window && !counter_high &&
+                   pf_counter_index == pf_counter[3:0]) begin
+        pf_shadow_reg[pf_counter] <= pf_counters[pf_counter*48+32+:16];
+      end
+    end
+  end
+
+  wire [PF_COUNTER_SLOTS*16-1:0] pf_shadow_slots;
+
+  generate
+    for (slot = 0; slot < PF_COUNTER_SLOTS; slot = slot + 1) begin : g_pf_shadow_slot
+      if (slot < PF_COUNTERS) begin : g_counter
+        assign pf_shadow_slots[slot*16+:16] = pf_shadow_reg[slot];
+      end else begin : g_spare
+        assign pf_shadow_slots[slot*16+:16] = 16'd0;
+      end
+    end
+  endgenerate
+
+  // ===========================================================================================
   // CLASSES
   // ===========================================================================================
   localparam CLASS_W = `DMSC_CLASS_W;
@@ -758,6 +1009,9 @@ module dmsc_regs #(
     if (counter_window) begin
       read_value = counter_high ? {16'd0, shadow_slots[counter_index*16+:16]} :
           counter_slots[counter_index*48+:32];
+    end else if (pf_counter_window) begin
+      read_value = counter_high ? {16'd0, pf_shadow_slots[pf_counter_index*16+:16]} :
+          pf_counter_slots[pf_counter_index*48+:32];
     end else begin
       case (address)
         ADDR_ID: read_value = ID_VALUE;
@@ -767,7 +1021,7 @@ module dmsc_regs #(
         read_value = {DIR_SETS_LOG_FIELD, CACHE_SETS_LOG_FIELD, DIR_WAYS_FIELD, CACHE_WAYS_FIELD};
         ADDR_PARAM2: read_value = {MAINT_TRACKERS_FIELD, EVICT_TRACKERS_FIELD, TRACKERS_FIELD};
         ADDR_STATUS: read_value = {30'd0, maint_busy_now, &init_done};
-        ADDR_PARAM3: read_value = {24'd0, CLASSES_FIELD};
+        ADDR_PARAM3: read_value = {8'd0, PF_TRACKERS_FIELD, PF_STREAMS_FIELD, CLASSES_FIELD};
         ADDR_HOST_ENABLE_LO: read_value = host_enable_view[31:0];
         ADDR_HOST_ENABLE_HI: read_value = host_enable_view[63:32];
         ADDR_SCRUB_INTERVAL: read_value = scrub_interval_reg;
@@ -793,6 +1047,9 @@ module dmsc_regs #(
         ADDR_ERR_COUNT_OTHER: read_value = count_other;
         ADDR_ERR_CONTROL: read_value = 32'd0;
         ADDR_COUNTER_CONTROL: read_value = 32'd0;
+        ADDR_PREFETCH_ENABLE_LO: read_value = prefetch_enable_view[31:0];
+        ADDR_PREFETCH_ENABLE_HI: read_value = prefetch_enable_view[63:32];
+        ADDR_PREFETCH_CONFIG: read_value = pf_config_word;
         default: begin
           read_value = class_read_value;
           mapped = class_window;

@@ -25,7 +25,9 @@ module dmsc_top #(
     parameter DAT_CREDITS = `DMSC_CFG_DAT_CREDITS,
     parameter EGRESS_CREDIT_MAX = `DMSC_CFG_EGRESS_CREDIT_MAX,
     parameter SNOOP_TABLE = `DMSC_CFG_SNOOP_TABLE,
-    parameter CLASSES = `DMSC_CFG_CLASSES
+    parameter CLASSES = `DMSC_CFG_CLASSES,
+    parameter PREFETCH_STREAMS = `DMSC_CFG_PREFETCH_STREAMS,
+    parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
     input rst,
@@ -255,6 +257,24 @@ module dmsc_top #(
   wire [       SLICES*`DMSC_CLASS_W-1:0] charge_class;
   wire [SLICES*`DMSC_CHARGE_LINES_W-1:0] charge_lines;
   reg  [                      HOSTS-1:0] host_throttle_reg;
+
+  // PREFETCH SETTINGS AND EVENTS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                      HOSTS-1:0] prefetch_enable;
+  wire [          `DMSC_PF_REGION_W-1:0] pf_region;
+  wire                                   pf_region_write;
+  wire [          `DMSC_PF_DEGREE_W-1:0] pf_degree;
+  wire [        `DMSC_PF_DISTANCE_W-1:0] pf_distance;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                      HOSTS-1:0] pf_issued;
+  wire [      HOSTS*`DMSC_PF_DROP_W-1:0] pf_drop_port;
+  wire [                     SLICES-1:0] pf_drop_router;
+  wire [                   SLICES*2-1:0] pf_drop_slice;
+  wire [                   SLICES*2-1:0] pf_drop_order;
+  wire [                     SLICES-1:0] pf_drop_outcome;
+  wire [                   SLICES*2-1:0] pf_filled;
+  wire [                     SLICES-1:0] pf_useful;
+  wire [                     SLICES-1:0] pf_unused;
 
   // MAINTENANCE
   wire                                   release_failed;
@@ -919,18 +939,20 @@ module dmsc_top #(
 
   // REGISTERS
   dmsc_regs #(
-      .HOSTS         (HOSTS),
-      .POINTERS      (POINTERS),
-      .SLICES        (SLICES),
-      .CACHE_WAYS    (CACHE_WAYS),
-      .CACHE_SETS    (CACHE_SETS),
-      .DIR_WAYS      (DIR_WAYS),
-      .DIR_SETS      (DIR_SETS),
-      .TRACKERS      (TRACKERS),
-      .EVICT_TRACKERS(EVICT_TRACKERS),
-      .MAINT_TRACKERS(MAINT_TRACKERS),
-      .MEM_PORTS     (MEM_PORTS),
-      .CLASSES       (CLASSES)
+      .HOSTS            (HOSTS),
+      .POINTERS         (POINTERS),
+      .SLICES           (SLICES),
+      .CACHE_WAYS       (CACHE_WAYS),
+      .CACHE_SETS       (CACHE_SETS),
+      .DIR_WAYS         (DIR_WAYS),
+      .DIR_SETS         (DIR_SETS),
+      .TRACKERS         (TRACKERS),
+      .EVICT_TRACKERS   (EVICT_TRACKERS),
+      .MAINT_TRACKERS   (MAINT_TRACKERS),
+      .MEM_PORTS        (MEM_PORTS),
+      .CLASSES          (CLASSES),
+      .PREFETCH_STREAMS (PREFETCH_STREAMS),
+      .PREFETCH_TRACKERS(PREFETCH_TRACKERS)
   ) u_regs (
       .clk                  (clk),
       .rst                  (rst),
@@ -983,7 +1005,33 @@ module dmsc_top #(
       .bw_rate              (bw_rate),
       .bw_burst             (bw_burst),
       .class_lines          (class_lines),
-      .class_counter_clear  (class_counter_clear)
+      .class_counter_clear  (class_counter_clear),
+      .prefetch_enable      (prefetch_enable),
+      .pf_region            (pf_region),
+      .pf_region_write      (pf_region_write),
+      .pf_degree            (pf_degree),
+      .pf_distance          (pf_distance),
+      .pf_issued            (pf_issued),
+      .pf_drop_port         (pf_drop_port),
+      .pf_drop_router       (pf_drop_router),
+      .pf_drop_slice        (pf_drop_slice),
+      .pf_drop_order        (pf_drop_order),
+      .pf_drop_outcome      (pf_drop_outcome),
+      .pf_filled            (pf_filled),
+      .pf_useful            (pf_useful),
+      .pf_unused            (pf_unused)
   );
+
+  // PREFETCH EVENTS
+  // No unit reports prefetch events yet, so the counters see zero.
+  assign pf_issued       = {HOSTS{1'b0}};
+  assign pf_drop_port    = {(HOSTS * `DMSC_PF_DROP_W) {1'b0}};
+  assign pf_drop_router  = {SLICES{1'b0}};
+  assign pf_drop_slice   = {(SLICES * 2) {1'b0}};
+  assign pf_drop_order   = {(SLICES * 2) {1'b0}};
+  assign pf_drop_outcome = {SLICES{1'b0}};
+  assign pf_filled       = {(SLICES * 2) {1'b0}};
+  assign pf_useful       = {SLICES{1'b0}};
+  assign pf_unused       = {SLICES{1'b0}};
 
 endmodule

@@ -16,6 +16,8 @@ module tb;
       .SLICES(8),
       .MEM_PORTS(8),
       .CLASSES(16),
+      .PREFETCH_STREAMS(8),
+      .PREFETCH_TRACKERS(16),
       .SEED(201)
   ) u_regs_large (
       .clk (clk),
@@ -27,6 +29,8 @@ module tb;
       .SLICES(2),
       .MEM_PORTS(2),
       .CLASSES(4),
+      .PREFETCH_STREAMS(8),
+      .PREFETCH_TRACKERS(8),
       .SEED(202)
   ) u_regs_small (
       .clk (clk),
@@ -38,6 +42,8 @@ module tb;
       .SLICES(2),
       .MEM_PORTS(2),
       .CLASSES(16),
+      .PREFETCH_STREAMS(4),
+      .PREFETCH_TRACKERS(8),
       .SEED(203)
   ) u_regs_wide (
       .clk (clk),
@@ -49,6 +55,8 @@ module tb;
       .SLICES(1),
       .MEM_PORTS(1),
       .CLASSES(1),
+      .PREFETCH_STREAMS(0),
+      .PREFETCH_TRACKERS(2),
       .SEED(204)
   ) u_regs_one (
       .clk (clk),
@@ -60,6 +68,8 @@ module tb;
       .SLICES(16),
       .MEM_PORTS(16),
       .CLASSES(3),
+      .PREFETCH_STREAMS(8),
+      .PREFETCH_TRACKERS(2),
       .SEED(205)
   ) u_regs_many (
       .clk (clk),

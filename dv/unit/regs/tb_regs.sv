@@ -6,6 +6,8 @@ module tb_regs #(
     parameter SLICES = 8,
     parameter MEM_PORTS = 8,
     parameter CLASSES = 16,
+    parameter PREFETCH_STREAMS = 8,
+    parameter PREFETCH_TRACKERS = 16,
     parameter SEED = 1,
     parameter CYCLES = 30000
 ) (
@@ -26,7 +28,10 @@ module tb_regs #(
   localparam TRACKERS = 200;
   localparam EVICT_TRACKERS = 9;
   localparam MAINT_TRACKERS = 3;
-  localparam COUNTERS = 7;
+  localparam EVENT_COUNTERS = 7;
+  localparam PF_COUNTERS = 9;
+  localparam COUNTERS = EVENT_COUNTERS + PF_COUNTERS;  // the prefetch counters follow
+  localparam DROP_W = `DMSC_PF_DROP_W;
   localparam CLASS_W = `DMSC_CLASS_W;
   localparam CLASS_SLOTS = `DMSC_CLASS_MAX;
   localparam RATE_W = `DMSC_BW_RATE_W;
@@ -87,20 +92,36 @@ module tb_regs #(
   logic [   CLASSES*BURST_W-1:0] bw_burst;
   logic [        CLASSES*48-1:0] class_lines;
   logic                          class_counter_clear;
+  logic [             HOSTS-1:0] prefetch_enable;
+  logic [                   3:0] pf_region;
+  logic                          pf_region_write;
+  logic [                   2:0] pf_degree;
+  logic [                   5:0] pf_distance;
+  logic [             HOSTS-1:0] pf_issued;
+  logic [      HOSTS*DROP_W-1:0] pf_drop_port;
+  logic [            SLICES-1:0] pf_drop_router;
+  logic [          SLICES*2-1:0] pf_drop_slice;
+  logic [          SLICES*2-1:0] pf_drop_order;
+  logic [            SLICES-1:0] pf_drop_outcome;
+  logic [          SLICES*2-1:0] pf_filled;
+  logic [            SLICES-1:0] pf_useful;
+  logic [            SLICES-1:0] pf_unused;
 
   dmsc_regs #(
-      .HOSTS         (HOSTS),
-      .POINTERS      (POINTERS),
-      .SLICES        (SLICES),
-      .CACHE_WAYS    (CACHE_WAYS),
-      .CACHE_SETS    (CACHE_SETS),
-      .DIR_WAYS      (DIR_WAYS),
-      .DIR_SETS      (DIR_SETS),
-      .TRACKERS      (TRACKERS),
-      .EVICT_TRACKERS(EVICT_TRACKERS),
-      .MAINT_TRACKERS(MAINT_TRACKERS),
-      .MEM_PORTS     (MEM_PORTS),
-      .CLASSES       (CLASSES)
+      .HOSTS            (HOSTS),
+      .POINTERS         (POINTERS),
+      .SLICES           (SLICES),
+      .CACHE_WAYS       (CACHE_WAYS),
+      .CACHE_SETS       (CACHE_SETS),
+      .DIR_WAYS         (DIR_WAYS),
+      .DIR_SETS         (DIR_SETS),
+      .TRACKERS         (TRACKERS),
+      .EVICT_TRACKERS   (EVICT_TRACKERS),
+      .MAINT_TRACKERS   (MAINT_TRACKERS),
+      .MEM_PORTS        (MEM_PORTS),
+      .CLASSES          (CLASSES),
+      .PREFETCH_STREAMS (PREFETCH_STREAMS),
+      .PREFETCH_TRACKERS(PREFETCH_TRACKERS)
   ) u_dut (
       .clk                  (clk),
       .rst                  (rst),
@@ -153,7 +174,21 @@ module tb_regs #(
       .bw_rate              (bw_rate),
       .bw_burst             (bw_burst),
       .class_lines          (class_lines),
-      .class_counter_clear  (class_counter_clear)
+      .class_counter_clear  (class_counter_clear),
+      .prefetch_enable      (prefetch_enable),
+      .pf_region            (pf_region),
+      .pf_region_write      (pf_region_write),
+      .pf_degree            (pf_degree),
+      .pf_distance          (pf_distance),
+      .pf_issued            (pf_issued),
+      .pf_drop_port         (pf_drop_port),
+      .pf_drop_router       (pf_drop_router),
+      .pf_drop_slice        (pf_drop_slice),
+      .pf_drop_order        (pf_drop_order),
+      .pf_drop_outcome      (pf_drop_outcome),
+      .pf_filled            (pf_filled),
+      .pf_useful            (pf_useful),
+      .pf_unused            (pf_unused)
   );
 
   // ===========================================================================================
@@ -219,6 +254,13 @@ module tb_regs #(
   logic [BURST_W-1:0] model_bw_burst[CLASS_SLOTS];
   logic [15:0] model_lines_shadow[CLASS_SLOTS];
 
+  // prefetch settings
+  logic [63:0] model_prefetch_enable;
+  logic [3:0] model_region;
+  logic [2:0] model_degree;
+  logic [5:0] model_distance;
+  bit expect_region_write;
+
   // delay lines, index 0 is the cycle just driven
   error_cycle_t error_history[3];
   longint event_history[3][COUNTERS];
@@ -270,6 +312,11 @@ module tb_regs #(
       model_bw_burst[c] = c < CLASSES ? BURST_W'(64) : '0;
       model_lines_shadow[c] = '0;
     end
+    model_prefetch_enable = '0;
+    model_region = 4'd0;
+    model_degree = 3'd4;
+    model_distance = 6'd16;
+    expect_region_write = 0;
     log_clear_history = '{0, 0};
     counter_clear_history = '{0, 0};
     register_error_next = 0;
@@ -285,7 +332,16 @@ module tb_regs #(
     value  = '0;
     mapped = 1;
     if (address >= 12'h100 && address < 12'h138 && address[1:0] == 2'b00) begin
-      logic [2:0] counter = address[5:3];
+      logic [3:0] counter = {1'b0, address[5:3]};
+      if (address[2]) value = {16'd0, model_shadow[counter]};
+      else begin
+        value = model_counter[counter][31:0];
+        model_shadow[counter] = model_counter[counter][47:32];
+      end
+      return;
+    end
+    if (address >= 12'h380 && address < 12'h3C8 && address[1:0] == 2'b00) begin
+      logic [3:0] counter = 4'(EVENT_COUNTERS) + address[6:3];
       if (address[2]) value = {16'd0, model_shadow[counter]};
       else begin
         value = model_counter[counter][31:0];
@@ -325,12 +381,12 @@ module tb_regs #(
     end
     case (address)
       12'h000: value = 32'h444D5343;
-      12'h004: value = 32'h00010100;
+      12'h004: value = 32'h00010200;
       12'h008: value = {8'(MEM_PORTS), 8'(SLICES), 8'(POINTERS), 8'(HOSTS)};
       12'h00C: value = {8'(9), 8'(11), 8'(DIR_WAYS), 8'(CACHE_WAYS)};
       12'h010: value = {8'(MAINT_TRACKERS), 8'(EVICT_TRACKERS), 16'(TRACKERS)};
       12'h014: value = {30'd0, model_busy(), &init_done};
-      12'h018: value = {24'd0, 8'(CLASSES)};
+      12'h018: value = {8'd0, 8'(PREFETCH_TRACKERS), 8'(PREFETCH_STREAMS), 8'(CLASSES)};
       12'h020: value = model_host_enable[31:0];
       12'h024: value = model_host_enable[63:32];
       12'h028: value = model_scrub;
@@ -355,8 +411,15 @@ module tb_regs #(
       12'h088: value = model_count_other[31:0];
       12'h08C: value = 0;
       12'h140: value = 0;
+      12'h3D0: value = model_prefetch_enable[31:0];
+      12'h3D4: value = model_prefetch_enable[63:32];
+      12'h3D8: value = model_config_word();
       default: mapped = 0;
     endcase
+  endfunction
+
+  function automatic logic [31:0] model_config_word();
+    return {10'd0, model_distance, 5'd0, model_degree, 4'd0, model_region};
   endfunction
 
   function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
@@ -409,6 +472,39 @@ module tb_regs #(
       end
     end
   endfunction
+
+  // Enable bits of absent hosts, and every bit of a build without a detector, stay zero.
+  localparam [63:0] PREFETCH_HOSTS = (PREFETCH_STREAMS > 0) ? ((HOSTS >= 64) ? '1 :
+      ((64'd1 << HOSTS) - 64'd1)) : 64'd0;
+
+  // Configuration fields are merged by byte lane and then clamped. Lane 0 counts as a region
+  // write.
+  task automatic model_write_prefetch(logic [11:0] address, logic [31:0] data, logic [3:0] strobe);
+    logic [3:0] region;
+    logic [2:0] degree;
+    logic [5:0] distance;
+    if (address == 12'h3D0) begin
+      model_prefetch_enable[31:0] = merge(model_prefetch_enable[31:0], data, strobe) &
+          PREFETCH_HOSTS[31:0];
+    end
+    if (address == 12'h3D4) begin
+      model_prefetch_enable[63:32] = merge(model_prefetch_enable[63:32], data, strobe) &
+          PREFETCH_HOSTS[63:32];
+    end
+    if (address != 12'h3D8) return;
+    region   = strobe[0] ? data[3:0] : model_region;
+    degree   = strobe[1] ? data[10:8] : model_degree;
+    distance = strobe[2] ? data[21:16] : model_distance;
+    if (region > 4'd9) region = 4'd9;
+    if (degree == 3'd0) degree = 3'd1;
+    if (degree > 3'd4) degree = 3'd4;
+    if (distance == 6'd0) distance = 6'd1;
+    if (distance > 6'd32) distance = 6'd32;
+    model_region   = region;
+    model_degree   = degree;
+    model_distance = distance;
+    if (strobe[0]) expect_region_write = 1;
+  endtask
 
   // Write effects at the clock edge that ends the access phase.
   logic [6:0] write_one_clear;
@@ -476,6 +572,27 @@ module tb_regs #(
     logic [3:0] kind;
   } directed_source_t;
   directed_source_t directed_sources[$];
+
+  bit largest_events;  // the next cycle drives every event input at its largest value
+
+  task automatic drive_largest_events();
+    event_hit = '0;
+    event_miss = '0;
+    event_snoop = '0;
+    event_broadcast = '0;
+    event_back_invalidate = '0;
+    event_evict = '0;
+    event_poison_read = '0;
+    pf_issued = '1;
+    for (int host = 0; host < HOSTS; host++) pf_drop_port[host*DROP_W+:DROP_W] = DROP_W'(5);
+    pf_drop_router = '1;
+    pf_drop_slice = '1;
+    pf_drop_order = '1;
+    pf_drop_outcome = '1;
+    pf_filled = '1;
+    pf_useful = '1;
+    pf_unused = '1;
+  endtask
 
   // Drives the error and event inputs of one cycle and records them in slice order.
   task automatic drive_sources();
@@ -567,6 +684,11 @@ module tb_regs #(
       register_error_next = 0;
     end
 
+    if (largest_events) begin
+      drive_largest_events();
+      largest_events = 0;
+      return;
+    end
     for (int slice = 0; slice < SLICES; slice++) begin
       event_hit[slice] = random_chance(event_percent);
       event_miss[slice] = random_chance(event_percent);
@@ -575,6 +697,19 @@ module tb_regs #(
       event_back_invalidate[slice*CW+:CW] = random_chance(event_percent) ? CW'(random_word()) : '0;
       event_evict[slice] = random_chance(event_percent);
       event_poison_read[slice] = random_chance(event_percent);
+      pf_drop_router[slice] = random_chance(event_percent);
+      pf_drop_slice[slice*2+:2] = random_chance(event_percent) ? 2'(random_word()) : 2'd0;
+      pf_drop_order[slice*2+:2] = random_chance(event_percent) ? 2'(random_word()) : 2'd0;
+      pf_drop_outcome[slice] = random_chance(event_percent);
+      pf_filled[slice*2+:2] = random_chance(event_percent) ? 2'(random_word()) : 2'd0;
+      pf_useful[slice] = random_chance(event_percent);
+      pf_unused[slice] = random_chance(event_percent);
+    end
+    // a port drops at most the four candidates of an access and its aged head in a cycle
+    for (int host = 0; host < HOSTS; host++) begin
+      pf_issued[host] = random_chance(event_percent);
+      pf_drop_port[host*DROP_W+:DROP_W] = random_chance(event_percent) ? DROP_W'(random_below(6)) :
+          '0;
     end
   endtask
 
@@ -589,6 +724,17 @@ module tb_regs #(
       sums[4] += longint'(event_snoop[slice*CW+:CW]);
       sums[5] += longint'(event_evict[slice]);
       sums[6] += longint'(event_poison_read[slice]);
+      sums[9] += longint'(pf_drop_router[slice]);
+      sums[10] += longint'(pf_drop_slice[slice*2+:2]);
+      sums[11] += longint'(pf_drop_order[slice*2+:2]);
+      sums[12] += longint'(pf_drop_outcome[slice]);
+      sums[13] += longint'(pf_filled[slice*2+:2]);
+      sums[14] += longint'(pf_useful[slice]);
+      sums[15] += longint'(pf_unused[slice]);
+    end
+    for (int host = 0; host < HOSTS; host++) begin
+      sums[7] += longint'(pf_issued[host]);
+      sums[8] += longint'(pf_drop_port[host*DROP_W+:DROP_W]);
     end
     for (int counter = 0; counter < COUNTERS; counter++) event_history[0][counter] = sums[counter];
   endfunction
@@ -635,7 +781,8 @@ module tb_regs #(
 
   function automatic logic [11:0] random_address();
     int choice = random_below(100);
-    if (choice < 35) return 12'h100 + 12'(random_below(16) * 4);
+    if (choice < 30) return 12'h100 + 12'(random_below(16) * 4);
+    if (choice < 40) return 12'h380 + 12'(random_below(24) * 4);
     if (choice < 70) return 12'(random_below(36) * 4);
     if (choice < 75) return 12'h200 + 12'(random_below(8) * 4);
     if (choice < 93) return 12'h240 + 12'(random_below(96) * 4);
@@ -673,7 +820,7 @@ module tb_regs #(
       pstrb = pwrite ? (random_chance(70) ? 4'hF : 4'(random_word())) : 4'h0;
       pprot = 3'(random_word());
       // a read of a low word is followed often by its high word
-      if (!pwrite && ((paddr >= 12'h100 && paddr < 12'h138) || (paddr >= 12'h300 && paddr < 12'h380))
+      if (!pwrite && ((paddr >= 12'h100 && paddr < 12'h138) || (paddr >= 12'h300 && paddr < 12'h3C8))
           && random_chance(
               50
           )) begin
@@ -741,7 +888,15 @@ module tb_regs #(
     if (host_enable != model_host_enable[HOSTS-1:0]) $fatal(1, "tb_regs: host_enable");
     check_class_outputs();
     if (scrub_interval != model_scrub) $fatal(1, "tb_regs: scrub_interval");
-    expect_scrub_write = 0;
+    if (prefetch_enable != model_prefetch_enable[HOSTS-1:0]) $fatal(1, "tb_regs: prefetch_enable");
+    if (pf_region != model_region || pf_degree != model_degree || pf_distance != model_distance)
+    begin
+      $fatal(1, "tb_regs: prefetch configuration %0d %0d %0d, model %0d %0d %0d", pf_region,
+             pf_degree, pf_distance, model_region, model_degree, model_distance);
+    end
+    if (pf_region_write != expect_region_write) $fatal(1, "tb_regs: pf_region_write");
+    expect_region_write = 0;
+    expect_scrub_write  = 0;
     if (maint_start != expect_start) $fatal(1, "tb_regs: maint_start %0b", maint_start);
     if (maint_start) begin
       if (maint_op != expect_op || maint_host != expect_host ||
@@ -774,6 +929,7 @@ module tb_regs #(
         reads_checked++;
       end else begin
         if (expected_mapped) model_write(paddr, pwdata, pstrb);
+        if (expected_mapped) model_write_prefetch(paddr, pwdata, pstrb);
         writes_done++;
       end
     end
@@ -975,8 +1131,8 @@ module tb_regs #(
     logic [31:0] expected;
     reset_dut(2);
     repeat (2) step(0);
-    check_register(12'h004, 32'h00010100);
-    check_register(12'h018, 32'(CLASSES));
+    check_register(12'h004, 32'h00010200);
+    check_register(12'h018, {8'd0, 8'(PREFETCH_TRACKERS), 8'(PREFETCH_STREAMS), 8'(CLASSES)});
     for (int word = 0; word < 8; word++) begin
       check_register(12'h200 + 12'(word * 4), reset_host_classes(word));
     end
@@ -1053,10 +1209,87 @@ module tb_regs #(
     $display("tb_regs: class registers checked at %0d classes", CLASSES);
   endtask
 
+  // PREFETCH REGISTERS
+  // Reset values, enable bits of present and absent hosts, the clamps and byte lanes of the
+  // configuration, the region write pulse (checked in every cycle), and one cycle of every
+  // prefetch event input at its largest value with the high word shadows.
+  task automatic directed_prefetch();
+    logic [63:0] present = '0;
+    logic [31:0] pattern;
+    longint expected[PF_COUNTERS];
+    reset_dut(2);
+    event_percent = 0;
+    repeat (2) step(0);
+    if (PREFETCH_STREAMS > 0) for (int host = 0; host < HOSTS; host++) present[host] = 1'b1;
+    check_register(12'h3D0, 32'd0);
+    check_register(12'h3D4, 32'd0);
+    check_register(12'h3D8, 32'h0010_0400);
+    for (int counter = 0; counter < PF_COUNTERS; counter++) begin
+      check_register(12'h380 + 12'(counter * 8), 32'd0);
+      check_register(12'h384 + 12'(counter * 8), 32'd0);
+    end
+
+    // enable bits go both ways, and absent hosts read zero
+    write_register(12'h3D0, 32'hFFFF_FFFF, 4'hF);
+    write_register(12'h3D4, 32'hFFFF_FFFF, 4'hF);
+    check_register(12'h3D0, present[31:0]);
+    check_register(12'h3D4, present[63:32]);
+    pattern = 32'hA5C3_0F96;
+    write_register(12'h3D0, pattern, 4'h5);
+    check_register(12'h3D0, present[31:0] & {8'hFF, pattern[23:16], 8'hFF, pattern[7:0]});
+    write_register(12'h3D0, 32'd0, 4'hF);
+    write_register(12'h3D4, 32'd0, 4'hF);
+    check_register(12'h3D0, 32'd0);
+    check_register(12'h3D4, 32'd0);
+
+    // clamps after the byte lanes are merged
+    write_register(12'h3D8, 32'hFFFF_FFFF, 4'hF);
+    check_register(12'h3D8, 32'h0020_0409);
+    write_register(12'h3D8, 32'h0000_0000, 4'hF);
+    check_register(12'h3D8, 32'h0001_0100);
+    write_register(12'h3D8, 32'h0021_0505, 4'hF);
+    check_register(12'h3D8, 32'h0020_0405);
+    write_register(12'h3D8, 32'h0000_0300, 4'h2);
+    check_register(12'h3D8, 32'h0020_0305);
+    write_register(12'h3D8, 32'h0011_0000, 4'h4);
+    check_register(12'h3D8, 32'h0011_0305);
+    write_register(12'h3D8, 32'hFFFF_FF0A, 4'h9);
+    check_register(12'h3D8, 32'h0011_0309);
+    write_register(12'h3D8, 32'h0010_0400, 4'hF);
+    check_register(12'h3D8, 32'h0010_0400);
+
+    // every input at its largest value for one cycle
+    largest_events = 1;
+    step(0);
+    expected = '{
+        HOSTS,
+        5 * HOSTS,
+        SLICES,
+        3 * SLICES,
+        3 * SLICES,
+        SLICES,
+        3 * SLICES,
+        SLICES,
+        SLICES
+    };
+    repeat (3) step(0);
+    for (int counter = 0; counter < PF_COUNTERS; counter++) begin
+      check_register(12'h380 + 12'(counter * 8), 32'(expected[counter]));
+      check_register(12'h384 + 12'(counter * 8), 32'd0);
+    end
+    write_register(12'h140, 32'h0000_0001, 4'h1);
+    repeat (2) step(0);
+    check_register(12'h3B0, 32'd0);
+    event_percent = 50;
+    $display("tb_regs: prefetch registers checked at %0d hosts and %0d streams", HOSTS,
+             PREFETCH_STREAMS);
+  endtask
+
   initial begin
     done = 1'b0;
     class_lines = '0;
     hold_class_lines = 0;
+    largest_events = 0;
     random_seed();
     cycle = 0;
     reads_checked = 0;
@@ -1096,6 +1329,7 @@ module tb_regs #(
     if (prdata != 32'h444D5343) $fatal(1, "tb_regs: ID read after reset");
     directed_channels();
     directed_classes();
+    directed_prefetch();
 
     while (cycle < CYCLES) begin
       if (cycle % 1000 == 0) begin
