@@ -1,4 +1,4 @@
-// Assertions on the request router's hash, host enables and slice handshakes.
+// Assertions on the request router's hash, host enables, slice handshakes and prefetch lane.
 `include "dmsc_defs.vh"
 
 module dmsc_request_router_checker #(
@@ -10,6 +10,9 @@ module dmsc_request_router_checker #(
     input [                 HOSTS-1:0] host_enable,
     input [          HOSTS*SLICES-1:0] s_req_valid,
     input [          HOSTS*SLICES-1:0] s_req_ready,
+    input [          HOSTS*SLICES-1:0] s_pf_valid,
+    input [          HOSTS*SLICES-1:0] s_pf_ready,
+    input [                SLICES-1:0] pf_drop,
     input [                SLICES-1:0] m_req_valid,
     input [                SLICES-1:0] m_req_ready,
     input [SLICES*`DMSC_HOST_ID_W-1:0] m_req_host,
@@ -48,6 +51,10 @@ module dmsc_request_router_checker #(
   a_reset_quiet :
   assert property (@(posedge clk) rst |=> m_req_valid == '0);
 
+  // PREFETCH LANE
+  a_prefetch_ready_needs_offer :
+  assert property (@(posedge clk) disable iff (rst) (s_pf_ready & ~s_pf_valid) == '0);
+
   // SLICE SIDE
   genvar slice;
   generate
@@ -60,12 +67,33 @@ module dmsc_request_router_checker #(
         m_req_class[slice*`DMSC_CLASS_W+:`DMSC_CLASS_W]
       };
 
+      wire is_prefetch = (m_req_op[slice*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W] == `DMSC_REQ_PREFETCH);
+      logic [HOSTS-1:0] pf_taken_here;
+
+      always_comb begin
+        for (int source = 0; source < HOSTS; source++) begin
+          pf_taken_here[source] = s_pf_ready[source*SLICES+slice];
+        end
+      end
+
+      a_prefetch_one_take :
+      assert property (@(posedge clk) disable iff (rst) $onehot0(pf_taken_here));
+
+      a_prefetch_rid_zero :
+      assert property (@(posedge clk) disable iff (rst) m_req_valid[slice] && is_prefetch |->
+          m_req_rid[slice*`DMSC_RID_W+:`DMSC_RID_W] == '0);
+
+      // A dropped entry is not offered, unless it drops for age after its last offer.
+      a_prefetch_drop_not_taken :
+      assert property (@(posedge clk) disable iff (rst) pf_drop[slice] && m_req_valid[slice] &&
+          is_prefetch |-> !m_req_ready[slice]);
+
       a_hash :
       assert property (@(posedge clk) disable iff (rst) m_req_valid[slice] |-> slice_of(
           la
       ) == slice && int'(host) < HOSTS);
 
-      // Last cycle's stalled offer
+      // Last cycle's stalled demand offer. A prefetch offer may give way to demand or drop.
       logic waiting_reg;
       logic [`DMSC_HOST_ID_W+`DMSC_LA_W+`DMSC_REQ_OP_W+`DMSC_RID_W+`DMSC_CLASS_W-1:0] offer_reg;
 
@@ -73,7 +101,7 @@ module dmsc_request_router_checker #(
         if (rst) begin
           waiting_reg <= 1'b0;
         end else begin
-          waiting_reg <= m_req_valid[slice] && !m_req_ready[slice];
+          waiting_reg <= m_req_valid[slice] && !m_req_ready[slice] && !is_prefetch;
         end
         offer_reg <= {host, la, tag};
       end

@@ -9,6 +9,7 @@ module dmsc_host_port #(
     parameter DAT_CREDITS = `DMSC_CFG_DAT_CREDITS,
     parameter EGRESS_CREDIT_MAX = `DMSC_CFG_EGRESS_CREDIT_MAX,
     parameter SNOOP_TABLE = `DMSC_CFG_SNOOP_TABLE,
+    parameter PREFETCH_STREAMS = `DMSC_CFG_PREFETCH_STREAMS,
     parameter SNOOP_QUEUE = 2,
     parameter RESPONSE_QUEUE = 2,
     parameter LINE_QUEUE = 4
@@ -21,6 +22,16 @@ module dmsc_host_port #(
     // CLASS AND BANDWIDTH THROTTLE
     input [`DMSC_CLASS_W-1:0] host_class,
     input                     throttle,
+
+    // PREFETCH SETTINGS, UNUSED IN A BUILD WITHOUT A DETECTOR
+    /* verilator lint_off UNUSEDSIGNAL */
+    input                           host_enable,
+    input                           prefetch_enable,
+    input [  `DMSC_PF_REGION_W-1:0] pf_region,
+    input                           pf_region_write,
+    input [  `DMSC_PF_DEGREE_W-1:0] pf_degree,
+    input [`DMSC_PF_DISTANCE_W-1:0] pf_distance,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // HOST INGRESS
     input                     s_req_valid,
@@ -51,6 +62,16 @@ module dmsc_host_port #(
     output [   SLICES*`DMSC_RID_W-1:0] m_route_rid,
     output [    SLICES*`DMSC_LA_W-1:0] m_route_la,
     output [ SLICES*`DMSC_CLASS_W-1:0] m_route_class,
+
+    // PREFETCHES TO THE ROUTER, ONE OFFER AT A TIME
+    output [         SLICES-1:0] m_pf_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [         SLICES-1:0] m_pf_ready,  // unused in a build without a detector
+    /* verilator lint_on UNUSEDSIGNAL */
+    output [     `DMSC_LA_W-1:0] m_pf_la,
+    output [  `DMSC_CLASS_W-1:0] m_pf_class,
+    output                       pf_issued,
+    output [`DMSC_PF_DROP_W-1:0] pf_dropped,
 
     // COMPLETION ACKNOWLEDGEMENTS TO THE SLICES
     output                          m_ack_valid,
@@ -321,6 +342,45 @@ module dmsc_host_port #(
           offer[`DMSC_REQ_OP_LSB+:`DMSC_REQ_OP_W];
       assign m_route_rid[slice*`DMSC_RID_W+:`DMSC_RID_W] = offer[`DMSC_REQ_RID_LSB+:`DMSC_RID_W];
       assign m_route_la[slice*`DMSC_LA_W+:`DMSC_LA_W] = offer[`DMSC_REQ_LA_LSB+:`DMSC_LA_W];
+    end
+  endgenerate
+
+  // STRIDE DETECTOR
+  // The detector sees every request the port accepts, before the window, and takes the class
+  // on the same delay as the demand offers.
+  generate
+    if (PREFETCH_STREAMS > 0) begin : g_prefetcher
+      dmsc_prefetcher #(
+          .STREAMS(PREFETCH_STREAMS),
+          .SLICES (SLICES)
+      ) u_prefetcher (
+          .clk            (clk),
+          .rst            (rst),
+          .prefetch_enable(prefetch_enable),
+          .host_enable    (host_enable),
+          .fence          (fence_reg),
+          .region_code    (pf_region),
+          .region_write   (pf_region_write),
+          .degree         (pf_degree),
+          .distance       (pf_distance),
+          .host_class     (class_reg),
+          .throttle       (throttle),
+          .s_train_valid  (req_accept),
+          .s_train_op     (req_op_in),
+          .s_train_la     (s_req_msg[`DMSC_REQ_LA_LSB+:`DMSC_LA_W]),
+          .m_pf_valid     (m_pf_valid),
+          .m_pf_ready     (m_pf_ready),
+          .m_pf_la        (m_pf_la),
+          .m_pf_class     (m_pf_class),
+          .issued         (pf_issued),
+          .dropped        (pf_dropped)
+      );
+    end else begin : g_no_prefetcher
+      assign m_pf_valid = {SLICES{1'b0}};
+      assign m_pf_la    = {`DMSC_LA_W{1'b0}};
+      assign m_pf_class = {`DMSC_CLASS_W{1'b0}};
+      assign pf_issued  = 1'b0;
+      assign pf_dropped = {`DMSC_PF_DROP_W{1'b0}};
     end
   endgenerate
 

@@ -1,15 +1,18 @@
-// Request router with round-robin over the hosts' offers at each slice and a two-entry queue per slice.
+// Request router with round-robin arbiters, a demand queue and a prefetch register per slice.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 
 module dmsc_request_router #(
-    parameter HOSTS  = `DMSC_CFG_HOSTS,
-    parameter SLICES = `DMSC_CFG_SLICES
+    parameter HOSTS   = `DMSC_CFG_HOSTS,
+    parameter SLICES  = `DMSC_CFG_SLICES,
+    parameter CLASSES = `DMSC_CFG_CLASSES
 ) (
     input clk,
     input rst,
 
-    input [HOSTS-1:0] host_enable,
+    input [  HOSTS-1:0] host_enable,
+    input [  HOSTS-1:0] prefetch_enable,
+    input [CLASSES-1:0] class_throttle,
 
     // HOST OFFERS, BIT OR FIELD host * SLICES + slice
     input  [               HOSTS*SLICES-1:0] s_req_valid,
@@ -19,7 +22,14 @@ module dmsc_request_router #(
     input  [    HOSTS*SLICES*`DMSC_LA_W-1:0] s_req_la,
     input  [ HOSTS*SLICES*`DMSC_CLASS_W-1:0] s_req_class,
 
-    // HOSTS WITH A REQUEST QUEUED HERE
+    // PREFETCH OFFERS, VALID AND READY BIT host * SLICES + slice
+    input  [       HOSTS*SLICES-1:0] s_pf_valid,
+    output [       HOSTS*SLICES-1:0] s_pf_ready,
+    input  [   HOSTS*`DMSC_LA_W-1:0] s_pf_la,
+    input  [HOSTS*`DMSC_CLASS_W-1:0] s_pf_class,
+    output [             SLICES-1:0] pf_drop,
+
+    // HOSTS WITH A DEMAND REQUEST QUEUED HERE
     output [HOSTS-1:0] host_held,
 
     // SLICE REQUEST INPUTS
@@ -35,10 +45,29 @@ module dmsc_request_router #(
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam PAYLOAD_W = `DMSC_REQ_OP_W + `DMSC_RID_W + `DMSC_LA_W + `DMSC_CLASS_W;
   localparam CLASS_LSB = `DMSC_REQ_OP_W + `DMSC_RID_W + `DMSC_LA_W;
+  localparam HOST_SLOTS = 1 << HOST_W;
+  localparam CLASS_SLOTS = `DMSC_CLASS_MAX;
+  localparam AGE_W = 4;
+  localparam integer LAST_AGE_COUNT = `DMSC_PF_AGE - 1;
+  localparam [AGE_W-1:0] LAST_AGE = LAST_AGE_COUNT[AGE_W-1:0];
+
+  // PREFETCH PERMISSIONS
+  // Padded to the index widths, so an entry's host and class select a bit without a range
+  // check.
+  reg [ HOST_SLOTS-1:0] prefetch_allowed;
+  reg [CLASS_SLOTS-1:0] throttled;
+
+  always @* begin
+    prefetch_allowed = {HOST_SLOTS{1'b0}};
+    prefetch_allowed[HOSTS-1:0] = host_enable & prefetch_enable;
+    throttled = {CLASS_SLOTS{1'b0}};
+    throttled[CLASSES-1:0] = class_throttle;
+  end
 
   // Disabled hosts keep their requests queued until they are enabled again.
-  wire [HOSTS-1:0] host_taken [0:SLICES-1];
+  wire [HOSTS-1:0] host_taken[0:SLICES-1];
   wire [HOSTS-1:0] slice_holds[0:SLICES-1];
+  wire [HOSTS-1:0] pf_taken[0:SLICES-1];
 
   genvar slice;
   genvar host;
@@ -128,7 +157,81 @@ module dmsc_request_router #(
         end
       end
 
-      assign m_req_valid[slice] = head_valid_reg;
+      // PREFETCH ARBITRATION
+      wire [HOSTS-1:0] pf_request;
+      wire [HOSTS-1:0] pf_grant;
+      wire [HOST_W-1:0] pf_grant_index;
+      wire pf_grant_valid;
+      wire [`DMSC_CLASS_W+`DMSC_LA_W-1:0] pf_select[0:HOSTS];
+      reg pf_valid_reg;
+      reg [HOST_W-1:0] pf_host_reg;
+      reg [`DMSC_LA_W-1:0] pf_la_reg;
+      reg [`DMSC_CLASS_W-1:0] pf_class_reg;
+      reg [AGE_W-1:0] pf_age_reg;
+
+      for (host = 0; host < HOSTS; host = host + 1) begin : g_pf_request
+        assign pf_request[host] = s_pf_valid[host*SLICES+slice];
+      end
+
+      // PREFETCH REGISTER
+      // The entry is held back from the slice in a cycle in which it drops for its host or
+      // class, and demand always goes first. The register refills in the cycle it empties.
+      wire pf_stop = pf_valid_reg & (~prefetch_allowed[pf_host_reg] | throttled[pf_class_reg]);
+      wire pf_offer = pf_valid_reg & ~pf_stop;
+      wire pf_take = pf_offer & ~head_valid_reg & m_req_ready[slice];
+      wire pf_aged = pf_offer & ~pf_take & (pf_age_reg == LAST_AGE);
+      wire pf_load = pf_grant_valid & (~pf_valid_reg | pf_take | pf_stop | pf_aged);
+
+      dmsc_rr_arbiter #(
+          .N(HOSTS)
+      ) u_pf_arbiter (
+          .clk        (clk),
+          .rst        (rst),
+          .request    (pf_request),
+          .advance    (pf_load),
+          .grant      (pf_grant),
+          .grant_index(pf_grant_index),
+          .grant_valid(pf_grant_valid)
+      );
+
+      assign pf_taken[slice] = pf_load ? pf_grant : {HOSTS{1'b0}};
+      assign pf_drop[slice] = pf_stop | pf_aged;
+
+      assign pf_select[0] = {(`DMSC_CLASS_W + `DMSC_LA_W) {1'b0}};
+      for (host = 0; host < HOSTS; host = host + 1) begin : g_pf_select
+        assign pf_select[host+1] = pf_select[host] | ({(`DMSC_CLASS_W + `DMSC_LA_W) {pf_grant[host]}} & {
+            s_pf_class[host*`DMSC_CLASS_W+:`DMSC_CLASS_W], s_pf_la[host*`DMSC_LA_W+:`DMSC_LA_W]
+        });
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          pf_valid_reg <= 1'b0;
+        end else begin
+          pf_valid_reg <= pf_load | (pf_valid_reg & ~pf_take & ~pf_stop & ~pf_aged);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pf_load) begin
+          pf_host_reg <= pf_grant_index;
+          {pf_class_reg, pf_la_reg} <= pf_select[HOSTS];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst || pf_load) begin
+          pf_age_reg <= {AGE_W{1'b0}};
+        end else if (pf_valid_reg) begin
+          pf_age_reg <= pf_age_reg + 1'b1;
+        end
+      end
+
+      // SLICE INPUT
+      // The demand head's valid, a register, steers the select, so demand takes no extra cycle.
+      wire [HOST_W-1:0] out_host = head_valid_reg ? head_host_reg : pf_host_reg;
+
+      assign m_req_valid[slice] = head_valid_reg | pf_offer;
 
       // A removal waits until neither entry holds a request of its host.
       for (host = 0; host < HOSTS; host = host + 1) begin : g_held
@@ -139,18 +242,19 @@ module dmsc_request_router #(
 
       if (HOST_W < `DMSC_HOST_ID_W) begin : g_host_pad
         assign m_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W] = {
-          {(`DMSC_HOST_ID_W - HOST_W) {1'b0}}, head_host_reg
+          {(`DMSC_HOST_ID_W - HOST_W) {1'b0}}, out_host
         };
       end else begin : g_host_full
-        assign m_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W] = head_host_reg;
+        assign m_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W] = out_host;
       end
-      assign m_req_op[slice*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W] = head_payload_reg[0+:`DMSC_REQ_OP_W];
-      assign m_req_rid[slice*`DMSC_RID_W+:`DMSC_RID_W] =
-          head_payload_reg[`DMSC_REQ_OP_W+:`DMSC_RID_W];
-      assign m_req_la[slice*`DMSC_LA_W+:`DMSC_LA_W] =
-          head_payload_reg[`DMSC_REQ_OP_W+`DMSC_RID_W+:`DMSC_LA_W];
-      assign m_req_class[slice*`DMSC_CLASS_W+:`DMSC_CLASS_W] =
-          head_payload_reg[CLASS_LSB+:`DMSC_CLASS_W];
+      assign m_req_op[slice*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W] = head_valid_reg ?
+          head_payload_reg[0+:`DMSC_REQ_OP_W] : `DMSC_REQ_PREFETCH;
+      assign m_req_rid[slice*`DMSC_RID_W+:`DMSC_RID_W] = head_valid_reg ?
+          head_payload_reg[`DMSC_REQ_OP_W+:`DMSC_RID_W] : {`DMSC_RID_W{1'b0}};
+      assign m_req_la[slice*`DMSC_LA_W+:`DMSC_LA_W] = head_valid_reg ?
+          head_payload_reg[`DMSC_REQ_OP_W+`DMSC_RID_W+:`DMSC_LA_W] : pf_la_reg;
+      assign m_req_class[slice*`DMSC_CLASS_W+:`DMSC_CLASS_W] = head_valid_reg ?
+          head_payload_reg[CLASS_LSB+:`DMSC_CLASS_W] : pf_class_reg;
     end
 
     // HOST READY AND HOSTS HELD
@@ -158,6 +262,7 @@ module dmsc_request_router #(
       wire [SLICES-1:0] held;
       for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice_bit
         assign s_req_ready[host*SLICES+slice] = host_taken[slice][host];
+        assign s_pf_ready[host*SLICES+slice] = pf_taken[slice][host];
         assign held[slice] = slice_holds[slice][host];
       end
       assign host_held[host] = |held;

@@ -258,14 +258,16 @@ module dmsc_top #(
   wire [SLICES*`DMSC_CHARGE_LINES_W-1:0] charge_lines;
   reg  [                      HOSTS-1:0] host_throttle_reg;
 
-  // PREFETCH SETTINGS AND EVENTS
-  /* verilator lint_off UNUSEDSIGNAL */
+  // PREFETCH SETTINGS, OFFERS AND EVENTS
   wire [                      HOSTS-1:0] prefetch_enable;
   wire [          `DMSC_PF_REGION_W-1:0] pf_region;
   wire                                   pf_region_write;
   wire [          `DMSC_PF_DEGREE_W-1:0] pf_degree;
   wire [        `DMSC_PF_DISTANCE_W-1:0] pf_distance;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [               HOSTS*SLICES-1:0] pf_offer_valid;
+  wire [               HOSTS*SLICES-1:0] pf_offer_ready;
+  wire [           HOSTS*`DMSC_LA_W-1:0] pf_offer_la;
+  wire [        HOSTS*`DMSC_CLASS_W-1:0] pf_offer_class;
   wire [                      HOSTS-1:0] pf_issued;
   wire [      HOSTS*`DMSC_PF_DROP_W-1:0] pf_drop_port;
   wire [                     SLICES-1:0] pf_drop_router;
@@ -359,7 +361,8 @@ module dmsc_top #(
           .RSP_CREDITS      (RSP_CREDITS),
           .DAT_CREDITS      (DAT_CREDITS),
           .EGRESS_CREDIT_MAX(EGRESS_CREDIT_MAX),
-          .SNOOP_TABLE      (SNOOP_TABLE)
+          .SNOOP_TABLE      (SNOOP_TABLE),
+          .PREFETCH_STREAMS (PREFETCH_STREAMS)
       ) u_host_port (
           .clk             (clk),
           .rst             (rst),
@@ -367,6 +370,18 @@ module dmsc_top #(
           .fence           (port_fence[host]),
           .host_class      (class_of_host),
           .throttle        (host_throttle_reg[host]),
+          .host_enable     (host_enable[host]),
+          .prefetch_enable (prefetch_enable[host]),
+          .pf_region       (pf_region),
+          .pf_region_write (pf_region_write),
+          .pf_degree       (pf_degree),
+          .pf_distance     (pf_distance),
+          .m_pf_valid      (pf_offer_valid[host*SLICES+:SLICES]),
+          .m_pf_ready      (pf_offer_ready[host*SLICES+:SLICES]),
+          .m_pf_la         (pf_offer_la[host*`DMSC_LA_W+:`DMSC_LA_W]),
+          .m_pf_class      (pf_offer_class[host*`DMSC_CLASS_W+:`DMSC_CLASS_W]),
+          .pf_issued       (pf_issued[host]),
+          .pf_dropped      (pf_drop_port[host*`DMSC_PF_DROP_W+:`DMSC_PF_DROP_W]),
           .s_req_valid     (s_req_valid[host]),
           .s_req_msg       (s_req_msg[host*`DMSC_REQ_W+:`DMSC_REQ_W]),
           .s_req_credit    (s_req_credit[host]),
@@ -446,26 +461,34 @@ module dmsc_top #(
 
   // REQUEST ROUTER
   dmsc_request_router #(
-      .HOSTS (HOSTS),
-      .SLICES(SLICES)
+      .HOSTS  (HOSTS),
+      .SLICES (SLICES),
+      .CLASSES(CLASSES)
   ) u_request_router (
-      .clk        (clk),
-      .rst        (rst),
-      .host_enable(host_enable),
-      .s_req_valid(route_valid),
-      .s_req_ready(route_ready),
-      .s_req_op   (route_op),
-      .s_req_rid  (route_rid),
-      .s_req_la   (route_la),
-      .s_req_class(route_class),
-      .host_held  (router_holds),
-      .m_req_valid(slice_req_valid),
-      .m_req_ready(slice_req_ready),
-      .m_req_host (slice_req_host),
-      .m_req_op   (slice_req_op),
-      .m_req_rid  (slice_req_rid),
-      .m_req_la   (slice_req_la),
-      .m_req_class(slice_req_class)
+      .clk            (clk),
+      .rst            (rst),
+      .host_enable    (host_enable),
+      .prefetch_enable(prefetch_enable),
+      .class_throttle (class_throttle),
+      .s_pf_valid     (pf_offer_valid),
+      .s_pf_ready     (pf_offer_ready),
+      .s_pf_la        (pf_offer_la),
+      .s_pf_class     (pf_offer_class),
+      .pf_drop        (pf_drop_router),
+      .s_req_valid    (route_valid),
+      .s_req_ready    (route_ready),
+      .s_req_op       (route_op),
+      .s_req_rid      (route_rid),
+      .s_req_la       (route_la),
+      .s_req_class    (route_class),
+      .host_held      (router_holds),
+      .m_req_valid    (slice_req_valid),
+      .m_req_ready    (slice_req_ready),
+      .m_req_host     (slice_req_host),
+      .m_req_op       (slice_req_op),
+      .m_req_rid      (slice_req_rid),
+      .m_req_la       (slice_req_la),
+      .m_req_class    (slice_req_class)
   );
 
   // HOST TO SLICE CROSSBARS
@@ -1022,11 +1045,8 @@ module dmsc_top #(
       .pf_unused            (pf_unused)
   );
 
-  // PREFETCH EVENTS
-  // No unit reports prefetch events yet, so the counters see zero.
-  assign pf_issued       = {HOSTS{1'b0}};
-  assign pf_drop_port    = {(HOSTS * `DMSC_PF_DROP_W) {1'b0}};
-  assign pf_drop_router  = {SLICES{1'b0}};
+  // SLICE PREFETCH EVENTS
+  // The slices do not report prefetch events yet, so their counters see zero.
   assign pf_drop_slice   = {(SLICES * 2) {1'b0}};
   assign pf_drop_order   = {(SLICES * 2) {1'b0}};
   assign pf_drop_outcome = {SLICES{1'b0}};

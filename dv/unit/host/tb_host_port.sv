@@ -93,6 +93,14 @@ module tb_host_port #(
   wire  [             3:0] error_cause;
   wire  [            41:0] error_la;
   wire                     line_space;
+  logic                    prefetch_enable;
+  logic                    pf_region_write;
+  wire  [      SLICES-1:0] m_pf_valid;
+  logic [      SLICES-1:0] m_pf_ready;
+  wire  [            41:0] m_pf_la;
+  wire  [             3:0] m_pf_class;
+  wire                     pf_issued;
+  wire  [             2:0] pf_dropped;
 
   dmsc_host_port #(
       .SLICES           (SLICES),
@@ -100,7 +108,8 @@ module tb_host_port #(
       .RSP_CREDITS      (RSP_CREDITS),
       .DAT_CREDITS      (DAT_CREDITS),
       .EGRESS_CREDIT_MAX(EGRESS_CREDIT_MAX),
-      .SNOOP_TABLE      (SNOOP_TABLE)
+      .SNOOP_TABLE      (SNOOP_TABLE),
+      .PREFETCH_STREAMS (4)
   ) u_dut (
       .clk             (clk),
       .rst             (rst),
@@ -108,6 +117,18 @@ module tb_host_port #(
       .fence           (1'b0),
       .host_class      (host_class),
       .throttle        (throttle),
+      .host_enable     (1'b1),
+      .prefetch_enable (prefetch_enable),
+      .pf_region       (4'd0),
+      .pf_region_write (pf_region_write),
+      .pf_degree       (3'd4),
+      .pf_distance     (6'd16),
+      .m_pf_valid      (m_pf_valid),
+      .m_pf_ready      (m_pf_ready),
+      .m_pf_la         (m_pf_la),
+      .m_pf_class      (m_pf_class),
+      .pf_issued       (pf_issued),
+      .pf_dropped      (pf_dropped),
       .s_req_valid     (s_req_valid),
       .s_req_msg       (s_req_msg),
       .s_req_credit    (s_req_credit),
@@ -377,8 +398,8 @@ module tb_host_port #(
       // Only the wait inside the blocked segment counts, since a snoop taken before it may
       // have waited on the earlier segment's slow credit returns.
       if (block_data && cycle - max_cycle(snoop_sent_cycle[0], blocked_since) > 40) begin
-        $fatal(1, "tb_host_port: snoop took %0d cycles while data was blocked",
-               cycle - max_cycle(snoop_sent_cycle[0], blocked_since));
+        $fatal(1, "tb_host_port: snoop took %0d cycles while data was blocked", cycle - max_cycle(
+               snoop_sent_cycle[0], blocked_since));
       end
       if (cycle - snoop_sent_cycle[0] > worst_snoop_latency) begin
         worst_snoop_latency = cycle - snoop_sent_cycle[0];
@@ -465,6 +486,55 @@ module tb_host_port #(
     end
   endtask
 
+  // PREFETCH OFFERS
+  // Part of the requests follow one sequential stream, so the detector offers the lines ahead
+  // of it. Each offer goes to the slice of its line, only while the detector is enabled and
+  // the throttle is low, and the router's take is reported as issued.
+  localparam logic [41:0] STREAM_START = 42'h155_0000_0000;
+  int stride_percent;
+  logic [41:0] stream_la;
+  int pf_offers;
+  int pf_issued_count;
+  int pf_dropped_count;
+  bit pf_offered_last;
+  logic [3:0] pf_class_last;
+
+  task automatic drive_prefetch();
+    if (random_chance(1)) prefetch_enable = !prefetch_enable;
+    if (draining_now) prefetch_enable = 1'b1;
+    pf_region_write = random_chance(1);
+    for (int slice = 0; slice < SLICES; slice++) m_pf_ready[slice] = random_chance(ready_percent);
+  endtask
+
+  task automatic check_prefetch();
+    int offered_slice;
+    if (!$onehot0(m_pf_valid)) $fatal(1, "tb_host_port: prefetch offered to two slices");
+    if (m_pf_valid != '0) begin
+      offered_slice = $clog2(m_pf_valid);
+      if (reference_slice(m_pf_la) != offered_slice) begin
+        $fatal(1, "tb_host_port: prefetch of %h offered to slice %0d", m_pf_la, offered_slice);
+      end
+      if (!prefetch_enable || pf_region_write || throttle) begin
+        $fatal(1, "tb_host_port: prefetch offered while disabled or throttled");
+      end
+      if (m_pf_la <= STREAM_START || m_pf_la > stream_la + 42'd16) begin
+        $fatal(1, "tb_host_port: prefetch of %h outside the stream ahead of %h", m_pf_la,
+               stream_la);
+      end
+      // A new offer takes the class registered from the last cycle, and a standing one keeps
+      // its class.
+      if (m_pf_class != port_class && !(pf_offered_last && m_pf_class == pf_class_last)) begin
+        $fatal(1, "tb_host_port: prefetch offer class %0d, host class %0d", m_pf_class, port_class);
+      end
+      pf_offers++;
+    end
+    pf_offered_last = (m_pf_valid != '0);
+    pf_class_last   = m_pf_class;
+    if (pf_issued != |(m_pf_valid & m_pf_ready)) $fatal(1, "tb_host_port: pf_issued");
+    pf_issued_count += int'(pf_issued);
+    pf_dropped_count += int'(pf_dropped);
+  endtask
+
   // HOST SENDS
   // Credits seen in this cycle's pulses are counted after the sends, so a credit is used
   // from the cycle after its pulse.
@@ -481,6 +551,10 @@ module tb_host_port #(
       route.op = op;
       route.rid = 8'(random_word());
       route.la = random_la();
+      if (random_chance(stride_percent)) begin
+        route.la = stream_la;
+        stream_la++;
+      end
       route.slice = 4'(reference_slice(route.la));
       route.request_class = 4'd0;  // taken at the first offer
       s_req_msg = '0;
@@ -876,7 +950,9 @@ module tb_host_port #(
     end
     host_return();
     slice_offer(draining_now);
+    drive_prefetch();
     #1;
+    check_prefetch();
     if (beat_check && m_dat_msg != beat_expected) begin
       $fatal(1, "tb_host_port: data beat %0d of rid %h differs",
              beat_expected[`DMSC_DATO_BEAT_BIT], beat_expected[`DMSC_DATO_RID_LSB+:8]);
@@ -1106,6 +1182,16 @@ module tb_host_port #(
     rst = 1'b1;
     init_done = 1'b0;
     s_req_msg = '0;
+    prefetch_enable = 1'b1;
+    pf_region_write = 1'b0;
+    m_pf_ready = '0;
+    stride_percent = 30;
+    stream_la = STREAM_START;
+    pf_offers = 0;
+    pf_issued_count = 0;
+    pf_dropped_count = 0;
+    pf_offered_last = 1'b0;
+    pf_class_last = '0;
     s_rsp_msg = '0;
     s_dat_msg = '0;
     s_snoop_msg = '0;
@@ -1168,6 +1254,11 @@ module tb_host_port #(
              throttled_waits, held_rises, held_taken);
     end
 
+    if (pf_offers == 0 || pf_issued_count == 0 || pf_dropped_count == 0) begin
+      $fatal(1, "tb_host_port: prefetch lane not exercised (%0d offers, %0d issued, %0d dropped)",
+             pf_offers, pf_issued_count, pf_dropped_count);
+    end
+
     // LATENCY
     // Ingress takes one cycle to the router, and a line that finds the line queue empty leaves
     // as its first beat one cycle after the slice offers it.
@@ -1203,6 +1294,8 @@ module tb_host_port #(
         "PASS host port %0d slices, table %0d (%0d requests, %0d snoops, %0d lines, snoop latency up to %0d, %0d responses in a row, %0d offers held under a rising throttle)",
         SLICES, SNOOP_TABLE, requests_routed, snoops_delivered, lines_delivered,
         worst_snoop_latency, longest_response_run, held_rises);
+    $display("tb_host_port %0d slices: %0d prefetch offers, %0d issued, %0d dropped at the port",
+             SLICES, pf_offers, pf_issued_count, pf_dropped_count);
     done = 1'b1;
   end
 
