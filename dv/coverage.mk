@@ -5,6 +5,10 @@ COVERAGE_LINE_GOAL ?= 90
 COVERAGE_BRANCH_GOAL ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_COVER_LIST := rtl/checkers/cover_checkers.f
+# Cover checkers that are bound and counted in every harness, but whose points no top-level
+# run reaches yet, so the report does not require them. The stride detector's points move to
+# the cover list once a top-level run with prefetching enabled hits them.
+COVERAGE_PENDING_LIST := rtl/checkers/pending_cover_checkers.f
 
 # Unit tests built as compiled models with the harnesses' coverage options and
 # added to the report. The small build keeps a full host vector in every

@@ -1,0 +1,1 @@
+rtl/checkers/dmsc_prefetcher_cover.sv
