@@ -380,7 +380,7 @@ The large build adds about 10,500 registers in all, under 2% of its 538,000.
 Stride prefetcher
 -----------------
 
-The interface specification gives the behaviour (Prefetch). A detector at each host port sees its host's stream before the slice hash spreads it, because consecutive lines go to different slices and no slice sees a constant stride. Its prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle. In the slice a prefetch is a request tracker with opcode 6 and a pass that allocates like a read miss and touches no directory entry. With every ``PREFETCH_ENABLE`` bit clear no detector trains or offers, the router's prefetch registers stay empty, and no pass behaves differently from before. We have not built or synthesized any of this yet.
+The interface specification gives the behaviour (Prefetch). A detector at each host port sees its host's stream before the slice hash spreads it, because consecutive lines go to different slices and no slice sees a constant stride. Its prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle. In the slice a prefetch is a request tracker with opcode 6 and a pass that allocates like a read miss and touches no directory entry. With every ``PREFETCH_ENABLE`` bit clear no detector trains or offers, the router's prefetch registers stay empty, and no pass behaves differently from before. The detector in the host ports, the router's prefetch lane and the registers are built. The slice's prefetch kind is not, and none of it has been synthesized for timing.
 
 Units
 ~~~~~
@@ -531,11 +531,11 @@ The other units gain these ports.
    * - unit
      - ports
    * - ``dmsc_regs``
-     - out ``prefetch_enable`` (``HOSTS``), ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. In the per-source event counts of the nine counters
+     - parameters ``PREFETCH_STREAMS`` and ``PREFETCH_TRACKERS`` for ``PARAM3``. Out ``prefetch_enable`` (``HOSTS``), ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. In the per-source event counts of the nine counters: ``pf_issued`` (1 bit per host), ``pf_drop_port`` (``DMSC_PF_DROP_W`` per host), ``pf_drop_router`` (1 bit per slice), ``pf_drop_slice``, ``pf_drop_order`` and ``pf_filled`` (2 bits per slice), ``pf_drop_outcome``, ``pf_useful`` and ``pf_unused`` (1 bit per slice)
    * - ``dmsc_host_port``
-     - in ``prefetch_enable``, ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. Out ``m_pf_valid``, ``m_pf_la``, ``m_pf_class`` (per slice), in ``m_pf_ready``, out ``pf_issued``, ``pf_dropped``
+     - parameter ``PREFETCH_STREAMS``. In ``host_enable``, ``prefetch_enable``, ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. Out ``m_pf_valid`` (per slice), ``m_pf_la``, ``m_pf_class``, in ``m_pf_ready`` (per slice), out ``pf_issued``, ``pf_dropped``. The detector takes the port's registered fence and registered class
    * - ``dmsc_request_router``
-     - in ``s_pf_valid``, ``s_pf_la``, ``s_pf_class`` (per host and slice), out ``s_pf_ready``, in ``prefetch_enable`` (``HOSTS``) and ``class_throttle`` (``CLASSES``), out ``pf_drop`` (``SLICES``)
+     - parameter ``CLASSES``. In ``s_pf_valid`` (per host and slice), ``s_pf_la`` and ``s_pf_class`` (per host), out ``s_pf_ready`` (per host and slice), in ``prefetch_enable`` (``HOSTS``) and ``class_throttle`` (``CLASSES``), out ``pf_drop`` (``SLICES``)
    * - ``dmsc_slice``
      - out the counts ``pf_drop_slice``, ``pf_drop_order`` and ``pf_filled`` (2 bits each) and the pulses ``pf_drop_outcome``, ``pf_useful`` and ``pf_unused``, registered at the boundary like the other events, and ``m_mrd_prefetch`` beside the memory read address
    * - ``dmsc_axi_master``
@@ -553,8 +553,8 @@ We counted the registers from the design above, not from a netlist.
      - registers
      - large build
    * - each host port
-     - 8 entries of 73 bits, the pointer, the compare and update stage registers with four candidates and their slices, a 4-entry queue of line and slice, the head age and the offer's class
-     - 584 + 3 + 300 + 184 + 10, about 1,080
+     - 8 entries of 71 bits, the pointer, the compare and update stage registers with four candidates and their slices, a 4-entry queue of line and slice, the head age and the offer's class
+     - 568 + 3 + 300 + 184 + 10, about 1,070
    * - router
      - per slice a prefetch register with line, host, class, age and valid
      - 8 x 56, 448
@@ -565,7 +565,7 @@ We counted the registers from the design above, not from a netlist.
      - enables, configuration, nine 48-bit counters with 16-bit shadows
      - 64 + 13 + 576, about 650
 
-The large build adds about 19,800 registers in all, under 4% of its 538,000. The AXI masters' ID tables gain one bit per read ID.
+The large build adds about 19,500 registers in all, under 4% of its 538,000. The AXI masters' ID tables gain one bit per read ID.
 
 Budgets
 ~~~~~~~
