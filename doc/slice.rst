@@ -352,25 +352,54 @@ A prefetch arrives on the request input with opcode 6, like a new request, and r
    * - where
      - prefetch work
    * - acceptance
-     - ``s_req_ready`` is the free-tracker pick as for demand. ``dmsc_tracker_issue`` keeps a count of the request trackers with the prefetch flag. Below ``PREFETCH_TRACKERS`` the prefetch takes the picked tracker and the flag is set. At the limit it is taken and dropped in the same cycle, with no tracker, and counted as a slice drop. It never enters the new-request queue
+     - ``s_req_ready`` is the free-tracker pick as for demand. ``dmsc_tracker_issue`` keeps a prefetch flag per request tracker and a registered budget bit, formed from the flags of the valid trackers plus a prefetch taken in the cycle. While the bit is set the prefetch takes the picked tracker and sets its flag. Otherwise it is taken and dropped in the same cycle, with no tracker, and counted as a slice drop. A freed prefetch tracker leaves the count from the second cycle after its valid falls, as it joins the free-tracker pick. A prefetch never enters the new-request queue
    * - P0 slot
-     - ``dmsc_tracker_issue`` keeps the prefetch trackers that wait for their first pass in acceptance order, each with a 4-bit age. ``dmsc_tag_issue`` takes the oldest as a fourth source, below continuations, maintenance and new requests, only in a cycle in which none of those three offers and the new-request stage is empty. It passes the set and bank conflict checks and takes a victim buffer token, and claims no eviction tracker. A prefetch whose age reaches 16 leaves the slot, its tracker is freed and a slice drop is counted
+     - the prefetch trackers that wait for their first pass are kept in acceptance order in a queue of ``PREFETCH_TRACKERS`` entries, each with the 5-bit cycle stamp of its acceptance. The head is the oldest, so only the head can reach the age limit. ``dmsc_tag_issue`` takes the head as a fourth source only in a cycle in which no continuation, maintenance operation or new request is offered and the new-request stage is empty. It passes the set and bank conflict checks and takes a victim buffer token, and claims no eviction tracker. A head that reaches age 16 without issuing leaves the queue at the end of that cycle, its tracker is freed and a slice drop is counted
    * - P1
      - reads as any first pass, the failed-write table lookup included. The tracker array returns the class
    * - P2
-     - ordering. A prefetch that finds a chained tail on its line does not join. It is marked killed, returns its reservations at P3, and its tracker is freed at P4 with an order drop. Otherwise it takes the tail mark, so later requests chain behind it. The class's mask and the allowed ways are registered as for any pass
+     - ordering. A prefetch that finds a chained tail on its line does not join. Its tracker is freed at the end of P2 and an order drop is counted, and the pass goes on as a killed operation that returns its token at P3. Otherwise it takes the tail mark, so later requests chain behind it. The class's mask and the allowed ways are registered as for any pass
    * - P3
-     - ``dmsc_tag_decide`` gains a prefetch branch beside the read miss. It drops on a hit, an exclusive directory entry, no allowed way, a failed line, an overflowed failed-write table or a busy invalidate range command, and after a replay's correction, a dropped address tag, a lost tag state write-back or a lost directory state, which it leaves as stored. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It records the directory way of its line's entry when the lookup finds one, as any first pass does, so victim choice passes over that way while the prefetch heads the line's chain and a waiter inherits it. It sets no snoop targets, no directory write, no read data and no response
+     - ``dmsc_tag_decide`` has a prefetch branch after the ECC replay branch. It drops on a hit, an exclusive directory entry, a lost directory state, no allowed way, a line in the failed-write table or a busy invalidate range command. A prefetch that finds an ECC error takes the replay branch's writes and log record and is dropped instead of replaying. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It records the directory way of its line's entry when the lookup finds a live one, so victim choice passes over that way while the prefetch heads the line's chain and a waiter inherits it. It sets no snoop targets, no directory write, no read data and no response, and its directory outputs are masked from the row and from a removed requester's outcome
    * - P4
-     - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch frees its tracker here and counts an outcome drop. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. The first passes of a WriteNoSnoop and of a WriteBack that gets WbCancel write no cache row otherwise, so on a PREFETCHED hit they write the row with that way CLEAN and every RRPV as read. An ECC replay writes only its corrected entry and counts nothing. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
+     - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch counts an outcome drop here, and its tracker completes when the pass leaves P7, since nothing else is left for it to wait on. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. The first passes of a WriteNoSnoop and of a WriteBack that gets WbCancel write no cache row otherwise, so on a PREFETCHED hit they write the row with that way CLEAN and every RRPV as read. An ECC replay writes only its corrected entry and counts nothing. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
    * - P5 to P7
      - only a dirty victim's read and push to the victim buffer, as for a read miss
    * - fill
-     - the fill goes to the line buffer and the bank write queue as for a read miss. The tracker completes after the bank write and counts filled. A fill with an ``rresp`` error or any ``ruser`` bit, and a fill that the memory request unit returns poisoned for a failed write, is not written. The tracker asks for an invalidate pass instead, the refetch pass's tag write without its miss, which writes the way invalid, and completes after it with an outcome drop
+     - the fill goes to the line buffer and the bank write queue as for a read miss, and counts filled when the line buffer takes it. The tracker completes after the bank write. The memory request unit folds an ``rresp`` error, the ``ruser`` bits and a failed write of the line into the fill's poison bits, and a prefetch fill with any poison bit set is not written into the cache. The tracker then takes an invalidate pass, which is the refetch pass without its read and writes the way invalid, and counts an outcome drop at its P4
 
-The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's row write at P4. The two first passes that gain a row write on a PREFETCHED hit need no new hold, because P0 already holds the bank of every pass in P3. The P0 slot adds one one-hot term to the source select, steered by the three valids that already exist, and its conflict check runs on its own registered sets in parallel with the others. A demand request whose first pass meets a prefetch in P1 to P3 on the same set waits on the conflict check, and one that arrives while a prefetch is in P1 to P3 goes through the new-request stage, in both cases as behind any pass.
+An invalidate range command is busy for the prefetch decision from the start of its directory walk to the drain that follows its cache walk. A prefetch that passed P3 before the start is busy at the drain that ends the directory walk, so the cache walk finds its line.
 
-The slice adds a prefetch flag per request tracker, the prefetch count, the P0 slot's tracker indices and ages, a prefetch bit in each stage from P0 to P4, and the six event outputs. The memory read carries the prefetch bit to the memory port, and the invalidate pass reuses the refetch pass's decision.
+The memory read flag ``m_mrd_prefetch`` is the prefetch flag of the tracker that the read's memory tag names. A prefetch tracker stays busy until its fill has been taken, so the flag cannot change under an outstanding read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - width
+     - counts, one cycle after the event
+   * - ``pf_drop_slice``
+     - 2
+     - budget drops at acceptance and age drops at the P0 slot
+   * - ``pf_drop_order``
+     - 2
+     - prefetches dropped at P2
+   * - ``pf_filled``
+     - 2
+     - prefetch fills taken into the line buffer for the cache
+   * - ``pf_drop_outcome``
+     - 1
+     - prefetch passes dropped at P4, and invalidate passes after a poisoned fill
+   * - ``pf_useful``
+     - 1
+     - demand first passes that hit a PREFETCHED line
+   * - ``pf_unused``
+     - 1
+     - PREFETCHED lines evicted or invalidated at P4
+
+The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's row write at P4. The two first passes that gain a row write on a PREFETCHED hit need no new hold, because P0 already holds the bank of every pass in P3. The P0 slot adds one term to the source select, steered by the valids that already exist, and its conflict check runs on the slot head's set in parallel with the others. A demand request whose first pass meets a prefetch in P1 to P3 on the same set waits on the conflict check, and one that arrives while a prefetch is in P1 to P3 goes through the new-request stage, in both cases as behind any pass.
+
+The slice adds a prefetch flag per request tracker, the budget bit, the slot queue, a prefetch bit at P4, the invalidate range busy flag and the six event registers. The allocation enables of the request trackers now also depend on the request's opcode and the budget bit, both a decode or a register deep.
 
 Events
 ------

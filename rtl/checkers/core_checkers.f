@@ -4,6 +4,7 @@ rtl/checkers/dmsc_tracker_order_checker.sv
 rtl/checkers/dmsc_tag_issue_checker.sv
 rtl/checkers/dmsc_tag_arrays_checker.sv
 rtl/checkers/dmsc_tag_pipe_checker.sv
+rtl/checkers/dmsc_tag_prefetch_checker.sv
 rtl/checkers/dmsc_tag_data_checker.sv
 rtl/checkers/dmsc_directory_checker.sv
 rtl/checkers/dmsc_tag_decide_maint_checker.sv

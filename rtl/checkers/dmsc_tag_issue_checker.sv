@@ -10,7 +10,12 @@ module dmsc_tag_issue_checker #(
     input       victim_reserve,
     input [2:0] victim_tokens_reg,
     input       token_release,
-    input       token_release_reg
+    input       token_release_reg,
+    input       pick_pf,
+    input       s_cont_valid,
+    input       s_maint_valid,
+    input       s_new_valid,
+    input       new_staged
 );
 
   localparam VICTIM_TOKENS = (VICTIM_LINES < 5) ? VICTIM_LINES : 5;
@@ -18,6 +23,11 @@ module dmsc_tag_issue_checker #(
   // RESOURCES
   a_issue_after_init :
   assert property (@(posedge clk) disable iff (rst) issue |-> init_done);
+
+  // A prefetch issues only in a cycle that no other source offers.
+  a_prefetch_idle_cycle :
+  assert property (@(posedge clk) disable iff (rst) pick_pf |->
+      !s_cont_valid && !s_maint_valid && !s_new_valid && !new_staged);
 
   a_reserve_available :
   assert property (@(posedge clk) disable iff (rst) victim_reserve |-> victim_available);

@@ -14,6 +14,12 @@ module dmsc_tracker_order_checker #(
     input                        m_new_ready,
     input [$clog2(TRACKERS)-1:0] m_new_tracker,
     input [      `DMSC_LA_W-1:0] m_new_la,
+    input                        m_pf_valid,
+    input                        m_pf_ready,
+    input [$clog2(TRACKERS)-1:0] m_pf_tracker,
+    input [      `DMSC_LA_W-1:0] m_pf_la,
+    input                        age_drop,
+    input [$clog2(TRACKERS)-1:0] age_drop_tracker,
     input                        m_cont_valid,
     input [$clog2(TRACKERS)-1:0] m_cont_tracker,
     input                        dec_valid,
@@ -28,25 +34,34 @@ module dmsc_tracker_order_checker #(
   // New requests leave the tracker's queue in the order they were accepted. A request that
   // leaves records the live requests on its line, which are exactly those that arrived
   // before it, and its tracker is cleared from every other record, which may still name it
-  // from an earlier allocation. Each order check is then a mask over the trackers.
-  wire                   pop = m_new_valid && m_new_ready;
+  // from an earlier allocation. Each order check is then a mask over the trackers. A
+  // prefetch leaves its own slot at issue, in a cycle in which no new request leaves, and is
+  // recorded the same way. One dropped for its age is freed without leaving.
+  wire                   new_pop = m_new_valid && m_new_ready;
+  wire                   pf_pop = m_pf_valid && m_pf_ready;
+  wire                   pop = new_pop || pf_pop;
+  wire [$clog2(TRACKERS)-1:0] pop_tracker = new_pop ? m_new_tracker : m_pf_tracker;
+  wire [  `DMSC_LA_W-1:0] pop_la = new_pop ? m_new_la : m_pf_la;
   logic [  TRACKERS-1:0] busy_before;
   logic [  TRACKERS-1:0] popped;
   logic [`DMSC_LA_W-1:0] line                                [TRACKERS];
   logic [  TRACKERS-1:0] older                               [TRACKERS];
   logic [  TRACKERS-1:0] same_line;
   wire  [  TRACKERS-1:0] freed = busy_before & ~tracker_busy;
+  logic [REQUEST_POOL-1:0] aged_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       busy_before <= '0;
       popped      <= '0;
+      aged_reg    <= '0;
     end else begin
       busy_before <= tracker_busy;
+      aged_reg    <= age_drop ? REQUEST_POOL'(1) << age_drop_tracker : '0;
       popped      <= popped & ~freed;
       if (pop) begin
-        popped[m_new_tracker] <= 1'b1;
-        line[m_new_tracker]   <= m_new_la;
+        popped[pop_tracker] <= 1'b1;
+        line[pop_tracker]   <= pop_la;
       end
     end
   end
@@ -56,7 +71,7 @@ module dmsc_tracker_order_checker #(
     same_line = '0;
     if (pop) begin
       for (int other = 0; other < REQUEST_POOL; other++) begin
-        if (other != int'(m_new_tracker) && popped[other] && line[other] == m_new_la)
+        if (other != int'(pop_tracker) && popped[other] && line[other] == pop_la)
           same_line[other] = 1'b1;
       end
     end
@@ -65,9 +80,9 @@ module dmsc_tracker_order_checker #(
   always @(posedge clk) begin
     if (!rst && pop) begin
       for (int tracker = 0; tracker < TRACKERS; tracker++) begin
-        older[tracker][m_new_tracker] <= 1'b0;
+        older[tracker][pop_tracker] <= 1'b0;
       end
-      older[m_new_tracker] <= same_line;
+      older[pop_tracker] <= same_line;
     end
   end
 
@@ -98,7 +113,10 @@ module dmsc_tracker_order_checker #(
   // ALLOCATION
   a_allocate_free :
   assert property (@(posedge clk) disable iff (rst) pop |->
-      int'(m_new_tracker) < REQUEST_POOL && tracker_busy[m_new_tracker] && !popped[m_new_tracker]);
+      int'(pop_tracker) < REQUEST_POOL && tracker_busy[pop_tracker] && !popped[pop_tracker]);
+
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (rst) !(new_pop && pf_pop));
 
   // The free tracker is picked a cycle ahead, so a request is taken exactly when a tracker was
   // free in the cycle before and was not the one taken then.
@@ -118,7 +136,11 @@ module dmsc_tracker_order_checker #(
 
   a_none_lost :
   assert property (@(posedge clk) disable iff (rst) (freed[REQUEST_POOL-1:0] &
-      ~popped[REQUEST_POOL-1:0]) == '0);
+      ~popped[REQUEST_POOL-1:0] & ~aged_reg) == '0);
+
+  a_aged_unissued :
+  assert property (@(posedge clk) disable iff (rst) age_drop |->
+      !popped[age_drop_tracker] && !(pf_pop && m_pf_tracker == age_drop_tracker));
 
   // LINE ORDER
   a_line_order :

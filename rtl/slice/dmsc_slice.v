@@ -16,7 +16,8 @@ module dmsc_slice #(
     parameter VICTIM_LINES   = `DMSC_CFG_VICTIM_LINES,
     parameter WRITE_TABLE    = `DMSC_CFG_WRITE_TABLE,
     parameter FAILED_TABLE   = `DMSC_CFG_FAILED_TABLE,
-    parameter CLASSES        = `DMSC_CFG_CLASSES
+    parameter CLASSES        = `DMSC_CFG_CLASSES,
+    parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
     input rst,
@@ -85,6 +86,7 @@ module dmsc_slice #(
     output                        m_mrd_valid,
     input                         m_mrd_ready,
     output [      `DMSC_LA_W-1:0] m_mrd_la,
+    output                        m_mrd_prefetch,
     output [ `DMSC_MEM_TAG_W-1:0] m_mrd_tag,
     input                         s_mrd_valid,
     output                        s_mrd_ready,
@@ -142,6 +144,14 @@ module dmsc_slice #(
     output                                       event_evict,
     output                                       event_poison_read,
 
+    // PREFETCH EVENTS
+    output [1:0] pf_drop_slice,
+    output [1:0] pf_drop_order,
+    output [1:0] pf_filled,
+    output       pf_drop_outcome,
+    output       pf_useful,
+    output       pf_unused,
+
     // ERRORS, ONE REPORT PER CHANNEL
     output [   `DMSC_ERROR_CHANNELS-1:0] error_valid,
     output [ `DMSC_ERROR_CHANNELS*4-1:0] error_type,
@@ -191,6 +201,11 @@ module dmsc_slice #(
   wire [    HOSTS-1:0] cont_live;
   wire                 cont_poison;
   wire                 cont_forget;
+  wire                 pf_valid;
+  wire                 pf_ready;
+  wire [TRACKER_W-1:0] pf_tracker;
+  wire [   HOST_W-1:0] pf_host;
+  wire [     LA_W-1:0] pf_la;
   wire                 maint_valid;
   wire                 maint_ready;
   wire                 maint_scan;
@@ -229,6 +244,7 @@ module dmsc_slice #(
   wire [               TRACKER_W-1:0] order_tracker;
   wire                                order_join;
   wire [               TRACKER_W-1:0] order_predecessor;
+  wire                                order_drop;
 
   // DECISION
   wire                                dec_valid;
@@ -474,6 +490,71 @@ module dmsc_slice #(
   assign charge_class = charge_class_reg;
   assign charge_lines = charge_lines_reg;
 
+  // INVALIDATE RANGE BUSY
+  // A prefetch that reaches P3 from the directory walk of an invalidate range command to the
+  // drain after its cache walk is dropped, so the command leaves no line of its range cached.
+  reg invalidate_busy_reg;
+  reg invalidate_cache_reg;  // the command's cache walk has started
+
+  always @(posedge clk) begin
+    if (rst) begin
+      invalidate_busy_reg  <= 1'b0;
+      invalidate_cache_reg <= 1'b0;
+    end else if (walk_start && !walk_cache && maint_op == `DMSC_MAINT_INVALIDATE) begin
+      invalidate_busy_reg  <= 1'b1;
+      invalidate_cache_reg <= 1'b0;
+    end else if (walk_start && walk_cache) begin
+      invalidate_cache_reg <= invalidate_busy_reg;
+    end else if (drain_done && invalidate_cache_reg) begin
+      invalidate_busy_reg  <= 1'b0;
+      invalidate_cache_reg <= 1'b0;
+    end
+  end
+
+  // PREFETCH EVENT OUTPUT
+  wire                pf_budget_drop;
+  wire                pf_age_drop;
+  wire                pf_fill_event;
+  wire                pipe_pf_drop;
+  wire                pipe_pf_useful;
+  wire                pipe_pf_unused;
+  wire [TRACKERS-1:0] tracker_prefetch;
+  reg  [         1:0] pf_drop_slice_reg;
+  reg  [         1:0] pf_drop_order_reg;
+  reg  [         1:0] pf_filled_reg;
+  reg                 pf_drop_outcome_reg;
+  reg                 pf_useful_reg;
+  reg                 pf_unused_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pf_drop_slice_reg   <= 2'd0;
+      pf_drop_order_reg   <= 2'd0;
+      pf_filled_reg       <= 2'd0;
+      pf_drop_outcome_reg <= 1'b0;
+      pf_useful_reg       <= 1'b0;
+      pf_unused_reg       <= 1'b0;
+    end else begin
+      pf_drop_slice_reg   <= {1'b0, pf_budget_drop} + {1'b0, pf_age_drop};
+      pf_drop_order_reg   <= {1'b0, order_drop};
+      pf_filled_reg       <= {1'b0, pf_fill_event};
+      pf_drop_outcome_reg <= pipe_pf_drop;
+      pf_useful_reg       <= pipe_pf_useful;
+      pf_unused_reg       <= pipe_pf_unused;
+    end
+  end
+
+  assign pf_drop_slice   = pf_drop_slice_reg;
+  assign pf_drop_order   = pf_drop_order_reg;
+  assign pf_filled       = pf_filled_reg;
+  assign pf_drop_outcome = pf_drop_outcome_reg;
+  assign pf_useful       = pf_useful_reg;
+  assign pf_unused       = pf_unused_reg;
+
+  // The memory tag is the tracker index, and a prefetch tracker stays busy until its read
+  // returns.
+  assign m_mrd_prefetch  = tracker_prefetch[m_mrd_tag[TRACKER_W-1:0]];
+
   // TRACKER
   dmsc_tracker #(
       .SLICES        (SLICES),
@@ -484,7 +565,8 @@ module dmsc_slice #(
       .DIR_SETS      (DIR_SETS),
       .TRACKERS      (TRACKERS),
       .EVICT_TRACKERS(EVICT_TRACKERS),
-      .MAINT_TRACKERS(MAINT_TRACKERS)
+      .MAINT_TRACKERS(MAINT_TRACKERS),
+      .PREFETCH_TRACKERS(PREFETCH_TRACKERS)
   ) u_tracker (
       .clk                 (clk),
       .rst                 (rst),
@@ -526,6 +608,7 @@ module dmsc_slice #(
       .fill_taken          (fill_taken),
       .fill_index          (fill_index),
       .fill_to_cache       (fill_to_cache),
+      .fill_poisoned       (|fill_poison),
       .feed_pushed         (feed_pushed),
       .feed_pushed_index   (feed_pushed_index),
       .update_pushed       (p7_bwq_valid),
@@ -555,6 +638,15 @@ module dmsc_slice #(
       .m_cont_poison       (cont_poison),
       .m_cont_forget       (cont_forget),
       .m_cont_live         (cont_live),
+      .m_pf_valid          (pf_valid),
+      .m_pf_ready          (pf_ready),
+      .m_pf_tracker        (pf_tracker),
+      .m_pf_host           (pf_host),
+      .m_pf_la             (pf_la),
+      .tracker_prefetch    (tracker_prefetch),
+      .pf_budget_drop      (pf_budget_drop),
+      .pf_age_drop         (pf_age_drop),
+      .pf_filled           (pf_fill_event),
       .p1_valid            (p1_valid),
       .p1_la               (p1_la),
       .p1_tracker          (p1_tracker),
@@ -569,6 +661,7 @@ module dmsc_slice #(
       .order_tracker       (order_tracker),
       .order_join          (order_join),
       .order_predecessor   (order_predecessor),
+      .order_drop          (order_drop),
       .dec_valid           (dec_valid),
       .dec_tracker         (dec_tracker),
       .dec_kind            (dec_kind),
@@ -686,6 +779,7 @@ module dmsc_slice #(
       .maint_host           (maint_host[HOST_W-1:0]),
       .maint_start_la       (maint_start_la),
       .maint_end_la         (maint_end_la),
+      .invalidate_busy      (invalidate_busy_reg),
       .m_scan_valid         (scan_valid),
       .m_scan_retry         (scan_retry),
       .m_scan_set           (scan_set),
@@ -697,6 +791,11 @@ module dmsc_slice #(
       .s_new_op             (new_op),
       .s_new_host           (new_host),
       .s_new_la             (new_la),
+      .s_pf_valid           (pf_valid),
+      .s_pf_ready           (pf_ready),
+      .s_pf_tracker         (pf_tracker),
+      .s_pf_host            (pf_host),
+      .s_pf_la              (pf_la),
       .class_way_mask       (class_table_reg),
       .victim_available     (victim_available),
       .victim_reserve       (victim_reserve),
@@ -716,6 +815,7 @@ module dmsc_slice #(
       .order_tracker        (order_tracker),
       .order_join           (order_join),
       .order_predecessor    (order_predecessor),
+      .order_drop           (order_drop),
       .dec_valid            (dec_valid),
       .dec_tracker          (dec_tracker),
       .dec_kind             (dec_kind),
@@ -804,6 +904,9 @@ module dmsc_slice #(
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_evict          (event_evict),
+      .event_pf_drop        (pipe_pf_drop),
+      .event_pf_useful      (pipe_pf_useful),
+      .event_pf_unused      (pipe_pf_unused),
       .error_valid          (pipe_error_valid),
       .error_type           (pipe_error_type),
       .error_la             (pipe_error_la),
@@ -852,7 +955,7 @@ module dmsc_slice #(
       .fill_index        (fill_index),
       .fill_to_cache     (fill_to_cache),
       .tracker_locked    (tracker_locked),
-      .tracker_fill_cache(tracker_fill_cache),
+      .tracker_fill_cache(tracker_fill_cache & ~(tracker_prefetch & {TRACKERS{|fill_poison}})),
       .tracker_way       (tracker_way),
       .tracker_set       (tracker_set),
       .p6_read           (p6_read),

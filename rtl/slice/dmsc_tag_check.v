@@ -56,6 +56,7 @@ module dmsc_tag_check #(
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] maint_host,
     input [                       `DMSC_LA_W-1:0] maint_start_la,
     input [                       `DMSC_LA_W-1:0] maint_end_la,
+    input                                         invalidate_busy,
 
     // ARRAY READ AT P2
     input [                                CACHE_WAYS-1:0] arr_cache_match,
@@ -104,6 +105,7 @@ module dmsc_tag_check #(
     output [$clog2(TRACKERS)-1:0] order_tracker,
     output                        order_join,
     output [$clog2(TRACKERS)-1:0] order_predecessor,
+    output                        order_drop,
 
     // P3 CONTEXT
     output                               p3_live,
@@ -184,7 +186,11 @@ module dmsc_tag_check #(
     output                                                                    p3_dec_poison,
     output                                                                    p3_scan_retry,
     output [           ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)-1:0] p3_scan_ways,
-    output [((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)*`DMSC_LA_W-1:0] p3_scan_la
+    output [((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)*`DMSC_LA_W-1:0] p3_scan_la,
+    output                                                                    p3_prefetch,
+    output                                                                    p3_pf_drop,
+    output                                                                    p3_pf_useful,
+    output                                                                    p3_pf_unused
 );
 
   // WIDTHS
@@ -306,8 +312,12 @@ module dmsc_tag_check #(
   // A new request that finds another tracker ordered on its line joins that chain's tail and
   // goes on as a killed operation, which only returns its tokens at P3.
   wire p2_join = p2_valid_reg & p2_new_reg & p2_chain_hit;
+  wire p2_prefetch = (p2_op_reg == `DMSC_REQ_PREFETCH) & (p2_kind_reg == KIND_FIRST_PASS);
 
-  assign order_valid       = p2_valid_reg & p2_new_reg;
+  // A prefetch never chains. One that finds a tail on its line is dropped and goes on as a
+  // killed operation.
+  assign order_valid       = p2_valid_reg & p2_new_reg & ~(p2_prefetch & p2_chain_hit);
+  assign order_drop        = p2_join & p2_prefetch;
   assign order_tracker     = p2_tracker_reg;
   assign order_join        = p2_chain_hit;
   assign order_predecessor = p2_chain_index;
@@ -506,6 +516,10 @@ module dmsc_tag_check #(
   wire                           base_way_reserve;
   wire                           uses_victim;
   wire                           base_no_allocate;
+  wire                           base_prefetch_drop;
+  wire                           base_useful;
+  wire                           hit_prefetched;
+  wire                           victim_prefetched;
   reg  [             DWAY_W-1:0] rotate_reg;
 
   assign p3_live = p3_valid_reg & ~p3_killed_reg;
@@ -534,6 +548,8 @@ module dmsc_tag_check #(
       .live                  (p3_live_reg),
       .host_enable           (host_enable),
       .rotate                (rotate_reg),
+      .failed                (p3_failed_reg),
+      .invalidate_busy       (invalidate_busy),
       .cache_match           (p3_cache_match_reg),
       .cache_valid           (p3_cache_valid_reg),
       .cache_state           (p3_cache_state_reg),
@@ -623,7 +639,11 @@ module dmsc_tag_check #(
       .evict_event           (base_evict_event),
       .ecc_type              (base_ecc_type),
       .ecc_directory         (base_ecc_directory),
-      .ecc_way               (base_ecc_way)
+      .ecc_way               (base_ecc_way),
+      .prefetch_drop         (base_prefetch_drop),
+      .useful                (base_useful),
+      .hit_prefetched        (hit_prefetched),
+      .victim_prefetched     (victim_prefetched)
   );
 
   dmsc_tag_decide_maint #(
@@ -801,5 +821,13 @@ module dmsc_tag_check #(
   assign p3_class_pass = p3_class_pass_reg;
   assign p3_no_allocate = base_no_allocate & p3_class_pass_reg;
   assign p3_way_syndromes = p3_way_syndromes_reg;
+
+  // PREFETCH EVENTS
+  // A maintenance pass runs the request decision underneath its own, so only its own
+  // invalidation counts. Its eviction event is the hit way's.
+  assign p3_prefetch  = (p3_op_reg == `DMSC_REQ_PREFETCH);
+  assign p3_pf_drop   = base_prefetch_drop;
+  assign p3_pf_useful = base_useful & ~p3_maint_reg;
+  assign p3_pf_unused = p3_evict_event & (p3_maint_reg ? hit_prefetched : victim_prefetched);
 
 endmodule

@@ -102,6 +102,10 @@ module dmsc_tag_commit #(
     input                                                                    p3_scan_retry,
     input [           ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)-1:0] p3_scan_ways,
     input [((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)*`DMSC_LA_W-1:0] p3_scan_la,
+    input                                                                    p3_prefetch,
+    input                                                                    p3_pf_drop,
+    input                                                                    p3_pf_useful,
+    input                                                                    p3_pf_unused,
 
     // DECISION AT P4
     output                          dec_valid,
@@ -194,7 +198,11 @@ module dmsc_tag_commit #(
     output                          p4_poison,
     output                          p4_failed,
     output [     `DMSC_CLASS_W-1:0] p4_class,
-    output                          p4_class_pass
+    output                          p4_class_pass,
+    output                          p4_prefetch,
+    output                          p4_pf_drop,
+    output                          p4_pf_useful,
+    output                          p4_pf_unused
 );
 
   // WIDTHS
@@ -297,6 +305,10 @@ module dmsc_tag_commit #(
   reg [           DIR_WAYS-1:0] p4_outcome_write_reg;
   reg [  DIR_WAYS*DSTATE_W-1:0] p4_outcome_state_reg;
   reg [ DIR_WAYS*POINTER_W-1:0] p4_outcome_pointers_reg;
+  reg                           p4_prefetch_reg;
+  reg                           p4_pf_drop_reg;
+  reg                           p4_pf_useful_reg;
+  reg                           p4_pf_unused_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -384,6 +396,10 @@ module dmsc_tag_commit #(
       p4_dir_state_reg       <= p3_dir_state_row;
       p4_dir_pointers_reg    <= p3_dir_pointers_row;
       p4_dir_tag_reg         <= p3_dir_tag_row;
+      p4_prefetch_reg        <= p3_prefetch;
+      p4_pf_drop_reg         <= p3_pf_drop;
+      p4_pf_useful_reg       <= p3_pf_useful;
+      p4_pf_unused_reg       <= p3_pf_unused;
     end
   end
 
@@ -512,6 +528,10 @@ module dmsc_tag_commit #(
   assign p4_class = p4_class_reg;
   assign p4_class_pass = p4_class_pass_reg;
   assign p4_failed = p4_failed_reg;
+  assign p4_prefetch = p4_prefetch_reg;
+  assign p4_pf_drop = p4_pf_drop_reg;
+  assign p4_pf_useful = p4_pf_useful_reg;
+  assign p4_pf_unused = p4_pf_unused_reg;
 
   // MAINTENANCE RESULTS
   assign dec_owner = p4_owner_reg;

@@ -30,6 +30,8 @@ module dmsc_tag_decide #(
     input [                            HOSTS-1:0] live,
     input [                            HOSTS-1:0] host_enable,
     input [                 $clog2(DIR_WAYS)-1:0] rotate,
+    input                                         failed,           // line in the failed-write table
+    input                                         invalidate_busy,
 
     // CACHE SET FROM P2
     input [                                CACHE_WAYS-1:0] cache_match,
@@ -137,7 +139,13 @@ module dmsc_tag_decide #(
     output reg       evict_event,
     output reg [3:0] ecc_type,
     output reg       ecc_directory,  // the logged error is in a directory entry
-    output reg [3:0] ecc_way
+    output reg [3:0] ecc_way,
+
+    // PREFETCH OUTCOMES
+    output reg prefetch_drop,
+    output reg useful,
+    output     hit_prefetched,
+    output     victim_prefetched
 );
 
   localparam SET_LSB = `DMSC_SET_LSB(SLICES);
@@ -249,6 +257,7 @@ module dmsc_tag_decide #(
 
   wire [LSTATE_W-1:0] hit_state = cache_state[hit_way*LSTATE_W+:LSTATE_W];
   wire hit_dirty = (hit_state == `DMSC_LINE_DIRTY);
+  wire hit_filled = hit_found & (hit_state == `DMSC_LINE_PREFETCHED);
 
   wire victim_found;
   wire [CWAY_W-1:0] victim_way;
@@ -276,6 +285,10 @@ module dmsc_tag_decide #(
 
   wire victim_dirty = victim_line_valid &
       (cache_state[victim_way*LSTATE_W+:LSTATE_W] == `DMSC_LINE_DIRTY);
+
+  assign hit_prefetched = hit_filled;
+  assign victim_prefetched = victim_line_valid &
+      (cache_state[victim_way*LSTATE_W+:LSTATE_W] == `DMSC_LINE_PREFETCHED);
   wire [CTAG_W-1:0] victim_tag = cache_tag[victim_way*CTAG_W+:CTAG_W];
 
   // P3 DIRECTORY
@@ -416,6 +429,12 @@ module dmsc_tag_decide #(
   wire op_write_back = (op == `DMSC_REQ_WRITE_BACK);
   wire op_clean_evict = (op == `DMSC_REQ_CLEAN_EVICT);
   wire op_read = op_read_shared | op_read_own | op_read_once;
+  wire op_prefetch = (op == `DMSC_REQ_PREFETCH);
+  wire dir_exclusive = dir_match_found &
+      (dir_state[dir_match_index*DSTATE_W+:DSTATE_W] == `DMSC_DIR_EXCLUSIVE);
+  wire prefetch_allowed = ~hit_found & ~dir_exclusive & ~(|dir_lost) & ~failed &
+      ~invalidate_busy & victim_found;
+  reg keep_rrpv;  // the row is written for its state only
 
   // The loop index is given a value on every path, because a lint that models it as a
   // variable of the block reports a latch when only the replay path runs its loops.
@@ -471,6 +490,9 @@ module dmsc_tag_decide #(
     ecc_type        = 4'd0;
     ecc_directory   = 1'b0;
     ecc_way         = 4'd0;
+    prefetch_drop   = 1'b0;
+    useful          = 1'b0;
+    keep_rrpv       = 1'b0;
 
     if (ecc_replay) begin
       // CORRECT AND REPLAY
@@ -503,6 +525,30 @@ module dmsc_tag_decide #(
           ERROR_DIR_CORRECTED;
       ecc_directory = log_dir;
       ecc_way = log_dir ? log_dir_way(dir_logged_way) : log_way(cache_logged_way);
+    end else if (first_pass && op_prefetch) begin
+      // PREFETCH
+      // Allocates like a read miss, in the PREFETCHED state, and touches no directory entry.
+      // Every other outcome drops it with nothing written.
+      record_valid = dir_match_found & ~(|dir_lost);
+      record_way   = dir_match_index;
+      if (prefetch_allowed) begin
+        fill = 1'b1;
+        allocate = 1'b1;
+        cache_write = 1'b1;
+        pending_valid = 1'b1;
+        pending_way = victim_way;
+        cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_PREFETCHED;
+        cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
+        evict_event = victim_line_valid;
+        if (victim_dirty) begin
+          cmd_valid   = 1'b1;
+          cmd_way     = victim_way;
+          ctx_victim  = 1'b1;
+          uses_victim = 1'b1;
+        end
+      end else begin
+        prefetch_drop = 1'b1;
+      end
     end else if (first_pass && evict) begin
       // DEFERRED EVICTION
       // The eviction tracker reached the head of the victim line's chain. It evicts the
@@ -564,6 +610,10 @@ module dmsc_tag_decide #(
           ctx_read = 1'b1;
           bypass_ok = (dir_targets == {HOSTS{1'b0}}) | probe_start;
           cache_write = 1'b1;
+          if (hit_filled) begin
+            useful = 1'b1;
+            cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
+          end
         end else begin
           miss_event = 1'b1;
           fill = 1'b1;
@@ -594,6 +644,7 @@ module dmsc_tag_decide #(
             pending_way = hit_way;
             cache_write = 1'b1;
             cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
+            useful = hit_filled;
           end else if (victim_found) begin
             write_feed = 1'b1;
             allocate = 1'b1;
@@ -628,11 +679,22 @@ module dmsc_tag_decide #(
         rsp_op    = `DMSC_RSPO_ERROR;
       end
 
+      // A WriteNoSnoop or a cancelled WriteBack writes no row of its own, so on a PREFETCHED
+      // hit it writes the row for that way's state alone, with every RRPV as read.
+      if ((op_write_no_snoop || (op_write_back && !dir_requester_owner)) && hit_filled) begin
+        useful = 1'b1;
+        keep_rrpv = 1'b1;
+        cache_write = 1'b1;
+        cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
+      end
+
     end else if (!first_pass && (refetch || rewrite || probe)) begin
       // CLEAN LINE REFETCH
       // The way is invalidated and the line is read from memory into the line buffer only.
+      // A prefetch whose fill came back poisoned takes the same pass without the read.
       if (refetch) begin
-        fill = 1'b1;
+        fill = ~op_prefetch;
+        prefetch_drop = op_prefetch;
         if (hit_found) begin
           cache_write = 1'b1;
           cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
@@ -689,8 +751,19 @@ module dmsc_tag_decide #(
       end
     end
 
-    if (!ecc_replay && cache_write) begin
+    if (!ecc_replay && cache_write && !keep_rrpv) begin
       rrpv_row = rrpv_next;
+    end
+
+    // An unused prefetch is the next victim of its set.
+    if (first_pass && op_prefetch && !ecc_replay && prefetch_allowed) begin
+      rrpv_row[victim_way*RRPV_W+:RRPV_W] = 2'd3;
+    end
+
+    // A prefetch never replays. A corrected entry is written and the prefetch is dropped.
+    if (first_pass && op_prefetch && ecc_replay) begin
+      replay        = 1'b0;
+      prefetch_drop = 1'b1;
     end
   end
 
@@ -704,7 +777,7 @@ module dmsc_tag_decide #(
   // Every way takes its own entry from the directory, so the match picks only at the end.
   // A first pass writes its next entry, also after a lost state, unless it starts a probe.
   // A full set writes nothing, and the directory's row already leaves it out.
-  wire first_row = ~ecc_replay & first_pass & ~evict;
+  wire first_row = ~ecc_replay & first_pass & ~evict & ~op_prefetch;
 
   assign dir_next_write = {DIR_WAYS{first_row}} & dir_row_way &
       ~({DIR_WAYS{op_read_shared}} & dir_row_probe);
@@ -751,7 +824,8 @@ module dmsc_tag_decide #(
     end
   end
 
-  assign broadcast = (reserve ? (held_live & held_broadcast) : dir_broadcast) & ~replay;
+  assign broadcast = (reserve ? (held_live & held_broadcast) : dir_broadcast) & ~replay &
+      ~(first_pass & op_prefetch);
   assign evict_way = evict_defer ? defer_way : dir_evict_way;
   assign evict_la = line_of_key({dir_tag[evict_way*DTAG_W+:DTAG_W], dir_set}, DSET_W, slice_index);
   assign evict_targets = evict_defer ? {HOSTS{1'b0}} : dir_evict_targets;

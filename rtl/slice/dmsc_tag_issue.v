@@ -52,6 +52,13 @@ module dmsc_tag_issue #(
     input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_new_host,
     input  [                       `DMSC_LA_W-1:0] s_new_la,
 
+    // PREFETCH SLOT
+    input                                          s_pf_valid,
+    output                                         s_pf_ready,
+    input  [                 $clog2(TRACKERS)-1:0] s_pf_tracker,
+    input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_pf_host,
+    input  [                       `DMSC_LA_W-1:0] s_pf_la,
+
     // RESOURCES
     input                            victim_available,
     output                           victim_reserve,
@@ -294,11 +301,23 @@ module dmsc_tag_issue #(
   wire pick_maint = maint_go & (maint_turn | ~cont_go);
   wire pick_cont = cont_go & ~pick_maint;
   assign pick_new = new_go & ~cont_go & ~maint_go;
-  wire issue = pick_cont | pick_maint | pick_new;
+
+  // The prefetch slot is served only in a cycle in which no other source offers, so it never
+  // takes a cycle from another operation. It claims no eviction tracker.
+  wire others_offer = s_cont_valid | s_maint_valid | s_new_valid | new_staged;
+  wire pick_pf = init_done & s_pf_valid & ~others_offer & victim_ok & ~conflict(
+      s_pf_la[SET_LSB+:CSET_W],
+      s_pf_la[SET_LSB+:DSET_W],
+      held_valid,
+      held_cache_sets,
+      held_dir_sets
+  );
+  wire issue = pick_cont | pick_maint | pick_new | pick_pf;
 
   assign s_cont_ready  = pick_cont;
   assign s_maint_ready = pick_maint;
   assign s_new_ready   = s_new_valid & new_stage_ready;
+  assign s_pf_ready    = pick_pf;
   assign pick_direct   = pick_new & ~new_staged;
 
   always @(posedge clk) begin
@@ -385,6 +404,26 @@ module dmsc_tag_issue #(
         p1_probe_reg        <= 1'b0;
         p1_live_reg         <= {HOSTS{1'b0}};
         p1_evict_claim_reg  <= 1'b0;
+      end else if (pick_pf) begin
+        p1_kind_reg         <= KIND_FIRST;
+        p1_tracker_reg      <= s_pf_tracker;
+        p1_op_reg           <= `DMSC_REQ_PREFETCH;
+        p1_evict_reg        <= 1'b0;
+        p1_host_reg         <= s_pf_host;
+        p1_la_reg           <= s_pf_la;
+        p1_new_reg          <= 1'b1;
+        p1_record_valid_reg <= 1'b0;
+        p1_record_way_reg   <= {DWAY_W{1'b0}};
+        p1_merge_reg        <= 1'b0;
+        p1_refetch_reg      <= 1'b0;
+        p1_rewrite_reg      <= 1'b0;
+        p1_probe_reg        <= 1'b0;
+        p1_live_reg         <= {HOSTS{1'b0}};
+        p1_evict_claim_reg  <= 1'b0;
+        p1_maint_reg        <= 1'b0;
+        p1_forget_reg       <= 1'b0;
+        p1_scan_reg         <= 1'b0;
+        p1_poison_reg       <= 1'b0;
       end else begin
         p1_kind_reg         <= KIND_FIRST;
         p1_tracker_reg      <= new_tracker;

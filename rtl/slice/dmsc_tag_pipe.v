@@ -55,6 +55,7 @@ module dmsc_tag_pipe #(
     input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] maint_host,
     input  [                       `DMSC_LA_W-1:0] maint_start_la,
     input  [                       `DMSC_LA_W-1:0] maint_end_la,
+    input                                          invalidate_busy,
 
     // SCAN RESULTS AT P4
     output                                                                         m_scan_valid,
@@ -70,6 +71,13 @@ module dmsc_tag_pipe #(
     input  [                   `DMSC_REQ_OP_W-1:0] s_new_op,
     input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_new_host,
     input  [                       `DMSC_LA_W-1:0] s_new_la,
+
+    // PREFETCH SLOT
+    input                                          s_pf_valid,
+    output                                         s_pf_ready,
+    input  [                 $clog2(TRACKERS)-1:0] s_pf_tracker,
+    input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_pf_host,
+    input  [                       `DMSC_LA_W-1:0] s_pf_la,
 
     // CLASS WAY MASKS
     input [CLASSES*CACHE_WAYS-1:0] class_way_mask,
@@ -97,6 +105,7 @@ module dmsc_tag_pipe #(
     output [$clog2(TRACKERS)-1:0] order_tracker,
     output                        order_join,
     output [$clog2(TRACKERS)-1:0] order_predecessor,
+    output                        order_drop,
 
     // DECISION AT P4
     output                          dec_valid,
@@ -203,6 +212,9 @@ module dmsc_tag_pipe #(
     output        event_hit,
     output        event_miss,
     output        event_evict,
+    output        event_pf_drop,
+    output        event_pf_useful,
+    output        event_pf_unused,
     // Channel 0 is the P7 data error and channel 1 the P4 tag or directory error.
     output [ 1:0] error_valid,
     output [ 7:0] error_type,
@@ -392,6 +404,17 @@ module dmsc_tag_pipe #(
   wire                           p3_scan_retry;
   wire [          SCAN_WAYS-1:0] p3_scan_ways;
   wire [     SCAN_WAYS*LA_W-1:0] p3_scan_la;
+  wire                           p3_prefetch;
+  wire                           p3_pf_drop;
+  wire                           p3_pf_useful;
+  wire                           p3_pf_unused;
+  // Read by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           p4_prefetch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           p4_pf_drop;
+  wire                           p4_pf_useful;
+  wire                           p4_pf_unused;
 
   wire                           p5_valid;
   wire                           p5_update;
@@ -467,6 +490,11 @@ module dmsc_tag_pipe #(
       .s_new_op           (s_new_op),
       .s_new_host         (s_new_host),
       .s_new_la           (s_new_la),
+      .s_pf_valid         (s_pf_valid),
+      .s_pf_ready         (s_pf_ready),
+      .s_pf_tracker       (s_pf_tracker),
+      .s_pf_host          (s_pf_host),
+      .s_pf_la            (s_pf_la),
       .victim_available   (victim_available),
       .victim_reserve     (victim_reserve),
       .evict_free         (evict_free),
@@ -624,6 +652,7 @@ module dmsc_tag_pipe #(
       .maint_host                (maint_host),
       .maint_start_la            (maint_start_la),
       .maint_end_la              (maint_end_la),
+      .invalidate_busy           (invalidate_busy),
       .arr_cache_match           (arr_cache_match),
       .arr_cache_valid           (arr_cache_valid),
       .arr_cache_state           (arr_cache_state),
@@ -664,6 +693,7 @@ module dmsc_tag_pipe #(
       .order_tracker             (order_tracker),
       .order_join                (order_join),
       .order_predecessor         (order_predecessor),
+      .order_drop                (order_drop),
       .p3_live                   (p3_live),
       .p3_tracker                (p3_tracker),
       .p3_la                     (p3_la),
@@ -740,7 +770,11 @@ module dmsc_tag_pipe #(
       .p3_no_allocate            (p3_no_allocate),
       .p3_scan_retry             (p3_scan_retry),
       .p3_scan_ways              (p3_scan_ways),
-      .p3_scan_la                (p3_scan_la)
+      .p3_scan_la                (p3_scan_la),
+      .p3_prefetch               (p3_prefetch),
+      .p3_pf_drop                (p3_pf_drop),
+      .p3_pf_useful              (p3_pf_useful),
+      .p3_pf_unused              (p3_pf_unused)
   );
 
   // P4 DECISION AND ARRAY WRITE
@@ -838,6 +872,10 @@ module dmsc_tag_pipe #(
       .p3_scan_retry      (p3_scan_retry),
       .p3_scan_ways       (p3_scan_ways),
       .p3_scan_la         (p3_scan_la),
+      .p3_prefetch        (p3_prefetch),
+      .p3_pf_drop         (p3_pf_drop),
+      .p3_pf_useful       (p3_pf_useful),
+      .p3_pf_unused       (p3_pf_unused),
       .dec_valid          (dec_valid),
       .dec_tracker        (dec_tracker),
       .dec_kind           (dec_kind),
@@ -922,7 +960,11 @@ module dmsc_tag_pipe #(
       .p4_poison          (p4_poison),
       .p4_failed          (p4_failed),
       .p4_class           (p4_class),
-      .p4_class_pass      (p4_class_pass)
+      .p4_class_pass      (p4_class_pass),
+      .p4_prefetch        (p4_prefetch),
+      .p4_pf_drop         (p4_pf_drop),
+      .p4_pf_useful       (p4_pf_useful),
+      .p4_pf_unused       (p4_pf_unused)
   );
 
   // P4 TO P7 DATA STAGE
@@ -1064,6 +1106,11 @@ module dmsc_tag_pipe #(
   wire charge_write = p4_ctx_victim | p4_ctx_around;
 
   assign charge_valid = p4_valid & p4_class_pass & (charge_read | charge_write);
+
+  // PREFETCH EVENTS AT P4
+  assign event_pf_drop   = p4_valid & p4_pf_drop;
+  assign event_pf_useful = p4_valid & p4_pf_useful;
+  assign event_pf_unused = p4_valid & p4_pf_unused;
   assign charge_class = p4_class;
   assign charge_lines = {1'b0, charge_read} + {1'b0, charge_write};
 

@@ -10,7 +10,8 @@ module dmsc_tracker #(
     parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
     parameter TRACKERS       = `DMSC_CFG_TRACKERS,
     parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
-    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS
+    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS,
+    parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
     input rst,
@@ -73,6 +74,7 @@ module dmsc_tracker #(
     input                        fill_taken,
     input [$clog2(TRACKERS)-1:0] fill_index,
     input                        fill_to_cache,
+    input                        fill_poisoned,
     input                        feed_pushed,
     input [$clog2(TRACKERS)-1:0] feed_pushed_index,
     input                        update_pushed,
@@ -107,6 +109,17 @@ module dmsc_tracker #(
     output                                         m_cont_forget,
     output [                            HOSTS-1:0] m_cont_live,
 
+    // PREFETCH SOURCE
+    output                                         m_pf_valid,
+    input                                          m_pf_ready,
+    output [                 $clog2(TRACKERS)-1:0] m_pf_tracker,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] m_pf_host,
+    output [                       `DMSC_LA_W-1:0] m_pf_la,
+    output [                         TRACKERS-1:0] tracker_prefetch,
+    output                                         pf_budget_drop,
+    output                                         pf_age_drop,
+    output                                         pf_filled,
+
     // ADDRESS COMPARE, P1 TO P2
     input                         p1_valid,
     input  [      `DMSC_LA_W-1:0] p1_la,
@@ -124,6 +137,7 @@ module dmsc_tracker #(
     input [$clog2(TRACKERS)-1:0] order_tracker,
     input                        order_join,
     input [$clog2(TRACKERS)-1:0] order_predecessor,
+    input                        order_drop,
 
     // DECISION AT P4
     input                           dec_valid,
@@ -269,6 +283,9 @@ module dmsc_tracker #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TRACKERS-1:0] request_pick;
   wire [TRACKERS-1:0] request_alloc = request_pick & {TRACKERS{request_accept}};
+  wire [TRACKERS-1:0] prefetch;
+  wire age_drop;
+  wire [TRACKER_W-1:0] age_drop_tracker;
   // Read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire candidate_valid;
@@ -276,20 +293,24 @@ module dmsc_tracker #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   dmsc_tracker_issue #(
-      .HOSTS         (HOSTS),
-      .DIR_WAYS      (DIR_WAYS),
-      .TRACKERS      (TRACKERS),
-      .EVICT_TRACKERS(EVICT_TRACKERS),
-      .MAINT_TRACKERS(MAINT_TRACKERS)
+      .HOSTS            (HOSTS),
+      .DIR_WAYS         (DIR_WAYS),
+      .TRACKERS         (TRACKERS),
+      .EVICT_TRACKERS   (EVICT_TRACKERS),
+      .MAINT_TRACKERS   (MAINT_TRACKERS),
+      .PREFETCH_TRACKERS(PREFETCH_TRACKERS)
   ) u_issue (
       .clk                (clk),
       .rst                (rst),
       .init_done          (init_done),
       .s_req_valid        (s_req_valid),
       .s_req_ready        (s_req_ready),
+      .s_req_prefetch     (s_req_op == `DMSC_REQ_PREFETCH),
       .request_accept     (request_accept),
       .request_index      (request_index),
       .request_pick       (request_pick),
+      .prefetch           (prefetch),
+      .budget_drop        (pf_budget_drop),
       .request_valid      (valid[REQUEST_POOL-1:0]),
       .ready_first        (ready_first),
       .ready_update       (ready_update),
@@ -332,8 +353,20 @@ module dmsc_tracker #(
       .m_cont_probe       (m_cont_probe),
       .m_cont_poison      (m_cont_poison),
       .m_cont_forget      (m_cont_forget),
-      .m_cont_live        (m_cont_live)
+      .m_cont_live        (m_cont_live),
+      .m_pf_valid         (m_pf_valid),
+      .m_pf_ready         (m_pf_ready),
+      .m_pf_tracker       (m_pf_tracker),
+      .m_pf_host          (m_pf_host),
+      .m_pf_la            (m_pf_la),
+      .age_drop           (age_drop),
+      .age_drop_tracker   (age_drop_tracker)
   );
+
+  // PREFETCH EVENTS
+  assign tracker_prefetch = prefetch;
+  assign pf_age_drop = age_drop;
+  assign pf_filled = fill_taken & fill_to_cache & prefetch[fill_index];
 
   // ADDRESS COMPARES
   wire settle_valid;
@@ -497,7 +530,9 @@ module dmsc_tracker #(
           .alloc_targets(evict_alloc_targets),
           .alloc_owner(evict_alloc_owner),
           .issue((m_new_ready & (m_new_tracker == ID)) | (m_cont_ready & cont_select[index]) |
-                 (maint_issue & (maint_issue_tracker == ID))),
+                 (maint_issue & (maint_issue_tracker == ID)) |
+                 (m_pf_ready & (m_pf_tracker == ID))),
+          .drop((age_drop & (age_drop_tracker == ID)) | (order_drop & (order_tracker == ID))),
           .order(order_here),
           .order_join(order_join),
           .predecessor(order_predecessor),
@@ -553,6 +588,7 @@ module dmsc_tracker #(
                       (host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
           .close_data(close_valid & (data_host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
           .fill_done(fill_taken & (fill_index == ID)),
+          .fill_poisoned(fill_poisoned),
           .bank_push         ((fill_taken & fill_to_cache & (fill_index == ID)) |
                               (update_pushed & (update_pushed_index == ID))),
           .bank_done(bank_done & (bank_done_index == ID)),

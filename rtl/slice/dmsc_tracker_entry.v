@@ -27,6 +27,7 @@ module dmsc_tracker_entry #(
 
     // PIPELINE
     input                          issue,
+    input                          drop,
     input                          order,
     input                          order_join,
     input [  $clog2(TRACKERS)-1:0] predecessor,
@@ -85,6 +86,7 @@ module dmsc_tracker_entry #(
 
     // MEMORY AND CACHE WRITES
     input fill_done,
+    input fill_poisoned,
     input bank_push,
     input bank_done,
     input feed_done,
@@ -214,6 +216,7 @@ module dmsc_tracker_entry #(
   reg [CWAY_W-1:0] pending_way_reg;
 
   // STATUS
+  wire is_prefetch = (op_reg == `DMSC_REQ_PREFETCH);
   wire snoop_done = (targets_reg == {HOSTS{1'b0}}) & ~snoop_data_reg;
   wire quiet = valid_reg & ~new_reg & ~in_pipe_reg & ~waiting_reg;
   wire settled = snoop_done & ~fill_reg & (bank_reg == 2'd0);
@@ -350,6 +353,14 @@ module dmsc_tracker_entry #(
         pending_valid_reg <= 1'b0;
         data_leaving_reg  <= 1'b0;
         rsp_leaving_reg   <= 1'b0;
+      end else if (drop) begin
+        // DROPPED PREFETCH
+        // Only a prefetch that has not been ordered is dropped, so it has no chain to leave.
+        valid_reg         <= 1'b0;
+        new_reg           <= 1'b0;
+        in_pipe_reg       <= 1'b0;
+        first_reg         <= 1'b0;
+        pending_valid_reg <= 1'b0;
       end else if (complete) begin
         // COMPLETE
         // The record bit stays set, because a successor that joined in this cycle takes the
@@ -495,6 +506,12 @@ module dmsc_tracker_entry #(
         if (fill_done) begin
           fill_reg <= 1'b0;
           if (!dirty_reg) line_ready_reg <= 1'b1;
+        end
+        // A poisoned prefetch fill is not written. An invalidate pass, which is the refetch
+        // pass without its read, takes the way back.
+        if (fill_done && fill_poisoned && is_prefetch) begin
+          refetch_reg <= 1'b1;
+          update_reg  <= 1'b1;
         end
         if (bank_up && !bank_done) bank_reg <= bank_reg + 2'd1;
         if (bank_done && !bank_up) bank_reg <= bank_reg - 2'd1;

@@ -1,4 +1,4 @@
-// Request tracker allocation and the new and continuation sources that feed P0.
+// Request tracker allocation and the new, continuation and prefetch sources that feed P0.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tracker_issue #(
@@ -6,7 +6,8 @@ module dmsc_tracker_issue #(
     parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
     parameter TRACKERS       = `DMSC_CFG_TRACKERS,
     parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
-    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS
+    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS,
+    parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
     input rst,
@@ -15,9 +16,12 @@ module dmsc_tracker_issue #(
     // REQUEST ALLOCATION
     input                         s_req_valid,
     output                        s_req_ready,
+    input                         s_req_prefetch,
     output                        request_accept,
     output [$clog2(TRACKERS)-1:0] request_index,
     output [        TRACKERS-1:0] request_pick,
+    output [        TRACKERS-1:0] prefetch,
+    output                        budget_drop,
 
     // ENTRY STATE
     input [    TRACKERS-EVICT_TRACKERS-MAINT_TRACKERS-1:0] request_valid,
@@ -66,7 +70,16 @@ module dmsc_tracker_issue #(
     output                                         m_cont_probe,
     output                                         m_cont_poison,
     output                                         m_cont_forget,
-    output [                            HOSTS-1:0] m_cont_live
+    output [                            HOSTS-1:0] m_cont_live,
+
+    // PREFETCH SOURCE
+    output                                         m_pf_valid,
+    input                                          m_pf_ready,
+    output [                 $clog2(TRACKERS)-1:0] m_pf_tracker,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] m_pf_host,
+    output [                       `DMSC_LA_W-1:0] m_pf_la,
+    output                                         age_drop,
+    output [                 $clog2(TRACKERS)-1:0] age_drop_tracker
 );
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
@@ -146,8 +159,13 @@ module dmsc_tracker_issue #(
     end
   end
 
+  // A prefetch over the budget is taken from the router and dropped, with no tracker.
+  reg budget_open_reg;
+  wire request_taken = s_req_valid & s_req_ready;
+
   assign s_req_ready = init_done & pick_found_reg & new_fifo_ready;
-  assign request_accept = s_req_valid & s_req_ready;
+  assign budget_drop = request_taken & s_req_prefetch & ~budget_open_reg;
+  assign request_accept = request_taken & ~budget_drop;
   assign request_index = {{(TRACKER_W - REQUEST_W) {1'b0}}, pick_index_reg};
   assign request_pick = {{(TRACKERS - REQUEST_POOL) {1'b0}}, pick_reg};
 
@@ -166,7 +184,7 @@ module dmsc_tracker_issue #(
   ) u_new_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(request_accept),
+      .s_valid(request_accept & ~s_req_prefetch),
       .s_ready(new_fifo_ready),
       .s_data (request_index),
       .m_valid(m_new_valid),
@@ -292,5 +310,89 @@ module dmsc_tracker_issue #(
   assign m_cont_live = cand_live;
 
   assign candidate_valid = cand_valid_reg;
+
+  // PREFETCH FLAGS AND BUDGET
+  // The budget is registered from the flags of the trackers still valid and the prefetch
+  // taken in the cycle, so a freed prefetch tracker is seen from the second cycle after its
+  // valid falls, as in the free-tracker pick.
+  localparam PF_COUNT_W = $clog2(REQUEST_POOL + 2);
+  localparam [PF_COUNT_W-1:0] PF_LIMIT = PREFETCH_TRACKERS;
+
+  reg [REQUEST_POOL-1:0] prefetch_reg;
+  wire [REQUEST_POOL-1:0] prefetch_busy = prefetch_reg & request_valid;
+  reg [PF_COUNT_W-1:0] prefetch_count;
+  integer pf_bit;
+
+  always @* begin
+    prefetch_count = {{(PF_COUNT_W - 1) {1'b0}}, request_accept & s_req_prefetch};
+    for (pf_bit = 0; pf_bit < REQUEST_POOL; pf_bit = pf_bit + 1) begin
+      prefetch_count = prefetch_count + {{(PF_COUNT_W - 1) {1'b0}}, prefetch_busy[pf_bit]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prefetch_reg    <= {REQUEST_POOL{1'b0}};
+      budget_open_reg <= (PREFETCH_TRACKERS > 0);
+    end else begin
+      if (request_accept) begin
+        prefetch_reg <= (prefetch_reg & ~pick_reg) | (pick_reg & {REQUEST_POOL{s_req_prefetch}});
+      end
+      budget_open_reg <= (prefetch_count < PF_LIMIT);
+    end
+  end
+
+  assign prefetch = {{(TRACKERS - REQUEST_POOL) {1'b0}}, prefetch_reg};
+
+  // PREFETCH SLOT
+  // Prefetches wait for their first pass in acceptance order, so the head is always the
+  // oldest and the only one that can reach the age limit. Each entry keeps the cycle stamp
+  // of its acceptance, and the head's age is the distance to the running stamp.
+  localparam STAMP_W = 5;
+  localparam SLOT_W = TRACKER_W + STAMP_W;
+  localparam SLOT_DEPTH = (PREFETCH_TRACKERS > 0) ? PREFETCH_TRACKERS : 1;
+  localparam [STAMP_W-1:0] AGE_LIMIT = `DMSC_PF_AGE;
+
+  reg [STAMP_W-1:0] stamp_reg;
+  wire slot_valid;
+  wire [SLOT_W-1:0] slot_head;
+  // The budget keeps the slot from filling, so neither its ready nor its level is needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire slot_ready;
+  wire [$clog2(SLOT_DEPTH+1)-1:0] slot_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TRACKER_W-1:0] slot_tracker = slot_head[SLOT_W-1-:TRACKER_W];
+  wire [STAMP_W-1:0] slot_age = stamp_reg - slot_head[STAMP_W-1:0];
+  wire slot_expired = slot_valid & (slot_age == AGE_LIMIT) & ~m_pf_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stamp_reg <= {STAMP_W{1'b0}};
+    end else begin
+      stamp_reg <= stamp_reg + 1'b1;
+    end
+  end
+
+  dmsc_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(SLOT_DEPTH)
+  ) u_prefetch_slot (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(request_accept & s_req_prefetch),
+      .s_ready(slot_ready),
+      .s_data ({request_index, stamp_reg}),
+      .m_valid(slot_valid),
+      .m_ready(m_pf_ready | slot_expired),
+      .m_data (slot_head),
+      .level  (slot_level)
+  );
+
+  assign m_pf_valid       = slot_valid;
+  assign m_pf_tracker     = slot_tracker;
+  assign m_pf_host        = host[slot_tracker*HOST_W+:HOST_W];
+  assign m_pf_la          = la[slot_tracker*LA_W+:LA_W];
+  assign age_drop         = slot_expired;
+  assign age_drop_tracker = slot_tracker;
 
 endmodule
