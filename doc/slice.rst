@@ -397,7 +397,24 @@ The memory read flag ``m_mrd_prefetch`` is the prefetch flag of the tracker that
      - 1
      - PREFETCHED lines evicted or invalidated at P4
 
-The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's row write at P4. The two first passes that gain a row write on a PREFETCHED hit need no new hold, because P0 already holds the bank of every pass in P3. The P0 slot adds one term to the source select, steered by the valids that already exist, and its conflict check runs on the slot head's set in parallel with the others. A demand request whose first pass meets a prefetch in P1 to P3 on the same set waits on the conflict check, and one that arrives while a prefetch is in P1 to P3 goes through the new-request stage, in both cases as behind any pass.
+Killed prefetch passes
+~~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch pass never holds another operation at P0. The conflict check forms, for each source, the stages of P1 to P3 whose set it shares (for P3 also its tag banks), and a conflict counts only against stages that do not hold the first pass of a prefetch. A continuation, a maintenance operation or a staged new request whose only conflicts are prefetch passes therefore issues in that cycle, and the prefetch passes it conflicts with are killed. A new request goes straight to P0, past the new-request stage, when P1 to P3 hold nothing but prefetch passes, and kills those whose set it shares in the same way. The prefetch slot itself never kills anything, because it issues only into a cycle that no other source wants.
+
+A kill takes effect at once in the stage that holds the pass:
+
+* at P1 the pass moves on to P2 marked killed, where it is not ordered, and is then killed at P3,
+* at P2 the pass is marked killed at P3 (its ordering in that cycle is undone when its tracker is freed),
+* at P3 the pass returns its victim buffer token, its P4 valid and the P4 tag and directory bank selects are cleared, so it writes nothing and starts no miss.
+
+A killed pass holds no set or bank for the conflict check of later operations. The kills are registered in ``dmsc_tag_issue`` with the passes' tracker indices, and in the next cycle the tracker array frees those trackers. A tracker freed there is no longer chained or a tail when the operation that killed it reaches P2, so that operation never orders behind it. Each kill counts one order drop. A pass killed at P2 in the cycle in which it was dropped for a chained tail counts once.
+
+Only a prefetch's first pass can be killed. The invalidate pass after a poisoned fill holds its set like any other pass. The checkers assert that a continuation, maintenance operation or staged new request whose only conflicts are prefetch passes issues, that the passes it kills are exactly those, and that the prefetch slot issues only in a cycle in which no other source offers.
+
+The kill decision comes from the same set compare as the issue, so its new fan-out (the P2 and P3 kill marks, the P4 valid, the registered bank selects, the token release and the kill registers) all ends in registers. The tracker entries see the kill only from those registers. The P0 slot keeps each prefetch's line and host in its own entry, so its conflict check does not wait for a select over every tracker. Its age drop also reaches the tracker entries from a register, a cycle after the slot lets the prefetch go.
+
+The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's row write at P4. The two first passes that gain a row write on a PREFETCHED hit need no new hold, because P0 already holds the bank of every pass in P3. The P0 slot adds one term to the source select, steered by the valids that already exist, and its conflict check runs on the slot head's set in parallel with the others. An operation that meets only prefetch passes in P1 to P3 neither waits on the conflict check nor goes through the new-request stage for them, as described above.
 
 The slice adds a prefetch flag per request tracker, the budget bit, the slot queue, a prefetch bit at P4, the invalidate range busy flag and the six event registers. The allocation enables of the request trackers now also depend on the request's opcode and the budget bit, both a decode or a register deep.
 

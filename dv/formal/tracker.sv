@@ -237,6 +237,8 @@ module tracker_proof #(
       .order_join          (p2_chain_hit),
       .order_predecessor   (p2_chain_index),
       .order_drop          (1'b0),
+      .kill_valid          (3'b000),
+      .kill_tracker        ({(3 * TRACKER_W) {1'b0}}),
       .dec_valid           (dec_valid),
       .dec_tracker         (dec_tracker),
       .dec_kind            (KIND_FIRST),

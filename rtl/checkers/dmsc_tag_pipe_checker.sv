@@ -9,8 +9,8 @@ module dmsc_tag_pipe_checker #(
     input                          clk,
     input                          rst,
     input                          p1_valid,
-    input                          p2_valid,
-    input                          p3_valid,
+    input                          p2_hold,
+    input                          p3_hold,
     input [        `DMSC_LA_W-1:0] p1_la,
     input [        `DMSC_LA_W-1:0] p2_la,
     input [$clog2(CACHE_SETS)-1:0] p3_cache_set,
@@ -41,19 +41,20 @@ module dmsc_tag_pipe_checker #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SET CONFLICT
-  // No two operations between P1 and P3 share a cache set or a directory set.
+  // No two operations between P1 and P3 share a cache set or a directory set. A prefetch pass
+  // killed at P0 is on its way out and holds no set.
   a_sets_apart_p1_p2 :
-  assert property (@(posedge clk) disable iff (rst) p1_valid && p2_valid |-> !same_sets(
+  assert property (@(posedge clk) disable iff (rst) p1_valid && p2_hold |-> !same_sets(
       p1_la, p2_la
   ));
 
   a_sets_apart_p1_p3 :
-  assert property (@(posedge clk) disable iff (rst) p1_valid && p3_valid |-> !near_p3(
+  assert property (@(posedge clk) disable iff (rst) p1_valid && p3_hold |-> !near_p3(
       p1_la, p3_cache_set, p3_dir_set
   ));
 
   a_sets_apart_p2_p3 :
-  assert property (@(posedge clk) disable iff (rst) p2_valid && p3_valid |-> !near_p3(
+  assert property (@(posedge clk) disable iff (rst) p2_hold && p3_hold |-> !near_p3(
       p2_la, p3_cache_set, p3_dir_set
   ));
 

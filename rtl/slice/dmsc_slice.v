@@ -245,6 +245,9 @@ module dmsc_slice #(
   wire                                order_join;
   wire [               TRACKER_W-1:0] order_predecessor;
   wire                                order_drop;
+  wire                                p3_order_dropped;
+  wire [                         2:0] kill_valid;
+  wire [             3*TRACKER_W-1:0] kill_tracker;
 
   // DECISION
   wire                                dec_valid;
@@ -536,7 +539,8 @@ module dmsc_slice #(
       pf_unused_reg       <= 1'b0;
     end else begin
       pf_drop_slice_reg   <= {1'b0, pf_budget_drop} + {1'b0, pf_age_drop};
-      pf_drop_order_reg   <= {1'b0, order_drop};
+      pf_drop_order_reg   <= {1'b0, order_drop} + {1'b0, kill_valid[0]} +
+          {1'b0, kill_valid[1] & ~p3_order_dropped} + {1'b0, kill_valid[2]};
       pf_filled_reg       <= {1'b0, pf_fill_event};
       pf_drop_outcome_reg <= pipe_pf_drop;
       pf_useful_reg       <= pipe_pf_useful;
@@ -662,6 +666,8 @@ module dmsc_slice #(
       .order_join          (order_join),
       .order_predecessor   (order_predecessor),
       .order_drop          (order_drop),
+      .kill_valid          (kill_valid),
+      .kill_tracker        (kill_tracker),
       .dec_valid           (dec_valid),
       .dec_tracker         (dec_tracker),
       .dec_kind            (dec_kind),
@@ -816,6 +822,9 @@ module dmsc_slice #(
       .order_join           (order_join),
       .order_predecessor    (order_predecessor),
       .order_drop           (order_drop),
+      .p3_order_dropped     (p3_order_dropped),
+      .kill_valid           (kill_valid),
+      .kill_tracker         (kill_tracker),
       .dec_valid            (dec_valid),
       .dec_tracker          (dec_tracker),
       .dec_kind             (dec_kind),

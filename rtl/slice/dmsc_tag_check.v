@@ -58,6 +58,9 @@ module dmsc_tag_check #(
     input [                       `DMSC_LA_W-1:0] maint_end_la,
     input                                         invalidate_busy,
 
+    // PREFETCH PASSES KILLED AT P0
+    input [2:0] kill_now,
+
     // ARRAY READ AT P2
     input [                                CACHE_WAYS-1:0] arr_cache_match,
     input [                                CACHE_WAYS-1:0] arr_cache_valid,
@@ -93,7 +96,12 @@ module dmsc_tag_check #(
     output [        `DMSC_LA_W-1:0] p2_la,
     output                          p2_kind,
     output                          p2_evict_claim,
+    output                          p2_hold,
+    output                          p2_prefetch_pass,
     output                          p3_valid,
+    output                          p3_hold,
+    output                          p3_prefetch_pass,
+    output                          p3_order_dropped,
     output [$clog2(CACHE_SETS)-1:0] p3_cache_set,
     output [  $clog2(DIR_SETS)-1:0] p3_dir_set,
     output                          p3_kind,
@@ -236,6 +244,8 @@ module dmsc_tag_check #(
   reg                 p2_poison_reg;
   reg                 p2_failed_reg;
   reg                 p2_class_pass_reg;
+  reg                 p2_pf_killed_reg;
+  reg                 p3_order_dropped_reg;
 
   reg                 p3_valid_reg;
   reg                 p3_killed_reg;
@@ -305,6 +315,7 @@ module dmsc_tag_check #(
       p2_poison_reg       <= p1_poison;
       p2_failed_reg       <= p1_failed;
       p2_class_pass_reg   <= p1_class_pass;
+      p2_pf_killed_reg    <= kill_now[0];
     end
   end
 
@@ -316,8 +327,9 @@ module dmsc_tag_check #(
 
   // A prefetch never chains. One that finds a tail on its line is dropped and goes on as a
   // killed operation.
-  assign order_valid       = p2_valid_reg & p2_new_reg & ~(p2_prefetch & p2_chain_hit);
-  assign order_drop        = p2_join & p2_prefetch;
+  assign order_valid       = p2_valid_reg & p2_new_reg & ~p2_pf_killed_reg &
+      ~(p2_prefetch & p2_chain_hit);
+  assign order_drop        = p2_join & p2_prefetch & ~p2_pf_killed_reg;
   assign order_tracker     = p2_tracker_reg;
   assign order_join        = p2_chain_hit;
   assign order_predecessor = p2_chain_index;
@@ -411,7 +423,8 @@ module dmsc_tag_check #(
 
   always @(posedge clk) begin
     if (p2_valid_reg) begin
-      p3_killed_reg                 <= p2_join;
+      p3_killed_reg                 <= p2_join | p2_pf_killed_reg | kill_now[1];
+      p3_order_dropped_reg          <= order_drop;
       p3_kind_reg                   <= p2_kind_reg;
       p3_tracker_reg                <= p2_tracker_reg;
       p3_op_reg                     <= p2_op_reg;
@@ -793,7 +806,7 @@ module dmsc_tag_check #(
   end
 
   // VICTIM TOKEN RELEASE
-  assign token_release = p3_valid_reg & (p3_killed_reg | ~uses_victim);
+  assign token_release = p3_valid_reg & (p3_killed_reg | kill_now[2] | ~uses_victim);
 
   // FLUSH KEEPING THE LINE
   // A flush writes a dirty line to memory and keeps it cached, so a data error it finds
@@ -806,6 +819,16 @@ module dmsc_tag_check #(
   assign p2_la = p2_la_reg;
   assign p2_kind = p2_kind_reg;
   assign p2_evict_claim = p2_evict_claim_reg;
+
+  // PREFETCH PASSES FOR THE KILL
+  // Only a prefetch's first pass can be killed. The invalidate pass after a poisoned fill
+  // holds its set like any other pass.
+  wire p3_prefetch_first = (p3_op_reg == `DMSC_REQ_PREFETCH) & (p3_kind_reg == KIND_FIRST_PASS);
+  assign p2_hold = p2_valid_reg & ~p2_pf_killed_reg;
+  assign p2_prefetch_pass = p2_hold & p2_prefetch;
+  assign p3_hold = p3_valid_reg & ~(p3_killed_reg & p3_prefetch_first);
+  assign p3_prefetch_pass = p3_valid_reg & ~p3_killed_reg & p3_prefetch_first;
+  assign p3_order_dropped = p3_valid_reg & p3_order_dropped_reg;
   assign p3_valid = p3_valid_reg;
   assign p3_kind = p3_kind_reg;
   assign p3_evict_claim = p3_evict_claim_reg;

@@ -20,6 +20,7 @@ module dmsc_tag_commit #(
     // P3 CONTEXT
     input                               p3_valid,
     input                               p3_live,
+    input                               p3_kill,
     input                               p3_kind,
     input                               p3_evict_claim,
     input [       $clog2(TRACKERS)-1:0] p3_tracker,
@@ -314,7 +315,7 @@ module dmsc_tag_commit #(
     if (rst) begin
       p4_valid_reg <= 1'b0;
     end else begin
-      p4_valid_reg <= p3_live;
+      p4_valid_reg <= p3_live & ~p3_kill;
     end
   end
 

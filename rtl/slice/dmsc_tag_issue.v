@@ -67,11 +67,17 @@ module dmsc_tag_issue #(
 
     // LATER STAGES
     input                          p2_valid,
+    input                          p2_hold,
+    input                          p2_prefetch,
+    input [$clog2(TRACKERS)-1:0]   p2_tracker,
     input [$clog2(CACHE_SETS)-1:0] p2_cache_set,
     input [  $clog2(DIR_SETS)-1:0] p2_dir_set,
     input                          p2_kind,
     input                          p2_evict_claim,
     input                          p3_valid,
+    input                          p3_hold,
+    input                          p3_prefetch,
+    input [$clog2(TRACKERS)-1:0]   p3_tracker,
     input [$clog2(CACHE_SETS)-1:0] p3_cache_set,
     input [  $clog2(DIR_SETS)-1:0] p3_dir_set,
     input                          p3_kind,
@@ -107,7 +113,12 @@ module dmsc_tag_issue #(
     output                                         p1_maint,
     output                                         p1_forget,
     output                                         p1_scan,
-    output                                         p1_poison
+    output                                         p1_poison,
+
+    // PREFETCH PASSES KILLED AT P0
+    output [                                  2:0] kill_now,
+    output [                                  2:0] kill_valid,
+    output [               3*$clog2(TRACKERS)-1:0] kill_tracker
 );
 
   // WIDTHS
@@ -158,18 +169,22 @@ module dmsc_tag_issue #(
   reg                  p1_forget_reg;  // a removed requester leaves the entry
   reg                  p1_scan_reg;
   reg                  p1_poison_reg;
+  reg                  p1_prefetch_reg;  // first pass of a prefetch
 
   wire [   CSET_W-1:0] p1_cache_set = p1_la_reg[SET_LSB+:CSET_W];
   wire [   DSET_W-1:0] p1_dir_set = p1_la_reg[SET_LSB+:DSET_W];
 
   // P0 CONFLICT CHECK
-  // Sets held by P1 to P3, with P3 in the top field
+  // Sets held by P1 to P3, with P3 in the top field. A prefetch pass killed at P0 holds no
+  // set on its way out, because it writes nothing.
   localparam HELD = 3;
-  wire [HELD-1:0] held_valid = {p3_valid, p2_valid, p1_valid_reg};
+  wire [HELD-1:0] held_valid = {p3_hold, p2_hold, p1_valid_reg};
+  wire [HELD-1:0] held_prefetch = {p3_prefetch, p2_prefetch, p1_valid_reg & p1_prefetch_reg};
   wire [HELD*CSET_W-1:0] held_cache_sets = {p3_cache_set, p2_cache_set, p1_cache_set};
   wire [HELD*DSET_W-1:0] held_dir_sets = {p3_dir_set, p2_dir_set, p1_dir_set};
 
-  function conflict;
+  // The stages whose set, or for P3 whose bank, the operation would share
+  function [HELD-1:0] conflict_stages;
     input [CSET_W-1:0] cache_set;
     input [DSET_W-1:0] dir_set;
     input [HELD-1:0] valid;
@@ -179,20 +194,37 @@ module dmsc_tag_issue #(
     reg [BANK_IW-1:0] p3_dir_bank;
     integer stage;
     begin
-      conflict = 1'b0;
       for (stage = 0; stage < HELD; stage = stage + 1) begin
-        conflict = conflict | (valid[stage] & ((cache_sets[stage*CSET_W+:CSET_W] == cache_set) |
-            (dir_sets[stage*DSET_W+:DSET_W] == dir_set)));
+        conflict_stages[stage] = valid[stage] &
+            ((cache_sets[stage*CSET_W+:CSET_W] == cache_set) |
+             (dir_sets[stage*DSET_W+:DSET_W] == dir_set));
       end
 
       // P3 also holds its tag banks
       p3_cache_bank = cache_sets[(HELD-1)*CSET_W+:BANK_IW];
       p3_dir_bank = dir_sets[(HELD-1)*DSET_W+:BANK_IW];
-      conflict = conflict |
+      conflict_stages[HELD-1] = conflict_stages[HELD-1] |
           (valid[HELD-1] & ((bank_of(p3_cache_bank) == bank_of(cache_set[BANK_IW-1:0])) |
                             (bank_of(p3_dir_bank) == bank_of(dir_set[BANK_IW-1:0]))));
     end
   endfunction
+
+  wire [HELD-1:0] cont_stages = conflict_stages(
+      s_cont_la[SET_LSB+:CSET_W], s_cont_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
+      held_dir_sets
+  );
+  wire [HELD-1:0] maint_stages = conflict_stages(
+      s_maint_la[SET_LSB+:CSET_W], s_maint_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
+      held_dir_sets
+  );
+  wire [HELD-1:0] direct_stages = conflict_stages(
+      s_new_la[SET_LSB+:CSET_W], s_new_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
+      held_dir_sets
+  );
+  wire [HELD-1:0] pf_stages = conflict_stages(
+      s_pf_la[SET_LSB+:CSET_W], s_pf_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
+      held_dir_sets
+  );
 
   // P0 RESOURCES
   // Every pass holds a victim buffer token from P0 to P3, and every first pass of a request
@@ -242,7 +274,8 @@ module dmsc_tag_issue #(
   wire [     OP_W-1:0] staged_op = staged[LA_W+HOST_W+:OP_W];
   wire [   HOST_W-1:0] staged_host = staged[LA_W+:HOST_W];
   wire [     LA_W-1:0] staged_la = staged[LA_W-1:0];
-  wire                 pipe_quiet = ~p1_valid_reg & ~p2_valid & ~p3_valid;
+  // A new request goes straight to P0 also past prefetch passes, which it kills on a conflict.
+  wire                 pipe_quiet = ~(|(held_valid & ~held_prefetch));
   wire                 new_direct = s_new_valid & ~new_staged & pipe_quiet;
   wire                 pick_direct;
   wire                 pick_new;
@@ -264,6 +297,10 @@ module dmsc_tag_issue #(
   wire [OP_W-1:0] new_op = new_staged ? staged_op : s_new_op;
   wire [HOST_W-1:0] new_host = new_staged ? staged_host : s_new_host;
   wire [LA_W-1:0] new_la = new_staged ? staged_la : s_new_la;
+  wire [HELD-1:0] staged_stages = conflict_stages(
+      staged_la[SET_LSB+:CSET_W], staged_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
+      held_dir_sets
+  );
 
   // P0 SOURCE SELECT
   // Continuations first, then the maintenance share, then new requests. Maintenance gets
@@ -277,27 +314,12 @@ module dmsc_tag_issue #(
       (s_cont_evict | cont_maint | s_cont_forget | evict_ok));
   wire new_resources = victim_ok & evict_ok;
   wire maint_resources = victim_ok;
-  wire cont_go = init_done & s_cont_valid & cont_resources & ~conflict(
-      s_cont_la[SET_LSB+:CSET_W],
-      s_cont_la[SET_LSB+:DSET_W],
-      held_valid,
-      held_cache_sets,
-      held_dir_sets
-  );
-  wire maint_go = init_done & s_maint_valid & maint_resources & ~conflict(
-      s_maint_la[SET_LSB+:CSET_W],
-      s_maint_la[SET_LSB+:DSET_W],
-      held_valid,
-      held_cache_sets,
-      held_dir_sets
-  );
-  wire new_go = init_done & new_resources & (new_staged ? ~conflict(
-      staged_la[SET_LSB+:CSET_W],
-      staged_la[SET_LSB+:DSET_W],
-      held_valid,
-      held_cache_sets,
-      held_dir_sets
-  ) : new_direct);
+  // A conflict only with prefetch passes holds nothing.
+  wire cont_go = init_done & s_cont_valid & cont_resources & ~(|(cont_stages & ~held_prefetch));
+  wire maint_go = init_done & s_maint_valid & maint_resources &
+      ~(|(maint_stages & ~held_prefetch));
+  wire new_go = init_done & new_resources &
+      (new_staged ? ~(|(staged_stages & ~held_prefetch)) : new_direct);
   wire pick_maint = maint_go & (maint_turn | ~cont_go);
   wire pick_cont = cont_go & ~pick_maint;
   assign pick_new = new_go & ~cont_go & ~maint_go;
@@ -305,14 +327,37 @@ module dmsc_tag_issue #(
   // The prefetch slot is served only in a cycle in which no other source offers, so it never
   // takes a cycle from another operation. It claims no eviction tracker.
   wire others_offer = s_cont_valid | s_maint_valid | s_new_valid | new_staged;
-  wire pick_pf = init_done & s_pf_valid & ~others_offer & victim_ok & ~conflict(
-      s_pf_la[SET_LSB+:CSET_W],
-      s_pf_la[SET_LSB+:DSET_W],
-      held_valid,
-      held_cache_sets,
-      held_dir_sets
-  );
+  wire pick_pf = init_done & s_pf_valid & ~others_offer & victim_ok & ~(|pf_stages);
   wire issue = pick_cont | pick_maint | pick_new | pick_pf;
+
+  // PREFETCH KILL
+  // The operation that issues kills the prefetch passes it conflicts with. The kill reaches
+  // P2 and P3 at once, and the tracker array a cycle later from registers, which keeps the
+  // conflict compare off the entries' state.
+  wire [HELD-1:0] kill = held_prefetch & (
+      ({HELD{pick_cont}} & cont_stages) | ({HELD{pick_maint}} & maint_stages) |
+      ({HELD{pick_new & new_staged}} & staged_stages) |
+      ({HELD{pick_new & ~new_staged}} & direct_stages));
+  reg [HELD-1:0] kill_reg;
+  reg [HELD*TRACKER_W-1:0] kill_tracker_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kill_reg <= {HELD{1'b0}};
+    end else begin
+      kill_reg <= kill;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|kill) begin
+      kill_tracker_reg <= {p3_tracker, p2_tracker, p1_tracker_reg};
+    end
+  end
+
+  assign kill_now = kill;
+  assign kill_valid = kill_reg;
+  assign kill_tracker = kill_tracker_reg;
 
   assign s_cont_ready  = pick_cont;
   assign s_maint_ready = pick_maint;
@@ -363,6 +408,7 @@ module dmsc_tag_issue #(
 
   always @(posedge clk) begin
     if (issue) begin
+      p1_prefetch_reg <= pick_pf;
       if (pick_cont) begin
         p1_kind_reg <= s_cont_kind;
         p1_tracker_reg <= s_cont_tracker;

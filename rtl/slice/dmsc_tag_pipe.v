@@ -106,6 +106,9 @@ module dmsc_tag_pipe #(
     output                        order_join,
     output [$clog2(TRACKERS)-1:0] order_predecessor,
     output                        order_drop,
+    output                        p3_order_dropped,
+    output [                 2:0] kill_valid,
+    output [3*$clog2(TRACKERS)-1:0] kill_tracker,
 
     // DECISION AT P4
     output                          dec_valid,
@@ -270,6 +273,11 @@ module dmsc_tag_pipe #(
   wire                           p4_class_pass;
 
   wire                           p2_valid;
+  wire                           p2_hold;
+  wire                           p2_prefetch_pass;
+  wire                           p3_hold;
+  wire                           p3_prefetch_pass;
+  wire [                    2:0] kill_now;
   wire [               LA_W-1:0] p2_la;
   wire                           p2_kind;
   wire                           p2_evict_claim;
@@ -500,11 +508,17 @@ module dmsc_tag_pipe #(
       .evict_free         (evict_free),
       .bwq_free           (bwq_free),
       .p2_valid           (p2_valid),
+      .p2_hold            (p2_hold),
+      .p2_prefetch        (p2_prefetch_pass),
+      .p2_tracker         (order_tracker),
       .p2_cache_set       (p2_la[SET_LSB+:CSET_W]),
       .p2_dir_set         (p2_la[SET_LSB+:DSET_W]),
       .p2_kind            (p2_kind),
       .p2_evict_claim     (p2_evict_claim),
       .p3_valid           (p3_valid),
+      .p3_hold            (p3_hold),
+      .p3_prefetch        (p3_prefetch_pass),
+      .p3_tracker         (p3_tracker),
       .p3_cache_set       (p3_cache_set),
       .p3_dir_set         (p3_dir_set),
       .p3_kind            (p3_kind),
@@ -538,7 +552,10 @@ module dmsc_tag_pipe #(
       .p1_maint           (p1_maint),
       .p1_forget          (p1_forget),
       .p1_scan            (p1_scan),
-      .p1_poison          (p1_poison)
+      .p1_poison          (p1_poison),
+      .kill_now           (kill_now),
+      .kill_valid         (kill_valid),
+      .kill_tracker       (kill_tracker)
   );
 
   // TAG ARRAYS
@@ -587,7 +604,7 @@ module dmsc_tag_pipe #(
       .dir_pointers_corrected(arr_dir_pointers_corrected),
       .dir_tag_corrected     (arr_dir_tag_corrected),
       .way_syndromes         (arr_way_syndromes),
-      .early_write_valid     (p3_live),
+      .early_write_valid     (p3_live & ~kill_now[2]),
       .early_write_cache     (p3_cache_write),
       .early_write_dir       (p3_dir_row_write),
       .early_write_cache_set (p3_cache_set),
@@ -653,6 +670,7 @@ module dmsc_tag_pipe #(
       .maint_start_la            (maint_start_la),
       .maint_end_la              (maint_end_la),
       .invalidate_busy           (invalidate_busy),
+      .kill_now                  (kill_now),
       .arr_cache_match           (arr_cache_match),
       .arr_cache_valid           (arr_cache_valid),
       .arr_cache_state           (arr_cache_state),
@@ -680,10 +698,15 @@ module dmsc_tag_pipe #(
       .p2_dir_recorded           (p2_dir_recorded),
       .p2_dir_held               (p2_dir_held),
       .p2_valid                  (p2_valid),
+      .p2_hold                   (p2_hold),
+      .p2_prefetch_pass          (p2_prefetch_pass),
       .p2_la                     (p2_la),
       .p2_kind                   (p2_kind),
       .p2_evict_claim            (p2_evict_claim),
       .p3_valid                  (p3_valid),
+      .p3_hold                   (p3_hold),
+      .p3_prefetch_pass          (p3_prefetch_pass),
+      .p3_order_dropped          (p3_order_dropped),
       .p3_cache_set              (p3_cache_set),
       .p3_dir_set                (p3_dir_set),
       .p3_kind                   (p3_kind),
@@ -792,6 +815,7 @@ module dmsc_tag_pipe #(
       .rst                (rst),
       .p3_valid           (p3_valid),
       .p3_live            (p3_live),
+      .p3_kill            (kill_now[2]),
       .p3_kind            (p3_kind),
       .p3_evict_claim     (p3_evict_claim),
       .p3_tracker         (p3_tracker),

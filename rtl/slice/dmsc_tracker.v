@@ -138,6 +138,8 @@ module dmsc_tracker #(
     input                        order_join,
     input [$clog2(TRACKERS)-1:0] order_predecessor,
     input                        order_drop,
+    input [                 2:0] kill_valid,
+    input [3*$clog2(TRACKERS)-1:0] kill_tracker,
 
     // DECISION AT P4
     input                           dec_valid,
@@ -306,6 +308,8 @@ module dmsc_tracker #(
       .s_req_valid        (s_req_valid),
       .s_req_ready        (s_req_ready),
       .s_req_prefetch     (s_req_op == `DMSC_REQ_PREFETCH),
+      .s_req_host         (s_req_host[HOST_W-1:0]),
+      .s_req_la           (s_req_la),
       .request_accept     (request_accept),
       .request_index      (request_index),
       .request_pick       (request_pick),
@@ -532,7 +536,10 @@ module dmsc_tracker #(
           .issue((m_new_ready & (m_new_tracker == ID)) | (m_cont_ready & cont_select[index]) |
                  (maint_issue & (maint_issue_tracker == ID)) |
                  (m_pf_ready & (m_pf_tracker == ID))),
-          .drop((age_drop & (age_drop_tracker == ID)) | (order_drop & (order_tracker == ID))),
+          .drop((age_drop & (age_drop_tracker == ID)) | (order_drop & (order_tracker == ID)) |
+                (kill_valid[0] & (kill_tracker[0+:TRACKER_W] == ID)) |
+                (kill_valid[1] & (kill_tracker[TRACKER_W+:TRACKER_W] == ID)) |
+                (kill_valid[2] & (kill_tracker[2*TRACKER_W+:TRACKER_W] == ID))),
           .order(order_here),
           .order_join(order_join),
           .predecessor(order_predecessor),

@@ -355,9 +355,12 @@ module dmsc_tracker_entry #(
         rsp_leaving_reg   <= 1'b0;
       end else if (drop) begin
         // DROPPED PREFETCH
-        // Only a prefetch that has not been ordered is dropped, so it has no chain to leave.
+        // A prefetch is dropped before it is ordered, or killed with no successor behind it,
+        // so it has no chain to hand over.
         valid_reg         <= 1'b0;
         new_reg           <= 1'b0;
+        chained_reg       <= 1'b0;
+        tail_reg          <= 1'b0;
         in_pipe_reg       <= 1'b0;
         first_reg         <= 1'b0;
         pending_valid_reg <= 1'b0;

@@ -17,6 +17,8 @@ module dmsc_tracker_issue #(
     input                         s_req_valid,
     output                        s_req_ready,
     input                         s_req_prefetch,
+    input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_req_host,
+    input  [      `DMSC_LA_W-1:0] s_req_la,
     output                        request_accept,
     output [$clog2(TRACKERS)-1:0] request_index,
     output [        TRACKERS-1:0] request_pick,
@@ -347,9 +349,11 @@ module dmsc_tracker_issue #(
   // PREFETCH SLOT
   // Prefetches wait for their first pass in acceptance order, so the head is always the
   // oldest and the only one that can reach the age limit. Each entry keeps the cycle stamp
-  // of its acceptance, and the head's age is the distance to the running stamp.
+  // of its acceptance, and the head's age is the distance to the running stamp. The entry
+  // also holds the line and host, so the P0 conflict check does not wait for a select over
+  // every tracker.
   localparam STAMP_W = 5;
-  localparam SLOT_W = TRACKER_W + STAMP_W;
+  localparam SLOT_W = TRACKER_W + HOST_W + LA_W + STAMP_W;
   localparam SLOT_DEPTH = (PREFETCH_TRACKERS > 0) ? PREFETCH_TRACKERS : 1;
   localparam [STAMP_W-1:0] AGE_LIMIT = `DMSC_PF_AGE;
 
@@ -362,6 +366,8 @@ module dmsc_tracker_issue #(
   wire [$clog2(SLOT_DEPTH+1)-1:0] slot_level;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TRACKER_W-1:0] slot_tracker = slot_head[SLOT_W-1-:TRACKER_W];
+  wire [HOST_W-1:0] slot_host = slot_head[LA_W+STAMP_W+:HOST_W];
+  wire [LA_W-1:0] slot_la = slot_head[STAMP_W+:LA_W];
   wire [STAMP_W-1:0] slot_age = stamp_reg - slot_head[STAMP_W-1:0];
   wire slot_expired = slot_valid & (slot_age == AGE_LIMIT) & ~m_pf_ready;
 
@@ -381,18 +387,37 @@ module dmsc_tracker_issue #(
       .rst    (rst),
       .s_valid(request_accept & s_req_prefetch),
       .s_ready(slot_ready),
-      .s_data ({request_index, stamp_reg}),
+      .s_data ({request_index, s_req_host, s_req_la, stamp_reg}),
       .m_valid(slot_valid),
       .m_ready(m_pf_ready | slot_expired),
       .m_data (slot_head),
       .level  (slot_level)
   );
 
+  // The drop reaches the tracker entry a cycle later from registers, because the expiry
+  // follows the P0 issue decision of the same cycle.
+  reg age_drop_reg;
+  reg [TRACKER_W-1:0] age_drop_tracker_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      age_drop_reg <= 1'b0;
+    end else begin
+      age_drop_reg <= slot_expired;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_expired) begin
+      age_drop_tracker_reg <= slot_tracker;
+    end
+  end
+
   assign m_pf_valid       = slot_valid;
   assign m_pf_tracker     = slot_tracker;
-  assign m_pf_host        = host[slot_tracker*HOST_W+:HOST_W];
-  assign m_pf_la          = la[slot_tracker*LA_W+:LA_W];
-  assign age_drop         = slot_expired;
-  assign age_drop_tracker = slot_tracker;
+  assign m_pf_host        = slot_host;
+  assign m_pf_la          = slot_la;
+  assign age_drop         = age_drop_reg;
+  assign age_drop_tracker = age_drop_tracker_reg;
 
 endmodule
