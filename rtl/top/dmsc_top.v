@@ -306,16 +306,6 @@ module dmsc_top #(
   wire [       SLICES*EVENT_COUNT_W-1:0] event_back_invalidate;
   wire [                     SLICES-1:0] event_evict;
   wire [                     SLICES-1:0] event_poison_read;
-  // Slice prefetch events and read flags, to be taken by the registers and the memory crossbar
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                   SLICES*2-1:0] slice_pf_drop_slice;
-  wire [                   SLICES*2-1:0] slice_pf_drop_order;
-  wire [                   SLICES*2-1:0] slice_pf_filled;
-  wire [                     SLICES-1:0] slice_pf_drop_outcome;
-  wire [                     SLICES-1:0] slice_pf_useful;
-  wire [                     SLICES-1:0] slice_pf_unused;
-  wire [                     SLICES-1:0] slice_mrd_prefetch;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [               SLICE_ERRORS-1:0] slice_error_valid;
   wire [             SLICE_ERRORS*4-1:0] slice_error_type;
   wire [    SLICE_ERRORS*`DMSC_LA_W-1:0] slice_error_la;
@@ -712,7 +702,6 @@ module dmsc_top #(
           .m_mrd_valid          (mrd_valid[slice]),
           .m_mrd_ready          (mrd_ready[slice]),
           .m_mrd_la             (mrd_la[slice*`DMSC_LA_W+:`DMSC_LA_W]),
-          .m_mrd_prefetch       (slice_mrd_prefetch[slice]),
           .m_mrd_tag            (mrd_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
           .m_mrd_prefetch       (mrd_prefetch[slice]),
           .s_mrd_valid          (mrd_ret_valid[slice]),
@@ -752,12 +741,12 @@ module dmsc_top #(
           .event_back_invalidate(event_back_invalidate[slice*EVENT_COUNT_W+:EVENT_COUNT_W]),
           .event_evict          (event_evict[slice]),
           .event_poison_read    (event_poison_read[slice]),
-          .pf_drop_slice        (slice_pf_drop_slice[slice*2+:2]),
-          .pf_drop_order        (slice_pf_drop_order[slice*2+:2]),
-          .pf_filled            (slice_pf_filled[slice*2+:2]),
-          .pf_drop_outcome      (slice_pf_drop_outcome[slice]),
-          .pf_useful            (slice_pf_useful[slice]),
-          .pf_unused            (slice_pf_unused[slice]),
+          .pf_drop_slice        (pf_drop_slice[slice*2+:2]),
+          .pf_drop_order        (pf_drop_order[slice*2+:2]),
+          .pf_filled            (pf_filled[slice*2+:2]),
+          .pf_drop_outcome      (pf_drop_outcome[slice]),
+          .pf_useful            (pf_useful[slice]),
+          .pf_unused            (pf_unused[slice]),
           .error_valid          (slice_error_valid[slice*CHANNELS+:CHANNELS]),
           .error_type           (slice_error_type[slice*CHANNELS*4+:CHANNELS*4]),
           .error_la             (slice_error_la[slice*CHANNELS*42+:CHANNELS*42]),
@@ -1070,14 +1059,5 @@ module dmsc_top #(
       .pf_useful            (pf_useful),
       .pf_unused            (pf_unused)
   );
-
-  // SLICE PREFETCH EVENTS
-  // The slices do not report prefetch events yet, so their counters see zero.
-  assign pf_drop_slice   = {(SLICES * 2) {1'b0}};
-  assign pf_drop_order   = {(SLICES * 2) {1'b0}};
-  assign pf_drop_outcome = {SLICES{1'b0}};
-  assign pf_filled       = {(SLICES * 2) {1'b0}};
-  assign pf_useful       = {SLICES{1'b0}};
-  assign pf_unused       = {SLICES{1'b0}};
 
 endmodule
