@@ -86,7 +86,6 @@ module dmsc_slice #(
     output                        m_mrd_valid,
     input                         m_mrd_ready,
     output [      `DMSC_LA_W-1:0] m_mrd_la,
-    output                        m_mrd_prefetch,
     output [ `DMSC_MEM_TAG_W-1:0] m_mrd_tag,
     output                        m_mrd_prefetch,
     input                         s_mrd_valid,
@@ -562,7 +561,6 @@ module dmsc_slice #(
 
   // The memory tag is the tracker index, and a prefetch tracker stays busy until its read
   // returns.
-  assign m_mrd_prefetch  = tracker_prefetch[m_mrd_tag[TRACKER_W-1:0]];
 
   // TRACKER
   dmsc_tracker #(
@@ -1151,7 +1149,7 @@ module dmsc_slice #(
       .s_miss_valid    (miss_valid),
       .s_miss_tracker  (miss_tracker),
       .s_miss_la       (miss_la),
-      .s_miss_prefetch (1'b0),
+      .s_miss_prefetch (tracker_prefetch[miss_tracker]),
       .s_handover_valid(1'b0),
       .s_handover_from ({TRACKER_W{1'b0}}),
       .s_handover_to   ({TRACKER_W{1'b0}}),
