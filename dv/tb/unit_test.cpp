@@ -342,7 +342,8 @@ void TestDeparture() {
 void TestClassModel() {
   tb::BuildConfig config;
   tb::ClassModel model(config);
-  Check(model.Read(tb::kParam3Address) == static_cast<uint32_t>(config.classes), "PARAM3 holds the class count");
+  uint32_t param3 = static_cast<uint32_t>(config.classes | DMSC_CFG_PREFETCH_STREAMS << 8 | DMSC_CFG_PREFETCH_TRACKERS << 16);
+  Check(model.Read(tb::kParam3Address) == param3, "PARAM3 holds the class count and the prefetch sizes");
   Check(model.Read(tb::HostClassAddress(0)) == 0x3210u, "host classes reset to index mod CLASSES");
   Check(model.Read(tb::BandwidthAddress(0)) == 0x00400400u, "bandwidth reset value");
   Check(model.AtResetValues(), "reset values");
