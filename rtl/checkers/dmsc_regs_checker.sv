@@ -1,9 +1,10 @@
-// Assertions on the APB slave, the interrupt, the maintenance command pulse and the class table.
+// Assertions on the APB slave, interrupt, maintenance command pulse, class table and prefetch fields.
 `include "dmsc_defs.vh"
 
 module dmsc_regs_checker #(
-    parameter HOSTS   = 16,
-    parameter CLASSES = 16
+    parameter HOSTS            = 16,
+    parameter CLASSES          = 16,
+    parameter PREFETCH_STREAMS = 8
 ) (
     input                               clk,
     input                               rst,
@@ -19,7 +20,11 @@ module dmsc_regs_checker #(
     input                               maint_start,
     input                               command_pending_reg,
     input [    HOSTS*`DMSC_CLASS_W-1:0] host_class_reg,
-    input [CLASSES*`DMSC_BW_RATE_W-1:0] bw_rate_reg
+    input [CLASSES*`DMSC_BW_RATE_W-1:0] bw_rate_reg,
+    input [                  HOSTS-1:0] prefetch_enable_reg,
+    input [      `DMSC_PF_REGION_W-1:0] pf_region_reg,
+    input [      `DMSC_PF_DEGREE_W-1:0] pf_degree_reg,
+    input [    `DMSC_PF_DISTANCE_W-1:0] pf_distance_reg
 );
 
   // APB PROTOCOL
@@ -61,9 +66,21 @@ module dmsc_regs_checker #(
         bw_rate_reg[c*`DMSC_BW_RATE_W+:`DMSC_BW_RATE_W] <= 1024);
   end
 
+  // PREFETCH
+  a_prefetch_config_range :
+  assert property (@(posedge clk) disable iff (rst)
+      pf_region_reg <= `DMSC_PF_REGION_MAX && pf_degree_reg >= 1 &&
+      pf_degree_reg <= `DMSC_PF_DEGREE_MAX && pf_distance_reg >= 1 &&
+      pf_distance_reg <= `DMSC_PF_DISTANCE_MAX);
+
+  a_no_detector_no_enable :
+  assert property (@(posedge clk) disable iff (rst)
+      PREFETCH_STREAMS == 0 |-> prefetch_enable_reg == '0);
+
 endmodule
 
 bind dmsc_regs dmsc_regs_checker #(
-    .HOSTS  (HOSTS),
-    .CLASSES(CLASSES)
+    .HOSTS           (HOSTS),
+    .CLASSES         (CLASSES),
+    .PREFETCH_STREAMS(PREFETCH_STREAMS)
 ) u_checker (.*);
