@@ -7,10 +7,14 @@ module dmsc_tracker_entry_checker #(
     input             clk,
     input             rst,
     input             valid_reg,
-    input             in_pipe_reg,
+    input             in_pipe,
     input             waiting_reg,
     input             new_reg,
     input             issue,
+    input             alloc,
+    input             order,
+    input             order_join,
+    input             p6_done,
     input             wake,
     input             complete,
     input             dec,
@@ -52,13 +56,30 @@ module dmsc_tracker_entry_checker #(
   // PASSES
   a_issue_when_quiet :
   assert property (@(posedge clk) disable iff (rst) issue |->
-      valid_reg && !in_pipe_reg && !waiting_reg);
+      valid_reg && !in_pipe && !waiting_reg);
+
+  // The entry registers an issue before its pipeline flag takes it. The flag it shows must
+  // still follow the issue in the next cycle, as if the issue had set it at once.
+  logic in_pipe_model;
+
+  always_ff @(posedge clk) begin
+    if (rst || alloc) begin
+      in_pipe_model <= 1'b0;
+    end else if (!complete) begin
+      if (issue) in_pipe_model <= 1'b1;
+      if (order && order_join) in_pipe_model <= 1'b0;
+      if (p6_done) in_pipe_model <= 1'b0;
+    end
+  end
+
+  a_in_pipe_model :
+  assert property (@(posedge clk) disable iff (rst) in_pipe == in_pipe_model);
 
   a_wake_only_waiting :
   assert property (@(posedge clk) disable iff (rst) wake |-> valid_reg && waiting_reg && !new_reg);
 
   a_complete_out_of_pipe :
-  assert property (@(posedge clk) disable iff (rst) complete |-> !in_pipe_reg && !waiting_reg);
+  assert property (@(posedge clk) disable iff (rst) complete |-> !in_pipe && !waiting_reg);
 
   a_reservation_wakes :
   assert property (@(posedge clk) disable iff (rst) waiting_reg && wait_reserve_reg &&

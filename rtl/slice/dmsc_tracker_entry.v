@@ -172,6 +172,7 @@ module dmsc_tracker_entry #(
 
   // PASSES
   reg in_pipe_reg;
+  reg issued_reg;  // issued in the previous cycle
   reg first_reg;
   reg update_reg;
   reg merge_reg;
@@ -215,7 +216,10 @@ module dmsc_tracker_entry #(
 
   // STATUS
   wire snoop_done = (targets_reg == {HOSTS{1'b0}}) & ~snoop_data_reg;
-  wire quiet = valid_reg & ~new_reg & ~in_pipe_reg & ~waiting_reg;
+  // An issue is registered before it sets in_pipe_reg, and counts as in the pipeline meanwhile.
+  // The continuation's acceptance at P0 then loads one flop per entry instead of its flags.
+  wire in_pipe_now = in_pipe_reg | issued_reg;
+  wire quiet = valid_reg & ~new_reg & ~in_pipe_now & ~waiting_reg;
   wire settled = snoop_done & ~fill_reg & (bank_reg == 2'd0);
   wire snoop_bit = targets_reg[snoop_host];
   wire snoop_beat = beat & (beat_kind == `DMSC_DATI_KIND_SNOOP);
@@ -248,8 +252,8 @@ module dmsc_tracker_entry #(
   // count off the send unit's arbiter. New targets are only set by a pass, so the register
   // is stale only while that pass is in the pipeline.
   assign send_rsp_ready = valid_reg & rsp_reg & (~rsp_after_reg |
-      (snoop_done_reg & ~fill_reg & (bank_reg == 2'd0) & ~update_reg & ~in_pipe_reg));
-  assign feed_ready = valid_reg & feed_reg & ~in_pipe_reg;
+      (snoop_done_reg & ~fill_reg & (bank_reg == 2'd0) & ~update_reg & ~in_pipe_now));
+  assign feed_ready = valid_reg & feed_reg & ~in_pipe_now;
 
   // LOST DATA
   // A CompAck from a removed requester is taken as given. Write data or promised snoop data
@@ -274,6 +278,7 @@ module dmsc_tracker_entry #(
       record_valid_reg  <= 1'b0;
       wait_reserve_reg  <= 1'b0;
       in_pipe_reg       <= 1'b0;
+      issued_reg        <= 1'b0;
       first_reg         <= 1'b0;
       update_reg        <= 1'b0;
       merge_reg         <= 1'b0;
@@ -308,6 +313,7 @@ module dmsc_tracker_entry #(
       snoop_done_reg    <= 1'b0;
     end else begin
       fresh_reg      <= alloc;
+      issued_reg     <= issue;
       snoop_done_reg <= snoop_done;
 
       if (alloc) begin
@@ -364,7 +370,7 @@ module dmsc_tracker_entry #(
         forget_reg        <= 1'b0;
       end else begin
         // ORDERING
-        if (issue) in_pipe_reg <= 1'b1;
+        if (issued_reg) in_pipe_reg <= 1'b1;
         if (order) begin
           new_reg     <= 1'b0;
           chained_reg <= 1'b1;
@@ -641,7 +647,7 @@ module dmsc_tracker_entry #(
   assign data_host         = data_host_reg;
   assign expect_write      = write_reg;
   assign expect_ack        = ack_reg;
-  assign in_pipe           = in_pipe_reg;
+  assign in_pipe           = in_pipe_now;
   assign targets           = targets_reg;
   assign waiting           = waiting_reg;
 
