@@ -130,32 +130,11 @@ HOSTS
   wire [BANK_IW-1:0] early_cache_bank = bank_of(early_write_cache_set[BANK_IW-1:0]);
   wire [BANK_IW-1:0] early_dir_bank = bank_of(early_write_dir_set[BANK_IW-1:0]);
 
-  // WRITE BANK SELECT
-  // The P4 write's bank is decoded from the P3 set and registered one-hot, so each bank's
-  // address select comes straight from a flop. Decoded at P4, the bank compare and its wide
-  // select sat in front of the flop arrays' read decode and missed the clock.
-  localparam [TAG_BANKS-1:0] FIRST_BANK = 1;
-
-  reg  [TAG_BANKS-1:0] cache_write_bank_reg;
-  reg  [TAG_BANKS-1:0] dir_write_bank_reg;
-  wire [TAG_BANKS-1:0] early_cache_onehot = FIRST_BANK << early_cache_bank;
-  wire [TAG_BANKS-1:0] early_dir_onehot = FIRST_BANK << early_dir_bank;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cache_write_bank_reg <= {TAG_BANKS{1'b0}};
-      dir_write_bank_reg   <= {TAG_BANKS{1'b0}};
-    end else begin
-      cache_write_bank_reg <= early_cache_onehot & {TAG_BANKS{early_write_valid & early_write_cache}};
-      dir_write_bank_reg <= early_dir_onehot & {TAG_BANKS{early_write_valid & early_write_dir}};
-    end
-  end
-
   // INIT WALKER
   // All-zero entries decode as invalid with clean codes, so the walk writes zeros.
-  reg  [WALK_W-1:0] walk_row_reg;
-  reg               walk_done_reg;
-  wire              walking = ~walk_done_reg;
+  reg  [ WALK_W-1:0] walk_row_reg;
+  reg                walk_done_reg;
+  wire               walking = ~walk_done_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -168,6 +147,35 @@ HOSTS
   end
 
   assign init_done = walk_done_reg;
+
+  // WRITE BANK SELECT
+  // The banks that write in the next cycle, the walk included, are decoded from the P3 set and
+  // the walker and registered, so each bank's address select comes straight from a flop. Taken
+  // from the P4 set or the walker's done flag, the select missed the clock in front of the flop
+  // arrays' read decode.
+  localparam [TAG_BANKS-1:0] FIRST_BANK = 1;
+
+  reg  [TAG_BANKS-1:0] cache_write_bank_reg;
+  reg  [TAG_BANKS-1:0] dir_write_bank_reg;
+  wire [TAG_BANKS-1:0] early_cache_onehot = FIRST_BANK << early_cache_bank;
+  wire [TAG_BANKS-1:0] early_dir_onehot = FIRST_BANK << early_dir_bank;
+  wire                 walk_next = walking & (walk_row_reg != LAST_WALK_ROW);
+  wire [   WALK_W-1:0] walk_row_next = walk_row_reg + 1'b1;
+  wire                 walk_cache_next = walk_next & (walk_row_next < CACHE_WALK_ROWS);
+  wire                 walk_dir_next = walk_next & (walk_row_next < DIR_WALK_ROWS);
+
+  // The walk starts on row 0, which every array has.
+  always @(posedge clk) begin
+    if (rst) begin
+      cache_write_bank_reg <= {TAG_BANKS{1'b1}};
+      dir_write_bank_reg   <= {TAG_BANKS{1'b1}};
+    end else begin
+      cache_write_bank_reg <= {TAG_BANKS{walk_cache_next}} |
+          (early_cache_onehot & {TAG_BANKS{early_write_valid & early_write_cache}});
+      dir_write_bank_reg <= {TAG_BANKS{walk_dir_next}} |
+          (early_dir_onehot & {TAG_BANKS{early_write_valid & early_write_dir}});
+    end
+  end
 
   // WRITE ENCODE
   reg  [CACHE_WAYS*CENTRY_W-1:0] cache_write_row;
@@ -270,22 +278,20 @@ HOSTS
       wire cache_write = cache_write_bank_reg[bank];
       wire dir_read = read_valid & (read_dir_bank == BANK_ID);
       wire dir_write = dir_write_bank_reg[bank];
-      wire walk_cache = walking & (walk_row_reg < CACHE_WALK_ROWS);
-      wire walk_dir = walking & (walk_row_reg < DIR_WALK_ROWS);
       wire [CROW_W-1:0] walk_cache_row = walk_row_reg[CROW_W-1:0];
       wire [DROW_W-1:0] walk_dir_row = walk_row_reg[DROW_W-1:0];
-      wire [CROW_W-1:0] cache_address = walking ? walk_cache_row :
-          cache_write ? write_cache_row : read_cache_row;
-      wire [DROW_W-1:0] dir_address = walking ? walk_dir_row :
-          dir_write ? write_dir_row : read_dir_row;
+      wire [CROW_W-1:0] cache_write_address = walking ? walk_cache_row : write_cache_row;
+      wire [DROW_W-1:0] dir_write_address = walking ? walk_dir_row : write_dir_row;
+      wire [CROW_W-1:0] cache_address = cache_write ? cache_write_address : read_cache_row;
+      wire [DROW_W-1:0] dir_address = dir_write ? dir_write_address : read_dir_row;
 
       dmsc_ram_sp #(
           .WIDTH(CACHE_WAYS * CENTRY_W),
           .DEPTH(CROWS)
       ) u_tag_ram (
           .clk       (clk),
-          .enable    (walk_cache | cache_read | cache_write),
-          .write     (walk_cache | cache_write),
+          .enable    (cache_read | cache_write),
+          .write     (cache_write),
           .address   (cache_address),
           .write_data(walking ? {(CACHE_WAYS * CENTRY_W) {1'b0}} : cache_write_row),
           .read_data (cache_bank_data[bank])
@@ -296,8 +302,8 @@ HOSTS
           .DEPTH(CROWS)
       ) u_rrpv_ram (
           .clk       (clk),
-          .enable    (walk_cache | cache_read | cache_write),
-          .write     (walk_cache | cache_write),
+          .enable    (cache_read | cache_write),
+          .write     (cache_write),
           .address   (cache_address),
           .write_data(walking ? {(CACHE_WAYS * RRPV_W) {1'b0}} : write_rrpv),
           .read_data (rrpv_bank_data[bank])
@@ -308,8 +314,8 @@ HOSTS
           .DEPTH(DROWS)
       ) u_dir_ram (
           .clk       (clk),
-          .enable    (walk_dir | dir_read | dir_write),
-          .write     (walk_dir | dir_write),
+          .enable    (dir_read | dir_write),
+          .write     (dir_write),
           .address   (dir_address),
           .write_data(walking ? {(DIR_WAYS * DENTRY_W) {1'b0}} : dir_write_row),
           .read_data (dir_bank_data[bank])
