@@ -1413,3 +1413,99 @@ One slice after the change (``make synth TOP=dmsc_slice`` with the RTL of 21b548
      - 240.7
 
 None of the 2,000 worst endpoints, whose slack reaches 313.5 ps, has its worst path start in the data array's result registers or in the tag check's P3 RRPV, and neither the token pool nor the registered release is among them. The two groups that now lead, from the send unit's data arbiter and from the maintenance walker's result queue into the tracker entries, are not changed here. The large build has not been synthesized with this change.
+
+Continuation acceptance and the init walk select
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On dc00c07 the whole large build (``make synth``) failed by 82.7 ps, with a total negative slack of -19,531.9 ps and 3,929,109 cells. Every failing path started at the continuation candidate ``u_issue.cand_onehot_reg`` and ran through the candidate's fields, the P0 conflict check and the continuation ready into the issue input of every tracker entry (24 to 29 levels). The RTL sets only ``in_pipe_reg`` from that input, but the paths ended in most of the entry's flags (feed, merge, read, fill and others). One slice synthesized alone met the clock on the same tree, and its own paths from the maintenance walker's queue through the maintenance issue into the same flags were its second worst group.
+
+The whole layout build (the synthesis of ``make gate-reset`` on dc00c07, 662,206 cells) failed by 79.2 ps, from the tag arrays' ``walk_done_reg`` into the read registers of the flop-based RRPV arrays (14 levels). The done flag selected the walk row ahead of the write and read rows in every bank's address, and it also zeroes the write data of every bank, so its net had thousands of loads.
+
+The changes:
+
+* Each tracker entry registers its issue (``issued_reg``) and counts the registered copy as in the pipeline until ``in_pipe_reg`` takes it in the next cycle. The continuation ready, the new-request issue and the maintenance issue now end in one flop per entry. The entry's readies, completion, feed and response admission and its ``in_pipe`` output read either of the two (``in_pipe_now``), which equals the old flag in every cycle, because a tracker is never allocated, completed, ordered or finished at P6 in its own issue cycle. The entry checker keeps the old flag as a model and asserts that ``in_pipe`` matches it in every cycle.
+* The tag arrays' registered write bank select (``cache_write_bank_reg`` and ``dir_write_bank_reg``) now also holds the init walk, formed a cycle early from the walker's next row. The RAMs take their write and enable from it, and the address takes the write side row only when it is set. The done flag now picks only between the walk row and the P4 row on the write side, and it still zeroes the write data. The tag arrays checker asserts the select against the P4 write and the walk.
+
+No port moves by a cycle. While the walk is past the last row of the smaller array, that array's address now shows the read row instead of the walk row. Its enable is low then, as it was before, so nothing is read or written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - cells
+     - worst slack (ps)
+     - total negative slack (ps)
+   * - ``make synth``
+     - dc00c07
+     - 3,929,109
+     - -82.7
+     - -19,531.9
+   * - ``make synth``
+     - 6f6648e
+     - 3,938,260
+     - +9.2
+     - 0
+   * - ``make synth TOP=dmsc_slice``
+     - 2335b74
+     - 390,651
+     - +145.5
+     - 0
+   * - ``make synth TOP=dmsc_slice``, entry change alone
+     - c8f3d5c
+     - 390,322
+     - +179.0
+     - 0
+   * - ``make synth TOP=dmsc_slice``
+     - 6f6648e
+     - 390,848
+     - +110.9
+     - 0
+   * - ``make gate-reset`` (synthesis)
+     - dc00c07
+     - 662,206
+     - -79.2
+     - not recorded
+   * - ``make gate-reset`` (synthesis)
+     - 6f6648e
+     - 665,935
+     - +115.5
+     - 0
+
+The large build took 674 processor seconds and 9.6 GB, and the layout build 159 processor seconds and 2.9 GB. In the large build none of the 2,000 worst endpoints, whose slack reaches 121.0 ps, starts at the continuation candidate. Its worst groups on 6f6648e lie outside the trackers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_mem_req.u_fill_skid.main_valid_reg``
+     - ``u_send.read_header_reg``
+     - 32
+     - 112
+     - 9.2
+   * - ``u_send.rsp_pick_reg``
+     - ``g_host[*].u_host_port.u_req_credit.pending_reg``
+     - 38
+     - 4
+     - 15.5
+   * - ``u_send.rsp_pick_reg``
+     - ``g_host[*].u_host_port.req_unreturned_reg``
+     - 39
+     - 4
+     - 16.6
+   * - ``u_tag_pipe.u_check.p3_dir_state_reg``
+     - ``u_tag_pipe.u_commit.p4_cache_tag_reg``
+     - 29
+     - 1,596
+     - 21.1
+   * - ``u_mem_req.u_fill_skid.main_valid_reg``
+     - ``u_tracker.g_entry[*].u_entry.read_reg``
+     - 28
+     - 112
+     - 74.9
+
+The large build therefore meets 360 MHz with 9.2 ps to spare, far below the 100 ps we aim for, since the slice's figure moves by up to 200 ps between unrelated changes. In the layout build the worst group now starts at ``cache_write_bank_reg`` and ends in the RRPV read registers (11 levels), and the whole layout build netlist leaves reset with every control output known (``make gate-reset``).

@@ -138,7 +138,7 @@ On this tree `make gate-reset` passes, with every control output known for 2,048
 | Way partitioning keeps a class's working set | a class whose working set fits its ways keeps hitting beside a streaming class | 0% hits with shared masks, 100% with disjoint masks, on the small and 64-host builds | `make test` (`wp_isolation`) |
 | An unregulated class beside a throttled one | loses no more than a tenth of its bandwidth | 273.1 lines per 1,024 cycles alone, 271.7 beside (0.5% less), small and 64-host builds | `make test` (`bw_neighbour`) |
 | Regulated class over a long window | at most rate x W / 1,024 + burst + lines in flight | 1.053 times rate x W / 1,024 at rate 96 and 1.003 (small) or 1.015 (64 hosts) at rate 300, inside the bound. A held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy`, `wp3_wait_bound`) |
-| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | one slice meets it with +145.5 ps and no failing endpoint (390,651 cells). The whole large build misses by 82.7 ps (3.93 million cells, slice kept as a block), from the tracker's continuation candidate through its acceptance to every tracker entry, and the whole layout build by 79.2 ps, both on commit dc00c07 (see the known issues). Groups in the design notes (Timing) | `make synth TOP=dmsc_slice`, `make synth`, `make gate-reset` |
+| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | met on commit 6f6648e with no failing endpoint: the whole large build with +9.2 ps (3.94 million cells, slice kept as a block), one slice with +110.9 ps and the whole layout build with +115.5 ps. The large build's margin is small (see the known issues). Groups in the design notes (Timing) | `make synth TOP=dmsc_slice`, `make synth`, `make gate-reset` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units: no DRC violation, every net routed, worst setup slack 497 ps and worst hold slack 4.7 ps over both corners, each routed netlist proved equal to the RTL, the tracker at 32 trackers. The units were laid out one or two at a time (see Layout). The slice and the top as a whole are not laid out | `make pnr-<unit>` |
 | Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (seed 1, 15,271 cycles, 5,136 reads checked) | `make gate-reset`, `make gate-test` |
 | Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.7% of lines (3070 of 3110) and 97.2% of branches (1270 of 1307) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 65 cover points hit | `make coverage` |
