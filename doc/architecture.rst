@@ -380,7 +380,7 @@ The large build adds about 10,500 registers in all, under 2% of its 538,000.
 Stride prefetcher
 -----------------
 
-The interface specification gives the behaviour (Prefetch). A detector at each host port sees its host's stream before the slice hash spreads it, because consecutive lines go to different slices and no slice sees a constant stride. Its prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle. In the slice a prefetch is a request tracker with opcode 6 and a pass that allocates like a read miss and touches no directory entry. With every ``PREFETCH_ENABLE`` bit clear no detector trains or offers, the router's prefetch registers stay empty, and no pass behaves differently from before. We have not built or synthesized any of this yet.
+The interface specification gives the behaviour (Prefetch). A detector at each host port sees its host's stream before the slice hash spreads it, because consecutive lines go to different slices and no slice sees a constant stride. Its prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle. In the slice a prefetch is a request tracker with opcode 6 and a pass that allocates like a read miss and touches no directory entry. With every ``PREFETCH_ENABLE`` bit clear no detector trains or offers, the router's prefetch registers stay empty, and no pass behaves differently from before. Of this, only the detector and the memory side (the memory request unit's prefetch bit and read handover, the read crossbar, the AXI master and the error log) are built, each with its unit test.
 
 Units
 ~~~~~
@@ -538,8 +538,30 @@ The other units gain these ports.
      - in ``s_pf_valid``, ``s_pf_la``, ``s_pf_class`` (per host and slice), out ``s_pf_ready``, in ``prefetch_enable`` (``HOSTS``) and ``class_throttle`` (``CLASSES``), out ``pf_drop`` (``SLICES``)
    * - ``dmsc_slice``
      - out the counts ``pf_drop_slice``, ``pf_drop_order`` and ``pf_filled`` (2 bits each) and the pulses ``pf_drop_outcome``, ``pf_useful`` and ``pf_unused``, registered at the boundary like the other events, and ``m_mrd_prefetch`` beside the memory read address
+   * - ``dmsc_mem_req``
+     - in ``s_miss_prefetch`` beside the miss, out ``m_mrd_prefetch`` beside the memory read address. In ``s_handover_valid``, ``s_handover_from`` and ``s_handover_to`` (tracker indices), out ``m_fill_origin`` beside ``m_fill_tracker`` (see Read handover)
+   * - ``dmsc_mem_xbar_read``
+     - in ``s_slice_rd_prefetch`` (``SLICES``), out ``m_port_rd_prefetch`` (``MEM_PORTS``), carried with the read's tag
    * - ``dmsc_axi_master``
-     - in a prefetch bit beside each read address, out the prefetch flag beside its read error report. ``dmsc_mem_xbar_read`` carries the bit from the slices to the ports
+     - in ``s_rd_prefetch`` beside the read address, kept in the read ID table. Out ``error_prefetch``, high with ``error_read`` when the failed read was a prefetch
+   * - ``dmsc_error_log``
+     - in ``mem_error_prefetch`` (``MEM_PORTS``), which ``dmsc_regs`` passes through from the memory ports. It sets bit 12 of the info word in a type 8 record only
+
+Read handover
+~~~~~~~~~~~~~
+
+When a read takes over a prefetch, the slice names the prefetch's tracker (from) and the read's tracker (to) on the handover input of the memory request unit. The memory tag stays the index of the tracker that sent the read, so the unit redirects the fill itself. A table with one entry per tracker holds the target from the handover until that fill is taken. A return looks the table up as it enters the fill stage, and a fill already in the fill stage or the output stage compares its origin with the handover of the cycle. The fill is therefore offered to ``to`` from the cycle of the handover on, that cycle included, even while it is already on offer. ``m_fill_origin`` keeps the index of the tracker that sent the read, and equals ``m_fill_tracker`` for a fill that was not handed over. Only ``m_fill_tracker`` may change while a fill waits for ``m_fill_ready``.
+
+The output path of ``m_fill_tracker`` gains one compare and one 2:1 select, and no cycle. The table holds a valid bit and a tracker index per tracker. At the large build's 128 trackers, ``make synth TOP=dmsc_mem_req`` gives 42,350 cells and 8,705 registers against 38,100 and 7,648 on commit 2335b74, with no failing endpoint in either. The worst slack is 247.5 ps against 93.8 ps, on the same path from the read candidate's address into the miss queue, whose slack moves between runs. The handover inputs reach ``m_fill_tracker`` through 6 levels with 1,248.7 ps of slack under the port delays.
+
+The unit relies on these rules, and its checker asserts the first three:
+
+* a handover names a read that is outstanding, or sent in the same cycle, and not yet handed over,
+* ``to`` has no read of its own and is not the target of another handover,
+* the ``from`` tracker sends no new miss until the handed-over fill has been taken,
+* the handover inputs do not depend on ``m_fill_ready`` in the same cycle, because ``m_fill_tracker`` depends on them and the line buffer's ready depends on ``m_fill_tracker``.
+
+The third rule matters because the miss address and the memory tag are indexed by tracker, so a new read of that tracker would be taken for the old one. The slice must keep the prefetch's tracker index out of use until ``m_fill_origin`` shows its fill taken, even where the tracker itself is freed earlier.
 
 State added
 ~~~~~~~~~~~

@@ -25,7 +25,7 @@ Unit tests
      - every snoop sent once, per-host order, offers held until taken, one-cycle broadcast, event counts
    * - ``datapath/mem_req`` and variants
      - memory request unit
-     - read after write per line, one write per line, failed-write poison and overflow, release, out-of-order memory
+     - read after write per line, one write per line, failed-write poison and overflow, release, out-of-order memory, the prefetch bit of every read (through the side list of blocked reads too), and read handovers, at random and in three directed cases: before the read returns, in the cycle its fill is first offered and taken, and in the third cycle of an offer held off for four cycles. Every fill's target is checked in every cycle it is offered, and the random runs must hand over a read at memory, in the fill stage, in the output stage, behind another fill there and in the cycle its fill is taken
    * - ``directory`` and variants
      - directory decision
      - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
@@ -43,7 +43,7 @@ Unit tests
      - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, line data one cycle after its crossbar handshake (noise in every other cycle), and a host response at the slices one cycle after it is sent, with one response taken per cycle for at least 100 cycles in a row where the port has three or more response credits, the port's class taken with the first offer and carried through the router, no new offer under the throttle, and offers held with their payload and class until taken while the throttle rises under them or the host's class changes
    * - ``mem/*``
      - AXI master, memory crossbars
-     - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash
+     - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash, and the prefetch flag of each read through the read crossbar and with its read error report
    * - ``maint``
      - maintenance engine and walkers
      - command phases and their order (directory walk, drain, cache walk, drain), every set scanned once per walk plus a second scan after an error, one action per wanted way on a maintenance tracker, drains against a snapshot of busy trackers and writes, the removal fence waits, background scrubs with commands held behind them, and write errors in ``MAINT_STATUS``, against a model of the slices at three sizes
@@ -55,7 +55,7 @@ Unit tests
      - the throttle, the token count and the line count of every class in every cycle against a model written from the interface specification's Token count rules, at 1 class and 1 slice, 4 and 2, 16 and 8, and 16 and 16. Random charges on every class field value, rate and burst changes, enables, disables, clears and resets in traffic, every class driven to its debt floor, and every class enabled by a write that changes its burst, with and without charges in that cycle, which must start from the new burst. In windows of fixed limits each class is a source held by its throttle that still sends now and then while throttled, and over each window a class may move at most ``RATE`` x W / 1,024 + ``BURST`` lines, plus the lines sent while throttled and two cycles of charges from every slice
    * - ``error_log``
      - error log
-     - counts, both records, the overflow flag and every interrupt cause in every cycle against a model written from the register description, at 16 slices, 16 memory ports and 64 hosts, at 8, 8 and 16, at 2, 2 and 4, and at 1, 1 and 2. Each size runs random mixtures of slice, memory port, host and register interface errors, from 1% of the sources in a cycle to all of them, with clears and a reset, then every source in one cycle in each class with a clear from zero to four cycles later, and a second uncorrectable report in the cycle before a clear, alone and together with the first, whose overflow cause must still rise. At the largest size every source then reports for about 30 million cycles, which carries ``ERR_COUNT_OTHER`` past its limit, and the count must hold at 0xFFFFFFFF and clear. The test took about 100 processor seconds in ``make test-one TEST=error_log``, nearly all of it in that run
+     - counts, both records, the overflow flag and every interrupt cause in every cycle against a model written from the register description, at 16 slices, 16 memory ports and 64 hosts, at 8, 8 and 16, at 2, 2 and 4, and at 1, 1 and 2. Each size runs random mixtures of slice, memory port, host and register interface errors, from 1% of the sources in a cycle to all of them, with clears and a reset, then every source in one cycle in each class with a clear from zero to four cycles later, and a second uncorrectable report in the cycle before a clear, alone and together with the first, whose overflow cause must still rise. A read error of a prefetch must set bit 12 of the info word, and a write error with the flag high must not. At the largest size every source then reports for about 30 million cycles, which carries ``ERR_COUNT_OTHER`` past its limit, and the count must hold at 0xFFFFFFFF and clear. The test took about 100 processor seconds in ``make test-one TEST=error_log``, nearly all of it in that run
 
 Slice hash spread
 -----------------
