@@ -380,7 +380,7 @@ The large build adds about 10,500 registers in all, under 2% of its 538,000.
 Stride prefetcher
 -----------------
 
-The interface specification gives the behaviour (Prefetch). A detector at each host port sees its host's stream before the slice hash spreads it, because consecutive lines go to different slices and no slice sees a constant stride. Its prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle. In the slice a prefetch is a request tracker with opcode 6 and a pass that allocates like a read miss and touches no directory entry. With every ``PREFETCH_ENABLE`` bit clear no detector trains or offers, the router's prefetch registers stay empty, and no pass behaves differently from before. The detector in the host ports, the router's prefetch lane and the registers are built. The slice's prefetch kind is not, and none of it has been synthesized for timing.
+The interface specification gives the behaviour (Prefetch). A detector at each host port sees its host's stream before the slice hash spreads it, because consecutive lines go to different slices and no slice sees a constant stride. Its prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle. In the slice a prefetch is a request tracker with opcode 6 and a pass that allocates like a read miss and touches no directory entry. With every ``PREFETCH_ENABLE`` bit clear no detector trains or offers, the router's prefetch registers stay empty, and no pass behaves differently from before. The detector in the host port, the router's prefetch lane, the registers and the memory side (the memory request unit's prefetch bit and read handover, the read crossbar, the AXI master and the error log) are built, each with its unit test.
 
 Units
 ~~~~~
