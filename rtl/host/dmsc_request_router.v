@@ -45,6 +45,7 @@ module dmsc_request_router #(
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam PAYLOAD_W = `DMSC_REQ_OP_W + `DMSC_RID_W + `DMSC_LA_W + `DMSC_CLASS_W;
   localparam CLASS_LSB = `DMSC_REQ_OP_W + `DMSC_RID_W + `DMSC_LA_W;
+  localparam PF_PAYLOAD_W = `DMSC_CLASS_W + `DMSC_LA_W;
   localparam HOST_SLOTS = 1 << HOST_W;
   localparam CLASS_SLOTS = `DMSC_CLASS_MAX;
   localparam AGE_W = 4;
@@ -162,7 +163,7 @@ module dmsc_request_router #(
       wire [HOSTS-1:0] pf_grant;
       wire [HOST_W-1:0] pf_grant_index;
       wire pf_grant_valid;
-      wire [`DMSC_CLASS_W+`DMSC_LA_W-1:0] pf_select[0:HOSTS];
+      wire [PF_PAYLOAD_W-1:0] pf_select[0:HOSTS];
       reg pf_valid_reg;
       reg [HOST_W-1:0] pf_host_reg;
       reg [`DMSC_LA_W-1:0] pf_la_reg;
@@ -197,11 +198,12 @@ module dmsc_request_router #(
       assign pf_taken[slice] = pf_load ? pf_grant : {HOSTS{1'b0}};
       assign pf_drop[slice] = pf_stop | pf_aged;
 
-      assign pf_select[0] = {(`DMSC_CLASS_W + `DMSC_LA_W) {1'b0}};
+      assign pf_select[0] = {PF_PAYLOAD_W{1'b0}};
       for (host = 0; host < HOSTS; host = host + 1) begin : g_pf_select
-        assign pf_select[host+1] = pf_select[host] | ({(`DMSC_CLASS_W + `DMSC_LA_W) {pf_grant[host]}} & {
-            s_pf_class[host*`DMSC_CLASS_W+:`DMSC_CLASS_W], s_pf_la[host*`DMSC_LA_W+:`DMSC_LA_W]
-        });
+        wire [PF_PAYLOAD_W-1:0] offer = {
+          s_pf_class[host*`DMSC_CLASS_W+:`DMSC_CLASS_W], s_pf_la[host*`DMSC_LA_W+:`DMSC_LA_W]
+        };
+        assign pf_select[host+1] = pf_select[host] | ({PF_PAYLOAD_W{pf_grant[host]}} & offer);
       end
 
       always @(posedge clk) begin
@@ -229,7 +231,7 @@ module dmsc_request_router #(
 
       // SLICE INPUT
       // The demand head's valid, a register, steers the select, so demand takes no extra cycle.
-      wire [HOST_W-1:0] out_host = head_valid_reg ? head_host_reg : pf_host_reg;
+      wire [HOST_W-1:0] request_host = head_valid_reg ? head_host_reg : pf_host_reg;
 
       assign m_req_valid[slice] = head_valid_reg | pf_offer;
 
@@ -242,10 +244,10 @@ module dmsc_request_router #(
 
       if (HOST_W < `DMSC_HOST_ID_W) begin : g_host_pad
         assign m_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W] = {
-          {(`DMSC_HOST_ID_W - HOST_W) {1'b0}}, out_host
+          {(`DMSC_HOST_ID_W - HOST_W) {1'b0}}, request_host
         };
       end else begin : g_host_full
-        assign m_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W] = out_host;
+        assign m_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W] = request_host;
       end
       assign m_req_op[slice*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W] = head_valid_reg ?
           head_payload_reg[0+:`DMSC_REQ_OP_W] : `DMSC_REQ_PREFETCH;
