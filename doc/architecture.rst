@@ -432,7 +432,7 @@ Each slice's router path keeps its demand queue as it is. Beside it a round-robi
 Slice
 ~~~~~
 
-The slice notes give the stage plan. In short, a prefetch takes a free request tracker like demand only while the slice's prefetch count is below ``PREFETCH_TRACKERS``, waits in a slot of its own that P0 serves only when no other source offers, is dropped at P2 instead of chaining, and at P3 is either dropped or allocates a way in the PREFETCHED state at RRPV 3 with a memory read. Its tracker completes when the fill is written into the data array. The memory read carries a prefetch bit through the memory crossbar to the AXI master's ID table.
+The slice notes give the stage plan. In short, a prefetch takes a free request tracker like demand only while the slice's prefetch count is below ``PREFETCH_TRACKERS``, waits in a slot of its own that P0 serves only when no other source offers, is dropped at P2 instead of chaining, and at P3 is either dropped or allocates a way in the PREFETCHED state at RRPV 3 with a memory read. Its tracker completes when the fill is written into the data array. An operation offered at P0 kills the prefetch passes in P1 to P3 that it conflicts with instead of waiting on them, and a read that finds the prefetch as its line's tail with the fill still outstanding takes the prefetch's way and read over. The memory read carries a prefetch bit through the memory crossbar to the AXI master's ID table.
 
 Unit ports
 ~~~~~~~~~~
@@ -559,13 +559,13 @@ We counted the registers from the design above, not from a netlist.
      - per slice a prefetch register with line, host, class, age and valid
      - 8 x 56, 448
    * - each slice
-     - a prefetch flag per request tracker, the prefetch count, the P0 slot's tracker indices and ages, a prefetch bit in P0 to P4, the event registers
-     - 108 + 3 + 4 x 12 + 5 + 10, about 175
+     - a prefetch flag per request tracker and the budget bit, the P0 slot of ``PREFETCH_TRACKERS`` entries of tracker index, host, line and acceptance stamp, the kill and takeover registers of the tag pipeline, the event registers, and until the memory request unit renames handed-over fills, a handed flag and a read index per tracker
+     - 108 + 1 + 16 x 58 + 40 + 10, about 1,090, and 108 x 8 for the renaming
    * - registers
      - enables, configuration, nine 48-bit counters with 16-bit shadows
      - 64 + 13 + 576, about 650
 
-The large build adds about 19,800 registers in all, under 4% of its 538,000. The AXI masters' ID tables gain one bit per read ID.
+The large build adds about 34,000 registers in all, about 6% of its 538,000, of which about 6,900 are the renaming that moves into the memory request units. The AXI masters' ID tables gain one bit per read ID.
 
 Budgets
 ~~~~~~~

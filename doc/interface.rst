@@ -1067,7 +1067,7 @@ At P2 the prefetch is ordered like any request, except that it never chains. If 
 
 A prefetch pass never holds another operation at P0. When a continuation, a maintenance operation or a new request is offered to P0 and its set or bank conflict check fails only on prefetch passes in P1 to P3, it issues in that cycle and those prefetch passes are killed. A killed pass writes nothing, returns its reservations, is left out of the tail compare of later passes, and its tracker is freed with an order drop. A new request likewise goes straight to P0, past the new-request stage, when only prefetch passes are in P1 to P3.
 
-A read (ReadShared, ReadOwn or ReadOnce) that reaches P2 while a prefetch of its line heads the line's order and that prefetch's fill has not yet arrived takes the prefetch over instead of chaining behind it. Its first pass runs at once and becomes the tail of the line. At P3 it finds the line in the prefetch's way, takes that way as its own allocation in the state its opcode writes, updates the directory and answers as a read miss does, and sends no memory read. The prefetch's read becomes the read's own, so its fill reaches the host through the fill bypass and is written into the data array by the read's tracker. The prefetch's tracker is freed at that P4, and the line counts as filled and useful there. Every other request kind, and a read that reaches P2 after the fill has arrived, chains behind the prefetch and runs when it completes.
+A read (ReadShared, ReadOwn or ReadOnce) that reaches P2 while a prefetch of its line heads the line's order and that prefetch's fill has not yet arrived takes the prefetch over instead of chaining behind it. Its first pass runs at once and becomes the tail of the line. At P3 it finds the line in the prefetch's way, takes that way as its own allocation in the state its opcode writes, updates the directory and answers as a read miss does, and sends no memory read. The prefetch's read becomes the read's own, so its fill reaches the host through the fill bypass and is written into the data array by the read's tracker. The line counts as filled and useful at that P4. The prefetch's tracker stays busy until the read's fill has been taken, because the memory read carries that tracker's index as its tag, and it is then freed without writing anything. A read takes a prefetch over only while nothing is chained behind the prefetch, and otherwise chains behind the line's tail. Every other request kind, and a read that reaches P2 after the fill has arrived, chains behind the prefetch and runs when it completes.
 
 At P3 the prefetch is dropped, with its tracker freed, in the cases of the table. It then writes only what the table gives, which is what a first pass of a demand request would write for the same error.
 

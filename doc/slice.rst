@@ -362,11 +362,11 @@ A prefetch arrives on the request input with opcode 6, like a new request, and r
    * - P3
      - ``dmsc_tag_decide`` has a prefetch branch after the ECC replay branch. It drops on a hit, an exclusive directory entry, a lost directory state, no allowed way, a line in the failed-write table or a busy invalidate range command. A prefetch that finds an ECC error takes the replay branch's writes and log record and is dropped instead of replaying. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It records the directory way of its line's entry when the lookup finds a live one, so victim choice passes over that way while the prefetch heads the line's chain and a waiter inherits it. It sets no snoop targets, no directory write, no read data and no response, and its directory outputs are masked from the row and from a removed requester's outcome
    * - P4
-     - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch counts an outcome drop here, and its tracker completes when the pass leaves P7, since nothing else is left for it to wait on. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. The first passes of a WriteNoSnoop and of a WriteBack that gets WbCancel write no cache row otherwise, so on a PREFETCHED hit they write the row with that way CLEAN and every RRPV as read. An ECC replay writes only its corrected entry and counts nothing. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
+     - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch counts an outcome drop here, and its tracker completes when the pass leaves P7, since nothing else is left for it to wait on. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. The first passes of a WriteNoSnoop and of a WriteBack that gets WbCancel write no cache row otherwise, so on a PREFETCHED hit they write the row with that way CLEAN and every RRPV as read. A granted WriteBack that hits a PREFETCHED way also leaves every RRPV as read, so the RRPV select does not wait for the directory's owner check. An ECC replay writes only its corrected entry and counts nothing. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
    * - P5 to P7
      - only a dirty victim's read and push to the victim buffer, as for a read miss
    * - fill
-     - the fill goes to the line buffer and the bank write queue as for a read miss, and counts filled when the line buffer takes it. The tracker completes after the bank write. The memory request unit folds an ``rresp`` error, the ``ruser`` bits and a failed write of the line into the fill's poison bits, and a prefetch fill with any poison bit set is not written into the cache. The tracker then takes an invalidate pass, which is the refetch pass without its read and writes the way invalid, and counts an outcome drop at its P4
+     - the fill goes to the line buffer and the bank write queue as for a read miss, and counts filled when the line buffer takes it. The tracker completes after the bank write. The memory request unit folds an ``rresp`` error, the ``ruser`` bits and a failed write of the line into the fill's poison bits, and a prefetch fill with any poison bit set is not written into the cache. The poison arrives late from that unit's failed-write lookup, so it only cancels the bank write queue push, and such a fill still waits for queue space like any fill to the cache. The tracker then takes an invalidate pass, which is the refetch pass without its read and writes the way invalid, and counts an outcome drop at its P4
 
 An invalidate range command is busy for the prefetch decision from the start of its directory walk to the drain that follows its cache walk. A prefetch that passed P3 before the start is busy at the drain that ends the directory walk, so the cache walk finds its line.
 
@@ -414,7 +414,20 @@ Only a prefetch's first pass can be killed. The invalidate pass after a poisoned
 
 The kill decision comes from the same set compare as the issue, so its new fan-out (the P2 and P3 kill marks, the P4 valid, the registered bank selects, the token release and the kill registers) all ends in registers. The tracker entries see the kill only from those registers. The P0 slot keeps each prefetch's line and host in its own entry, so its conflict check does not wait for a select over every tracker. Its age drop also reaches the tracker entries from a register, a cycle after the slot lets the prefetch go.
 
+Prefetch taken over by a read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch tracker is takeable while it holds a pending way and waits for its fill, has not been handed over, and its fill is not taken in the current cycle. The P2 compare reports whether the chained tail on the pass's line is takeable, beside the chain hit. A ReadShared, ReadOwn or ReadOnce that is ordered at P2 and finds a takeable tail does not join. It is ordered as the line's new tail, and the prefetch tracker leaves the chain in the same cycle (its chained and tail marks fall). So the takeover applies only when the prefetch is the line's tail. A prefetch with a request chained behind it is never taken over, and a later read chains behind that request.
+
+At P3 the read finds the line in the prefetch's way, which the prefetch wrote PREFETCHED at its own P4. The decision takes that way as a read miss takes a victim: the way is written CLEAN and becomes the read's pending way, the read asks for a fill and answers as a read miss, and the directory is updated as for any read. It counts a miss, and useful. P4 starts no memory read and charges no read, counts the line filled, and hands the prefetch's read over to the read (``handover_valid``, ``handover_from``, ``handover_to``). The prefetch tracker then drops its pending way and record and keeps only its fill wait. When the fill is taken for the read, the prefetch tracker completes without writing anything.
+
+The prefetch's fill must not arrive between the read's P2 sample and the handover. The slice holds back a fill whose tracker is the prefetch while the read is at P3 and at P4, so the fill status seen at P2 still holds at P4. From the cycle after the handover the fill is offered as the read's. Until the memory request unit renames handed-over fills itself, the slice does it between that unit and the line buffer. It keeps a handed flag and the read's index per tracker, renames a handed-over fill in a register, and lets the line buffer take it a cycle later.
+
+A read whose pass does not take the prefetch over after all (an ECC replay or a directory rerun at P3) is still the line's tail. When its pass hits a way that a prefetch tracker holds pending, it replays until the prefetch completes, and then hits the PREFETCHED line. A read that arrives after the fill was taken chains behind the prefetch and hits when it completes.
+
 The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's row write at P4. The two first passes that gain a row write on a PREFETCHED hit need no new hold, because P0 already holds the bank of every pass in P3. The P0 slot adds one term to the source select, steered by the valids that already exist, and its conflict check runs on the slot head's set in parallel with the others. An operation that meets only prefetch passes in P1 to P3 neither waits on the conflict check nor goes through the new-request stage for them, as described above.
+
+In synthesis of one slice of the large build (``make synth TOP=dmsc_slice``) with the prefetch kind, the kill and the takeover, the worst slack is 61.5 ps with no failing endpoint (402,160 cells, 51,404 registers), against 145.5 ps on the tree before them. The worst group is still the P3 directory state into the P4 eviction address. Four paths were cut on the way there. The age drop reaches the tracker entries from a register, the takeover's fill hold at P2 is formed from registers alone instead of the entries' fill-taken compare, a poisoned prefetch fill only cancels its bank write queue push, and the RRPV select of a PREFETCHED write hit does not wait for the owner check.
 
 The slice adds a prefetch flag per request tracker, the budget bit, the slot queue, a prefetch bit at P4, the invalidate range busy flag and the six event registers. The allocation enables of the request trackers now also depend on the request's opcode and the budget bit, both a decode or a register deep.
 

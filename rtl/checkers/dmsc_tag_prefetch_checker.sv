@@ -6,25 +6,30 @@ module dmsc_tag_prefetch_checker #(
     parameter CLASSES    = 4,
     parameter TRACKERS   = 64
 ) (
-    input                            clk,
-    input                            rst,
-    input [CLASSES*CACHE_WAYS-1:0]   class_way_mask,
-    input                            p4_valid,
-    input                            p4_prefetch,
-    input [    $clog2(TRACKERS)-1:0] p4_tracker,
-    input [       `DMSC_CLASS_W-1:0] p4_class,
-    input [                     3:0] p4_ecc_type,
-    input                            p4_evict_alloc,
-    input                            write_dir,
-    input                            dec_valid,
-    input [               HOSTS-1:0] dec_snoop_targets,
-    input                            dec_read_data,
-    input                            dec_rsp_valid,
-    input                            dec_ack,
-    input                            dec_pending_valid,
-    input [  $clog2(CACHE_WAYS)-1:0] dec_pending_way,
-    input                            m_job_valid,
-    input [    $clog2(TRACKERS)-1:0] m_job_tracker
+    input                          clk,
+    input                          rst,
+    input [CLASSES*CACHE_WAYS-1:0] class_way_mask,
+    input                          p4_valid,
+    input                          p4_prefetch,
+    input [  $clog2(TRACKERS)-1:0] p4_tracker,
+    input [     `DMSC_CLASS_W-1:0] p4_class,
+    input [                   3:0] p4_ecc_type,
+    input                          p4_evict_alloc,
+    input                          write_dir,
+    input                          dec_valid,
+    input [             HOSTS-1:0] dec_snoop_targets,
+    input                          dec_fill,
+    input                          dec_read_data,
+    input                          dec_rsp_valid,
+    input                          dec_ack,
+    input                          dec_pending_valid,
+    input [$clog2(CACHE_WAYS)-1:0] dec_pending_way,
+    input                          m_job_valid,
+    input [  $clog2(TRACKERS)-1:0] m_job_tracker,
+    input                          m_miss_valid,
+    input                          handover_valid,
+    input [  $clog2(TRACKERS)-1:0] handover_from,
+    input [  $clog2(TRACKERS)-1:0] handover_to
 );
 
   wire prefetch_pass = p4_valid && p4_prefetch;
@@ -60,6 +65,17 @@ module dmsc_tag_prefetch_checker #(
   a_prefetch_in_mask :
   assert property (@(posedge clk) disable iff (rst) prefetch_pass && dec_pending_valid |->
       mask_at_p2[int'(p4_class)*CACHE_WAYS+int'(dec_pending_way)]);
+
+  // TAKEOVER
+  // A read that takes a prefetch over allocates the prefetch's way, waits for its fill and
+  // sends no memory read of its own.
+  a_takeover_no_read :
+  assert property (@(posedge clk) disable iff (rst) handover_valid |->
+      dec_valid && dec_fill && dec_pending_valid && dec_read_data && !m_miss_valid &&
+      handover_from != handover_to);
+
+  c_takeover :
+  cover property (@(posedge clk) disable iff (rst) handover_valid);
 
   c_prefetch_allocates :
   cover property (@(posedge clk) disable iff (rst) prefetch_pass && dec_pending_valid);

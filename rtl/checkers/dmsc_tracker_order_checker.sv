@@ -19,6 +19,10 @@ module dmsc_tracker_order_checker #(
     input [$clog2(TRACKERS)-1:0] m_pf_tracker,
     input [      `DMSC_LA_W-1:0] m_pf_la,
     input                        age_drop,
+    input                        order_valid,
+    input                        order_takeover,
+    input [$clog2(TRACKERS)-1:0] order_tracker,
+    input [$clog2(TRACKERS)-1:0] order_predecessor,
     input [$clog2(TRACKERS)-1:0] age_drop_tracker,
     input                        m_cont_valid,
     input [$clog2(TRACKERS)-1:0] m_cont_tracker,
@@ -37,18 +41,18 @@ module dmsc_tracker_order_checker #(
   // from an earlier allocation. Each order check is then a mask over the trackers. A
   // prefetch leaves its own slot at issue, in a cycle in which no new request leaves, and is
   // recorded the same way. One dropped for its age is freed without leaving.
-  wire                   new_pop = m_new_valid && m_new_ready;
-  wire                   pf_pop = m_pf_valid && m_pf_ready;
-  wire                   pop = new_pop || pf_pop;
-  wire [$clog2(TRACKERS)-1:0] pop_tracker = new_pop ? m_new_tracker : m_pf_tracker;
-  wire [  `DMSC_LA_W-1:0] pop_la = new_pop ? m_new_la : m_pf_la;
-  logic [  TRACKERS-1:0] busy_before;
-  logic [  TRACKERS-1:0] popped;
-  logic [`DMSC_LA_W-1:0] line                                [TRACKERS];
-  logic [  TRACKERS-1:0] older                               [TRACKERS];
-  logic [  TRACKERS-1:0] same_line;
-  wire  [  TRACKERS-1:0] freed = busy_before & ~tracker_busy;
-  logic [REQUEST_POOL-1:0] aged_reg;
+  wire                         new_pop = m_new_valid && m_new_ready;
+  wire                         pf_pop = m_pf_valid && m_pf_ready;
+  wire                         pop = new_pop || pf_pop;
+  wire  [$clog2(TRACKERS)-1:0] pop_tracker = new_pop ? m_new_tracker : m_pf_tracker;
+  wire  [      `DMSC_LA_W-1:0] pop_la = new_pop ? m_new_la : m_pf_la;
+  logic [        TRACKERS-1:0] busy_before;
+  logic [        TRACKERS-1:0] popped;
+  logic [      `DMSC_LA_W-1:0] line                                                 [TRACKERS];
+  logic [        TRACKERS-1:0] older                                                [TRACKERS];
+  logic [        TRACKERS-1:0] same_line;
+  wire  [        TRACKERS-1:0] freed = busy_before & ~tracker_busy;
+  logic [    REQUEST_POOL-1:0] aged_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -83,6 +87,10 @@ module dmsc_tracker_order_checker #(
         older[tracker][pop_tracker] <= 1'b0;
       end
       older[pop_tracker] <= same_line;
+    end
+    // A read that takes a prefetch over no longer waits for it.
+    if (!rst && order_valid && order_takeover) begin
+      older[order_tracker][order_predecessor] <= 1'b0;
     end
   end
 

@@ -45,6 +45,7 @@ module dmsc_line_buffer #(
     output                        fill_to_cache,
 
     // PER-TRACKER STATE FOR FILLS AND FEEDS
+    input [                   TRACKERS-1:0] tracker_prefetch,
     input [                   TRACKERS-1:0] tracker_locked,
     input [                   TRACKERS-1:0] tracker_fill_cache,
     input [TRACKERS*$clog2(CACHE_WAYS)-1:0] tracker_way,
@@ -144,7 +145,12 @@ module dmsc_line_buffer #(
   assign s_fill_ready = fill_pop;
 
   wire fill_locked = tracker_locked[fill_tracker];
-  wire fill_cache = tracker_fill_cache[fill_tracker] & ~fill_locked;
+  // A poisoned prefetch fill is not written into the cache. The poison comes late from the
+  // memory request unit's failed-write lookup, so it only cancels the push, and such a fill
+  // still waits for bank write queue space like any fill to the cache.
+  wire fill_discard = tracker_prefetch[fill_tracker] & (|fill_poison);
+  wire fill_cache_way = tracker_fill_cache[fill_tracker] & ~fill_locked;
+  wire fill_cache = fill_cache_way & ~fill_discard;
 
   // BANK WRITE QUEUES
   wire fill_queue_ready;
@@ -168,7 +174,7 @@ module dmsc_line_buffer #(
   // P7 owns the write port in its cycle. Host beats and fills alternate for the rest, and
   // a fill that must also reach the cache waits for bank write queue space.
   reg alternate_reg;
-  wire fill_can = fill_valid & ~p7_write & ~feed_data_reg & (fill_queue_ready | ~fill_cache);
+  wire fill_can = fill_valid & ~p7_write & ~feed_data_reg & (fill_queue_ready | ~fill_cache_way);
   wire dat_can = dat_valid & ~p7_write;
   wire dat_wins = dat_can & (~fill_can | alternate_reg);
   wire fill_wins = fill_can & ~dat_wins;
@@ -208,7 +214,7 @@ module dmsc_line_buffer #(
   // A feed pushes in the cycle after its grant, while the queue's ready still shows the slot
   // that push takes, so no feed is granted in the cycle of the previous feed's push.
   wire feed_go = feed_request & ~p6_read & fill_queue_ready & ~feed_data_reg &
-      ~(fill_wins & fill_cache);
+      ~(fill_wins & fill_cache_way);
   wire send_go = send_request & ~p6_read & ~feed_go;
   wire read_enable = p6_read | feed_go | send_go;
   wire [TRACKER_W-1:0] read_index = p6_read ? p6_index : feed_go ? feed_index : send_index;

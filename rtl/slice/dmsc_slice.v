@@ -2,21 +2,21 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_slice #(
-    parameter HOSTS          = `DMSC_CFG_HOSTS,
-    parameter POINTERS       = `DMSC_CFG_POINTERS,
-    parameter SLICES         = `DMSC_CFG_SLICES,
-    parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
-    parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
-    parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
-    parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
-    parameter TRACKERS       = `DMSC_CFG_TRACKERS,
-    parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
-    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS,
-    parameter TAG_BANKS      = `DMSC_CFG_TAG_BANKS,
-    parameter VICTIM_LINES   = `DMSC_CFG_VICTIM_LINES,
-    parameter WRITE_TABLE    = `DMSC_CFG_WRITE_TABLE,
-    parameter FAILED_TABLE   = `DMSC_CFG_FAILED_TABLE,
-    parameter CLASSES        = `DMSC_CFG_CLASSES,
+    parameter HOSTS             = `DMSC_CFG_HOSTS,
+    parameter POINTERS          = `DMSC_CFG_POINTERS,
+    parameter SLICES            = `DMSC_CFG_SLICES,
+    parameter CACHE_WAYS        = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS        = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS          = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS          = `DMSC_CFG_DIR_SETS,
+    parameter TRACKERS          = `DMSC_CFG_TRACKERS,
+    parameter EVICT_TRACKERS    = `DMSC_CFG_EVICT_TRACKERS,
+    parameter MAINT_TRACKERS    = `DMSC_CFG_MAINT_TRACKERS,
+    parameter TAG_BANKS         = `DMSC_CFG_TAG_BANKS,
+    parameter VICTIM_LINES      = `DMSC_CFG_VICTIM_LINES,
+    parameter WRITE_TABLE       = `DMSC_CFG_WRITE_TABLE,
+    parameter FAILED_TABLE      = `DMSC_CFG_FAILED_TABLE,
+    parameter CLASSES           = `DMSC_CFG_CLASSES,
     parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
@@ -245,6 +245,16 @@ module dmsc_slice #(
   wire                                order_join;
   wire [               TRACKER_W-1:0] order_predecessor;
   wire                                order_drop;
+  wire                                order_takeover;
+  wire                                p2_chain_takeable;
+  wire [                TRACKERS-1:0] p2_takeable_tail;
+  wire                                p2_read_first;
+  wire [              CACHE_WAYS-1:0] p2_prefetch_pending;
+  wire                                handover_valid;
+  wire [               TRACKER_W-1:0] handover_from;
+  wire [               TRACKER_W-1:0] handover_to;
+  wire [                         1:0] fill_hold_valid;
+  wire [             2*TRACKER_W-1:0] fill_hold_tracker;
   wire                                p3_order_dropped;
   wire [                         2:0] kill_valid;
   wire [             3*TRACKER_W-1:0] kill_tracker;
@@ -359,6 +369,8 @@ module dmsc_slice #(
   wire                                fill_valid;
   wire                                fill_ready;
   wire [               TRACKER_W-1:0] fill_tracker;
+  wire                                mem_fill_valid;
+  wire [               TRACKER_W-1:0] fill_origin;
   wire [                  LINE_W-1:0] fill_data;
   wire [                   WORDS-1:0] fill_poison;
   wire                                fill_taken;
@@ -538,13 +550,13 @@ module dmsc_slice #(
       pf_useful_reg       <= 1'b0;
       pf_unused_reg       <= 1'b0;
     end else begin
-      pf_drop_slice_reg   <= {1'b0, pf_budget_drop} + {1'b0, pf_age_drop};
+      pf_drop_slice_reg <= {1'b0, pf_budget_drop} + {1'b0, pf_age_drop};
       pf_drop_order_reg   <= {1'b0, order_drop} + {1'b0, kill_valid[0]} +
           {1'b0, kill_valid[1] & ~p3_order_dropped} + {1'b0, kill_valid[2]};
-      pf_filled_reg       <= {1'b0, pf_fill_event};
+      pf_filled_reg <= {1'b0, pf_fill_event} + {1'b0, handover_valid};
       pf_drop_outcome_reg <= pipe_pf_drop;
-      pf_useful_reg       <= pipe_pf_useful;
-      pf_unused_reg       <= pipe_pf_unused;
+      pf_useful_reg <= pipe_pf_useful;
+      pf_unused_reg <= pipe_pf_unused;
     end
   end
 
@@ -561,15 +573,15 @@ module dmsc_slice #(
 
   // TRACKER
   dmsc_tracker #(
-      .SLICES        (SLICES),
-      .HOSTS         (HOSTS),
-      .CACHE_WAYS    (CACHE_WAYS),
-      .CACHE_SETS    (CACHE_SETS),
-      .DIR_WAYS      (DIR_WAYS),
-      .DIR_SETS      (DIR_SETS),
-      .TRACKERS      (TRACKERS),
-      .EVICT_TRACKERS(EVICT_TRACKERS),
-      .MAINT_TRACKERS(MAINT_TRACKERS),
+      .SLICES           (SLICES),
+      .HOSTS            (HOSTS),
+      .CACHE_WAYS       (CACHE_WAYS),
+      .CACHE_SETS       (CACHE_SETS),
+      .DIR_WAYS         (DIR_WAYS),
+      .DIR_SETS         (DIR_SETS),
+      .TRACKERS         (TRACKERS),
+      .EVICT_TRACKERS   (EVICT_TRACKERS),
+      .MAINT_TRACKERS   (MAINT_TRACKERS),
       .PREFETCH_TRACKERS(PREFETCH_TRACKERS)
   ) u_tracker (
       .clk                 (clk),
@@ -613,6 +625,7 @@ module dmsc_slice #(
       .fill_index          (fill_index),
       .fill_to_cache       (fill_to_cache),
       .fill_poisoned       (|fill_poison),
+      .fill_origin         (fill_origin),
       .feed_pushed         (feed_pushed),
       .feed_pushed_index   (feed_pushed_index),
       .update_pushed       (p7_bwq_valid),
@@ -657,6 +670,9 @@ module dmsc_slice #(
       .p2_chain_hit        (p2_chain_hit),
       .p2_chain_index      (p2_chain_index),
       .p2_cache_pending    (p2_cache_pending),
+      .p2_chain_takeable   (p2_chain_takeable),
+      .p2_takeable_tail    (p2_takeable_tail),
+      .p2_prefetch_pending (p2_prefetch_pending),
       .p2_dir_recorded     (p2_dir_recorded),
       .p2_dir_held         (p2_dir_held),
       .p2_class            (p2_class),
@@ -666,6 +682,9 @@ module dmsc_slice #(
       .order_join          (order_join),
       .order_predecessor   (order_predecessor),
       .order_drop          (order_drop),
+      .order_takeover      (order_takeover),
+      .handover_valid      (handover_valid),
+      .handover_from       (handover_from),
       .kill_valid          (kill_valid),
       .kill_tracker        (kill_tracker),
       .dec_valid           (dec_valid),
@@ -813,6 +832,8 @@ module dmsc_slice #(
       .p2_chain_hit         (p2_chain_hit),
       .p2_chain_index       (p2_chain_index),
       .p2_cache_pending     (p2_cache_pending),
+      .p2_chain_takeable    (p2_chain_takeable),
+      .p2_prefetch_pending  (p2_prefetch_pending),
       .p2_dir_recorded      (p2_dir_recorded),
       .p2_dir_held          (p2_dir_held),
       .p2_class             (p2_class),
@@ -822,6 +843,13 @@ module dmsc_slice #(
       .order_join           (order_join),
       .order_predecessor    (order_predecessor),
       .order_drop           (order_drop),
+      .order_takeover       (order_takeover),
+      .p2_read_first        (p2_read_first),
+      .handover_valid       (handover_valid),
+      .handover_from        (handover_from),
+      .handover_to          (handover_to),
+      .fill_hold_valid      (fill_hold_valid),
+      .fill_hold_tracker    (fill_hold_tracker),
       .p3_order_dropped     (p3_order_dropped),
       .kill_valid           (kill_valid),
       .kill_tracker         (kill_tracker),
@@ -926,6 +954,44 @@ module dmsc_slice #(
 
   assign bwq_free = update_free;
 
+  // FILL HANDOVER
+  // The fill of a prefetch that a read took over is offered as the read's, and keeps its
+  // own tracker as its origin. The prefetch's fill is held back while the read is at P2, P3
+  // or P4, so it cannot arrive between the P2 sample and the handover. At P2 every takeable
+  // tail on the read's line is held, from registers alone. A handed-over fill is
+  // renamed in a register first and taken a cycle later, which keeps the rename's select
+  // over every tracker off the fill path.
+  reg [TRACKERS-1:0] handed_reg;
+  reg [TRACKER_W-1:0] handed_to_reg[0:TRACKERS-1];
+  reg rename_valid_reg;
+  reg [TRACKER_W-1:0] rename_to_reg;
+  wire handed_now = handover_valid & (handover_from == fill_origin);
+  wire handed_here = handed_reg[fill_origin] | handed_now;
+  wire fill_held = (p2_read_first & p2_takeable_tail[fill_origin]) |
+      (fill_hold_valid[0] & (fill_hold_tracker[0+:TRACKER_W] == fill_origin)) |
+      (fill_hold_valid[1] & (fill_hold_tracker[TRACKER_W+:TRACKER_W] == fill_origin));
+
+  assign fill_valid   = mem_fill_valid & ~fill_held & (rename_valid_reg | ~handed_here);
+  assign fill_tracker = rename_valid_reg ? rename_to_reg : fill_origin;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      handed_reg       <= {TRACKERS{1'b0}};
+      rename_valid_reg <= 1'b0;
+    end else begin
+      if (handover_valid) handed_reg[handover_from] <= 1'b1;
+      if (fill_taken) handed_reg[fill_origin] <= 1'b0;
+      rename_valid_reg <= ~fill_taken & mem_fill_valid & handed_here;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (handover_valid) handed_to_reg[handover_from] <= handover_to;
+    if (mem_fill_valid && handed_here) begin
+      rename_to_reg <= handed_now ? handover_to : handed_to_reg[fill_origin];
+    end
+  end
+
   // LINE BUFFER
   dmsc_line_buffer #(
       .TRACKERS  (TRACKERS),
@@ -964,7 +1030,8 @@ module dmsc_slice #(
       .fill_index        (fill_index),
       .fill_to_cache     (fill_to_cache),
       .tracker_locked    (tracker_locked),
-      .tracker_fill_cache(tracker_fill_cache & ~(tracker_prefetch & {TRACKERS{|fill_poison}})),
+      .tracker_prefetch  (tracker_prefetch),
+      .tracker_fill_cache(tracker_fill_cache),
       .tracker_way       (tracker_way),
       .tracker_set       (tracker_set),
       .p6_read           (p6_read),
@@ -1153,9 +1220,9 @@ module dmsc_slice #(
       .s_victim_data   (victim_data),
       .s_victim_strb   (victim_strb),
       .s_victim_poison (victim_poison),
-      .m_fill_valid    (fill_valid),
+      .m_fill_valid    (mem_fill_valid),
       .m_fill_ready    (fill_ready),
-      .m_fill_tracker  (fill_tracker),
+      .m_fill_tracker  (fill_origin),
       .m_fill_data     (fill_data),
       .m_fill_poison   (fill_poison),
       .m_mrd_valid     (m_mrd_valid),

@@ -90,6 +90,8 @@ module dmsc_tag_check #(
     input [      CACHE_WAYS-1:0] p2_cache_pending,
     input [        DIR_WAYS-1:0] p2_dir_recorded,
     input [        DIR_WAYS-1:0] p2_dir_held,
+    input                        p2_chain_takeable,
+    input [      CACHE_WAYS-1:0] p2_prefetch_pending,
 
     // P2 AND P3 STATE
     output                          p2_valid,
@@ -114,6 +116,8 @@ module dmsc_tag_check #(
     output                        order_join,
     output [$clog2(TRACKERS)-1:0] order_predecessor,
     output                        order_drop,
+    output                        order_takeover,
+    output                        p2_read_first,
 
     // P3 CONTEXT
     output                               p3_live,
@@ -198,7 +202,10 @@ module dmsc_tag_check #(
     output                                                                    p3_prefetch,
     output                                                                    p3_pf_drop,
     output                                                                    p3_pf_useful,
-    output                                                                    p3_pf_unused
+    output                                                                    p3_pf_unused,
+    output                                                                    p3_takeover,
+    output                                                                    p3_fill_hold,
+    output [                                            $clog2(TRACKERS)-1:0] p3_taken_tracker
 );
 
   // WIDTHS
@@ -222,55 +229,58 @@ module dmsc_tag_check #(
   localparam [DWAY_W-1:0] LAST_DIR_WAY = DIR_WAYS[DWAY_W-1:0] - 1'b1;
 
   // STAGE REGISTERS
-  reg                 p2_valid_reg;
-  reg                 p2_kind_reg;
-  reg [TRACKER_W-1:0] p2_tracker_reg;
-  reg [     OP_W-1:0] p2_op_reg;
-  reg                 p2_evict_reg;
-  reg [   HOST_W-1:0] p2_host_reg;
-  reg [     LA_W-1:0] p2_la_reg;
-  reg                 p2_new_reg;
-  reg                 p2_record_valid_reg;
-  reg [   DWAY_W-1:0] p2_record_way_reg;
-  reg                 p2_merge_reg;
-  reg                 p2_refetch_reg;
-  reg                 p2_rewrite_reg;
-  reg                 p2_probe_reg;
-  reg [    HOSTS-1:0] p2_live_reg;
-  reg                 p2_evict_claim_reg;
-  reg                 p2_maint_reg;
-  reg                 p2_forget_reg;
-  reg                 p2_scan_reg;
-  reg                 p2_poison_reg;
-  reg                 p2_failed_reg;
-  reg                 p2_class_pass_reg;
-  reg                 p2_pf_killed_reg;
-  reg                 p3_order_dropped_reg;
+  reg                  p2_valid_reg;
+  reg                  p2_kind_reg;
+  reg [ TRACKER_W-1:0] p2_tracker_reg;
+  reg [      OP_W-1:0] p2_op_reg;
+  reg                  p2_evict_reg;
+  reg [    HOST_W-1:0] p2_host_reg;
+  reg [      LA_W-1:0] p2_la_reg;
+  reg                  p2_new_reg;
+  reg                  p2_record_valid_reg;
+  reg [    DWAY_W-1:0] p2_record_way_reg;
+  reg                  p2_merge_reg;
+  reg                  p2_refetch_reg;
+  reg                  p2_rewrite_reg;
+  reg                  p2_probe_reg;
+  reg [     HOSTS-1:0] p2_live_reg;
+  reg                  p2_evict_claim_reg;
+  reg                  p2_maint_reg;
+  reg                  p2_forget_reg;
+  reg                  p2_scan_reg;
+  reg                  p2_poison_reg;
+  reg                  p2_failed_reg;
+  reg                  p2_class_pass_reg;
+  reg                  p2_pf_killed_reg;
+  reg                  p3_takeover_reg;  // a read that may take its line's prefetch over
+  reg [ TRACKER_W-1:0] p3_taken_reg;  // the prefetch it would take over
+  reg [CACHE_WAYS-1:0] p3_pf_pending_reg;
+  reg                  p3_order_dropped_reg;
 
-  reg                 p3_valid_reg;
-  reg                 p3_killed_reg;
-  reg                 p3_kind_reg;
-  reg [TRACKER_W-1:0] p3_tracker_reg;
-  reg [     OP_W-1:0] p3_op_reg;
-  reg                 p3_evict_reg;
-  reg [   HOST_W-1:0] p3_host_reg;
-  reg [     LA_W-1:0] p3_la_reg;
-  reg                 p3_record_valid_reg;
-  reg [   DWAY_W-1:0] p3_record_way_reg;
-  reg                 p3_merge_reg;
-  reg                 p3_refetch_reg;
-  reg                 p3_rewrite_reg;
-  reg                 p3_probe_reg;
-  reg [    HOSTS-1:0] p3_live_reg;
-  reg                 p3_evict_claim_reg;
-  reg                 p3_maint_reg;
-  reg                 p3_forget_reg;
-  reg                 p3_scan_reg;
-  reg                 p3_poison_reg;
-  reg                 p3_failed_reg;
-  reg [  CLASS_W-1:0] p3_class_reg;
-  reg                 p3_class_pass_reg;
-  reg                 p3_no_allocate_reg;
+  reg                  p3_valid_reg;
+  reg                  p3_killed_reg;
+  reg                  p3_kind_reg;
+  reg [ TRACKER_W-1:0] p3_tracker_reg;
+  reg [      OP_W-1:0] p3_op_reg;
+  reg                  p3_evict_reg;
+  reg [    HOST_W-1:0] p3_host_reg;
+  reg [      LA_W-1:0] p3_la_reg;
+  reg                  p3_record_valid_reg;
+  reg [    DWAY_W-1:0] p3_record_way_reg;
+  reg                  p3_merge_reg;
+  reg                  p3_refetch_reg;
+  reg                  p3_rewrite_reg;
+  reg                  p3_probe_reg;
+  reg [     HOSTS-1:0] p3_live_reg;
+  reg                  p3_evict_claim_reg;
+  reg                  p3_maint_reg;
+  reg                  p3_forget_reg;
+  reg                  p3_scan_reg;
+  reg                  p3_poison_reg;
+  reg                  p3_failed_reg;
+  reg [   CLASS_W-1:0] p3_class_reg;
+  reg                  p3_class_pass_reg;
+  reg                  p3_no_allocate_reg;
 
   assign p3_cache_set = p3_la_reg[SET_LSB+:CSET_W];
   assign p3_dir_set   = p3_la_reg[SET_LSB+:DSET_W];
@@ -322,16 +332,26 @@ module dmsc_tag_check #(
   // P2 ORDERING
   // A new request that finds another tracker ordered on its line joins that chain's tail and
   // goes on as a killed operation, which only returns its tokens at P3.
-  wire p2_join = p2_valid_reg & p2_new_reg & p2_chain_hit;
+  wire p2_join = p2_valid_reg & p2_new_reg & p2_chain_hit & ~order_takeover;
   wire p2_prefetch = (p2_op_reg == `DMSC_REQ_PREFETCH) & (p2_kind_reg == KIND_FIRST_PASS);
 
   // A prefetch never chains. One that finds a tail on its line is dropped and goes on as a
-  // killed operation.
+  // killed operation. A read whose line's tail is a prefetch still waiting for its fill does
+  // not chain either. It becomes the tail in the prefetch's place and decides at P3 whether
+  // it takes the prefetch's way and fill.
+  wire p2_read = (p2_op_reg == `DMSC_REQ_READ_SHARED) | (p2_op_reg == `DMSC_REQ_READ_OWN) |
+      (p2_op_reg == `DMSC_REQ_READ_ONCE);
+  wire p2_takeover = p2_read & (p2_kind_reg == KIND_FIRST_PASS) & ~p2_evict_reg &
+      ~p2_maint_reg & p2_chain_takeable;
+
   assign order_valid       = p2_valid_reg & p2_new_reg & ~p2_pf_killed_reg &
       ~(p2_prefetch & p2_chain_hit);
-  assign order_drop        = p2_join & p2_prefetch & ~p2_pf_killed_reg;
-  assign order_tracker     = p2_tracker_reg;
-  assign order_join        = p2_chain_hit;
+  assign order_drop = p2_join & p2_prefetch & ~p2_pf_killed_reg;
+  assign order_takeover = p2_chain_hit & p2_takeover;
+  assign p2_read_first     = p2_valid_reg & p2_new_reg & ~p2_pf_killed_reg & p2_read &
+      (p2_kind_reg == KIND_FIRST_PASS) & ~p2_evict_reg & ~p2_maint_reg;
+  assign order_tracker = p2_tracker_reg;
+  assign order_join = p2_chain_hit & ~p2_takeover;
   assign order_predecessor = p2_chain_index;
 
   // P2 CLASS MASK
@@ -425,6 +445,9 @@ module dmsc_tag_check #(
     if (p2_valid_reg) begin
       p3_killed_reg                 <= p2_join | p2_pf_killed_reg | kill_now[1];
       p3_order_dropped_reg          <= order_drop;
+      p3_takeover_reg               <= order_valid & order_takeover;
+      p3_taken_reg                  <= p2_chain_index;
+      p3_pf_pending_reg             <= p2_prefetch_pending;
       p3_kind_reg                   <= p2_kind_reg;
       p3_tracker_reg                <= p2_tracker_reg;
       p3_op_reg                     <= p2_op_reg;
@@ -530,6 +553,7 @@ module dmsc_tag_check #(
   wire                           uses_victim;
   wire                           base_no_allocate;
   wire                           base_prefetch_drop;
+  wire                           base_takeover;
   wire                           base_useful;
   wire                           hit_prefetched;
   wire                           victim_prefetched;
@@ -562,6 +586,9 @@ module dmsc_tag_check #(
       .host_enable           (host_enable),
       .rotate                (rotate_reg),
       .failed                (p3_failed_reg),
+      .takeover              (p3_takeover_reg),
+      .prefetch_pending      (p3_pf_pending_reg),
+      .takeover_taken        (base_takeover),
       .invalidate_busy       (invalidate_busy),
       .cache_match           (p3_cache_match_reg),
       .cache_valid           (p3_cache_valid_reg),
@@ -848,8 +875,11 @@ module dmsc_tag_check #(
   // PREFETCH EVENTS
   // A maintenance pass runs the request decision underneath its own, so only its own
   // invalidation counts. Its eviction event is the hit way's.
-  assign p3_prefetch  = (p3_op_reg == `DMSC_REQ_PREFETCH);
-  assign p3_pf_drop   = base_prefetch_drop;
+  assign p3_prefetch = (p3_op_reg == `DMSC_REQ_PREFETCH);
+  assign p3_pf_drop = base_prefetch_drop;
+  assign p3_takeover = base_takeover & ~p3_replay & ~p3_rerun;
+  assign p3_fill_hold = p3_valid_reg & ~p3_killed_reg & p3_takeover_reg;
+  assign p3_taken_tracker = p3_taken_reg;
   assign p3_pf_useful = base_useful & ~p3_maint_reg;
   assign p3_pf_unused = p3_evict_event & (p3_maint_reg ? hit_prefetched : victim_prefetched);
 

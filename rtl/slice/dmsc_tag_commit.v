@@ -107,6 +107,8 @@ module dmsc_tag_commit #(
     input                                                                    p3_pf_drop,
     input                                                                    p3_pf_useful,
     input                                                                    p3_pf_unused,
+    input                                                                    p3_takeover,
+    input [                                            $clog2(TRACKERS)-1:0] p3_taken_tracker,
 
     // DECISION AT P4
     output                          dec_valid,
@@ -203,7 +205,9 @@ module dmsc_tag_commit #(
     output                          p4_prefetch,
     output                          p4_pf_drop,
     output                          p4_pf_useful,
-    output                          p4_pf_unused
+    output                          p4_pf_unused,
+    output                          p4_takeover,
+    output [  $clog2(TRACKERS)-1:0] p4_taken_tracker
 );
 
   // WIDTHS
@@ -310,6 +314,8 @@ module dmsc_tag_commit #(
   reg                           p4_pf_drop_reg;
   reg                           p4_pf_useful_reg;
   reg                           p4_pf_unused_reg;
+  reg                           p4_takeover_reg;
+  reg [          TRACKER_W-1:0] p4_taken_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -401,6 +407,8 @@ module dmsc_tag_commit #(
       p4_pf_drop_reg         <= p3_pf_drop;
       p4_pf_useful_reg       <= p3_pf_useful;
       p4_pf_unused_reg       <= p3_pf_unused;
+      p4_takeover_reg        <= p3_takeover;
+      p4_taken_reg           <= p3_taken_tracker;
     end
   end
 
@@ -533,6 +541,8 @@ module dmsc_tag_commit #(
   assign p4_pf_drop = p4_pf_drop_reg;
   assign p4_pf_useful = p4_pf_useful_reg;
   assign p4_pf_unused = p4_pf_unused_reg;
+  assign p4_takeover = p4_takeover_reg;
+  assign p4_taken_tracker = p4_taken_reg;
 
   // MAINTENANCE RESULTS
   assign dec_owner = p4_owner_reg;

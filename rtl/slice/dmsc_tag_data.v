@@ -28,6 +28,7 @@ module dmsc_tag_data #(
     input                          p4_snoop_data,
     input                          p4_broadcast,
     input                          p4_fill,
+    input                          p4_takeover,
     input                          p4_evict_alloc,
     input                          p4_evict_defer,
     input [  $clog2(DIR_WAYS)-1:0] p4_evict_way,
@@ -254,7 +255,8 @@ module dmsc_tag_data #(
   assign m_job_broadcast = own_job ? p4_broadcast : p4_evict_broadcast;
   assign m_job_back_invalidate = ~own_job | p4_op_evict;
 
-  assign m_miss_valid = p4_valid & p4_fill;
+  // A read that took a prefetch over has its read already.
+  assign m_miss_valid = p4_valid & p4_fill & ~p4_takeover;
   assign m_miss_tracker = p4_tracker;
   assign m_miss_la = p4_la;
 

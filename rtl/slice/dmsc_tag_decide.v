@@ -16,22 +16,24 @@ module dmsc_tag_decide #(
     input [`DMSC_SLICE_ID_W-1:0] slice_index,
 
     // OPERATION
-    input                                         kind,
-    input [                   `DMSC_REQ_OP_W-1:0] op,
-    input                                         evict,
+    input kind,
+    input [`DMSC_REQ_OP_W-1:0] op,
+    input evict,
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] host,
-    input [                       `DMSC_LA_W-1:0] la,
-    input                                         op_record_valid,
-    input [                 $clog2(DIR_WAYS)-1:0] op_record_way,
-    input                                         merge,
-    input                                         refetch,
-    input                                         rewrite,
-    input                                         probe,
-    input [                            HOSTS-1:0] live,
-    input [                            HOSTS-1:0] host_enable,
-    input [                 $clog2(DIR_WAYS)-1:0] rotate,
-    input                                         failed,           // line in the failed-write table
-    input                                         invalidate_busy,
+    input [`DMSC_LA_W-1:0] la,
+    input op_record_valid,
+    input [$clog2(DIR_WAYS)-1:0] op_record_way,
+    input merge,
+    input refetch,
+    input rewrite,
+    input probe,
+    input [HOSTS-1:0] live,
+    input [HOSTS-1:0] host_enable,
+    input [$clog2(DIR_WAYS)-1:0] rotate,
+    input failed,  // line in the failed-write table
+    input invalidate_busy,
+    input takeover,  // the line's prefetch may be taken
+    input [CACHE_WAYS-1:0] prefetch_pending,
 
     // CACHE SET FROM P2
     input [                                CACHE_WAYS-1:0] cache_match,
@@ -143,6 +145,7 @@ module dmsc_tag_decide #(
 
     // PREFETCH OUTCOMES
     output reg prefetch_drop,
+    output reg takeover_taken,
     output reg useful,
     output     hit_prefetched,
     output     victim_prefetched
@@ -491,6 +494,7 @@ module dmsc_tag_decide #(
     ecc_directory   = 1'b0;
     ecc_way         = 4'd0;
     prefetch_drop   = 1'b0;
+    takeover_taken  = 1'b0;
     useful          = 1'b0;
     keep_rrpv       = 1'b0;
 
@@ -582,6 +586,11 @@ module dmsc_tag_decide #(
     end else if (first_pass && !evict && dir_full) begin
       // Every recorded way is already held by a deferred eviction. The pass is repeated.
       replay = 1'b1;
+    end else if (first_pass && !evict && op_read && hit_found && prefetch_pending[hit_way] &&
+                 !takeover) begin
+      // A read that meets a prefetch's way still being filled, and did not take it over,
+      // waits for the prefetch to complete.
+      replay = 1'b1;
     end else if (first_pass && !evict) begin
       // FIRST PASS
       targets       = dir_targets;
@@ -604,7 +613,19 @@ module dmsc_tag_decide #(
         read_data = 1'b1;
         ack = op_read_shared | op_read_own;
         grant = op_read_own ? `DMSC_GRANT_UC : op_read_shared ? `DMSC_GRANT_SC : `DMSC_GRANT_I;
-        if (hit_found) begin
+        if (hit_found && takeover) begin
+          // PREFETCH TAKEN OVER
+          // The read takes the prefetch's way as a read miss would take a victim, and its fill
+          // is the prefetch's read.
+          miss_event = 1'b1;
+          fill = 1'b1;
+          takeover_taken = 1'b1;
+          useful = 1'b1;
+          cache_write = 1'b1;
+          pending_valid = 1'b1;
+          pending_way = hit_way;
+          cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
+        end else if (hit_found) begin
           hit_event = 1'b1;
           cmd_valid = 1'b1;
           ctx_read = 1'b1;
@@ -644,7 +665,6 @@ module dmsc_tag_decide #(
             pending_way = hit_way;
             cache_write = 1'b1;
             cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
-            useful = hit_filled;
           end else if (victim_found) begin
             write_feed = 1'b1;
             allocate = 1'b1;
@@ -680,12 +700,16 @@ module dmsc_tag_decide #(
       end
 
       // A WriteNoSnoop or a cancelled WriteBack writes no row of its own, so on a PREFETCHED
-      // hit it writes the row for that way's state alone, with every RRPV as read.
-      if ((op_write_no_snoop || (op_write_back && !dir_requester_owner)) && hit_filled) begin
+      // hit it writes the row for that way's state alone, with every RRPV as read. A granted
+      // WriteBack on such a line keeps the RRPVs too, so the RRPV select does not wait for
+      // the directory's owner check.
+      if ((op_write_no_snoop || op_write_back) && hit_filled) begin
         useful = 1'b1;
         keep_rrpv = 1'b1;
         cache_write = 1'b1;
-        cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
+        if (op_write_no_snoop || !dir_requester_owner) begin
+          cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
+        end
       end
 
     end else if (!first_pass && (refetch || rewrite || probe)) begin
@@ -755,8 +779,8 @@ module dmsc_tag_decide #(
       rrpv_row = rrpv_next;
     end
 
-    // An unused prefetch is the next victim of its set.
-    if (first_pass && op_prefetch && !ecc_replay && prefetch_allowed) begin
+    // An unused prefetch is the next victim of its set. A prefetch that drops writes no row.
+    if (first_pass && op_prefetch && !ecc_replay) begin
       rrpv_row[victim_way*RRPV_W+:RRPV_W] = 2'd3;
     end
 

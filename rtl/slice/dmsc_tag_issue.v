@@ -69,7 +69,7 @@ module dmsc_tag_issue #(
     input                          p2_valid,
     input                          p2_hold,
     input                          p2_prefetch,
-    input [$clog2(TRACKERS)-1:0]   p2_tracker,
+    input [  $clog2(TRACKERS)-1:0] p2_tracker,
     input [$clog2(CACHE_SETS)-1:0] p2_cache_set,
     input [  $clog2(DIR_SETS)-1:0] p2_dir_set,
     input                          p2_kind,
@@ -77,7 +77,7 @@ module dmsc_tag_issue #(
     input                          p3_valid,
     input                          p3_hold,
     input                          p3_prefetch,
-    input [$clog2(TRACKERS)-1:0]   p3_tracker,
+    input [  $clog2(TRACKERS)-1:0] p3_tracker,
     input [$clog2(CACHE_SETS)-1:0] p3_cache_set,
     input [  $clog2(DIR_SETS)-1:0] p3_dir_set,
     input                          p3_kind,
@@ -116,9 +116,9 @@ module dmsc_tag_issue #(
     output                                         p1_poison,
 
     // PREFETCH PASSES KILLED AT P0
-    output [                                  2:0] kill_now,
-    output [                                  2:0] kill_valid,
-    output [               3*$clog2(TRACKERS)-1:0] kill_tracker
+    output [                   2:0] kill_now,
+    output [                   2:0] kill_valid,
+    output [3*$clog2(TRACKERS)-1:0] kill_tracker
 );
 
   // WIDTHS
@@ -210,30 +210,38 @@ module dmsc_tag_issue #(
   endfunction
 
   wire [HELD-1:0] cont_stages = conflict_stages(
-      s_cont_la[SET_LSB+:CSET_W], s_cont_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
+      s_cont_la[SET_LSB+:CSET_W],
+      s_cont_la[SET_LSB+:DSET_W],
+      held_valid,
+      held_cache_sets,
       held_dir_sets
   );
   wire [HELD-1:0] maint_stages = conflict_stages(
-      s_maint_la[SET_LSB+:CSET_W], s_maint_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
+      s_maint_la[SET_LSB+:CSET_W],
+      s_maint_la[SET_LSB+:DSET_W],
+      held_valid,
+      held_cache_sets,
       held_dir_sets
   );
   wire [HELD-1:0] direct_stages = conflict_stages(
-      s_new_la[SET_LSB+:CSET_W], s_new_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
+      s_new_la[SET_LSB+:CSET_W],
+      s_new_la[SET_LSB+:DSET_W],
+      held_valid,
+      held_cache_sets,
       held_dir_sets
   );
   wire [HELD-1:0] pf_stages = conflict_stages(
-      s_pf_la[SET_LSB+:CSET_W], s_pf_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
-      held_dir_sets
+      s_pf_la[SET_LSB+:CSET_W], s_pf_la[SET_LSB+:DSET_W], held_valid, held_cache_sets, held_dir_sets
   );
 
   // P0 RESOURCES
   // Every pass holds a victim buffer token from P0 to P3, and every first pass of a request
   // holds an eviction tracker claim from P0 to P4, so nothing after P0 can stall.
-  reg     [      TOKEN_W-1:0] victim_tokens_reg;
-  reg                         token_release_reg;
-  wire    [EVICT_COUNT_W-1:0] evict_free_count;
-  reg     [EVICT_COUNT_W-1:0] evict_count_sum;
-  integer                     evict_bit;
+  reg [TOKEN_W-1:0] victim_tokens_reg;
+  reg token_release_reg;
+  wire [EVICT_COUNT_W-1:0] evict_free_count;
+  reg [EVICT_COUNT_W-1:0] evict_count_sum;
+  integer evict_bit;
 
   always @* begin
     evict_count_sum = {EVICT_COUNT_W{1'b0}};
@@ -298,7 +306,10 @@ module dmsc_tag_issue #(
   wire [HOST_W-1:0] new_host = new_staged ? staged_host : s_new_host;
   wire [LA_W-1:0] new_la = new_staged ? staged_la : s_new_la;
   wire [HELD-1:0] staged_stages = conflict_stages(
-      staged_la[SET_LSB+:CSET_W], staged_la[SET_LSB+:DSET_W], held_valid, held_cache_sets,
+      staged_la[SET_LSB+:CSET_W],
+      staged_la[SET_LSB+:DSET_W],
+      held_valid,
+      held_cache_sets,
       held_dir_sets
   );
 
@@ -316,8 +327,7 @@ module dmsc_tag_issue #(
   wire maint_resources = victim_ok;
   // A conflict only with prefetch passes holds nothing.
   wire cont_go = init_done & s_cont_valid & cont_resources & ~(|(cont_stages & ~held_prefetch));
-  wire maint_go = init_done & s_maint_valid & maint_resources &
-      ~(|(maint_stages & ~held_prefetch));
+  wire maint_go = init_done & s_maint_valid & maint_resources & ~(|(maint_stages & ~held_prefetch));
   wire new_go = init_done & new_resources &
       (new_staged ? ~(|(staged_stages & ~held_prefetch)) : new_direct);
   wire pick_maint = maint_go & (maint_turn | ~cont_go);

@@ -97,17 +97,26 @@ module dmsc_tag_pipe #(
     input  [      CACHE_WAYS-1:0] p2_cache_pending,
     input  [        DIR_WAYS-1:0] p2_dir_recorded,
     input  [        DIR_WAYS-1:0] p2_dir_held,
+    input                         p2_chain_takeable,
+    input  [      CACHE_WAYS-1:0] p2_prefetch_pending,
     input  [   `DMSC_CLASS_W-1:0] p2_class,
     input                         p2_no_allocate,
 
     // ORDERING AT P2
-    output                        order_valid,
-    output [$clog2(TRACKERS)-1:0] order_tracker,
-    output                        order_join,
-    output [$clog2(TRACKERS)-1:0] order_predecessor,
-    output                        order_drop,
-    output                        p3_order_dropped,
-    output [                 2:0] kill_valid,
+    output                          order_valid,
+    output [  $clog2(TRACKERS)-1:0] order_tracker,
+    output                          order_join,
+    output [  $clog2(TRACKERS)-1:0] order_predecessor,
+    output                          order_drop,
+    output                          order_takeover,
+    output                          p2_read_first,
+    output                          handover_valid,
+    output [  $clog2(TRACKERS)-1:0] handover_from,
+    output [  $clog2(TRACKERS)-1:0] handover_to,
+    output [                   1:0] fill_hold_valid,
+    output [2*$clog2(TRACKERS)-1:0] fill_hold_tracker,
+    output                          p3_order_dropped,
+    output [                   2:0] kill_valid,
     output [3*$clog2(TRACKERS)-1:0] kill_tracker,
 
     // DECISION AT P4
@@ -423,6 +432,11 @@ module dmsc_tag_pipe #(
   wire                           p4_pf_drop;
   wire                           p4_pf_useful;
   wire                           p4_pf_unused;
+  wire                           p3_takeover;
+  wire                           p3_fill_hold;
+  wire [          TRACKER_W-1:0] p3_taken_tracker;
+  wire                           p4_takeover;
+  wire [          TRACKER_W-1:0] p4_taken_tracker;
 
   wire                           p5_valid;
   wire                           p5_update;
@@ -697,6 +711,8 @@ module dmsc_tag_pipe #(
       .p2_cache_pending          (p2_cache_pending),
       .p2_dir_recorded           (p2_dir_recorded),
       .p2_dir_held               (p2_dir_held),
+      .p2_chain_takeable         (p2_chain_takeable),
+      .p2_prefetch_pending       (p2_prefetch_pending),
       .p2_valid                  (p2_valid),
       .p2_hold                   (p2_hold),
       .p2_prefetch_pass          (p2_prefetch_pass),
@@ -717,6 +733,8 @@ module dmsc_tag_pipe #(
       .order_join                (order_join),
       .order_predecessor         (order_predecessor),
       .order_drop                (order_drop),
+      .order_takeover            (order_takeover),
+      .p2_read_first             (p2_read_first),
       .p3_live                   (p3_live),
       .p3_tracker                (p3_tracker),
       .p3_la                     (p3_la),
@@ -797,7 +815,10 @@ module dmsc_tag_pipe #(
       .p3_prefetch               (p3_prefetch),
       .p3_pf_drop                (p3_pf_drop),
       .p3_pf_useful              (p3_pf_useful),
-      .p3_pf_unused              (p3_pf_unused)
+      .p3_pf_unused              (p3_pf_unused),
+      .p3_takeover               (p3_takeover),
+      .p3_fill_hold              (p3_fill_hold),
+      .p3_taken_tracker          (p3_taken_tracker)
   );
 
   // P4 DECISION AND ARRAY WRITE
@@ -900,6 +921,8 @@ module dmsc_tag_pipe #(
       .p3_pf_drop         (p3_pf_drop),
       .p3_pf_useful       (p3_pf_useful),
       .p3_pf_unused       (p3_pf_unused),
+      .p3_takeover        (p3_takeover),
+      .p3_taken_tracker   (p3_taken_tracker),
       .dec_valid          (dec_valid),
       .dec_tracker        (dec_tracker),
       .dec_kind           (dec_kind),
@@ -988,7 +1011,9 @@ module dmsc_tag_pipe #(
       .p4_prefetch        (p4_prefetch),
       .p4_pf_drop         (p4_pf_drop),
       .p4_pf_useful       (p4_pf_useful),
-      .p4_pf_unused       (p4_pf_unused)
+      .p4_pf_unused       (p4_pf_unused),
+      .p4_takeover        (p4_takeover),
+      .p4_taken_tracker   (p4_taken_tracker)
   );
 
   // P4 TO P7 DATA STAGE
@@ -1016,6 +1041,7 @@ module dmsc_tag_pipe #(
       .p4_snoop_data        (p4_snoop_data),
       .p4_broadcast         (p4_broadcast),
       .p4_fill              (p4_fill),
+      .p4_takeover          (p4_takeover),
       .p4_evict_alloc       (p4_evict_alloc),
       .p4_evict_defer       (p4_evict_defer),
       .p4_evict_way         (p4_evict_way),
@@ -1126,15 +1152,24 @@ module dmsc_tag_pipe #(
   // CHARGES AT P4
   // A pass of a class is charged for its miss read and for the line it sends to memory,
   // a dirty victim or a write around the cache. A killed pass never reaches P4.
-  wire charge_read = p4_fill;
+  wire charge_read = p4_fill & ~p4_takeover;
   wire charge_write = p4_ctx_victim | p4_ctx_around;
 
   assign charge_valid = p4_valid & p4_class_pass & (charge_read | charge_write);
 
   // PREFETCH EVENTS AT P4
-  assign event_pf_drop   = p4_valid & p4_pf_drop;
+  assign event_pf_drop = p4_valid & p4_pf_drop;
   assign event_pf_useful = p4_valid & p4_pf_useful;
   assign event_pf_unused = p4_valid & p4_pf_unused;
+
+  // PREFETCH TAKEOVER
+  // The prefetch's fill is held back from the read's P3 to its P4, so it cannot arrive
+  // between the decision and the handover, and is handed to the read at P4.
+  assign handover_valid = p4_valid & p4_takeover;
+  assign handover_from = p4_taken_tracker;
+  assign handover_to = p4_tracker;
+  assign fill_hold_valid = {p4_valid & p4_takeover, p3_fill_hold};
+  assign fill_hold_tracker = {p4_taken_tracker, p3_taken_tracker};
   assign charge_class = p4_class;
   assign charge_lines = {1'b0, charge_read} + {1'b0, charge_write};
 

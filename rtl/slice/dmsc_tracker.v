@@ -2,15 +2,15 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tracker #(
-    parameter HOSTS          = `DMSC_CFG_HOSTS,
-    parameter SLICES         = `DMSC_CFG_SLICES,
-    parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
-    parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
-    parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
-    parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
-    parameter TRACKERS       = `DMSC_CFG_TRACKERS,
-    parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
-    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS,
+    parameter HOSTS             = `DMSC_CFG_HOSTS,
+    parameter SLICES            = `DMSC_CFG_SLICES,
+    parameter CACHE_WAYS        = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS        = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS          = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS          = `DMSC_CFG_DIR_SETS,
+    parameter TRACKERS          = `DMSC_CFG_TRACKERS,
+    parameter EVICT_TRACKERS    = `DMSC_CFG_EVICT_TRACKERS,
+    parameter MAINT_TRACKERS    = `DMSC_CFG_MAINT_TRACKERS,
     parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
@@ -75,6 +75,7 @@ module dmsc_tracker #(
     input [$clog2(TRACKERS)-1:0] fill_index,
     input                        fill_to_cache,
     input                        fill_poisoned,
+    input [$clog2(TRACKERS)-1:0] fill_origin,
     input                        feed_pushed,
     input [$clog2(TRACKERS)-1:0] feed_pushed_index,
     input                        update_pushed,
@@ -126,6 +127,9 @@ module dmsc_tracker #(
     output                        p2_chain_hit,
     output [$clog2(TRACKERS)-1:0] p2_chain_index,
     output [      CACHE_WAYS-1:0] p2_cache_pending,
+    output                        p2_chain_takeable,
+    output [        TRACKERS-1:0] p2_takeable_tail,
+    output [      CACHE_WAYS-1:0] p2_prefetch_pending,
     output [        DIR_WAYS-1:0] p2_dir_recorded,
     output [        DIR_WAYS-1:0] p2_dir_held,
     input  [$clog2(TRACKERS)-1:0] p1_tracker,
@@ -133,12 +137,15 @@ module dmsc_tracker #(
     output                        p2_no_allocate,
 
     // ORDERING AT P2
-    input                        order_valid,
-    input [$clog2(TRACKERS)-1:0] order_tracker,
-    input                        order_join,
-    input [$clog2(TRACKERS)-1:0] order_predecessor,
-    input                        order_drop,
-    input [                 2:0] kill_valid,
+    input                          order_valid,
+    input [  $clog2(TRACKERS)-1:0] order_tracker,
+    input                          order_join,
+    input [  $clog2(TRACKERS)-1:0] order_predecessor,
+    input                          order_drop,
+    input                          order_takeover,
+    input                          handover_valid,
+    input [  $clog2(TRACKERS)-1:0] handover_from,
+    input [                   2:0] kill_valid,
     input [3*$clog2(TRACKERS)-1:0] kill_tracker,
 
     // DECISION AT P4
@@ -265,6 +272,7 @@ module dmsc_tracker #(
   wire [TRACKERS-1:0] in_pipe;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TRACKERS-1:0] waiting;
+  wire [TRACKERS-1:0] takeable;
   wire [TRACKERS*TRACKER_W-1:0] prev_index;
   wire [TRACKERS*OP_W-1:0] op;
   wire [TRACKERS*HOST_W-1:0] host;
@@ -388,36 +396,41 @@ module dmsc_tracker #(
       .DIR_SETS  (DIR_SETS),
       .TRACKERS  (TRACKERS)
   ) u_compare (
-      .clk              (clk),
-      .rst              (rst),
-      .valid            (valid),
-      .fresh            (fresh),
-      .chained          (chained),
-      .tail             (tail),
-      .complete         (complete),
-      .pending_valid    (pending_valid),
-      .record_valid     (record_valid),
-      .hold_valid       (hold_valid),
-      .pending_way      (pending_way),
-      .record_way       (record_way),
-      .hold_way         (hold_way),
-      .la               (la),
-      .p1_valid         (p1_valid),
-      .p1_la            (p1_la),
-      .p2_chain_hit     (p2_chain_hit),
-      .p2_chain_index   (p2_chain_index),
-      .p2_cache_pending (p2_cache_pending),
-      .p2_dir_recorded  (p2_dir_recorded),
-      .p2_dir_held      (p2_dir_held),
-      .evict_alloc_valid(evict_alloc_valid),
-      .evict_alloc_defer(evict_alloc_defer),
-      .evict_alloc_index(evict_alloc_index),
-      .evict_alloc_la   (evict_alloc_la),
-      .settle_valid     (settle_valid),
-      .settle_index     (settle_index),
-      .victim_found     (victim_found),
-      .victim_tail_index(victim_tail_index),
-      .settle_wait      (settle_wait)
+      .clk                (clk),
+      .rst                (rst),
+      .valid              (valid),
+      .fresh              (fresh),
+      .chained            (chained),
+      .tail               (tail),
+      .complete           (complete),
+      .pending_valid      (pending_valid),
+      .prefetch           (prefetch),
+      .takeable           (takeable),
+      .record_valid       (record_valid),
+      .hold_valid         (hold_valid),
+      .pending_way        (pending_way),
+      .record_way         (record_way),
+      .hold_way           (hold_way),
+      .la                 (la),
+      .p1_valid           (p1_valid),
+      .p1_la              (p1_la),
+      .p2_chain_hit       (p2_chain_hit),
+      .p2_chain_index     (p2_chain_index),
+      .p2_cache_pending   (p2_cache_pending),
+      .p2_chain_takeable  (p2_chain_takeable),
+      .p2_takeable_tail   (p2_takeable_tail),
+      .p2_prefetch_pending(p2_prefetch_pending),
+      .p2_dir_recorded    (p2_dir_recorded),
+      .p2_dir_held        (p2_dir_held),
+      .evict_alloc_valid  (evict_alloc_valid),
+      .evict_alloc_defer  (evict_alloc_defer),
+      .evict_alloc_index  (evict_alloc_index),
+      .evict_alloc_la     (evict_alloc_la),
+      .settle_valid       (settle_valid),
+      .settle_index       (settle_index),
+      .victim_found       (victim_found),
+      .victim_tail_index  (victim_tail_index),
+      .settle_wait        (settle_wait)
   );
 
   // COMPLETION HAND-OFF
@@ -595,6 +608,10 @@ module dmsc_tracker #(
                       (host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
           .close_data(close_valid & (data_host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
           .fill_done(fill_taken & (fill_index == ID)),
+          .unchain(order_valid & order_takeover & (order_predecessor == ID)),
+          .handover(handover_valid & (handover_from == ID)),
+          .origin_done(fill_taken & (fill_origin == ID) & (fill_index != ID)),
+          .takeable(takeable[index]),
           .fill_poisoned(fill_poisoned),
           .bank_push         ((fill_taken & fill_to_cache & (fill_index == ID)) |
                               (update_pushed & (update_pushed_index == ID))),

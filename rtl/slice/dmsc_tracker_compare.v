@@ -19,6 +19,8 @@ module dmsc_tracker_compare #(
     input [                   TRACKERS-1:0] tail,
     input [                   TRACKERS-1:0] complete,
     input [                   TRACKERS-1:0] pending_valid,
+    input [                   TRACKERS-1:0] prefetch,
+    input [                   TRACKERS-1:0] takeable,
     input [                   TRACKERS-1:0] record_valid,
     input [                   TRACKERS-1:0] hold_valid,
     input [TRACKERS*$clog2(CACHE_WAYS)-1:0] pending_way,
@@ -32,6 +34,9 @@ module dmsc_tracker_compare #(
     output                        p2_chain_hit,
     output [$clog2(TRACKERS)-1:0] p2_chain_index,
     output [      CACHE_WAYS-1:0] p2_cache_pending,
+    output                        p2_chain_takeable,
+    output [        TRACKERS-1:0] p2_takeable_tail,
+    output [      CACHE_WAYS-1:0] p2_prefetch_pending,
     output [        DIR_WAYS-1:0] p2_dir_recorded,
     output [        DIR_WAYS-1:0] p2_dir_held,
 
@@ -81,18 +86,24 @@ module dmsc_tracker_compare #(
   wire [  TRACKERS-1:0] hold_match = dir_set_equal_reg & hold_valid & ~fresh;
   wire [  TRACKERS-1:0] hold_other = hold_match & ~line_equal_reg;
   reg  [CACHE_WAYS-1:0] pending_mask;
+  reg  [CACHE_WAYS-1:0] prefetch_pending_mask;
   reg  [  DIR_WAYS-1:0] record_mask;
   reg  [  DIR_WAYS-1:0] held_mask;
   reg  [  DIR_WAYS-1:0] held_other_mask;
 
   always @* begin
     pending_mask = {CACHE_WAYS{1'b0}};
+    prefetch_pending_mask = {CACHE_WAYS{1'b0}};
     record_mask  = {DIR_WAYS{1'b0}};
     held_mask    = {DIR_WAYS{1'b0}};
     held_other_mask = {DIR_WAYS{1'b0}};
     for (entry = 0; entry < TRACKERS; entry = entry + 1) begin
       if (pending_match[entry]) begin
         pending_mask = pending_mask |
+            ({{(CACHE_WAYS - 1) {1'b0}}, 1'b1} << pending_way[entry*CWAY_W+:CWAY_W]);
+      end
+      if (pending_match[entry] && prefetch[entry]) begin
+        prefetch_pending_mask = prefetch_pending_mask |
             ({{(CACHE_WAYS - 1) {1'b0}}, 1'b1} << pending_way[entry*CWAY_W+:CWAY_W]);
       end
       if (record_match[entry]) begin
@@ -157,15 +168,18 @@ module dmsc_tracker_compare #(
 
   wire victim_done = victim_done_reg[victim_tail_index];
 
-  assign victim_found     = |victim_tail_match;
-  assign settle_wait      = victim_found & ~victim_done;
-  assign settle_valid     = settle_valid_reg;
-  assign settle_index     = settle_index_reg;
+  assign victim_found        = |victim_tail_match;
+  assign settle_wait         = victim_found & ~victim_done;
+  assign settle_valid        = settle_valid_reg;
+  assign settle_index        = settle_index_reg;
 
   // P2 RESULTS
-  assign p2_chain_hit     = |chain_match;
-  assign p2_cache_pending = pending_mask;
-  assign p2_dir_recorded  = record_mask | held_other_mask;
-  assign p2_dir_held      = held_mask;
+  assign p2_chain_hit        = |chain_match;
+  assign p2_chain_takeable   = |(chain_match & takeable);
+  assign p2_takeable_tail    = chain_match & takeable;
+  assign p2_prefetch_pending = prefetch_pending_mask;
+  assign p2_cache_pending    = pending_mask;
+  assign p2_dir_recorded     = record_mask | held_other_mask;
+  assign p2_dir_held         = held_mask;
 
 endmodule

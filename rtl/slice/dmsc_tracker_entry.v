@@ -87,6 +87,9 @@ module dmsc_tracker_entry #(
     // MEMORY AND CACHE WRITES
     input fill_done,
     input fill_poisoned,
+    input unchain,  // a read took this prefetch over at P2
+    input handover,  // the read took the prefetch's way and fill at P4
+    input origin_done,  // the handed-over fill was taken by the read
     input bank_push,
     input bank_done,
     input feed_done,
@@ -141,7 +144,8 @@ module dmsc_tracker_entry #(
     output                                         expect_ack,
     output                                         in_pipe,
     output [                            HOSTS-1:0] targets,
-    output                                         waiting
+    output                                         waiting,
+    output                                         takeable
 );
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
@@ -213,6 +217,7 @@ module dmsc_tracker_entry #(
   reg rsp_after_reg;
   reg ack_reg;
   reg pending_valid_reg;
+  reg handed_reg;  // the fill belongs to the read that took the prefetch over
   reg [CWAY_W-1:0] pending_way_reg;
 
   // STATUS
@@ -309,6 +314,7 @@ module dmsc_tracker_entry #(
       data_leaving_reg  <= 1'b0;
       rsp_leaving_reg   <= 1'b0;
       snoop_done_reg    <= 1'b0;
+      handed_reg        <= 1'b0;
     end else begin
       fresh_reg      <= alloc;
       snoop_done_reg <= snoop_done;
@@ -353,6 +359,7 @@ module dmsc_tracker_entry #(
         pending_valid_reg <= 1'b0;
         data_leaving_reg  <= 1'b0;
         rsp_leaving_reg   <= 1'b0;
+        handed_reg        <= 1'b0;
       end else if (drop) begin
         // DROPPED PREFETCH
         // A prefetch is dropped before it is ordered, or killed with no successor behind it,
@@ -516,6 +523,21 @@ module dmsc_tracker_entry #(
           refetch_reg <= 1'b1;
           update_reg  <= 1'b1;
         end
+
+        // PREFETCH TAKEN OVER
+        // The read is the line's tail from its P2 on and owns the way from its P4 on. The
+        // prefetch's own tracker holds the memory tag of the read, so it stays until the fill
+        // has been taken by the read.
+        if (unchain) begin
+          chained_reg <= 1'b0;
+          tail_reg    <= 1'b0;
+        end
+        if (handover) begin
+          handed_reg        <= 1'b1;
+          pending_valid_reg <= 1'b0;
+          record_valid_reg  <= 1'b0;
+        end
+        if (origin_done) fill_reg <= 1'b0;
         if (bank_up && !bank_done) bank_reg <= bank_reg + 2'd1;
         if (bank_done && !bank_up) bank_reg <= bank_reg - 2'd1;
 
@@ -664,5 +686,6 @@ module dmsc_tracker_entry #(
   assign in_pipe           = in_pipe_reg;
   assign targets           = targets_reg;
   assign waiting           = waiting_reg;
+  assign takeable          = is_prefetch & valid_reg & fill_reg & pending_valid_reg & ~handed_reg;
 
 endmodule

@@ -2,11 +2,11 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tracker_issue #(
-    parameter HOSTS          = `DMSC_CFG_HOSTS,
-    parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
-    parameter TRACKERS       = `DMSC_CFG_TRACKERS,
-    parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
-    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS,
+    parameter HOSTS             = `DMSC_CFG_HOSTS,
+    parameter DIR_WAYS          = `DMSC_CFG_DIR_WAYS,
+    parameter TRACKERS          = `DMSC_CFG_TRACKERS,
+    parameter EVICT_TRACKERS    = `DMSC_CFG_EVICT_TRACKERS,
+    parameter MAINT_TRACKERS    = `DMSC_CFG_MAINT_TRACKERS,
     parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
@@ -14,16 +14,16 @@ module dmsc_tracker_issue #(
     input init_done,
 
     // REQUEST ALLOCATION
-    input                         s_req_valid,
-    output                        s_req_ready,
-    input                         s_req_prefetch,
+    input                                          s_req_valid,
+    output                                         s_req_ready,
+    input                                          s_req_prefetch,
     input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_req_host,
-    input  [      `DMSC_LA_W-1:0] s_req_la,
-    output                        request_accept,
-    output [$clog2(TRACKERS)-1:0] request_index,
-    output [        TRACKERS-1:0] request_pick,
-    output [        TRACKERS-1:0] prefetch,
-    output                        budget_drop,
+    input  [                       `DMSC_LA_W-1:0] s_req_la,
+    output                                         request_accept,
+    output [                 $clog2(TRACKERS)-1:0] request_index,
+    output [                         TRACKERS-1:0] request_pick,
+    output [                         TRACKERS-1:0] prefetch,
+    output                                         budget_drop,
 
     // ENTRY STATE
     input [    TRACKERS-EVICT_TRACKERS-MAINT_TRACKERS-1:0] request_valid,
@@ -162,7 +162,7 @@ module dmsc_tracker_issue #(
   end
 
   // A prefetch over the budget is taken from the router and dropped, with no tracker.
-  reg budget_open_reg;
+  reg  budget_open_reg;
   wire request_taken = s_req_valid & s_req_ready;
 
   assign s_req_ready = init_done & pick_found_reg & new_fifo_ready;
