@@ -19,6 +19,7 @@ module dmsc_tracker_order_checker #(
     input [$clog2(TRACKERS)-1:0] m_pf_tracker,
     input [      `DMSC_LA_W-1:0] m_pf_la,
     input                        age_drop,
+    input                        pf_budget_drop,
     input                        order_valid,
     input                        order_takeover,
     input [$clog2(TRACKERS)-1:0] order_tracker,
@@ -131,8 +132,8 @@ module dmsc_tracker_order_checker #(
   logic room_before;
 
   always @(posedge clk) begin
-    room_before <= rst ||
-        ($countones(~tracker_busy[REQUEST_POOL-1:0]) > int'(s_req_valid && s_req_ready));
+    room_before <= rst || ($countones(~tracker_busy[REQUEST_POOL-1:0]) >
+                           int'(s_req_valid && s_req_ready && !pf_budget_drop));
   end
 
   a_room :

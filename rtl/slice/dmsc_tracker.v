@@ -371,13 +371,13 @@ module dmsc_tracker #(
       .m_pf_tracker       (m_pf_tracker),
       .m_pf_host          (m_pf_host),
       .m_pf_la            (m_pf_la),
+      .age_expired        (pf_age_drop),
       .age_drop           (age_drop),
       .age_drop_tracker   (age_drop_tracker)
   );
 
   // PREFETCH EVENTS
   assign tracker_prefetch = prefetch;
-  assign pf_age_drop = age_drop;
   assign pf_filled = fill_taken & fill_to_cache & prefetch[fill_index];
 
   // ADDRESS COMPARES

@@ -80,6 +80,7 @@ module dmsc_tracker_issue #(
     output [                 $clog2(TRACKERS)-1:0] m_pf_tracker,
     output [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] m_pf_host,
     output [                       `DMSC_LA_W-1:0] m_pf_la,
+    output                                         age_expired,
     output                                         age_drop,
     output [                 $clog2(TRACKERS)-1:0] age_drop_tracker
 );
@@ -417,6 +418,7 @@ module dmsc_tracker_issue #(
   assign m_pf_tracker     = slot_tracker;
   assign m_pf_host        = slot_host;
   assign m_pf_la          = slot_la;
+  assign age_expired      = slot_expired;
   assign age_drop         = age_drop_reg;
   assign age_drop_tracker = age_drop_tracker_reg;
 
