@@ -370,8 +370,6 @@ A prefetch arrives on the request input with opcode 6, like a new request, and r
 
 An invalidate range command is busy for the prefetch decision from the start of its directory walk to the drain that follows its cache walk. A prefetch that passed P3 before the start is busy at the drain that ends the directory walk, so the cache walk finds its line.
 
-The memory read flag ``m_mrd_prefetch`` is the prefetch flag of the tracker that the read's memory tag names. A prefetch tracker stays busy until its fill has been taken, so the flag cannot change under an outstanding read.
-
 .. list-table::
    :header-rows: 1
 
@@ -421,7 +419,7 @@ A prefetch tracker is takeable while it holds a pending way and waits for its fi
 
 At P3 the read finds the line in the prefetch's way, which the prefetch wrote PREFETCHED at its own P4. The decision takes that way as a read miss takes a victim: the way is written CLEAN and becomes the read's pending way, the read asks for a fill and answers as a read miss, and the directory is updated as for any read. It counts a miss, and useful. P4 starts no memory read and charges no read, counts the line filled, and hands the prefetch's read over to the read (``handover_valid``, ``handover_from``, ``handover_to``). The prefetch tracker then drops its pending way and record and keeps only its fill wait. When the fill is taken for the read, the prefetch tracker completes without writing anything.
 
-The prefetch's fill must not arrive between the read's P2 sample and the handover. The slice holds back a fill whose tracker is the prefetch while the read is at P3 and at P4, so the fill status seen at P2 still holds at P4. From the cycle after the handover the fill is offered as the read's. Until the memory request unit renames handed-over fills itself, the slice does it between that unit and the line buffer. It keeps a handed flag and the read's index per tracker, renames a handed-over fill in a register, and lets the line buffer take it a cycle later.
+The prefetch's fill must not arrive between the read's P2 sample and the handover. The slice holds back a fill whose tracker is the prefetch while the read is at P3 and at P4, so the fill status seen at P2 still holds at P4. From the cycle after the handover the fill is offered as the read's. The memory request unit renames the fill (``m_fill_tracker`` is the read, ``m_fill_origin`` the prefetch), and the slice frees the origin tracker when the line buffer takes that fill. The memory read of a prefetch carries ``s_miss_prefetch`` from the tracker's prefetch flag, and the unit returns it as ``m_mrd_prefetch``.
 
 A read whose pass does not take the prefetch over after all (an ECC replay or a directory rerun at P3) is still the line's tail. When its pass hits a way that a prefetch tracker holds pending, it replays until the prefetch completes, and then hits the PREFETCHED line. A read that arrives after the fill was taken chains behind the prefetch and hits when it completes.
 

@@ -196,6 +196,7 @@ module dmsc_top #(
   wire [                     SLICES-1:0] mrd_ready;
   wire [          SLICES*`DMSC_LA_W-1:0] mrd_la;
   wire [     SLICES*`DMSC_MEM_TAG_W-1:0] mrd_tag;
+  wire [                     SLICES-1:0] mrd_prefetch;
   wire [                     SLICES-1:0] mrd_ret_valid;
   wire [                     SLICES-1:0] mrd_ret_ready;
   wire [     SLICES*`DMSC_MEM_TAG_W-1:0] mrd_ret_tag;
@@ -220,6 +221,7 @@ module dmsc_top #(
   wire [ MEM_PORTS*`DMSC_SLICE_ID_W-1:0] port_rd_slice;
   wire [  MEM_PORTS*`DMSC_MEM_TAG_W-1:0] port_rd_tag;
   wire [       MEM_PORTS*`DMSC_LA_W-1:0] port_rd_la;
+  wire [                  MEM_PORTS-1:0] port_rd_prefetch;
   wire [                  MEM_PORTS-1:0] port_ret_valid;
   wire [                  MEM_PORTS-1:0] port_ret_ready;
   wire [ MEM_PORTS*`DMSC_SLICE_ID_W-1:0] port_ret_slice;
@@ -282,7 +284,7 @@ module dmsc_top #(
   wire [       SLICES*EVENT_COUNT_W-1:0] event_back_invalidate;
   wire [                     SLICES-1:0] event_evict;
   wire [                     SLICES-1:0] event_poison_read;
-  // Slice prefetch events and read flags, to be taken by the registers and the memory crossbar
+  // Slice prefetch events, to be taken by the registers
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                   SLICES*2-1:0] slice_pf_drop_slice;
   wire [                   SLICES*2-1:0] slice_pf_drop_order;
@@ -290,7 +292,6 @@ module dmsc_top #(
   wire [                     SLICES-1:0] slice_pf_drop_outcome;
   wire [                     SLICES-1:0] slice_pf_useful;
   wire [                     SLICES-1:0] slice_pf_unused;
-  wire [                     SLICES-1:0] slice_mrd_prefetch;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [               SLICE_ERRORS-1:0] slice_error_valid;
   wire [             SLICE_ERRORS*4-1:0] slice_error_type;
@@ -304,6 +305,7 @@ module dmsc_top #(
   wire [                  MEM_PORTS-1:0] port_error_read;
   wire [                  MEM_PORTS-1:0] port_error_write;
   wire [       MEM_PORTS*`DMSC_LA_W-1:0] port_error_la;
+  wire [                  MEM_PORTS-1:0] port_error_prefetch;
 
   // HOST PORTS
   genvar host;
@@ -666,8 +668,8 @@ module dmsc_top #(
           .m_mrd_valid          (mrd_valid[slice]),
           .m_mrd_ready          (mrd_ready[slice]),
           .m_mrd_la             (mrd_la[slice*`DMSC_LA_W+:`DMSC_LA_W]),
-          .m_mrd_prefetch       (slice_mrd_prefetch[slice]),
           .m_mrd_tag            (mrd_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .m_mrd_prefetch       (mrd_prefetch[slice]),
           .s_mrd_valid          (mrd_ret_valid[slice]),
           .s_mrd_ready          (mrd_ret_ready[slice]),
           .s_mrd_tag            (mrd_ret_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
@@ -737,30 +739,32 @@ module dmsc_top #(
       .SLICES   (SLICES),
       .MEM_PORTS(MEM_PORTS)
   ) u_mem_xbar_read (
-      .clk               (clk),
-      .rst               (rst),
-      .s_slice_rd_valid  (mrd_valid),
-      .s_slice_rd_ready  (mrd_ready),
-      .s_slice_rd_la     (mrd_la),
-      .s_slice_rd_tag    (mrd_tag),
-      .m_port_rd_valid   (port_rd_valid),
-      .m_port_rd_ready   (port_rd_ready),
-      .m_port_rd_slice   (port_rd_slice),
-      .m_port_rd_tag     (port_rd_tag),
-      .m_port_rd_la      (port_rd_la),
-      .s_port_ret_valid  (port_ret_valid),
-      .s_port_ret_ready  (port_ret_ready),
-      .s_port_ret_slice  (port_ret_slice),
-      .s_port_ret_tag    (port_ret_tag),
-      .s_port_ret_data   (port_ret_data),
-      .s_port_ret_poison (port_ret_poison),
-      .s_port_ret_error  (port_ret_error),
-      .m_slice_ret_valid (mrd_ret_valid),
-      .m_slice_ret_ready (mrd_ret_ready),
-      .m_slice_ret_tag   (mrd_ret_tag),
-      .m_slice_ret_data  (mrd_ret_data),
-      .m_slice_ret_poison(mrd_ret_poison),
-      .m_slice_ret_error (mrd_ret_error)
+      .clk                (clk),
+      .rst                (rst),
+      .s_slice_rd_valid   (mrd_valid),
+      .s_slice_rd_ready   (mrd_ready),
+      .s_slice_rd_la      (mrd_la),
+      .s_slice_rd_tag     (mrd_tag),
+      .s_slice_rd_prefetch(mrd_prefetch),
+      .m_port_rd_valid    (port_rd_valid),
+      .m_port_rd_ready    (port_rd_ready),
+      .m_port_rd_slice    (port_rd_slice),
+      .m_port_rd_tag      (port_rd_tag),
+      .m_port_rd_la       (port_rd_la),
+      .m_port_rd_prefetch (port_rd_prefetch),
+      .s_port_ret_valid   (port_ret_valid),
+      .s_port_ret_ready   (port_ret_ready),
+      .s_port_ret_slice   (port_ret_slice),
+      .s_port_ret_tag     (port_ret_tag),
+      .s_port_ret_data    (port_ret_data),
+      .s_port_ret_poison  (port_ret_poison),
+      .s_port_ret_error   (port_ret_error),
+      .m_slice_ret_valid  (mrd_ret_valid),
+      .m_slice_ret_ready  (mrd_ret_ready),
+      .m_slice_ret_tag    (mrd_ret_tag),
+      .m_slice_ret_data   (mrd_ret_data),
+      .m_slice_ret_poison (mrd_ret_poison),
+      .m_slice_ret_error  (mrd_ret_error)
   );
 
   dmsc_mem_xbar_write #(
@@ -803,67 +807,69 @@ module dmsc_top #(
           .AXI_READS (AXI_READS),
           .AXI_WRITES(AXI_WRITES)
       ) u_axi_master (
-          .clk          (clk),
-          .rst          (rst),
-          .s_rd_valid   (port_rd_valid[port]),
-          .s_rd_ready   (port_rd_ready[port]),
-          .s_rd_slice   (port_rd_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
-          .s_rd_tag     (port_rd_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
-          .s_rd_la      (port_rd_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
-          .m_rd_valid   (port_ret_valid[port]),
-          .m_rd_ready   (port_ret_ready[port]),
-          .m_rd_slice   (port_ret_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
-          .m_rd_tag     (port_ret_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
-          .m_rd_data    (port_ret_data[port*`DMSC_LINE_W+:`DMSC_LINE_W]),
-          .m_rd_poison  (port_ret_poison[port*`DMSC_LINE_WORDS+:`DMSC_LINE_WORDS]),
-          .m_rd_error   (port_ret_error[port]),
-          .s_wr_valid   (port_wr_valid[port]),
-          .s_wr_ready   (port_wr_ready[port]),
-          .s_wr_slice   (port_wr_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
-          .s_wr_tag     (port_wr_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
-          .s_wr_la      (port_wr_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
-          .s_wr_data    (port_wr_data[port*`DMSC_LINE_W+:`DMSC_LINE_W]),
-          .s_wr_strb    (port_wr_strb[port*`DMSC_LINE_MASK_W+:`DMSC_LINE_MASK_W]),
-          .s_wr_poison  (port_wr_poison[port*`DMSC_LINE_WORDS+:`DMSC_LINE_WORDS]),
-          .m_wresp_valid(port_resp_valid[port]),
-          .m_wresp_ready(port_resp_ready[port]),
-          .m_wresp_slice(port_resp_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
-          .m_wresp_tag  (port_resp_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
-          .m_wresp_error(port_resp_error[port]),
-          .m_axi_awvalid(m_axi_awvalid[port]),
-          .m_axi_awready(m_axi_awready[port]),
-          .m_axi_awid   (m_axi_awid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
-          .m_axi_awaddr (m_axi_awaddr[port*`DMSC_ADDR_W+:`DMSC_ADDR_W]),
-          .m_axi_awlen  (m_axi_awlen[port*8+:8]),
-          .m_axi_awsize (m_axi_awsize[port*3+:3]),
-          .m_axi_awburst(m_axi_awburst[port*2+:2]),
-          .m_axi_wvalid (m_axi_wvalid[port]),
-          .m_axi_wready (m_axi_wready[port]),
-          .m_axi_wdata  (m_axi_wdata[port*`DMSC_AXI_DATA_W+:`DMSC_AXI_DATA_W]),
-          .m_axi_wstrb  (m_axi_wstrb[port*`DMSC_AXI_STRB_W+:`DMSC_AXI_STRB_W]),
-          .m_axi_wlast  (m_axi_wlast[port]),
-          .m_axi_wuser  (m_axi_wuser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
-          .m_axi_bvalid (m_axi_bvalid[port]),
-          .m_axi_bready (m_axi_bready[port]),
-          .m_axi_bid    (m_axi_bid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
-          .m_axi_bresp  (m_axi_bresp[port*2+:2]),
-          .m_axi_arvalid(m_axi_arvalid[port]),
-          .m_axi_arready(m_axi_arready[port]),
-          .m_axi_arid   (m_axi_arid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
-          .m_axi_araddr (m_axi_araddr[port*`DMSC_ADDR_W+:`DMSC_ADDR_W]),
-          .m_axi_arlen  (m_axi_arlen[port*8+:8]),
-          .m_axi_arsize (m_axi_arsize[port*3+:3]),
-          .m_axi_arburst(m_axi_arburst[port*2+:2]),
-          .m_axi_rvalid (m_axi_rvalid[port]),
-          .m_axi_rready (m_axi_rready[port]),
-          .m_axi_rid    (m_axi_rid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
-          .m_axi_rdata  (m_axi_rdata[port*`DMSC_AXI_DATA_W+:`DMSC_AXI_DATA_W]),
-          .m_axi_rresp  (m_axi_rresp[port*2+:2]),
-          .m_axi_rlast  (m_axi_rlast[port]),
-          .m_axi_ruser  (m_axi_ruser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
-          .error_read   (port_error_read[port]),
-          .error_write  (port_error_write[port]),
-          .error_la     (port_error_la[port*`DMSC_LA_W+:`DMSC_LA_W])
+          .clk           (clk),
+          .rst           (rst),
+          .s_rd_valid    (port_rd_valid[port]),
+          .s_rd_ready    (port_rd_ready[port]),
+          .s_rd_slice    (port_rd_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
+          .s_rd_tag      (port_rd_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .s_rd_la       (port_rd_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .s_rd_prefetch (port_rd_prefetch[port]),
+          .m_rd_valid    (port_ret_valid[port]),
+          .m_rd_ready    (port_ret_ready[port]),
+          .m_rd_slice    (port_ret_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
+          .m_rd_tag      (port_ret_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .m_rd_data     (port_ret_data[port*`DMSC_LINE_W+:`DMSC_LINE_W]),
+          .m_rd_poison   (port_ret_poison[port*`DMSC_LINE_WORDS+:`DMSC_LINE_WORDS]),
+          .m_rd_error    (port_ret_error[port]),
+          .s_wr_valid    (port_wr_valid[port]),
+          .s_wr_ready    (port_wr_ready[port]),
+          .s_wr_slice    (port_wr_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
+          .s_wr_tag      (port_wr_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .s_wr_la       (port_wr_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .s_wr_data     (port_wr_data[port*`DMSC_LINE_W+:`DMSC_LINE_W]),
+          .s_wr_strb     (port_wr_strb[port*`DMSC_LINE_MASK_W+:`DMSC_LINE_MASK_W]),
+          .s_wr_poison   (port_wr_poison[port*`DMSC_LINE_WORDS+:`DMSC_LINE_WORDS]),
+          .m_wresp_valid (port_resp_valid[port]),
+          .m_wresp_ready (port_resp_ready[port]),
+          .m_wresp_slice (port_resp_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
+          .m_wresp_tag   (port_resp_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .m_wresp_error (port_resp_error[port]),
+          .m_axi_awvalid (m_axi_awvalid[port]),
+          .m_axi_awready (m_axi_awready[port]),
+          .m_axi_awid    (m_axi_awid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
+          .m_axi_awaddr  (m_axi_awaddr[port*`DMSC_ADDR_W+:`DMSC_ADDR_W]),
+          .m_axi_awlen   (m_axi_awlen[port*8+:8]),
+          .m_axi_awsize  (m_axi_awsize[port*3+:3]),
+          .m_axi_awburst (m_axi_awburst[port*2+:2]),
+          .m_axi_wvalid  (m_axi_wvalid[port]),
+          .m_axi_wready  (m_axi_wready[port]),
+          .m_axi_wdata   (m_axi_wdata[port*`DMSC_AXI_DATA_W+:`DMSC_AXI_DATA_W]),
+          .m_axi_wstrb   (m_axi_wstrb[port*`DMSC_AXI_STRB_W+:`DMSC_AXI_STRB_W]),
+          .m_axi_wlast   (m_axi_wlast[port]),
+          .m_axi_wuser   (m_axi_wuser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
+          .m_axi_bvalid  (m_axi_bvalid[port]),
+          .m_axi_bready  (m_axi_bready[port]),
+          .m_axi_bid     (m_axi_bid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
+          .m_axi_bresp   (m_axi_bresp[port*2+:2]),
+          .m_axi_arvalid (m_axi_arvalid[port]),
+          .m_axi_arready (m_axi_arready[port]),
+          .m_axi_arid    (m_axi_arid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
+          .m_axi_araddr  (m_axi_araddr[port*`DMSC_ADDR_W+:`DMSC_ADDR_W]),
+          .m_axi_arlen   (m_axi_arlen[port*8+:8]),
+          .m_axi_arsize  (m_axi_arsize[port*3+:3]),
+          .m_axi_arburst (m_axi_arburst[port*2+:2]),
+          .m_axi_rvalid  (m_axi_rvalid[port]),
+          .m_axi_rready  (m_axi_rready[port]),
+          .m_axi_rid     (m_axi_rid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
+          .m_axi_rdata   (m_axi_rdata[port*`DMSC_AXI_DATA_W+:`DMSC_AXI_DATA_W]),
+          .m_axi_rresp   (m_axi_rresp[port*2+:2]),
+          .m_axi_rlast   (m_axi_rlast[port]),
+          .m_axi_ruser   (m_axi_ruser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
+          .error_read    (port_error_read[port]),
+          .error_write   (port_error_write[port]),
+          .error_la      (port_error_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .error_prefetch(port_error_prefetch[port])
       );
     end
   endgenerate
@@ -991,6 +997,7 @@ module dmsc_top #(
       .mem_error_read       (port_error_read),
       .mem_error_write      (port_error_write),
       .mem_error_la         (port_error_la),
+      .mem_error_prefetch   (port_error_prefetch),
       .host_error_valid     (host_error_valid),
       .host_error_cause     (host_error_cause),
       .host_error_la        (host_error_la),

@@ -125,6 +125,7 @@
   logic m_mrd_ready = 0;
   wire [41:0] m_mrd_la;
   wire [7:0] m_mrd_tag;
+  wire m_mrd_prefetch;
   logic s_mrd_valid = 0;
   wire s_mrd_ready;
   logic [7:0] s_mrd_tag = 0;
@@ -166,7 +167,6 @@
   wire [EVENT_W-1:0] event_back_invalidate;
   wire event_evict;
   wire event_poison_read;
-  wire m_mrd_prefetch;
   wire [1:0] pf_drop_slice;
   wire [1:0] pf_drop_order;
   wire [1:0] pf_filled;
