@@ -2,21 +2,21 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_slice #(
-    parameter HOSTS          = `DMSC_CFG_HOSTS,
-    parameter POINTERS       = `DMSC_CFG_POINTERS,
-    parameter SLICES         = `DMSC_CFG_SLICES,
-    parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
-    parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
-    parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
-    parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
-    parameter TRACKERS       = `DMSC_CFG_TRACKERS,
-    parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
-    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS,
-    parameter TAG_BANKS      = `DMSC_CFG_TAG_BANKS,
-    parameter VICTIM_LINES   = `DMSC_CFG_VICTIM_LINES,
-    parameter WRITE_TABLE    = `DMSC_CFG_WRITE_TABLE,
-    parameter FAILED_TABLE   = `DMSC_CFG_FAILED_TABLE,
-    parameter CLASSES        = `DMSC_CFG_CLASSES,
+    parameter HOSTS             = `DMSC_CFG_HOSTS,
+    parameter POINTERS          = `DMSC_CFG_POINTERS,
+    parameter SLICES            = `DMSC_CFG_SLICES,
+    parameter CACHE_WAYS        = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS        = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS          = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS          = `DMSC_CFG_DIR_SETS,
+    parameter TRACKERS          = `DMSC_CFG_TRACKERS,
+    parameter EVICT_TRACKERS    = `DMSC_CFG_EVICT_TRACKERS,
+    parameter MAINT_TRACKERS    = `DMSC_CFG_MAINT_TRACKERS,
+    parameter TAG_BANKS         = `DMSC_CFG_TAG_BANKS,
+    parameter VICTIM_LINES      = `DMSC_CFG_VICTIM_LINES,
+    parameter WRITE_TABLE       = `DMSC_CFG_WRITE_TABLE,
+    parameter FAILED_TABLE      = `DMSC_CFG_FAILED_TABLE,
+    parameter CLASSES           = `DMSC_CFG_CLASSES,
     parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
@@ -215,210 +215,218 @@ module dmsc_slice #(
   // MAINTENANCE WALK
   localparam SCAN_WAYS = (CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS;
   localparam SCAN_SET_W = (CACHE_SETS > DIR_SETS) ? $clog2(CACHE_SETS) : $clog2(DIR_SETS);
-  wire                                walk_phase_cache;
-  wire                                scan_valid;
-  wire                                scan_retry;
-  wire [              SCAN_SET_W-1:0] scan_set;
-  wire [               SCAN_WAYS-1:0] scan_ways;
-  wire [          SCAN_WAYS*LA_W-1:0] scan_la;
-  wire [          MAINT_TRACKERS-1:0] maint_free;
-  wire                                maint_alloc_valid;
-  wire [               TRACKER_W-1:0] maint_alloc_index;
-  wire [                    LA_W-1:0] maint_alloc_la;
-  wire [                TRACKERS-1:0] tracker_busy;
-  wire [                TRACKERS-1:0] tracker_poison;
-  wire [                   WORDS-1:0] send_poison;
-  wire [             WRITE_TABLE-1:0] write_busy;
-  wire                                p1_failed;
+  wire walk_phase_cache;
+  wire scan_valid;
+  wire scan_retry;
+  wire [SCAN_SET_W-1:0] scan_set;
+  wire [SCAN_WAYS-1:0] scan_ways;
+  wire [SCAN_WAYS*LA_W-1:0] scan_la;
+  wire [MAINT_TRACKERS-1:0] maint_free;
+  wire maint_alloc_valid;
+  wire [TRACKER_W-1:0] maint_alloc_index;
+  wire [LA_W-1:0] maint_alloc_la;
+  wire [TRACKERS-1:0] tracker_busy;
+  wire [TRACKERS-1:0] tracker_poison;
+  wire [WORDS-1:0] send_poison;
+  wire [WRITE_TABLE-1:0] write_busy;
+  wire p1_failed;
 
   // COMPARE AND ORDERING
-  wire                                p1_valid;
-  wire [                    LA_W-1:0] p1_la;
-  wire [               TRACKER_W-1:0] p1_tracker;
-  wire                                p2_chain_hit;
-  wire [               TRACKER_W-1:0] p2_chain_index;
-  wire [              CACHE_WAYS-1:0] p2_cache_pending;
-  wire [                DIR_WAYS-1:0] p2_dir_recorded;
-  wire [                DIR_WAYS-1:0] p2_dir_held;
-  wire                                order_valid;
-  wire [               TRACKER_W-1:0] order_tracker;
-  wire                                order_join;
-  wire [               TRACKER_W-1:0] order_predecessor;
-  wire                                order_drop;
-  wire                                p3_order_dropped;
-  wire [                         2:0] kill_valid;
-  wire [             3*TRACKER_W-1:0] kill_tracker;
+  wire p1_valid;
+  wire [LA_W-1:0] p1_la;
+  wire [TRACKER_W-1:0] p1_tracker;
+  wire p2_chain_hit;
+  wire [TRACKER_W-1:0] p2_chain_index;
+  wire [CACHE_WAYS-1:0] p2_cache_pending;
+  wire [DIR_WAYS-1:0] p2_dir_recorded;
+  wire [DIR_WAYS-1:0] p2_dir_held;
+  wire order_valid;
+  wire [TRACKER_W-1:0] order_tracker;
+  wire order_join;
+  wire [TRACKER_W-1:0] order_predecessor;
+  wire order_drop;
+  wire order_takeover;
+  wire p2_chain_takeable;
+  wire [TRACKERS-1:0] p2_takeable_tail;
+  wire p2_read_first;
+  wire [CACHE_WAYS-1:0] p2_prefetch_pending;
+  wire handover_valid;
+  wire [TRACKER_W-1:0] handover_from;
+  wire [TRACKER_W-1:0] handover_to;
+  wire [1:0] fill_hold_valid;
+  wire [2*TRACKER_W-1:0] fill_hold_tracker;
+  wire p3_order_dropped;
+  wire [2:0] kill_valid;
+  wire [3*TRACKER_W-1:0] kill_tracker;
 
   // DECISION
-  wire                                dec_valid;
-  wire [               TRACKER_W-1:0] dec_tracker;
-  wire                                dec_kind;
-  wire                                dec_replay;
-  wire                                dec_rerun;
-  wire [                   HOSTS-1:0] dec_snoop_targets;
-  wire                                dec_fill;
-  wire                                dec_read_data;
-  wire [           `DMSC_STATE_W-1:0] dec_grant;
-  wire                                dec_rsp_valid;
-  wire [         `DMSC_RSPO_OP_W-1:0] dec_rsp_op;
-  wire                                dec_rsp_after;
-  wire                                dec_write_data;
-  wire                                dec_write_feed;
-  wire                                dec_write_merge;
-  wire                                dec_ack;
-  wire                                dec_record_valid;
-  wire [                  DWAY_W-1:0] dec_record_way;
-  wire                                dec_pending_valid;
-  wire [                  CWAY_W-1:0] dec_pending_way;
-  wire                                dec_defer;
-  wire                                dec_probe;
-  wire                                dec_reserve;
-  wire [                  DWAY_W-1:0] dec_reserve_way;
-  wire                                dec_owner;
-  wire                                dec_poison;
-  wire                                evict_alloc_valid;
-  wire [               TRACKER_W-1:0] evict_alloc_index;
-  wire [                    LA_W-1:0] evict_alloc_la;
-  wire [                   HOSTS-1:0] evict_alloc_targets;
-  wire                                evict_alloc_owner;
-  wire                                evict_alloc_defer;
-  wire [                  DWAY_W-1:0] evict_alloc_way;
-  wire [          EVICT_TRACKERS-1:0] evict_free;
+  wire dec_valid;
+  wire [TRACKER_W-1:0] dec_tracker;
+  wire dec_kind;
+  wire dec_replay;
+  wire dec_rerun;
+  wire [HOSTS-1:0] dec_snoop_targets;
+  wire dec_fill;
+  wire dec_read_data;
+  wire [`DMSC_STATE_W-1:0] dec_grant;
+  wire dec_rsp_valid;
+  wire [`DMSC_RSPO_OP_W-1:0] dec_rsp_op;
+  wire dec_rsp_after;
+  wire dec_write_data;
+  wire dec_write_feed;
+  wire dec_write_merge;
+  wire dec_ack;
+  wire dec_record_valid;
+  wire [DWAY_W-1:0] dec_record_way;
+  wire dec_pending_valid;
+  wire [CWAY_W-1:0] dec_pending_way;
+  wire dec_defer;
+  wire dec_probe;
+  wire dec_reserve;
+  wire [DWAY_W-1:0] dec_reserve_way;
+  wire dec_owner;
+  wire dec_poison;
+  wire evict_alloc_valid;
+  wire [TRACKER_W-1:0] evict_alloc_index;
+  wire [LA_W-1:0] evict_alloc_la;
+  wire [HOSTS-1:0] evict_alloc_targets;
+  wire evict_alloc_owner;
+  wire evict_alloc_defer;
+  wire [DWAY_W-1:0] evict_alloc_way;
+  wire [EVICT_TRACKERS-1:0] evict_free;
 
   // RESOURCES
-  wire                                victim_available;
-  wire                                victim_reserve;
-  wire [             BWQ_COUNT_W-1:0] bwq_free;
+  wire victim_available;
+  wire victim_reserve;
+  wire [BWQ_COUNT_W-1:0] bwq_free;
 
   // SNOOP JOBS AND MISSES
-  wire                                job_valid;
-  wire [               TRACKER_W-1:0] job_tracker;
-  wire                                job_op;
-  wire [                    LA_W-1:0] job_la;
-  wire [                   HOSTS-1:0] job_targets;
-  wire                                job_broadcast;
-  wire                                job_back_invalidate;
-  wire                                miss_valid;
-  wire [               TRACKER_W-1:0] miss_tracker;
-  wire [                    LA_W-1:0] miss_la;
+  wire job_valid;
+  wire [TRACKER_W-1:0] job_tracker;
+  wire job_op;
+  wire [LA_W-1:0] job_la;
+  wire [HOSTS-1:0] job_targets;
+  wire job_broadcast;
+  wire job_back_invalidate;
+  wire miss_valid;
+  wire [TRACKER_W-1:0] miss_tracker;
+  wire [LA_W-1:0] miss_la;
 
   // DATA ARRAY
-  wire                                cmd_valid;
-  wire                                cmd_write;
-  wire [                  CSET_W-1:0] cmd_set;
-  wire [                  CWAY_W-1:0] cmd_way;
-  wire [               TRACKER_W-1:0] cmd_tag;
-  wire                                rd_valid;
+  wire cmd_valid;
+  wire cmd_write;
+  wire [CSET_W-1:0] cmd_set;
+  wire [CWAY_W-1:0] cmd_way;
+  wire [TRACKER_W-1:0] cmd_tag;
+  wire rd_valid;
   // The pipeline carries its own context to P7, so the pass-through tag is unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               TRACKER_W-1:0] rd_tag;
+  wire [TRACKER_W-1:0] rd_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                  LINE_W-1:0] rd_data;
-  wire [                   WORDS-1:0] rd_poison;
-  wire [                   WORDS-1:0] rd_single;
-  wire [                   WORDS-1:0] rd_double;
-  wire [                 WORDS*8-1:0] rd_syndromes;
-  wire [            GROUPS*WORDS-1:0] rd_double_group;
+  wire [LINE_W-1:0] rd_data;
+  wire [WORDS-1:0] rd_poison;
+  wire [WORDS-1:0] rd_single;
+  wire [WORDS-1:0] rd_double;
+  wire [WORDS*8-1:0] rd_syndromes;
+  wire [GROUPS*WORDS-1:0] rd_double_group;
 
   // P6 AND P7 LINE BUFFER
-  wire                                p6_read;
-  wire [               TRACKER_W-1:0] p6_index;
-  wire [                  LINE_W-1:0] lb_data;
-  wire [                  MASK_W-1:0] lb_mask;
-  wire [                   WORDS-1:0] lb_poison;
-  wire                                p7_done_valid;
-  wire [               TRACKER_W-1:0] p7_done_tracker;
-  wire                                p7_data_valid;
-  wire                                p7_bypass;
-  wire [                  GROUPS-1:0] p7_data_group;
-  wire [                  GROUPS-1:0] p7_refetch_group;
-  wire [                  GROUPS-1:0] p7_rewrite_group;
-  wire [                  LINE_W-1:0] p7_data;
-  wire [                   WORDS-1:0] p7_poison;
-  wire                                victim_valid;
-  wire [                    LA_W-1:0] victim_la;
-  wire [                  LINE_W-1:0] victim_data;
-  wire [                  MASK_W-1:0] victim_strb;
-  wire [                   WORDS-1:0] victim_poison;
-  wire                                p7_bwq_valid;
-  wire [                  CSET_W-1:0] p7_bwq_set;
-  wire [                  CWAY_W-1:0] p7_bwq_way;
-  wire [               TRACKER_W-1:0] p7_bwq_tag;
-  wire [                  LINE_W-1:0] p7_bwq_data;
-  wire [                   WORDS-1:0] p7_bwq_poison;
+  wire p6_read;
+  wire [TRACKER_W-1:0] p6_index;
+  wire [LINE_W-1:0] lb_data;
+  wire [MASK_W-1:0] lb_mask;
+  wire [WORDS-1:0] lb_poison;
+  wire p7_done_valid;
+  wire [TRACKER_W-1:0] p7_done_tracker;
+  wire p7_data_valid;
+  wire p7_bypass;
+  wire [GROUPS-1:0] p7_data_group;
+  wire [GROUPS-1:0] p7_refetch_group;
+  wire [GROUPS-1:0] p7_rewrite_group;
+  wire [LINE_W-1:0] p7_data;
+  wire [WORDS-1:0] p7_poison;
+  wire victim_valid;
+  wire [LA_W-1:0] victim_la;
+  wire [LINE_W-1:0] victim_data;
+  wire [MASK_W-1:0] victim_strb;
+  wire [WORDS-1:0] victim_poison;
+  wire p7_bwq_valid;
+  wire [CSET_W-1:0] p7_bwq_set;
+  wire [CWAY_W-1:0] p7_bwq_way;
+  wire [TRACKER_W-1:0] p7_bwq_tag;
+  wire [LINE_W-1:0] p7_bwq_data;
+  wire [WORDS-1:0] p7_bwq_poison;
 
   // BEATS, FILLS AND FEEDS
-  wire                                beat_head_valid;
-  wire [         `DMSC_HOST_ID_W-1:0] beat_head_host;
-  wire [      `DMSC_TRACKER_ID_W-1:0] beat_head_tracker;
-  wire                                beat_head_beat;
-  wire                                beat_head_kind;
-  wire                                beat_head_ok;
-  wire                                beat_win;
-  wire                                beat_dropped;
-  wire                                fill_valid;
-  wire                                fill_ready;
-  wire [               TRACKER_W-1:0] fill_tracker;
-  // Equal to the fill's tracker until a read takes over a prefetch.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [               TRACKER_W-1:0] fill_origin;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [                  LINE_W-1:0] fill_data;
-  wire [                   WORDS-1:0] fill_poison;
-  wire                                fill_taken;
-  wire [               TRACKER_W-1:0] fill_index;
-  wire                                fill_to_cache;
-  wire                                feed_pushed;
-  wire [               TRACKER_W-1:0] feed_pushed_index;
-  wire                                feed_request;
-  wire [               TRACKER_W-1:0] feed_index;
-  wire                                send_request;
-  wire [               TRACKER_W-1:0] send_index;
-  wire                                send_grant;
-  wire                                bwq_valid;
-  wire                                bwq_ready;
-  wire [                  CSET_W-1:0] bwq_set;
-  wire [                  CWAY_W-1:0] bwq_way;
-  wire [               TRACKER_W-1:0] bwq_tag;
-  wire [                  LINE_W-1:0] bwq_data;
-  wire [                   WORDS-1:0] bwq_poison;
-  wire                                bwq_done_valid;
-  wire [               TRACKER_W-1:0] bwq_done_tag;
-  wire [                         3:0] update_free;
+  wire beat_head_valid;
+  wire [`DMSC_HOST_ID_W-1:0] beat_head_host;
+  wire [`DMSC_TRACKER_ID_W-1:0] beat_head_tracker;
+  wire beat_head_beat;
+  wire beat_head_kind;
+  wire beat_head_ok;
+  wire beat_win;
+  wire beat_dropped;
+  wire fill_valid;
+  wire fill_ready;
+  wire [TRACKER_W-1:0] fill_tracker;
+  wire mem_fill_valid;
+  wire [TRACKER_W-1:0] fill_origin;  // the read's own tracker, the prefetch's after a handover
+  wire [LINE_W-1:0] fill_data;
+  wire [WORDS-1:0] fill_poison;
+  wire fill_taken;
+  wire [TRACKER_W-1:0] fill_index;
+  wire fill_to_cache;
+  wire feed_pushed;
+  wire [TRACKER_W-1:0] feed_pushed_index;
+  wire feed_request;
+  wire [TRACKER_W-1:0] feed_index;
+  wire send_request;
+  wire [TRACKER_W-1:0] send_index;
+  wire send_grant;
+  wire bwq_valid;
+  wire bwq_ready;
+  wire [CSET_W-1:0] bwq_set;
+  wire [CWAY_W-1:0] bwq_way;
+  wire [TRACKER_W-1:0] bwq_tag;
+  wire [LINE_W-1:0] bwq_data;
+  wire [WORDS-1:0] bwq_poison;
+  wire bwq_done_valid;
+  wire [TRACKER_W-1:0] bwq_done_tag;
+  wire [3:0] update_free;
 
   // SEND STATE
-  wire [                TRACKERS-1:0] send_data_ready;
-  wire [                TRACKERS-1:0] send_rsp_ready;
-  wire [                TRACKERS-1:0] send_fill_ready;
-  wire                                fill_sent;
-  wire [                TRACKERS-1:0] feed_ready;
-  wire                                data_sent;
-  wire [               TRACKER_W-1:0] data_sent_index;
-  wire                                rsp_sent;
-  wire [               TRACKER_W-1:0] rsp_sent_index;
-  wire                                data_delivered;
-  wire [               TRACKER_W-1:0] data_delivered_index;
-  wire                                rsp_delivered;
-  wire [               TRACKER_W-1:0] rsp_delivered_index;
-  wire                                bypass_sent;
-  wire [         TRACKERS*HOST_W-1:0] tracker_host;
-  wire [    TRACKERS*`DMSC_RID_W-1:0] tracker_rid;
-  wire [  TRACKERS*`DMSC_STATE_W-1:0] tracker_grant;
+  wire [TRACKERS-1:0] send_data_ready;
+  wire [TRACKERS-1:0] send_rsp_ready;
+  wire [TRACKERS-1:0] send_fill_ready;
+  wire fill_sent;
+  wire [TRACKERS-1:0] feed_ready;
+  wire data_sent;
+  wire [TRACKER_W-1:0] data_sent_index;
+  wire rsp_sent;
+  wire [TRACKER_W-1:0] rsp_sent_index;
+  wire data_delivered;
+  wire [TRACKER_W-1:0] data_delivered_index;
+  wire rsp_delivered;
+  wire [TRACKER_W-1:0] rsp_delivered_index;
+  wire bypass_sent;
+  wire [TRACKERS*HOST_W-1:0] tracker_host;
+  wire [TRACKERS*`DMSC_RID_W-1:0] tracker_rid;
+  wire [TRACKERS*`DMSC_STATE_W-1:0] tracker_grant;
   wire [TRACKERS*`DMSC_RSPO_OP_W-1:0] tracker_rsp_op;
-  wire [                TRACKERS-1:0] tracker_locked;
-  wire [                TRACKERS-1:0] tracker_fill_cache;
-  wire [         TRACKERS*CWAY_W-1:0] tracker_way;
-  wire [         TRACKERS*CSET_W-1:0] tracker_set;
+  wire [TRACKERS-1:0] tracker_locked;
+  wire [TRACKERS-1:0] tracker_fill_cache;
+  wire [TRACKERS*CWAY_W-1:0] tracker_way;
+  wire [TRACKERS*CSET_W-1:0] tracker_set;
 
   // ERRORS, DATA AND TAG CHANNELS
-  wire [                         1:0] pipe_error_valid;
-  wire [                         7:0] pipe_error_type;
-  wire [                        83:0] pipe_error_la;
-  wire [                        15:0] pipe_error_syndrome;
-  wire [                        31:0] pipe_error_set;
-  wire [                         7:0] pipe_error_way;
-  wire                                protocol_error;
-  wire [                    LA_W-1:0] protocol_error_la;
+  wire [1:0] pipe_error_valid;
+  wire [7:0] pipe_error_type;
+  wire [83:0] pipe_error_la;
+  wire [15:0] pipe_error_syndrome;
+  wire [31:0] pipe_error_set;
+  wire [7:0] pipe_error_way;
+  wire protocol_error;
+  wire [LA_W-1:0] protocol_error_la;
 
   // MAINTENANCE WALKER
   dmsc_maint_walker #(
@@ -542,13 +550,13 @@ module dmsc_slice #(
       pf_useful_reg       <= 1'b0;
       pf_unused_reg       <= 1'b0;
     end else begin
-      pf_drop_slice_reg   <= {1'b0, pf_budget_drop} + {1'b0, pf_age_drop};
+      pf_drop_slice_reg <= {1'b0, pf_budget_drop} + {1'b0, pf_age_drop};
       pf_drop_order_reg   <= {1'b0, order_drop} + {1'b0, kill_valid[0]} +
           {1'b0, kill_valid[1] & ~p3_order_dropped} + {1'b0, kill_valid[2]};
-      pf_filled_reg       <= {1'b0, pf_fill_event};
+      pf_filled_reg <= {1'b0, pf_fill_event} + {1'b0, handover_valid};
       pf_drop_outcome_reg <= pipe_pf_drop;
-      pf_useful_reg       <= pipe_pf_useful;
-      pf_unused_reg       <= pipe_pf_unused;
+      pf_useful_reg <= pipe_pf_useful;
+      pf_unused_reg <= pipe_pf_unused;
     end
   end
 
@@ -559,20 +567,18 @@ module dmsc_slice #(
   assign pf_useful       = pf_useful_reg;
   assign pf_unused       = pf_unused_reg;
 
-  // The memory tag is the tracker index, and a prefetch tracker stays busy until its read
-  // returns.
 
   // TRACKER
   dmsc_tracker #(
-      .SLICES        (SLICES),
-      .HOSTS         (HOSTS),
-      .CACHE_WAYS    (CACHE_WAYS),
-      .CACHE_SETS    (CACHE_SETS),
-      .DIR_WAYS      (DIR_WAYS),
-      .DIR_SETS      (DIR_SETS),
-      .TRACKERS      (TRACKERS),
-      .EVICT_TRACKERS(EVICT_TRACKERS),
-      .MAINT_TRACKERS(MAINT_TRACKERS),
+      .SLICES           (SLICES),
+      .HOSTS            (HOSTS),
+      .CACHE_WAYS       (CACHE_WAYS),
+      .CACHE_SETS       (CACHE_SETS),
+      .DIR_WAYS         (DIR_WAYS),
+      .DIR_SETS         (DIR_SETS),
+      .TRACKERS         (TRACKERS),
+      .EVICT_TRACKERS   (EVICT_TRACKERS),
+      .MAINT_TRACKERS   (MAINT_TRACKERS),
       .PREFETCH_TRACKERS(PREFETCH_TRACKERS)
   ) u_tracker (
       .clk                 (clk),
@@ -616,6 +622,7 @@ module dmsc_slice #(
       .fill_index          (fill_index),
       .fill_to_cache       (fill_to_cache),
       .fill_poisoned       (|fill_poison),
+      .fill_origin         (fill_origin),
       .feed_pushed         (feed_pushed),
       .feed_pushed_index   (feed_pushed_index),
       .update_pushed       (p7_bwq_valid),
@@ -660,6 +667,9 @@ module dmsc_slice #(
       .p2_chain_hit        (p2_chain_hit),
       .p2_chain_index      (p2_chain_index),
       .p2_cache_pending    (p2_cache_pending),
+      .p2_chain_takeable   (p2_chain_takeable),
+      .p2_takeable_tail    (p2_takeable_tail),
+      .p2_prefetch_pending (p2_prefetch_pending),
       .p2_dir_recorded     (p2_dir_recorded),
       .p2_dir_held         (p2_dir_held),
       .p2_class            (p2_class),
@@ -669,6 +679,9 @@ module dmsc_slice #(
       .order_join          (order_join),
       .order_predecessor   (order_predecessor),
       .order_drop          (order_drop),
+      .order_takeover      (order_takeover),
+      .handover_valid      (handover_valid),
+      .handover_from       (handover_from),
       .kill_valid          (kill_valid),
       .kill_tracker        (kill_tracker),
       .dec_valid           (dec_valid),
@@ -816,6 +829,8 @@ module dmsc_slice #(
       .p2_chain_hit         (p2_chain_hit),
       .p2_chain_index       (p2_chain_index),
       .p2_cache_pending     (p2_cache_pending),
+      .p2_chain_takeable    (p2_chain_takeable),
+      .p2_prefetch_pending  (p2_prefetch_pending),
       .p2_dir_recorded      (p2_dir_recorded),
       .p2_dir_held          (p2_dir_held),
       .p2_class             (p2_class),
@@ -825,6 +840,13 @@ module dmsc_slice #(
       .order_join           (order_join),
       .order_predecessor    (order_predecessor),
       .order_drop           (order_drop),
+      .order_takeover       (order_takeover),
+      .p2_read_first        (p2_read_first),
+      .handover_valid       (handover_valid),
+      .handover_from        (handover_from),
+      .handover_to          (handover_to),
+      .fill_hold_valid      (fill_hold_valid),
+      .fill_hold_tracker    (fill_hold_tracker),
       .p3_order_dropped     (p3_order_dropped),
       .kill_valid           (kill_valid),
       .kill_tracker         (kill_tracker),
@@ -929,6 +951,18 @@ module dmsc_slice #(
 
   assign bwq_free = update_free;
 
+  // FILL HOLD FOR A TAKEOVER
+  // The memory request unit offers a taken-over prefetch's fill as the read's from the cycle
+  // of the handover on. The prefetch's fill is held back while the read is at P2, P3 or P4,
+  // so it cannot arrive between the P2 sample and the handover, nor in the handover's own
+  // cycle, when the read's tracker does not yet wait for it. At P2 every takeable tail on
+  // the read's line is held, from registers alone.
+  wire fill_held = (p2_read_first & p2_takeable_tail[fill_origin]) |
+      (fill_hold_valid[0] & (fill_hold_tracker[0+:TRACKER_W] == fill_origin)) |
+      (fill_hold_valid[1] & (fill_hold_tracker[TRACKER_W+:TRACKER_W] == fill_origin));
+
+  assign fill_valid = mem_fill_valid & ~fill_held;
+
   // LINE BUFFER
   dmsc_line_buffer #(
       .TRACKERS  (TRACKERS),
@@ -967,7 +1001,8 @@ module dmsc_slice #(
       .fill_index        (fill_index),
       .fill_to_cache     (fill_to_cache),
       .tracker_locked    (tracker_locked),
-      .tracker_fill_cache(tracker_fill_cache & ~(tracker_prefetch & {TRACKERS{|fill_poison}})),
+      .tracker_prefetch  (tracker_prefetch),
+      .tracker_fill_cache(tracker_fill_cache),
       .tracker_way       (tracker_way),
       .tracker_set       (tracker_set),
       .p6_read           (p6_read),
@@ -1150,9 +1185,9 @@ module dmsc_slice #(
       .s_miss_tracker  (miss_tracker),
       .s_miss_la       (miss_la),
       .s_miss_prefetch (tracker_prefetch[miss_tracker]),
-      .s_handover_valid(1'b0),
-      .s_handover_from ({TRACKER_W{1'b0}}),
-      .s_handover_to   ({TRACKER_W{1'b0}}),
+      .s_handover_valid(handover_valid),
+      .s_handover_from (handover_from),
+      .s_handover_to   (handover_to),
       .victim_available(victim_available),
       .victim_reserve  (victim_reserve),
       .s_victim_valid  (victim_valid),
@@ -1160,7 +1195,7 @@ module dmsc_slice #(
       .s_victim_data   (victim_data),
       .s_victim_strb   (victim_strb),
       .s_victim_poison (victim_poison),
-      .m_fill_valid    (fill_valid),
+      .m_fill_valid    (mem_fill_valid),
       .m_fill_ready    (fill_ready),
       .m_fill_tracker  (fill_tracker),
       .m_fill_origin   (fill_origin),

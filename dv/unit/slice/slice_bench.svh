@@ -167,7 +167,6 @@
   wire [EVENT_W-1:0] event_back_invalidate;
   wire event_evict;
   wire event_poison_read;
-  wire m_mrd_prefetch;
   wire [1:0] pf_drop_slice;
   wire [1:0] pf_drop_order;
   wire [1:0] pf_filled;
@@ -237,7 +236,6 @@
       .m_mrd_la             (m_mrd_la),
       .m_mrd_prefetch       (m_mrd_prefetch),
       .m_mrd_tag            (m_mrd_tag),
-      .m_mrd_prefetch       (m_mrd_prefetch),
       .s_mrd_valid          (s_mrd_valid),
       .s_mrd_ready          (s_mrd_ready),
       .s_mrd_tag            (s_mrd_tag),
