@@ -33,6 +33,8 @@ struct BuildConfig {
   int egress_credit_max = DMSC_CFG_EGRESS_CREDIT_MAX;
   int snoop_table = DMSC_CFG_SNOOP_TABLE;
   int classes = DMSC_CFG_CLASSES;
+  int prefetch_streams = DMSC_CFG_PREFETCH_STREAMS;
+  int prefetch_trackers = DMSC_CFG_PREFETCH_TRACKERS;
 
   BuildConfig() {
 #if defined(DMSC_BUILD_SMALL)

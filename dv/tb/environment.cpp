@@ -142,6 +142,7 @@ void Environment::DriveHosts() {
     if (options.verbose) Trace(index, drive);
     if (drive.req_valid) {
       Encode(top.s_req_msg, index, drive.req);
+      if (on_request && !in_reset_) on_request(index, drive.req);
     } else if (scramble_idle) {
       SetBits(top.s_req_msg, index * dmsc::kReqWidth, dmsc::kReqWidth, random.Next());
     }

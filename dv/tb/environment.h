@@ -82,6 +82,7 @@ class Environment {
   bool scramble_idle = true;
   std::function<void()> before_cycle;
   std::function<void()> after_reset;
+  std::function<void(int host, const ReqMsg& msg)> on_request;
 
  private:
   void Trace(int index, const HostDrive& drive) const;

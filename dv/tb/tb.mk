@@ -226,7 +226,7 @@ $(TB_OUT)/unit/result: $(TB_SOURCES) $(TB_HEADERS) $(TB_DIR)/unit_test.cpp $(TB_
 	@mkdir -p $(@D)
 	@if ! $(CXX) -O2 $(TB_CXX_FLAGS) -Wall -isystem $(TB_VERILATOR_ROOT)/include -I$(TB_OUT)/small \
 	    -DDMSC_BUILD_SMALL $(addprefix $(TB_DIR)/,unit_test.cpp host_model.cpp reference_model.cpp class_model.cpp \
-	    memory_model.cpp common.cpp messages.cpp) $(TB_VERILATOR_ROOT)/include/verilated.cpp \
+	    memory_model.cpp common.cpp messages.cpp stride_model.cpp) $(TB_VERILATOR_ROOT)/include/verilated.cpp \
 	    $(TB_VERILATOR_ROOT)/include/verilated_threads.cpp -o $(@D)/unit_test > $(@D)/build.log 2>&1; then \
 	  echo "FAIL tb_unit build error, see $(@D)/build.log"; \
 	elif timeout 60 $(@D)/unit_test > $(@D)/run.log 2>&1 && grep -q '^RESULT PASS' $(@D)/run.log; then \

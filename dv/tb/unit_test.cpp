@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 
@@ -7,6 +8,7 @@
 #include "memory_model.h"
 #include "reference_model.h"
 #include "scoreboard.h"
+#include "stride_model.h"
 
 namespace {
 
@@ -389,6 +391,46 @@ void TestClassModel() {
   Check(model.AtResetValues(), "reset restores every class register");
 }
 
+void TestStrideModel() {
+  tb::BuildConfig config;
+  tb::StrideModel model(config);
+  tb::PrefetchSettings settings;
+  settings.host_mask = 1;
+  model.Apply(settings);
+  model.recording = true;
+
+  // Three reads confirm the stream, and the fourth runs it on
+  for (uint64_t la : {0x100ull, 0x101ull, 0x102ull}) model.Train(0, dmsc::kReadShared, la);
+  Check(model.asked == std::vector<uint64_t>({0x103, 0x104, 0x105, 0x106}), "third read asks for 0x103 to 0x106");
+  model.asked.clear();
+  model.Train(0, dmsc::kReadOnce, 0x103);
+  Check(model.asked == std::vector<uint64_t>({0x107, 0x108, 0x109, 0x10a}), "fourth read asks for 0x107 to 0x10a");
+
+  // At distance 16 each read asks for one line, up to the end of the region
+  for (uint64_t la = 0x104; la <= 0x13f; ++la) model.Train(0, dmsc::kReadOwn, la);
+  Check(model.asked.back() == 0x13f, "no line past the region's end");
+  Check(model.Candidates() == 61, "every line of the region from 0x103 on asked for once");
+  std::vector<uint64_t> distinct = model.asked;
+  std::sort(distinct.begin(), distinct.end());
+  distinct.erase(std::unique(distinct.begin(), distinct.end()), distinct.end());
+  Check(distinct.size() == model.asked.size(), "no line asked for twice");
+
+  // Writes, a host without the enable and a repeated line train nothing
+  uint64_t before = model.Candidates();
+  for (uint64_t la : {0x200ull, 0x201ull, 0x202ull, 0x203ull}) model.Train(0, dmsc::kWriteNoSnoop, la);
+  for (uint64_t la : {0x200ull, 0x201ull, 0x202ull, 0x203ull}) model.Train(1, dmsc::kReadShared, la);
+  for (uint64_t la : {0x300ull, 0x300ull, 0x300ull}) model.Train(0, dmsc::kReadShared, la);
+  Check(model.Candidates() == before, "writes, a disabled host and one line asked for nothing");
+
+  // A downward stride of two in a 64-line region stops at offset 0
+  settings.degree = 2;
+  settings.distance = 3;
+  model.Apply(settings);
+  model.asked.clear();
+  for (uint64_t la : {0x40aull, 0x408ull, 0x406ull, 0x404ull}) model.Train(0, dmsc::kReadShared, la);
+  Check(model.asked == std::vector<uint64_t>({0x404, 0x402, 0x400}), "degree 2, distance 3, stride -2");
+}
+
 int main() {
   tb::Report::Get().SetErrorLimit(1000);
   TestSignals();
@@ -399,6 +441,7 @@ int main() {
   TestReadOnceWindow();
   TestDeparture();
   TestClassModel();
+  TestStrideModel();
   std::printf("%s tb_unit\n", failures == 0 ? "RESULT PASS" : "RESULT FAIL");
   return failures == 0 ? 0 : 1;
 }

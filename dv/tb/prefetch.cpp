@@ -1,0 +1,97 @@
+#include "prefetch.h"
+
+#include <algorithm>
+#include <cinttypes>
+
+#include "../../sw/dmsc_regs.h"
+#include "dmsc_defs.h"
+#include "tests.h"
+
+namespace tb {
+
+// REGISTERS
+bool PrefetchEnable(Environment& env, uint64_t host_mask) {
+  return env.ApbWrite(DMSC_PREFETCH_ENABLE_LO, static_cast<uint32_t>(host_mask)) &&
+         env.ApbWrite(DMSC_PREFETCH_ENABLE_HI, static_cast<uint32_t>(host_mask >> 32));
+}
+
+bool PrefetchConfig(Environment& env, int region, int degree, int distance) {
+  uint32_t value = ((static_cast<uint32_t>(region) << DMSC_PF_CONFIG_REGION_SHIFT) & DMSC_PF_CONFIG_REGION_MASK) |
+                   ((static_cast<uint32_t>(degree) << DMSC_PF_CONFIG_DEGREE_SHIFT) & DMSC_PF_CONFIG_DEGREE_MASK) |
+                   ((static_cast<uint32_t>(distance) << DMSC_PF_CONFIG_DISTANCE_SHIFT) & DMSC_PF_CONFIG_DISTANCE_MASK);
+  return env.ApbWrite(DMSC_PREFETCH_CONFIG, value);
+}
+
+bool ApplyPrefetch(Environment& env, const PrefetchSettings& settings) {
+  return PrefetchConfig(env, settings.region, settings.degree, settings.distance) &&
+         PrefetchEnable(env, settings.host_mask);
+}
+
+bool ReadPrefetchCounters(Environment& env, PrefetchCounters* counters) {
+  uint64_t* fields[DMSC_PF_COUNTERS] = {&counters->issued,       &counters->drop_port,  &counters->drop_router,
+                                        &counters->drop_slice,   &counters->drop_order, &counters->drop_outcome,
+                                        &counters->filled,       &counters->useful,     &counters->unused};
+  for (uint32_t index = 0; index < DMSC_PF_COUNTERS; ++index) {
+    if (!env.ReadCounter(DMSC_PF_COUNTER_LO(index), fields[index])) return false;
+  }
+  return true;
+}
+
+bool DrainPrefetches(Environment& env, uint64_t limit) {
+  if (!PrefetchEnable(env, 0)) return false;
+  env.Run(2 * dmsc::kPrefetchAge + 8);
+  bool ok = env.RunUntil(
+      [&env]() {
+        for (int port = 0; port < env.Ports(); ++port) {
+          if (!env.Port(port).Idle()) return false;
+        }
+        return env.AllIdle();
+      },
+      limit, "prefetches to drain");
+
+  // The fill's last pass and the counters' pipeline
+  env.Run(64);
+  return ok;
+}
+
+bool CheckPrefetchIdentities(Environment& env, const PrefetchCounters& c, int64_t candidates) {
+  TB_INFO("prefetch: issued %" PRIu64 ", dropped at port %" PRIu64 ", router %" PRIu64 ", slice %" PRIu64
+          ", order %" PRIu64 ", outcome %" PRIu64 ", filled %" PRIu64 ", useful %" PRIu64 ", unused %" PRIu64,
+          c.issued, c.drop_port, c.drop_router, c.drop_slice, c.drop_order, c.drop_outcome, c.filled, c.useful,
+          c.unused);
+  uint64_t ended = c.drop_router + c.drop_slice + c.drop_order + c.drop_outcome + c.filled;
+  bool ok = Expect(c.issued == ended,
+                   "PF_ISSUED %" PRIu64 " differs from the %" PRIu64 " dropped by routers and slices and filled",
+                   c.issued, ended);
+  if (candidates >= 0) {
+    ok = Expect(static_cast<uint64_t>(candidates) == c.issued + c.drop_port,
+                "the detectors asked for %" PRId64 " lines, but PF_ISSUED + PF_DROP_PORT is %" PRIu64, candidates,
+                c.issued + c.drop_port) &&
+         ok;
+  }
+
+  // What was filled and neither hit nor evicted is still cached, or lost to a tag error.
+  uint64_t capacity = static_cast<uint64_t>(env.config.slices) * static_cast<uint64_t>(env.config.cache_sets) *
+                      static_cast<uint64_t>(env.config.cache_ways);
+  ok = Expect(c.useful + c.unused <= c.filled,
+              "PF_USEFUL %" PRIu64 " + PF_UNUSED %" PRIu64 " is more than PF_FILLED %" PRIu64, c.useful, c.unused,
+              c.filled) &&
+       ok;
+  return Expect(c.filled - std::min(c.filled, c.useful + c.unused) <= capacity,
+                "PF_FILLED %" PRIu64 " leaves more lines PREFETCHED than the cache holds", c.filled) &&
+         ok;
+}
+
+PrefetchSettings DrawPrefetch(const Environment& env, Random& random) {
+  PrefetchSettings settings;
+  uint64_t all = env.config.hosts >= 64 ? ~uint64_t{0} : (uint64_t{1} << env.config.hosts) - 1;
+  do {
+    settings.host_mask = random.Chance(0.4) ? all : random.Next() & all;
+  } while (settings.host_mask == 0);
+  settings.region = random.Range(0, dmsc::kPrefetchRegionMax);
+  settings.degree = random.Range(1, dmsc::kPrefetchDegreeMax);
+  settings.distance = random.Chance(0.3) ? random.Range(1, 4) : random.Range(1, dmsc::kPrefetchDistanceMax);
+  return settings;
+}
+
+}  // namespace tb
