@@ -28,6 +28,7 @@ Environment::Environment(const Options& options_in)
   }
   for (int port = 0; port < config.mem_ports; ++port) {
     ports_.push_back(std::make_unique<MemoryPort>(port, config.mem_ports, store, options.seed * 131 + port));
+    ports_.back()->injected_reads = &scoreboard.injected_reads;
   }
   apb.on_write = [this](uint32_t address, uint32_t data, uint32_t strobe) {
     scoreboard.classes.Write(address, data, strobe);

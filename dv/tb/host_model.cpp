@@ -97,6 +97,13 @@ bool HostModel::HasOutstandingRead(uint64_t la) const {
   return blocking != blocking_.end() && IsRead(requests_[blocking->second].op);
 }
 
+bool HostModel::HasActive(uint64_t la) const {
+  for (const Request& request : requests_) {
+    if (request.active && request.la == la) return true;
+  }
+  return false;
+}
+
 // No CleanEvict or WriteNoSnoop whose outcome at a fence would depend on where it waits.
 bool HostModel::Settled() const {
   for (const Request& request : requests_) {
@@ -589,8 +596,17 @@ void HostModel::ObserveData(const DatOutMsg& msg) {
     request.home = msg.home;
     request.grant = msg.state;
     scoreboard_.model.Order(la, index_, request.op, "data", cycle_);
-    scoreboard_.model.SettlePoison(la, msg.poison);
     request.expected = scoreboard_.model.Value(la);
+
+    // A read served by a read that memory answered with an injected error gets every word
+    // poisoned, whatever the line holds.
+    if (request.op != dmsc::kReadOnce && msg.poison == 0xf && (request.expected.poison & 0xf) != 0xf &&
+        ServedByInjectedRead(request, msg.data, "beat 0")) {
+      request.expected.poison = 0xff;
+    } else {
+      scoreboard_.model.SettlePoison(la, msg.poison);
+      request.expected = scoreboard_.model.Value(la);
+    }
     expect_beat1_rid_ = static_cast<int>(msg.rid);
   } else {
     if (!(request.beats & 1)) TB_ERROR("host %d: beat 1 before beat 0 for rid %u", index_, msg.rid);
@@ -620,7 +636,8 @@ void HostModel::CompleteRead(Request& request) {
   uint32_t rid = static_cast<uint32_t>(&request - requests_.data());
   if (request.op == dmsc::kReadOnce) {
     std::string difference;
-    if (!scoreboard_.model.MatchesWindow(request.window, request.received, &difference)) {
+    bool injected = request.received.poison == 0xff && ServedByInjectedRead(request, request.received.bytes, "ReadOnce");
+    if (!injected && !scoreboard_.model.MatchesWindow(request.window, request.received, &difference)) {
       TB_ERROR("host %d: ReadOnce rid %u returned stale or wrong data, %s; order %s", index_, rid,
                difference.c_str(), scoreboard_.model.History(la, 8).c_str());
     }
@@ -640,6 +657,28 @@ void HostModel::CompleteRead(Request& request) {
   }
   Reconcile(la, before);
   acks_.push_back({cycle_ + static_cast<uint64_t>(Delay(settings.ack_delay_min, settings.ack_delay_max)), rid});
+}
+
+// The marker must name a read of this line whose R beat the block took before this beat arrived.
+bool HostModel::ServedByInjectedRead(const Request& request, const uint8_t* beat, const char* when) {
+  uint64_t serial = 0;
+  const InjectedReads::Read* read = scoreboard_.injected_reads.Find(beat, &serial);
+  if (read == nullptr) return false;
+  uint32_t rid = static_cast<uint32_t>(&request - requests_.data());
+  if (read->la != request.la || read->returned == 0 || read->returned >= cycle_) {
+    TB_ERROR("host %d: %s rid %u line %" PRIx64 " %s carries the data of injected read %" PRIu64 " of line %" PRIx64
+             " on port %d, accepted in cycle %" PRIu64 " and %s",
+             index_, ReqOpName(request.op), rid, request.la, when, serial, read->la, read->port, read->accept,
+             read->returned == 0 ? "not yet returned" : "returned in the same cycle or later");
+    return false;
+  }
+  ++scoreboard_.injected_reads.served;
+  if (Report::Get().Verbose()) {
+    TB_INFO("host %d: %s rid %u line %" PRIx64 " served by injected read %" PRIu64 " (port %d, accepted %" PRIu64
+            ", returned %" PRIu64 ")",
+            index_, ReqOpName(request.op), rid, request.la, serial, read->port, read->accept, read->returned);
+  }
+  return true;
 }
 
 // PROGRESS

@@ -91,6 +91,7 @@ class HostModel {
   bool Busy(uint64_t la) const { return blocking_.count(la) != 0; }
   bool WritebackPending(uint64_t la) const { return buffers_.count(la) != 0; }
   bool HasOutstandingRead(uint64_t la) const;
+  bool HasActive(uint64_t la) const;
   bool Settled() const;
   int Outstanding() const { return outstanding_; }
   int Unsent() const { return static_cast<int>(request_queue_.size()); }
@@ -196,6 +197,7 @@ class HostModel {
   void SendSnoopData(uint32_t home, const LineValue& value);
   void QueueBeats(uint32_t home, uint32_t kind, const LineValue& value, uint64_t mask, int rid);
   void CompleteRead(Request& request);
+  bool ServedByInjectedRead(const Request& request, const uint8_t* beat, const char* when);
   void ConsumeEgress(Channel channel, const char* what);
   int Delay(int low, int high) { return random_.Range(low, high); }
   void ObserveDeparted(int channel, const char* what);

@@ -32,6 +32,45 @@ void MemoryStore::Write(uint64_t la, const uint8_t* data, uint64_t strobes, uint
   }
 }
 
+// INJECTED READS
+namespace {
+constexpr uint64_t kMarkerTag = 0x494e4a4543544544ull;
+
+void PutWord(uint8_t* bytes, uint64_t value) {
+  for (int i = 0; i < 8; ++i) bytes[i] = static_cast<uint8_t>(value >> (8 * i));
+}
+
+uint64_t GetWord(const uint8_t* bytes) {
+  uint64_t value = 0;
+  for (int i = 0; i < 8; ++i) value |= static_cast<uint64_t>(bytes[i]) << (8 * i);
+  return value;
+}
+}  // namespace
+
+uint64_t InjectedReads::Add(uint64_t la, int port, uint64_t cycle) {
+  reads_.push_back({la, port, cycle, 0});
+  return reads_.size() - 1;
+}
+
+void InjectedReads::Returned(uint64_t serial, uint64_t cycle) {
+  if (serial < reads_.size()) reads_[serial].returned = cycle;
+}
+
+void InjectedReads::Marker(uint64_t serial, uint8_t* bytes) const {
+  PutWord(bytes, kMarkerTag);
+  PutWord(bytes + 8, reads_[serial].la);
+  PutWord(bytes + 16, serial);
+  for (int word = 3; word < 8; ++word) PutWord(bytes + 8 * word, ~(serial * 0x9e3779b97f4a7c15ull + word));
+}
+
+const InjectedReads::Read* InjectedReads::Find(const uint8_t* beat, uint64_t* serial) const {
+  if (GetWord(beat) != kMarkerTag) return nullptr;
+  uint64_t index = GetWord(beat + 16);
+  if (index >= reads_.size() || reads_[index].la != GetWord(beat + 8)) return nullptr;
+  if (serial) *serial = index;
+  return &reads_[index];
+}
+
 // PORT
 MemoryPort::MemoryPort(int index, int ports, MemoryStore& store, uint64_t seed)
     : index_(index), ports_(ports), store_(store), random_(seed) {}
@@ -105,6 +144,10 @@ void MemoryPort::Drive(uint64_t cycle, AxiSlavePins* pins) {
       drive_.rlast = true;
       std::memcpy(drive_.rdata, value.bytes, 64);
       drive_.ruser = value.poison;
+      if (presented_read_.error != dmsc::kAxiOkay) {
+        drive_.rresp = presented_read_.error;
+        injected_reads->Marker(presented_read_.serial, drive_.rdata);
+      }
     }
   }
   drive_.rvalid = read_presented_;
@@ -170,7 +213,12 @@ void MemoryPort::Observe(uint64_t cycle, const AxiMasterPins& pins, bool in_rese
     if (writes_by_line_.count(la)) {
       TB_ERROR("memory port %d: read of line %" PRIx64 " issued while a write of it is outstanding", index_, la);
     }
-    reads_.push_back({pins.arid, la, cycle, cycle + Latency()});
+    Read read{pins.arid, la, cycle, cycle + Latency(), dmsc::kAxiOkay, 0};
+    if (inject_read_error && injected_reads) {
+      read.error = inject_read_error(la);
+      if (read.error != dmsc::kAxiOkay) read.serial = injected_reads->Add(la, index_, cycle);
+    }
+    reads_.push_back(read);
     ++stats.reads;
     if (on_accept) on_accept(la, false);
   }
@@ -200,6 +248,7 @@ void MemoryPort::Observe(uint64_t cycle, const AxiMasterPins& pins, bool in_rese
   // Responses
   if (read_presented_ && pins.rready) {
     stats.read_latency_total += cycle - presented_read_.accept;
+    if (presented_read_.error != dmsc::kAxiOkay) injected_reads->Returned(presented_read_.serial, cycle);
     read_presented_ = false;
   }
   if (write_presented_ && pins.bready) {

@@ -72,6 +72,31 @@ class MemoryStore {
   std::unordered_map<uint64_t, LineValue> lines_;
 };
 
+// Reads answered with an injected error, one entry per read. Memory returns a marker that
+// names the read in place of the line's data, so the poisoned line that a host receives tells
+// which AXI read served it.
+class InjectedReads {
+ public:
+  struct Read {
+    uint64_t la;
+    int port;
+    uint64_t accept;
+    uint64_t returned;  // zero until the R beat is taken
+  };
+
+  uint64_t Add(uint64_t la, int port, uint64_t cycle);
+  void Returned(uint64_t serial, uint64_t cycle);
+  void Marker(uint64_t serial, uint8_t* bytes) const;
+
+  // The read whose marker begins the beat, or null
+  const Read* Find(const uint8_t* beat, uint64_t* serial = nullptr) const;
+  size_t Count() const { return reads_.size(); }
+  uint64_t served = 0;  // host reads tied to one of these reads
+
+ private:
+  std::vector<Read> reads_;
+};
+
 struct MemoryStats {
   uint64_t reads = 0;
   uint64_t writes = 0;
@@ -98,12 +123,18 @@ class MemoryPort {
   std::function<void(uint64_t la, uint32_t resp)> on_write_error;
   std::function<void(uint64_t la, bool write)> on_accept;
 
+  // Asked at each read's acceptance for an RRESP of that read alone
+  std::function<uint32_t(uint64_t la)> inject_read_error;
+  InjectedReads* injected_reads = nullptr;
+
  private:
   struct Read {
     uint32_t id;
     uint64_t la;
     uint64_t accept;
     uint64_t ready;
+    uint32_t error;
+    uint64_t serial;
   };
   struct Write {
     uint32_t id;

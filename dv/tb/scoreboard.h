@@ -10,6 +10,7 @@
 
 #include "config.h"
 #include "class_model.h"
+#include "memory_model.h"
 #include "reference_model.h"
 
 namespace tb {
@@ -37,6 +38,7 @@ class Scoreboard {
   ReferenceModel model;
   ClassModel classes;
   OwnershipChecker ownership;
+  InjectedReads injected_reads;
   uint64_t reads_checked = 0;
   uint64_t completed = 0;
   uint64_t read_beats = 0;

@@ -86,6 +86,53 @@ void TestMemoryStore() {
   Check(store.Read(7).poison == 0x2, "partial word write keeps poison");
 }
 
+// Two reads of one line through a port, the first answered with an injected error.
+void TestInjectedRead() {
+  tb::MemoryStore store(9);
+  tb::InjectedReads injected;
+  tb::MemoryPort port(0, 1, store, 3);
+  port.injected_reads = &injected;
+  int asked = 0;
+  port.inject_read_error = [&asked](uint64_t) { return asked++ == 0 ? dmsc::kAxiSlvErr : dmsc::kAxiOkay; };
+  tb::AxiSlavePins slave;
+  tb::AxiMasterPins master;
+  master.arvalid = true;
+  master.arsize = 6;
+  master.arburst = 1;
+  master.araddr = 0x1240;
+  uint64_t cycle = 0;
+  for (uint32_t id = 0; id < 2; ++id) {
+    port.Drive(++cycle, &slave);
+    master.arid = id;
+    while (!slave.arready) {
+      port.Observe(cycle, master, false);
+      port.Drive(++cycle, &slave);
+    }
+    port.Observe(cycle, master, false);
+  }
+  master.arvalid = false;
+  master.rready = true;
+  std::vector<tb::AxiSlavePins> beats;
+  while (beats.size() < 2 && cycle < 400) {
+    port.Drive(++cycle, &slave);
+    if (slave.rvalid) beats.push_back(slave);
+    port.Observe(cycle, master, false);
+  }
+  Check(beats.size() == 2 && injected.Count() == 1, "two reads, one of them injected");
+  for (const tb::AxiSlavePins& beat : beats) {
+    uint64_t serial = 9;
+    const tb::InjectedReads::Read* read = injected.Find(beat.rdata, &serial);
+    if (beat.rid == 0) {
+      Check(beat.rresp == dmsc::kAxiSlvErr && read != nullptr && serial == 0 && read->la == 0x49 && read->returned != 0,
+            "injected read carries its marker and error");
+    } else {
+      Check(beat.rresp == dmsc::kAxiOkay && read == nullptr &&
+                std::memcmp(beat.rdata, tb::InitialLine(9, 0x49).bytes, 64) == 0,
+            "the next read of the line returns memory's data");
+    }
+  }
+}
+
 void TestOwnership() {
   tb::OwnershipChecker checker;
   checker.Update(1, 0, false, false, true, true);
@@ -436,6 +483,7 @@ int main() {
   TestSignals();
   TestReferenceModel();
   TestMemoryStore();
+  TestInjectedRead();
   TestOwnership();
   TestHost();
   TestReadOnceWindow();
