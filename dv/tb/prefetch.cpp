@@ -40,18 +40,22 @@ bool ReadPrefetchCounters(Environment& env, PrefetchCounters* counters) {
 bool DrainPrefetches(Environment& env, uint64_t limit) {
   if (!PrefetchEnable(env, 0)) return false;
   env.Run(2 * dmsc::kPrefetchAge + 8);
-  bool ok = env.RunUntil(
-      [&env]() {
-        for (int port = 0; port < env.Ports(); ++port) {
-          if (!env.Port(port).Idle()) return false;
-        }
-        return env.AllIdle();
-      },
-      limit, "prefetches to drain");
+  auto idle = [&env]() {
+    for (int port = 0; port < env.Ports(); ++port) {
+      if (!env.Port(port).Idle()) return false;
+    }
+    return env.AllIdle();
+  };
 
-  // The fill's last pass and the counters' pipeline
-  env.Run(64);
-  return ok;
+  // A miss can still be on its way to its port, and a fill's last pass and the counters'
+  // pipeline take a few cycles more, so the block must stay idle for 64 cycles.
+  uint64_t start = env.Cycle();
+  for (;;) {
+    if (!env.RunUntil(idle, limit, "prefetches to drain")) return false;
+    env.Run(64);
+    if (idle()) return true;
+    if (env.Cycle() - start > limit) return Expect(false, "memory traffic went on after the prefetches drained");
+  }
 }
 
 bool CheckPrefetchIdentities(Environment& env, const PrefetchCounters& c, int64_t candidates) {

@@ -28,7 +28,8 @@ bool ApplyPrefetch(Environment& env, const PrefetchSettings& settings);
 bool ReadPrefetchCounters(Environment& env, PrefetchCounters* counters);
 
 // Turns every detector off and waits until no prefetch can still be in a router register or
-// a slice: 16 cycles in a register, 16 at P0, then its memory read and one pass.
+// a slice: 16 cycles in a register, 16 at P0, then its memory read and one pass. Hosts must
+// have stopped sending.
 bool DrainPrefetches(Environment& env, uint64_t limit = 20000);
 
 // The accounting identities of a drained block. Candidates is the count of lines the
