@@ -665,11 +665,14 @@ bool HostModel::ServedByInjectedRead(const Request& request, const uint8_t* beat
   const InjectedReads::Read* read = scoreboard_.injected_reads.Find(beat, &serial);
   if (read == nullptr) return false;
   uint32_t rid = static_cast<uint32_t>(&request - requests_.data());
-  if (read->la != request.la || read->returned == 0 || read->returned >= cycle_) {
+  const char* fault = read->la != request.la ? "a read of another line"
+                      : read->returned == 0  ? "not yet returned"
+                      : read->returned >= cycle_ ? "returned in this cycle or later"
+                                                 : nullptr;
+  if (fault != nullptr) {
     TB_ERROR("host %d: %s rid %u line %" PRIx64 " %s carries the data of injected read %" PRIu64 " of line %" PRIx64
-             " on port %d, accepted in cycle %" PRIu64 " and %s",
-             index_, ReqOpName(request.op), rid, request.la, when, serial, read->la, read->port, read->accept,
-             read->returned == 0 ? "not yet returned" : "returned in the same cycle or later");
+             " on port %d, accepted in cycle %" PRIu64 ", %s",
+             index_, ReqOpName(request.op), rid, request.la, when, serial, read->la, read->port, read->accept, fault);
     return false;
   }
   ++scoreboard_.injected_reads.served;

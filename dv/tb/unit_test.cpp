@@ -478,6 +478,54 @@ void TestStrideModel() {
   Check(model.asked == std::vector<uint64_t>({0x404, 0x402, 0x400}), "degree 2, distance 3, stride -2");
 }
 
+// Host reads tied by their marker to reads that memory answered with an injected error.
+void TestInjectedTie() {
+  tb::BuildConfig config;
+  tb::Scoreboard scoreboard(config, 8);
+  tb::HostModel host(0, config, scoreboard, 15);
+  host.Reset();
+  host.Start(0);
+  uint64_t cycle = 0;
+  tb::HostDrive drive;
+  for (int i = 0; i < 8; ++i) host.ObserveCredits(true, true, true);
+  for (int i = 0; i < 4; ++i) host.Drive(cycle++, &drive);
+  uint64_t returned = scoreboard.injected_reads.Add(0x500, 0, 1);
+  scoreboard.injected_reads.Returned(returned, 2);
+  uint64_t pending = scoreboard.injected_reads.Add(0x500, 0, 3);
+  uint64_t other = scoreboard.injected_reads.Add(0x540, 0, 1);
+  scoreboard.injected_reads.Returned(other, 2);
+
+  // Two beats of one read, all poisoned, carrying the given data
+  auto read = [&](uint32_t op, const uint8_t* bytes) {
+    int rid = host.Issue(op, 0x500);
+    host.Drive(cycle++, &drive);
+    return Raises([&]() {
+      for (uint32_t beat = 0; beat < 2; ++beat) {
+        tb::DatOutMsg data;
+        data.rid = static_cast<uint32_t>(rid);
+        data.beat = beat;
+        data.state = op == dmsc::kReadOnce ? dmsc::kGrantI : dmsc::kGrantSC;
+        data.poison = 0xf;
+        std::memcpy(data.data, bytes + 32 * beat, 32);
+        host.ObserveData(data);
+      }
+      for (int i = 0; i < 40; ++i) host.Drive(cycle++, &drive);
+    });
+  };
+  uint8_t marker[64];
+  scoreboard.injected_reads.Marker(returned, marker);
+  Check(!read(dmsc::kReadShared, marker), "poisoned ReadShared tied to a returned read of its line");
+  host.Drop(0x500);
+  Check(!read(dmsc::kReadOnce, marker), "poisoned ReadOnce tied to a returned read of its line");
+  Check(scoreboard.injected_reads.served == 2, "both reads counted as served");
+  scoreboard.injected_reads.Marker(pending, marker);
+  Check(read(dmsc::kReadOnce, marker), "marker of a read not yet returned");
+  scoreboard.injected_reads.Marker(other, marker);
+  Check(read(dmsc::kReadOnce, marker), "marker of a read of another line");
+  tb::LineValue value = scoreboard.model.Value(0x500);
+  Check(read(dmsc::kReadOnce, value.bytes), "poison with the line's own data");
+}
+
 int main() {
   tb::Report::Get().SetErrorLimit(1000);
   TestSignals();
@@ -487,6 +535,7 @@ int main() {
   TestOwnership();
   TestHost();
   TestReadOnceWindow();
+  TestInjectedTie();
   TestDeparture();
   TestClassModel();
   TestStrideModel();
