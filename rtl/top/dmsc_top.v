@@ -196,6 +196,7 @@ module dmsc_top #(
   wire [                     SLICES-1:0] mrd_ready;
   wire [          SLICES*`DMSC_LA_W-1:0] mrd_la;
   wire [     SLICES*`DMSC_MEM_TAG_W-1:0] mrd_tag;
+  wire [                     SLICES-1:0] mrd_prefetch;
   wire [                     SLICES-1:0] mrd_ret_valid;
   wire [                     SLICES-1:0] mrd_ret_ready;
   wire [     SLICES*`DMSC_MEM_TAG_W-1:0] mrd_ret_tag;
@@ -220,6 +221,7 @@ module dmsc_top #(
   wire [ MEM_PORTS*`DMSC_SLICE_ID_W-1:0] port_rd_slice;
   wire [  MEM_PORTS*`DMSC_MEM_TAG_W-1:0] port_rd_tag;
   wire [       MEM_PORTS*`DMSC_LA_W-1:0] port_rd_la;
+  wire [                  MEM_PORTS-1:0] port_rd_prefetch;
   wire [                  MEM_PORTS-1:0] port_ret_valid;
   wire [                  MEM_PORTS-1:0] port_ret_ready;
   wire [ MEM_PORTS*`DMSC_SLICE_ID_W-1:0] port_ret_slice;
@@ -294,6 +296,7 @@ module dmsc_top #(
   wire [                  MEM_PORTS-1:0] port_error_read;
   wire [                  MEM_PORTS-1:0] port_error_write;
   wire [       MEM_PORTS*`DMSC_LA_W-1:0] port_error_la;
+  wire [                  MEM_PORTS-1:0] port_error_prefetch;
 
   // HOST PORTS
   genvar host;
@@ -657,6 +660,7 @@ module dmsc_top #(
           .m_mrd_ready          (mrd_ready[slice]),
           .m_mrd_la             (mrd_la[slice*`DMSC_LA_W+:`DMSC_LA_W]),
           .m_mrd_tag            (mrd_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .m_mrd_prefetch       (mrd_prefetch[slice]),
           .s_mrd_valid          (mrd_ret_valid[slice]),
           .s_mrd_ready          (mrd_ret_ready[slice]),
           .s_mrd_tag            (mrd_ret_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
@@ -726,11 +730,13 @@ module dmsc_top #(
       .s_slice_rd_ready  (mrd_ready),
       .s_slice_rd_la     (mrd_la),
       .s_slice_rd_tag    (mrd_tag),
+      .s_slice_rd_prefetch(mrd_prefetch),
       .m_port_rd_valid   (port_rd_valid),
       .m_port_rd_ready   (port_rd_ready),
       .m_port_rd_slice   (port_rd_slice),
       .m_port_rd_tag     (port_rd_tag),
       .m_port_rd_la      (port_rd_la),
+      .m_port_rd_prefetch(port_rd_prefetch),
       .s_port_ret_valid  (port_ret_valid),
       .s_port_ret_ready  (port_ret_ready),
       .s_port_ret_slice  (port_ret_slice),
@@ -793,6 +799,7 @@ module dmsc_top #(
           .s_rd_slice   (port_rd_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
           .s_rd_tag     (port_rd_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
           .s_rd_la      (port_rd_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .s_rd_prefetch(port_rd_prefetch[port]),
           .m_rd_valid   (port_ret_valid[port]),
           .m_rd_ready   (port_ret_ready[port]),
           .m_rd_slice   (port_ret_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
@@ -846,7 +853,8 @@ module dmsc_top #(
           .m_axi_ruser  (m_axi_ruser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
           .error_read   (port_error_read[port]),
           .error_write  (port_error_write[port]),
-          .error_la     (port_error_la[port*`DMSC_LA_W+:`DMSC_LA_W])
+          .error_la     (port_error_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .error_prefetch(port_error_prefetch[port])
       );
     end
   endgenerate
@@ -974,6 +982,7 @@ module dmsc_top #(
       .mem_error_read       (port_error_read),
       .mem_error_write      (port_error_write),
       .mem_error_la         (port_error_la),
+      .mem_error_prefetch   (port_error_prefetch),
       .host_error_valid     (host_error_valid),
       .host_error_cause     (host_error_cause),
       .host_error_la        (host_error_la),
