@@ -98,7 +98,8 @@ bool ReadEach(Environment& env, const std::vector<uint64_t>& lines) {
 
 // Random traffic beside strided streams, with prefetching on for every host under drawn
 // settings, memory read errors injected into prefetch reads of read-only lines, permanent
-// read errors on other read-only lines, and bit flips in the slice RAMs.
+// read errors on other read-only lines, bit flips in the slice RAMs and lost directory
+// entries of read-only lines.
 TB_TEST(random_prefetch) {
   env.watchdog_bound = 30000;
   if (!BringUp(env)) return false;
@@ -141,13 +142,27 @@ TB_TEST(random_prefetch) {
     };
   }
 
-  // Bit flips, double-bit ones only in clean data that memory also holds
+  // Bit flips, double-bit ones only in clean data that memory also holds. Every other
+  // read-only line is kept from single flips, so that a double flip of its directory entry
+  // never meets one in the same code word.
   QuietLines clean;
   clean.lines = quiet.lines;
   clean.lines.insert(clean.lines.end(), streams.read_only_lines.begin(), streams.read_only_lines.end());
   std::vector<uint64_t> flip_pool = settings.pool;
-  flip_pool.insert(flip_pool.end(), streams.read_only_lines.begin(), streams.read_only_lines.end());
+  std::vector<uint64_t> lost_pool;
+  for (size_t i = 0; i < streams.read_only_lines.size(); ++i) {
+    (i % 2 == 0 ? flip_pool : lost_pool).push_back(streams.read_only_lines[i]);
+  }
   Injector injector(env, chooser);
+  FaultInjector faults(env.config);
+  std::unordered_set<uint64_t> lost;
+  uint64_t lost_entries = 0;
+  auto lose_entry = [&]() {
+    if (lost_pool.empty() || !chooser.Chance(0.001)) return;
+    uint64_t la = lost_pool[chooser.Below(lost_pool.size())];
+    int bit = static_cast<int>(chooser.Below(static_cast<uint64_t>(std::max(faults.DirPayloadBits() - 1, 1))));
+    if (lost.insert(la).second && faults.flip_directory(la, dir_field::payload, bit, bit + 1)) ++lost_entries;
+  };
 
   StrideModel detectors(env.config);
   env.on_request = [&detectors](int host, const ReqMsg& msg) { detectors.Train(host, msg.op, msg.la); };
@@ -171,6 +186,7 @@ TB_TEST(random_prefetch) {
       streams.Tick();
       quiet.Tick(env, chooser);
       injector.Tick(flip_pool, clean);
+      lose_entry();
     };
     env.Run(length / static_cast<uint64_t>(segments));
     env.before_cycle = nullptr;
@@ -190,9 +206,9 @@ TB_TEST(random_prefetch) {
   ok = ok && CheckPrefetchIdentities(env, counters, static_cast<int64_t>(detectors.Candidates()));
 
   TB_INFO("random_prefetch: %d segments, %" PRIu64 " reads checked, %" PRIu64 " candidates, %zu reads injected with "
-          "an error, %" PRIu64 " host reads served by them, %" PRIu64 " bit flips",
+          "an error, %" PRIu64 " host reads served by them, %" PRIu64 " bit flips, %" PRIu64 " directory entries lost",
           segments, env.scoreboard.reads_checked, detectors.Candidates(), env.scoreboard.injected_reads.Count(),
-          env.scoreboard.injected_reads.served, injector.injected);
+          env.scoreboard.injected_reads.served, injector.injected, lost_entries);
   ok = ok && Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
   ok = ok && Expect(counters.issued > 0, "no prefetch was issued");
   return ok && Expect(env.scoreboard.injected_reads.Count() > 0, "no read error was injected into a prefetch's read");
