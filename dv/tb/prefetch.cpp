@@ -98,4 +98,48 @@ PrefetchSettings DrawPrefetch(const Environment& env, Random& random) {
   return settings;
 }
 
+// RANDOM SUITE
+RandomPrefetch::RandomPrefetch(Environment& env, uint64_t cycles)
+    : env_(env), random_(env.options.seed * 29 + 5), on_((env.options.seed & 1) != 0) {
+  int changes = static_cast<int>(random_.Below(3));
+  for (int i = 0; i < changes; ++i) change_cycles_.push_back(env.Cycle() + random_.Below(cycles + 1));
+}
+
+bool RandomPrefetch::Start() {
+  if (!on_) return true;
+  PrefetchSettings settings = DrawPrefetch(env_, random_);
+  TB_INFO("prefetch on for hosts %" PRIx64 ", region %d, degree %d, distance %d", settings.host_mask,
+          settings.region, settings.degree, settings.distance);
+  return ApplyPrefetch(env_, settings);
+}
+
+void RandomPrefetch::Tick() {
+  if (!on_) return;
+  for (uint64_t& cycle : change_cycles_) {
+    if (cycle != env_.Cycle()) continue;
+    PrefetchSettings settings = DrawPrefetch(env_, random_);
+    TB_INFO("prefetch changed to hosts %" PRIx64 ", region %d, degree %d, distance %d", settings.host_mask,
+            settings.region, settings.degree, settings.distance);
+    uint32_t config = static_cast<uint32_t>(settings.region) << DMSC_PF_CONFIG_REGION_SHIFT |
+                      static_cast<uint32_t>(settings.degree) << DMSC_PF_CONFIG_DEGREE_SHIFT |
+                      static_cast<uint32_t>(settings.distance) << DMSC_PF_CONFIG_DISTANCE_SHIFT;
+
+    // A write of the degree and distance alone leaves the streams as they are.
+    writes_.push_back(env_.apb.Write(DMSC_PREFETCH_CONFIG, config, random_.Chance(0.3) ? 0x6 : 0xf));
+    writes_.push_back(env_.apb.Write(DMSC_PREFETCH_ENABLE_LO, static_cast<uint32_t>(settings.host_mask)));
+    writes_.push_back(env_.apb.Write(DMSC_PREFETCH_ENABLE_HI, static_cast<uint32_t>(settings.host_mask >> 32)));
+  }
+}
+
+bool RandomPrefetch::Finish() {
+  if (!on_) return true;
+  bool ok = true;
+  for (ApbResult* result : writes_) {
+    ok = Expect(result->done && !result->error, "a prefetch register write under traffic failed") && ok;
+  }
+  PrefetchCounters counters;
+  ok = ok && DrainPrefetches(env_) && ReadPrefetchCounters(env_, &counters);
+  return ok && CheckPrefetchIdentities(env_, counters);
+}
+
 }  // namespace tb

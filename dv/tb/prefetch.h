@@ -39,6 +39,26 @@ bool CheckPrefetchIdentities(Environment& env, const PrefetchCounters& counters,
 // Settings drawn within the register ranges, with an enable mask that is never empty.
 PrefetchSettings DrawPrefetch(const Environment& env, Random& random);
 
+// Prefetching in the random suite, on odd seeds: drawn settings from the start, and new ones
+// written under traffic at drawn cycles without waiting for the writes.
+class RandomPrefetch {
+ public:
+  RandomPrefetch(Environment& env, uint64_t cycles);
+
+  bool on() const { return on_; }
+  bool Start();
+  void Tick();
+  void Forget() { writes_.clear(); }
+  bool Finish();
+
+ private:
+  Environment& env_;
+  Random random_;
+  bool on_;
+  std::vector<uint64_t> change_cycles_;
+  std::vector<ApbResult*> writes_;
+};
+
 }  // namespace tb
 
 #endif

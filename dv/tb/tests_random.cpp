@@ -1,5 +1,6 @@
 #include <cinttypes>
 
+#include "prefetch.h"
 #include "tests.h"
 #include "traffic.h"
 
@@ -32,10 +33,15 @@ bool RandomRun(Environment& env, int pool_lines, int groups, double issue_rate, 
   settings.pool = MakePool(env, chooser, pool_lines, groups);
   settings.issue_rate = issue_rate;
   RandomTraffic traffic(env, settings, env.options.seed);
-  traffic.Install();
+  RandomPrefetch prefetch(env, cycles);
+  bool ok = prefetch.Start();
+  env.before_cycle = [&]() {
+    traffic.Tick();
+    prefetch.Tick();
+  };
   env.Run(cycles);
   env.before_cycle = nullptr;
-  bool ok = env.Quiesce(60000) && Sweep(env, settings.pool) && env.Quiesce(20000);
+  ok = ok && env.Quiesce(60000) && Sweep(env, settings.pool) && env.Quiesce(20000) && prefetch.Finish();
   TB_INFO("reads checked %" PRIu64 ", requests completed %" PRIu64, env.scoreboard.reads_checked,
           env.scoreboard.completed);
   return ok && Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
@@ -80,7 +86,13 @@ TB_TEST(random_reset) {
   settings.pool = MakePool(env, chooser, 64, 1);
   settings.issue_rate = 0.2;
   RandomTraffic traffic(env, settings, env.options.seed);
-  traffic.Install();
+  RandomPrefetch prefetch(env, RunLength(env, 3000));
+  bool ok = prefetch.Start();
+  auto tick = [&]() {
+    traffic.Tick();
+    prefetch.Tick();
+  };
+  env.before_cycle = tick;
   env.Run(RunLength(env, 3000) + chooser.Below(500));
 
   // Reset in mid-traffic, with an APB read and credit returns in the first cycle after it
@@ -89,18 +101,22 @@ TB_TEST(random_reset) {
   env.before_cycle = nullptr;
   env.ResetBlock(4 + static_cast<int>(chooser.Below(4)));
   env.after_reset = nullptr;
+  prefetch.Forget();
 
   // A request waiting for the first credit goes out in the cycle after it
   int rid = Request(env, 0, dmsc::kReadShared, settings.pool[0]);
-  bool ok = env.RunUntil([&]() { return first_read->done; }, 100, "APB read after reset");
+  ok = env.RunUntil([&]() { return first_read->done; }, 100, "APB read after reset") && ok;
   ok = ok && Expect(first_read->data == 0x444D5343 && !first_read->error,
                     "ID read in the first cycle after reset returned 0x%08x", first_read->data);
   ok = ok && WaitDone(env, 0, rid, InitBound(env.config) + 5000);
   ok = ok && env.WaitForCredits(InitBound(env.config));
-  traffic.Install();
+
+  // The reset cleared the enables, so the settings are drawn again.
+  ok = ok && prefetch.Start();
+  env.before_cycle = tick;
   env.Run(RunLength(env, 3000));
   env.before_cycle = nullptr;
-  ok = ok && env.Quiesce(60000) && Sweep(env, settings.pool) && env.Quiesce(20000);
+  ok = ok && env.Quiesce(60000) && Sweep(env, settings.pool) && env.Quiesce(20000) && prefetch.Finish();
   TB_INFO("reads checked %" PRIu64, env.scoreboard.reads_checked);
   return ok;
 }

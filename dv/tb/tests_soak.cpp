@@ -2,6 +2,7 @@
 #include <cstdlib>
 #include <cstring>
 
+#include "prefetch.h"
 #include "random_faults.h"
 #include "tests.h"
 #include "traffic.h"
@@ -53,6 +54,7 @@ TB_TEST(random_soak) {
   uint64_t scale = NumberArgument(env, "+run_scale=", 1);
   uint64_t length = (env.config.hosts >= 64 ? 3000 : env.config.hosts >= 16 ? 6000 : 12000) * scale;
   int segments = 1 + static_cast<int>(chooser.Below(3));
+  RandomPrefetch prefetch(env, length);
   bool ok = true;
   for (int segment = 0; segment < segments && ok; ++segment) {
     if (segment > 0) {
@@ -60,12 +62,15 @@ TB_TEST(random_soak) {
       env.ResetBlock(4 + static_cast<int>(chooser.Below(4)));
       quiet.Poison(env);
       injector.Forget();
+      prefetch.Forget();
       ok = env.WaitForCredits(InitBound(env.config));
     }
+    ok = ok && prefetch.Start();
     env.before_cycle = [&]() {
       traffic.Tick();
       quiet.Tick(env, chooser);
       injector.Tick(settings.pool, quiet);
+      prefetch.Tick();
     };
     env.Run(length / static_cast<uint64_t>(segments));
   }
@@ -80,7 +85,7 @@ TB_TEST(random_soak) {
     if (!env.Host(host).CanIssue(dmsc::kReadOnce, all[i])) host = (host + 1) % env.Hosts();
     ok = Do(env, host, dmsc::kReadOnce, all[i]);
   }
-  ok = ok && env.Quiesce(20000);
+  ok = ok && env.Quiesce(20000) && prefetch.Finish();
   TB_INFO("soak: %d segments, %" PRIu64 " reads checked, %" PRIu64 " bit flips injected", segments,
           env.scoreboard.reads_checked, injector.injected);
   ok = ok && Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
