@@ -131,13 +131,14 @@ TB_TEST(random_prefetch) {
     }
   }
   quiet.Poison(env);
+  double error_share = static_cast<double>(NumberArgument(env, "+read_error_percent=", 30)) / 100.0;
   for (int port = 0; port < env.Ports(); ++port) {
-    env.Port(port).inject_read_error = [&env, &streams, &chooser](uint64_t la) {
+    env.Port(port).inject_read_error = [&env, &streams, &chooser, error_share](uint64_t la) {
       if (!streams.read_only_set.count(la)) return dmsc::kAxiOkay;
       for (int host = 0; host < env.Hosts(); ++host) {
         if (env.Host(host).HasActive(la)) return dmsc::kAxiOkay;
       }
-      if (!chooser.Chance(0.3)) return dmsc::kAxiOkay;
+      if (!chooser.Chance(error_share)) return dmsc::kAxiOkay;
       return chooser.Chance(0.5) ? dmsc::kAxiSlvErr : dmsc::kAxiDecErr;
     };
   }
