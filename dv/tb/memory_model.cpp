@@ -63,6 +63,13 @@ void InjectedReads::Marker(uint64_t serial, uint8_t* bytes) const {
   for (int word = 3; word < 8; ++word) PutWord(bytes + 8 * word, ~(serial * 0x9e3779b97f4a7c15ull + word));
 }
 
+bool InjectedReads::InFlight(uint64_t la) const {
+  for (const Read& read : reads_) {
+    if (read.la == la && read.returned == 0) return true;
+  }
+  return false;
+}
+
 const InjectedReads::Read* InjectedReads::Find(const uint8_t* beat, uint64_t* serial) const {
   if (GetWord(beat) != kMarkerTag) return nullptr;
   uint64_t index = GetWord(beat + 16);

@@ -91,6 +91,7 @@ class InjectedReads {
   // The read whose marker begins the beat, or null
   const Read* Find(const uint8_t* beat, uint64_t* serial = nullptr) const;
   size_t Count() const { return reads_.size(); }
+  bool InFlight(uint64_t la) const;
   uint64_t served = 0;  // host reads tied to one of these reads
 
  private:

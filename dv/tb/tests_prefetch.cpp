@@ -166,7 +166,13 @@ TB_TEST(random_prefetch) {
   };
 
   StrideModel detectors(env.config);
-  env.on_request = [&detectors](int host, const ReqMsg& msg) { detectors.Train(host, msg.op, msg.la); };
+  // Reads sent while an injected read of their line is out. Each must take the prefetch
+  // over if it reaches P2 before the fill, so some of them should be served by that read.
+  uint64_t late_reads = 0;
+  env.on_request = [&](int host, const ReqMsg& msg) {
+    detectors.Train(host, msg.op, msg.la);
+    if (msg.op <= dmsc::kReadOnce && env.scoreboard.injected_reads.InFlight(msg.la)) ++late_reads;
+  };
 
   // Segments, each under settings of its own applied in a gap in the traffic
   uint64_t length = 8000;
@@ -207,9 +213,10 @@ TB_TEST(random_prefetch) {
   ok = ok && CheckPrefetchIdentities(env, counters, static_cast<int64_t>(detectors.Candidates()));
 
   TB_INFO("random_prefetch: %d segments, %" PRIu64 " reads checked, %" PRIu64 " candidates, %zu reads injected with "
-          "an error, %" PRIu64 " host reads served by them, %" PRIu64 " bit flips, %" PRIu64 " directory entries lost",
+          "an error, %" PRIu64 " host reads sent while one of them was out, %" PRIu64 " host reads served by them, %" PRIu64
+          " bit flips, %" PRIu64 " directory entries lost",
           segments, env.scoreboard.reads_checked, detectors.Candidates(), env.scoreboard.injected_reads.Count(),
-          env.scoreboard.injected_reads.served, injector.injected, lost_entries);
+          late_reads, env.scoreboard.injected_reads.served, injector.injected, lost_entries);
   ok = ok && Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
   ok = ok && Expect(counters.issued > 0, "no prefetch was issued");
   return ok && Expect(env.scoreboard.injected_reads.Count() > 0, "no read error was injected into a prefetch's read");
