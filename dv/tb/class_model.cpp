@@ -95,7 +95,9 @@ void ClassModel::Write(uint32_t address, uint32_t data, uint32_t strobe) {
 }
 
 uint32_t ClassModel::Read(uint32_t address) const {
-  if (address == kParam3Address) return static_cast<uint32_t>(config_.classes);
+  if (address == kParam3Address) {
+    return static_cast<uint32_t>(config_.classes | config_.prefetch_streams << 8 | config_.prefetch_trackers << 16);
+  }
   if (address >= kHostClassBase && address < kHostClassBase + 4 * kHostClassWords) {
     int word = static_cast<int>((address - kHostClassBase) / 4);
     uint32_t value = 0;

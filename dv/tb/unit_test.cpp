@@ -391,7 +391,9 @@ void TestDeparture() {
 void TestClassModel() {
   tb::BuildConfig config;
   tb::ClassModel model(config);
-  Check(model.Read(tb::kParam3Address) == static_cast<uint32_t>(config.classes), "PARAM3 holds the class count");
+  Check(model.Read(tb::kParam3Address) ==
+            static_cast<uint32_t>(config.classes | config.prefetch_streams << 8 | config.prefetch_trackers << 16),
+        "PARAM3 holds the class count and the prefetch parameters");
   Check(model.Read(tb::HostClassAddress(0)) == 0x3210u, "host classes reset to index mod CLASSES");
   Check(model.Read(tb::BandwidthAddress(0)) == 0x00400400u, "bandwidth reset value");
   Check(model.AtResetValues(), "reset values");
