@@ -646,7 +646,7 @@ PF-6 to PF-13 came from a second review of the specification and the slice's sta
      - A prefetch meets an injected double-bit directory state error, and a checker that a prefetch never changes a directory entry fires on a correct design if the prefetch recovers the entry. An injected SLVERR lands on a prefetch instead of the demand request, the demand request then reads good data, and a model that predicted poison fails.
      - low
      - A prefetch leaves a lost directory state as stored and logs nothing, so the next request recovers it, and the checker exempts only the ECC correction that any first pass writes. The harness tells the model which AXI read served each demand read.
-     - random suite ``random_prefetch`` with error injection and prefetching on, not yet written
+     - top-level test ``random_prefetch``, random traffic with strided streams, read errors injected into prefetch reads and prefetching on for every host, and the random suite with prefetching on its odd seeds (see the known issues for their results)
    * - PF-6
      - Small build, prefetching on for host 0. Host 0 reads X - 3, X - 2 and X - 1, and the third read asks for X. Hosts 0 and 1 then send ReadOwn X, timed so that A, the first of them, reaches P0 of X's slice one cycle after the prefetch of X issues there. The prefetch is ordered first, and A is held three cycles at P0 and then chains behind it. The prefetch's read leaves one cycle before A's own would have, but A now waits for the fill to be written into the data array, for the prefetch to complete, and for a whole hit pass and send, at least 11 cycles from the fill to beat 1 at host A, where its own miss takes 3 through the fill bypass. B completes about 88 cycles after its acceptance, against 80. The design notes' budget says a ReadOwn never waits for a prefetch, and every demand read that finds its prefetch still in flight pays the same cycles.
      - medium

@@ -272,7 +272,13 @@ A bound checker asserts on every pass that an allocated way is in the requester'
 Stride prefetcher
 -----------------
 
-These tests are planned and none of them has been written or run. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
+These tests cover the interface specification's Prefetch part. The unit test and ``random_prefetch`` are written, and the other top-level tests are planned. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. No check of the harness ties a memory read to a host request, so a prefetch's read passes the memory model's checks like any other read.
+
+The harness models the candidates of every port's detector by taking the training steps on each request that a host sends, in order. The count is exact while the settings change only in a gap in the traffic. A run is drained by clearing every enable bit and waiting 40 cycles for the router registers and the P0 slot. The hosts and memory ports must then stay idle for 64 cycles, because a miss can still be on its way to its port, and the last pass and the counters take a few cycles more. Every queue is then empty, so the modelled candidates must equal ``PF_ISSUED`` + ``PF_DROP_PORT``, and ``PF_ISSUED`` must equal the sum of the router and slice drops and ``PF_FILLED``. ``PF_FILLED`` must be at least ``PF_USEFUL`` + ``PF_UNUSED``, and exceed it by no more than the lines that the cache holds.
+
+Under read-error injection the model must know which AXI read served each demand read. An injected error can land on a prefetch, which installs nothing, so a later demand read gets good data, while a read that took the prefetch over gets the error. The memory model can answer one read with SLVERR or DECERR, and it then returns a marker in place of the line's data, with the line address and a serial number of the read. A poisoned word keeps the data that came with its poison, so a host read whose words all arrive poisoned is tied to the read whose marker it carries. That read must be of the same line, and its R beat must have been taken before the host's first beat. The line is then expected with every word poisoned, and a read without a marker is checked against the model as before. Only reads of lines that nothing writes, accepted while no host has a request to the line outstanding, take an injected error. Such a read can only be a prefetch's, and a host read meets its error only by taking the prefetch over, or later from the line that such a read filled. The harness cannot see from the ports whether a read reached P2 before the fill, so it accepts either outcome for a read sent while the prefetch's read is out, and ``random_prefetch`` reports how many such reads there were and how many were served by an injected read.
+
+On odd seeds ``random_mix``, ``random_hot``, ``random_reset`` and ``random_soak`` turn prefetching on with drawn settings (enable mask, region, degree and distance), write new settings up to twice under traffic without waiting for them, some without byte lane 0, and end with the drained identities. Their traffic and length are unchanged. CI runs seed 1, so it runs them with prefetching on, and even seeds run them with every enable bit clear. The random pool seldom confirms a stream, so these runs mostly check that training, the enables and the clears under traffic change no read.
 
 Unit test
 ~~~~~~~~~
@@ -305,7 +311,7 @@ Top-level tests
    * - ``bw_accuracy`` and ``wp3_wait_bound`` with prefetching
      - PF-2. The regulation tests run again with prefetching on for every host, against the bounds as stated
    * - ``random_prefetch``
-     - PF-5. The random suite with prefetching on, drawn configurations and error injection, on every build. Every read is checked, the prefetch checkers must hold, and the counters must satisfy the identities at the end
+     - PF-5. Random traffic on a pool of lines beside strided streams, one host a stream, at strides from -2 to 7 lines. Two streams in three read lines that nothing writes, and the others walk pool lines that other hosts own and write. Prefetching is on for every host. Two or three segments each draw a region, degree and distance, applied in a gap in the traffic. Read errors are injected into 30% of the prefetch reads as above (``+read_error_percent=`` sets the share) and kept on some other read-only lines. Single-bit flips hit the tag, directory and data arrays, double-bit flips only clean data, and double-bit flips of the directory state or pointers lose the entries of some read-only lines. Every read is checked, the prefetch checkers must hold, and the drained counters must satisfy the identities with the modelled candidates. At least one prefetch must be issued and one read error injected
 
 The prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
 
