@@ -107,14 +107,15 @@ TB_TEST(random_prefetch) {
   Random chooser(env.options.seed * 13 + 7);
   env.SetBackpressure(chooser);
 
-  // Streams and the random pool
+  // Streams and the random pool. A prefetch enters a slice only in a cycle with no demand
+  // request queued for it, so the load is held to what two hosts a slice would offer.
   StreamReads streams(env, chooser);
-  int stream_count = std::min(2 * env.Hosts(), 12);
+  int stream_count = std::min({2 * env.Hosts(), 12, 4 * env.config.slices});
   for (int i = 0; i < stream_count; ++i) streams.Add(i % 3 != 2, 24 + static_cast<int>(chooser.Below(40)));
   TrafficSettings settings;
   settings.pool = MakePool(env, chooser, 64, 2);
   settings.pool.insert(settings.pool.end(), streams.shared_lines.begin(), streams.shared_lines.end());
-  settings.issue_rate = 0.12;
+  settings.issue_rate = 0.12 * std::min(1.0, 2.0 * env.config.slices / env.Hosts());
   settings.clean_evict_share = 0.6;
   RandomTraffic traffic(env, settings, env.options.seed);
 
