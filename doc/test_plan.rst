@@ -311,7 +311,7 @@ Top-level tests
    * - ``bw_accuracy`` and ``wp3_wait_bound`` with prefetching
      - PF-2. The regulation tests run again with prefetching on for every host, against the bounds as stated
    * - ``random_prefetch``
-     - PF-5. Random traffic on a pool of lines beside strided streams, one host a stream, at strides from -2 to 7 lines. Two streams in three read lines that nothing writes, and the others walk pool lines that other hosts own and write. Prefetching is on for every host. Two or three segments each draw a region, degree and distance, applied in a gap in the traffic. Read errors are injected into 30% of the prefetch reads as above (``+read_error_percent=`` sets the share) and kept on some other read-only lines. Single-bit flips hit the tag, directory and data arrays, double-bit flips only clean data, and double-bit flips of the directory state or pointers lose the entries of some read-only lines. Every read is checked, the prefetch checkers must hold, and the drained counters must satisfy the identities with the modelled candidates. At least one prefetch must be issued and one read error injected
+     - PF-5. Random traffic on a pool of lines beside strided streams, one host a stream, at strides from -2 to 7 lines. Two streams in three read lines that nothing writes, and the others walk pool lines that other hosts own and write. The demand offered is held to what two hosts a slice would offer, because a prefetch enters a slice only in a cycle in which the slice's demand queue is empty. Prefetching is on for every host. Two or three segments each draw a region, degree and distance, applied in a gap in the traffic. Read errors are injected into 30% of the prefetch reads as above (``+read_error_percent=`` sets the share) and kept on some other read-only lines. Single-bit flips hit the tag, directory and data arrays, double-bit flips only clean data, and double-bit flips of the directory state or pointers lose the entries of some read-only lines. Every read is checked, the prefetch checkers must hold, and the drained counters must satisfy the identities with the modelled candidates. At least one prefetch must be issued and one read error injected
 
 The prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
 
