@@ -89,6 +89,10 @@ $(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += random_classes))
 TB_MAINTENANCE := flush_range invalidate_range host_removal scrub random_maint random_removal maint_reset
 $(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += $(TB_MAINTENANCE)))
 
+# The random prefetch test runs on every build with a stride detector.
+TB_PREFETCH_RANDOM := random_prefetch
+$(foreach build,large small wide fullmap manyslice,$(eval TB_TESTS_$(build) += $(TB_PREFETCH_RANDOM)))
+
 # A case file names its build on a config line; any runs on the small and large builds.
 tb_case_config = $(or $(shell sed -n 's/^config[ \t]*\([a-z]*\).*/\1/p' $(1) | head -1),any)
 tb_case_builds = $(if $(filter any,$(1)),small large,$(1))
@@ -226,7 +230,7 @@ $(TB_OUT)/unit/result: $(TB_SOURCES) $(TB_HEADERS) $(TB_DIR)/unit_test.cpp $(TB_
 	@mkdir -p $(@D)
 	@if ! $(CXX) -O2 $(TB_CXX_FLAGS) -Wall -isystem $(TB_VERILATOR_ROOT)/include -I$(TB_OUT)/small \
 	    -DDMSC_BUILD_SMALL $(addprefix $(TB_DIR)/,unit_test.cpp host_model.cpp reference_model.cpp class_model.cpp \
-	    memory_model.cpp common.cpp messages.cpp) $(TB_VERILATOR_ROOT)/include/verilated.cpp \
+	    memory_model.cpp common.cpp messages.cpp stride_model.cpp) $(TB_VERILATOR_ROOT)/include/verilated.cpp \
 	    $(TB_VERILATOR_ROOT)/include/verilated_threads.cpp -o $(@D)/unit_test > $(@D)/build.log 2>&1; then \
 	  echo "FAIL tb_unit build error, see $(@D)/build.log"; \
 	elif timeout 60 $(@D)/unit_test > $(@D)/run.log 2>&1 && grep -q '^RESULT PASS' $(@D)/run.log; then \
