@@ -89,6 +89,18 @@ $(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += random_classes))
 TB_MAINTENANCE := flush_range invalidate_range host_removal scrub random_maint random_removal maint_reset
 $(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += $(TB_MAINTENANCE)))
 
+# Prefetch streams and targets run on every build with a detector, the regulation variants
+# where their own tests run. On the one-slice build, which has none, prefetch_stream checks
+# that enabling does nothing.
+TB_PREFETCH_STREAM := prefetch_stream prefetch_region_end prefetch_two_streams prefetch_random prefetch_hit_latency \
+  ownership_contention_prefetch
+TB_TESTS_small += $(TB_PREFETCH_STREAM) bw_accuracy_prefetch wp3_wait_bound_prefetch
+TB_TESTS_wide += $(TB_PREFETCH_STREAM) prefetch_all_hosts bw_accuracy_prefetch wp3_wait_bound_prefetch
+TB_TESTS_fullmap += $(TB_PREFETCH_STREAM)
+TB_TESTS_manyslice += $(TB_PREFETCH_STREAM)
+TB_TESTS_large += prefetch_stream prefetch_random prefetch_all_hosts prefetch_hit_latency ownership_contention_prefetch
+TB_TESTS_oneslice += prefetch_stream
+
 # A case file names its build on a config line; any runs on the small and large builds.
 tb_case_config = $(or $(shell sed -n 's/^config[ \t]*\([a-z]*\).*/\1/p' $(1) | head -1),any)
 tb_case_builds = $(if $(filter any,$(1)),small large,$(1))
