@@ -272,7 +272,7 @@ A bound checker asserts on every pass that an allocated way is in the requester'
 Stride prefetcher
 -----------------
 
-These tests are planned and none of them has been written or run. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
+The stream tests (``prefetch_stream``, ``prefetch_region_end``, ``prefetch_two_streams``, ``prefetch_all_hosts``, ``prefetch_random``, ``prefetch_hit_latency`` and ``ownership_contention_prefetch``) and the two regulation variants are written, and the other tests below are planned. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
 
 Unit test
 ~~~~~~~~~
@@ -289,25 +289,35 @@ Top-level tests
    * - test
      - stimulus and pass condition
    * - ``prefetch_stream``
-     - One host reads a cold sequential stream with 16 outstanding, degree 4, distance 16 and 64 KiB regions, then strides of -1, 2 and 5 lines and a 4 KiB region. At least 75% of its demand reads must be served with no memory read of their own, and it must complete at least 1.5 times the lines per cycle that it completes with prefetching off. The test reports both figures for each case
+     - One host reads a cold sequential stream of 256 lines (ReadShared, 16 outstanding, degree 4, distance 16, 64 KiB regions), first with prefetching off and then on, each time over new lines. At least 75% of its demand reads must be served with no memory read of their own, and it must complete at least 1.5 times the lines per cycle that it completes with prefetching off. Strides of -1, 2 and 5 lines and a 4 KiB region run the same way and are reported only. On the one-slice build the test enables every host and checks that ``PREFETCH_ENABLE`` reads zero, that no prefetch counter moves and that memory sees only the demand reads
+   * - ``prefetch_region_end``
+     - One host with two reads outstanding streams over the end of a 4 KiB and of a 64 KiB region with strides of 1, -1 and 5. No line past the region's edge may be read from memory before its own demand read is sent
+   * - ``prefetch_two_streams``
+     - One host alternates between a stream of stride 1 and one of stride -2 in two regions. Each stream must have lines read from memory ahead of their demand reads
+   * - ``prefetch_all_hosts``
+     - Sixteen hosts each stream 128 lines through a region of their own at once (large and 64-host builds)
    * - ``prefetch_random``
-     - Uniform random reads from every host with prefetching on. Prefetches issued must stay under 1% of demand reads, and on the large build the 70% bandwidth target must still hold
+     - Uniform random reads from every host with prefetching on. Prefetches issued must stay under 1% of demand reads. The large build runs the traffic and the 70% target of ``bandwidth``, and the other builds 256 new random lines from each host
    * - ``prefetch_removal_saturated``
      - PF-1. A host streams with prefetching on while the other hosts keep every slice's demand queue busy, and the host is removed. The removal must end within the bound of the other removal tests, no prefetch of the host may enter a slice from the cycle after the fence, and the port and router drop counters must count the dropped entries
    * - ``prefetch_hit_latency``
-     - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0
+     - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0. Eight hits of slice 0 are measured alone and then beside a stream from the last host, which stops sending four cycles before each hit. The hit lines share no cache or directory set with the stream, and every hit beside the stream must take no longer than the slowest one alone
    * - ``prefetch_poison``
      - PF-4. Prefetches over a line with stored poison, over a failed address, and into an injected ``rresp`` error. Only the last may be logged, once, as type 8 with the prefetch flag. None may install the line, each must count as an outcome drop, and a later demand read must get the poison from memory, or good data after the injected error
    * - ``prefetch_races``
      - Each request kind to a line whose prefetch is ordered, chained behind it, or ordered ahead of it, and a prefetch of a line that is exclusively owned, has a WriteBack in flight, sits in the victim buffer, or is in a range command. Every outcome must match the Races table, and the counters must satisfy the accounting identities
    * - ``prefetch_config``
      - Enables, region, degree and distance are written under traffic. A region write must clear every queue, counted as port drops, and a degree or distance write must clear nothing. Clamped values must read back as stored
-   * - ``bw_accuracy`` and ``wp3_wait_bound`` with prefetching
-     - PF-2. The regulation tests run again with prefetching on for every host, against the bounds as stated
+   * - ``bw_accuracy_prefetch`` and ``wp3_wait_bound_prefetch``
+     - PF-2. The regulation tests run again with prefetching on for every host from reset, against the bounds as stated. The detector must have issued prefetches in ``bw_accuracy_prefetch``
+   * - ``ownership_contention_prefetch``
+     - Hosts 0 and 1 send ReadOwn of a cold line in one cycle while the last host streams with every host prefetching, six times. Each pair must complete within the 80 cycles of ``ownership_contention``. The stream stops sending four cycles before each pair and resumes when the pair is sent, so that only its prefetches meet the pair's first passes
    * - ``random_prefetch``
      - PF-5. The random suite with prefetching on, drawn configurations and error injection, on every build. Every read is checked, the prefetch checkers must hold, and the counters must satisfy the identities at the end
 
-The prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
+The stream tests step their own copy of the training steps on every request that a port accepts. Once the block has drained, ``PF_ISSUED`` + ``PF_DROP_PORT`` must equal the candidates that it produced, and every line read from memory must be one that it asked for or a demand line read after its request was sent. Every line of a run is new and no run fills a cache set, so each demand line is read from memory once, by its own read or by a prefetch's. The memory reads must then equal the demand reads less ``PF_USEFUL`` plus ``PF_FILLED``, and ``PF_FILLED`` must equal ``PF_USEFUL`` + ``PF_UNUSED`` plus the prefetched lines that no host read. The share of demand reads served with no memory read of their own is ``PF_USEFUL`` over the demand reads. ``PF_USEFUL`` must lie between the demand lines read from memory before their request was sent and the demand lines that the model asked for. The large build's ``prefetch_random``, whose traffic reads lines again, checks the candidates and the accounting identities only.
+
+The other prefetch tests run on the small and 64-host builds and ``random_prefetch`` on every build with a detector. The stream tests run on every build with a detector, except that the large build runs only ``prefetch_stream``, ``prefetch_all_hosts``, ``prefetch_random``, ``prefetch_hit_latency`` and ``ownership_contention_prefetch``, and the regulation variants run where their own tests do. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
 
 Checkers and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -326,7 +336,7 @@ A bound checker asserts on every prefetch pass that it sends no snoop, no respon
    * - a head dropped for its age at the port
      - ``prefetcher``, ``prefetch_removal_saturated``
    * - a router register entry dropped for age, fence, enable and throttle
-     - ``prefetch_removal_saturated``, ``bw_accuracy`` with prefetching
+     - ``prefetch_removal_saturated``, ``bw_accuracy_prefetch``
    * - a prefetch dropped at acceptance with the tracker budget full
      - ``prefetch_stream``
    * - a prefetch dropped at P0 for its age
