@@ -311,7 +311,7 @@ Top-level tests
    * - ``bw_accuracy_prefetch`` and ``wp3_wait_bound_prefetch``
      - PF-2. The regulation tests run again with prefetching on for every host from reset, against the bounds as stated. The detector must have issued prefetches in ``bw_accuracy_prefetch``
    * - ``ownership_contention_prefetch``
-     - Hosts 0 and 1 send ReadOwn of a cold line in one cycle while the last host streams with every host prefetching, six times. Each pair must complete within the 80 cycles of ``ownership_contention``. The stream stops sending four cycles before each pair and resumes when the pair is sent, so that only its prefetches meet the pair's first passes
+     - Hosts 0 and 1 send ReadOwn of a cold line in one cycle while the last host streams with every host prefetching, six times. Each pair must complete within the 80 cycles of ``ownership_contention``. The stream stops sending four cycles before each pair and resumes when the pair is sent, so that only its prefetches meet the pair's first passes. The same pairs beside the stream with prefetching off are reported, not checked
    * - ``random_prefetch``
      - PF-5. The random suite with prefetching on, drawn configurations and error injection, on every build. Every read is checked, the prefetch checkers must hold, and the counters must satisfy the identities at the end
 

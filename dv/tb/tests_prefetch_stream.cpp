@@ -761,7 +761,9 @@ TB_TEST(prefetch_hit_latency) {
 
 // Two hosts take ownership of a cold line while a third streams with every host
 // prefetching. The stream pauses four cycles before each pair and resumes once the pair is
-// sent. As in ownership_contention, each owner writes the line it receives.
+// sent. As in ownership_contention, each owner writes the line it receives. The same pairs
+// beside the stream with prefetching off are only reported, to tell the stream's demand
+// requests apart from its prefetches.
 TB_TEST(ownership_contention_prefetch) {
   env.scoreboard.keep_completions = true;
   if (!BringUp(env)) return false;
@@ -770,7 +772,7 @@ TB_TEST(ownership_contention_prefetch) {
   if (!Expect(env.Hosts() >= 3, "the test needs a third host for the stream")) return false;
   const int stream_host = env.Hosts() - 1;
   const int trials = 6;
-  bool ok = SetEnables(env, AllHosts(env)) && Configure(env, 4, 4, 16) && ClearCounts(env);
+  bool ok = Configure(env, 4, 4, 16);
   for (int host : {0, 1}) {
     env.Host(host).on_complete = [&env](int index, uint32_t) {
       HostModel& model = env.Host(index);
@@ -779,32 +781,40 @@ TB_TEST(ownership_contention_prefetch) {
       }
     };
   }
-  StreamTraffic traffic(env, 16);
-  traffic.streams.push_back(Strided(stream_host, StreamStart(1), 1, 8192));
-  traffic.Install();
-  env.Run(200);
 
-  uint64_t worst = 0;
-  for (int trial = 0; trial < trials && ok; ++trial) {
-    uint64_t la = FreshLine(env);
-    ok = PauseStream(env, traffic, stream_host);
-    env.scoreboard.completions.clear();
-    int first = Request(env, 0, dmsc::kReadOwn, la);
-    int second = Request(env, 1, dmsc::kReadOwn, la);
-    env.Step();
-    traffic.paused = false;
-    ok = ok && WaitDone(env, 0, first, 4000) && WaitDone(env, 1, second, 4000);
-    for (const Completion& completion : env.scoreboard.completions) {
-      if (completion.la == la) worst = std::max(worst, completion.done_cycle - completion.send_cycle);
+  auto pairs = [&](bool prefetching, uint64_t* worst, PrefetchCounters* counts) {
+    bool done = SetEnables(env, prefetching ? AllHosts(env) : std::vector<int>{}) && ClearCounts(env);
+    StreamTraffic traffic(env, 16);
+    traffic.streams.push_back(Strided(stream_host, StreamStart(1), 1, 8192));
+    traffic.Install();
+    env.Run(200);
+    for (int trial = 0; trial < trials && done; ++trial) {
+      uint64_t la = FreshLine(env);
+      done = PauseStream(env, traffic, stream_host);
+      env.scoreboard.completions.clear();
+      int first = Request(env, 0, dmsc::kReadOwn, la);
+      int second = Request(env, 1, dmsc::kReadOwn, la);
+      env.Step();
+      traffic.paused = false;
+      done = done && WaitDone(env, 0, first, 4000) && WaitDone(env, 1, second, 4000);
+      for (const Completion& completion : env.scoreboard.completions) {
+        if (completion.la == la) *worst = std::max(*worst, completion.done_cycle - completion.send_cycle);
+      }
+      env.Run(30);
     }
-    env.Run(30);
-  }
-  traffic.paused = true;
-  env.before_cycle = nullptr;
-  for (int host : {0, 1}) env.Host(host).on_complete = nullptr;
+    traffic.paused = true;
+    env.before_cycle = nullptr;
+    return done && DrainPrefetches(env) && ReadPrefetchCounters(env, counts);
+  };
+
+  uint64_t worst_off = 0;
+  uint64_t worst = 0;
+  PrefetchCounters off;
   PrefetchCounters counts;
-  ok = ok && DrainPrefetches(env) && ReadPrefetchCounters(env, &counts);
+  ok = ok && pairs(false, &worst_off, &off) && pairs(true, &worst, &counts);
+  for (int host : {0, 1}) env.Host(host).on_complete = nullptr;
   if (!ok) return false;
+  Report::Get().Metric("ownership_two_hosts_miss_stream_" + env.config.name, static_cast<double>(worst_off), "cycles");
   Report::Get().Metric("ownership_two_hosts_miss_prefetch_" + env.config.name, static_cast<double>(worst), "cycles");
   ok = CheckPrefetchIdentities(env, counts) && ok;
   ok = Expect(counts.issued > 0, "no prefetch issued beside the ReadOwn pairs") && ok;
