@@ -295,9 +295,9 @@ Top-level tests
    * - ``prefetch_two_streams``
      - One host alternates between a stream of stride 1 and one of stride -2 in two regions. Each stream must have lines read from memory ahead of their demand reads
    * - ``prefetch_all_hosts``
-     - Sixteen hosts each stream 128 lines through a region of their own at once (large and 64-host builds)
+     - Sixteen hosts each stream through a region of their own at once (large and 64-host builds). A stream is 128 lines long, or shorter where the sixteen would fill more than half of the cache's ways (32 lines on the 64-host build)
    * - ``prefetch_random``
-     - Uniform random reads from every host with prefetching on. Prefetches issued must stay under 1% of demand reads. The large build runs the traffic and the 70% target of ``bandwidth``, and the other builds 256 new random lines from each host
+     - Uniform random reads from every host with prefetching on. Prefetches issued must stay under 1% of demand reads. The large build runs the traffic and the 70% target of ``bandwidth``, and the other builds 2,048 new random lines shared among the hosts, at least 32 for each
    * - ``prefetch_removal_saturated``
      - PF-1. A host streams with prefetching on while the other hosts keep every slice's demand queue busy, and the host is removed. The removal must end within the bound of the other removal tests, no prefetch of the host may enter a slice from the cycle after the fence, and the port and router drop counters must count the dropped entries
    * - ``prefetch_hit_latency``
@@ -315,7 +315,7 @@ Top-level tests
    * - ``random_prefetch``
      - PF-5. The random suite with prefetching on, drawn configurations and error injection, on every build. Every read is checked, the prefetch checkers must hold, and the counters must satisfy the identities at the end
 
-The stream tests step their own copy of the training steps on every request that a port accepts. Once the block has drained, ``PF_ISSUED`` + ``PF_DROP_PORT`` must equal the candidates that it produced, and every line read from memory must be one that it asked for or a demand line read after its request was sent. Every line of a run is new and no run fills a cache set, so each demand line is read from memory once, by its own read or by a prefetch's. The memory reads must then equal the demand reads less ``PF_USEFUL`` plus ``PF_FILLED``, and ``PF_FILLED`` must equal ``PF_USEFUL`` + ``PF_UNUSED`` plus the prefetched lines that no host read. The share of demand reads served with no memory read of their own is ``PF_USEFUL`` over the demand reads. ``PF_USEFUL`` must lie between the demand lines read from memory before their request was sent and the demand lines that the model asked for. The large build's ``prefetch_random``, whose traffic reads lines again, checks the candidates and the accounting identities only.
+The stream tests step their own copy of the training steps on every request that a port accepts. Once the block has drained, ``PF_ISSUED`` + ``PF_DROP_PORT`` must equal the candidates that it produced, and every line read from memory must be one that it asked for or a demand line read after its request was sent. Every line of a run is new, and a run starts from a reset where the lines of the runs before it could fill half of the cache's ways. Each demand line is read from memory once, by its own read or by a prefetch's. The memory reads must then equal the demand reads less ``PF_USEFUL`` plus ``PF_FILLED``, and ``PF_FILLED`` must equal ``PF_USEFUL`` + ``PF_UNUSED`` plus the prefetched lines that no host read. The share of demand reads served with no memory read of their own is ``PF_USEFUL`` over the demand reads. ``PF_USEFUL`` must lie between the demand lines read from memory before their request was sent and the demand lines that the model asked for. The large build's ``prefetch_random``, whose traffic reads lines again, checks the candidates and the accounting identities only.
 
 The other prefetch tests run on the small and 64-host builds and ``random_prefetch`` on every build with a detector. The stream tests run on every build with a detector, except that the large build runs only ``prefetch_stream``, ``prefetch_all_hosts``, ``prefetch_random``, ``prefetch_hit_latency`` and ``ownership_contention_prefetch``, and the regulation variants run where their own tests do. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
 

@@ -235,8 +235,23 @@ uint64_t NextBlock() {
   return next;
 }
 
-// A run upward starts a quarter into a region of 1024 lines, a run downward three quarters.
-uint64_t StreamStart(int64_t stride) { return NextBlock() + (stride > 0 ? 256 : 767); }
+// A run starts between 128 and 640 lines into a 64 KiB region, counted from its low end
+// going up and from its high end going down. The start moves on by the lines of the run
+// before, because on the builds whose cache holds 2,048 lines every block maps to the same
+// sets and the runs would otherwise pile into them.
+uint64_t StreamStart(int64_t stride, uint64_t length) {
+  static uint64_t offset = 0;
+  uint64_t start = 128 + offset;
+  offset = (offset + length + dmsc::kPrefetchDistanceMax) % 512;
+  uint64_t block = NextBlock();
+  return stride > 0 ? block + start : block + 1023 - start;
+}
+
+// Lines that a run may leave in the cache, up to half of its ways in every set.
+uint64_t ColdBudget(Environment& env) {
+  return static_cast<uint64_t>(env.config.slices) * static_cast<uint64_t>(env.config.cache_sets) *
+         static_cast<uint64_t>(env.config.cache_ways) / 2;
+}
 
 // Every host with streams runs them in turn, one request a cycle, and silently drops each
 // line once it has arrived.
@@ -376,7 +391,18 @@ bool CheckRun(const std::string& step, RunResult* result, const std::unordered_s
                 step.c_str(), counts.useful, result->reads_ahead, result->demand_asked) && ok;
 }
 
+// Runs on a small cache start from a reset once the lines of the runs before could fill their
+// sets, so that no line of an earlier run is evicted and counted in this one.
 bool RunStreams(Environment& env, const RunSettings& settings, const std::string& step, RunResult* result) {
+  static uint64_t touched = 0;
+  uint64_t lines = 0;
+  for (const Stream& stream : settings.streams) lines += stream.lines.size() + dmsc::kPrefetchDistanceMax;
+  if (touched > 0 && touched + lines > ColdBudget(env)) {
+    touched = 0;
+    if (!BringUp(env)) return false;
+    env.SetUnloaded();
+  }
+  touched += lines;
   bool ok = SetEnables(env, settings.enabled) && Configure(env, settings.region, 4, 16) && ClearCounts(env);
   env.scoreboard.keep_completions = true;
   env.scoreboard.completions.clear();
@@ -415,7 +441,7 @@ bool NoDetector(Environment& env) {
   ok = ok && SetEnables(env, AllHosts(env)) && CheckEnables(env, AllHosts(env));
   RunSettings settings;
   settings.enabled = AllHosts(env);
-  for (int host = 0; host < env.Hosts(); ++host) settings.streams.push_back(Strided(host, StreamStart(1), 1, 128));
+  for (int host = 0; host < env.Hosts(); ++host) settings.streams.push_back(Strided(host, StreamStart(1, 128), 1, 128));
   RunResult result;
   ok = ok && RunStreams(env, settings, "no detector", &result);
   const PrefetchCounters& c = result.counts;
@@ -454,29 +480,23 @@ uint64_t DemandReads(Environment& env) {
 }
 
 // PROBES BESIDE A STREAM
-// Lines of a stream and the strides it may ask for beyond its end, as slice and set.
-std::unordered_set<uint64_t> StreamSets(Environment& env, const Stream& stream, bool directory) {
-  std::unordered_set<uint64_t> sets;
-  int64_t stride = static_cast<int64_t>(stream.lines[1] - stream.lines[0]);
-  uint64_t last = stream.lines.back();
-  std::vector<uint64_t> lines = stream.lines;
-  for (int index = 1; index <= dmsc::kPrefetchDistanceMax; ++index) {
-    lines.push_back(last + static_cast<uint64_t>(index * stride));
+// A probe line shares no cache or directory set of its slice with the stream's lines from 16
+// before its newest to 160 past it, which covers what the stream reads and asks for while
+// the probe is warmed and read.
+bool ProbeLine(Environment& env, int slice, const Stream& stream, uint64_t* line) {
+  std::unordered_set<uint64_t> cache_sets;
+  std::unordered_set<uint64_t> directory_sets;
+  uint64_t from = stream.issued > 16 ? stream.issued - 16 : 0;
+  for (uint64_t index = from; index < stream.issued + 160 && index < stream.lines.size(); ++index) {
+    uint64_t la = stream.lines[index];
+    if (env.SliceOf(la) != slice) continue;
+    cache_sets.insert(env.CacheSet(la));
+    directory_sets.insert(env.DirectorySet(la));
   }
-  for (uint64_t la : lines) {
-    uint64_t set = directory ? env.DirectorySet(la) : env.CacheSet(la);
-    sets.insert(set << 4 | static_cast<uint64_t>(env.SliceOf(la)));
-  }
-  return sets;
-}
-
-bool ProbeLine(Environment& env, int slice, const std::unordered_set<uint64_t>& cache_sets,
-               const std::unordered_set<uint64_t>& directory_sets, uint64_t* line) {
   for (int tries = 0; tries < 100000; ++tries) {
     uint64_t la = FreshLine(env);
     if (env.SliceOf(la) != slice) continue;
-    if (cache_sets.count(env.CacheSet(la) << 4 | static_cast<uint64_t>(slice)) != 0) continue;
-    if (directory_sets.count(env.DirectorySet(la) << 4 | static_cast<uint64_t>(slice)) != 0) continue;
+    if (cache_sets.count(env.CacheSet(la)) != 0 || directory_sets.count(env.DirectorySet(la)) != 0) continue;
     *line = la;
     return true;
   }
@@ -515,14 +535,14 @@ TB_TEST(prefetch_stream) {
     const std::string name = std::string(spec.name) + "_" + env.config.name;
     RunSettings settings;
     settings.region = spec.region;
-    settings.streams.push_back(Strided(host, StreamStart(spec.stride), spec.stride, length));
+    settings.streams.push_back(Strided(host, StreamStart(spec.stride, length), spec.stride, length));
     RunResult off;
     bool ran = RunStreams(env, settings, std::string(spec.name) + " off", &off);
     ran = ran && Expect(off.counts.issued == 0 && off.counts.drop_port == 0,
                         "%s with prefetching off: %" PRIu64 " prefetches issued, %" PRIu64 " dropped at the port",
                         spec.name, off.counts.issued, off.counts.drop_port);
     settings.enabled = {host};
-    settings.streams = {Strided(host, StreamStart(spec.stride), spec.stride, length)};
+    settings.streams = {Strided(host, StreamStart(spec.stride, length), spec.stride, length)};
     RunResult on;
     ran = ran && RunStreams(env, settings, std::string(spec.name) + " on", &on);
     ok = ran && ok;
@@ -599,8 +619,8 @@ TB_TEST(prefetch_two_streams) {
   const int host = 0;
   RunSettings settings;
   settings.enabled = {host};
-  settings.streams.push_back(Strided(host, StreamStart(1), 1, 192));
-  settings.streams.push_back(Strided(host, StreamStart(-2), -2, 192));
+  settings.streams.push_back(Strided(host, StreamStart(1, 192), 1, 192));
+  settings.streams.push_back(Strided(host, StreamStart(-2, 192), -2, 192));
   RunResult result;
   bool ok = RunStreams(env, settings, "two streams", &result);
   if (!ok) return false;
@@ -620,17 +640,19 @@ TB_TEST(prefetch_two_streams) {
   return ok;
 }
 
-// Sixteen hosts stream at once, each through a region of its own.
+// Sixteen hosts stream at once, each through a region of its own. Each stream is 128 lines
+// long, or shorter where the streams would not fit in half of the cache.
 TB_TEST(prefetch_all_hosts) {
   if (!BringUp(env) || !ModelMatchesExample()) return false;
   env.SetUnloaded();
   if (env.config.prefetch_streams == 0) return NoDetector(env);
   const int count = std::min(16, env.Hosts());
+  const uint64_t length = std::min<uint64_t>(128, ColdBudget(env) / count - dmsc::kPrefetchDistanceMax);
   RunSettings settings;
   for (int index = 0; index < count; ++index) {
     int host = index * env.Hosts() / count;
     settings.enabled.push_back(host);
-    settings.streams.push_back(Strided(host, StreamStart(1), 1, 128));
+    settings.streams.push_back(Strided(host, StreamStart(1, length), 1, length));
   }
   settings.limit = 400000;
   RunResult result;
@@ -660,6 +682,7 @@ TB_TEST(prefetch_random) {
   if (env.config.prefetch_streams == 0) return NoDetector(env);
   Random random(env.options.seed + 41);
   std::unordered_set<uint64_t> used;
+  const size_t lines_per_host = std::max(32, 2048 / env.Hosts());
   RunSettings settings;
   settings.enabled = AllHosts(env);
   settings.region = 0;
@@ -667,7 +690,7 @@ TB_TEST(prefetch_random) {
     Stream stream;
     stream.host = host;
     stream.mixed = true;
-    while (stream.lines.size() < 256) {
+    while (stream.lines.size() < lines_per_host) {
       uint64_t la = 0x10000000ull + random.Below(uint64_t{1} << 26);
       if (used.insert(la).second) stream.lines.push_back(la);
     }
@@ -694,15 +717,13 @@ TB_TEST(prefetch_hit_latency) {
   const int slice = 0;
   const int probes = 8;
   StreamTraffic traffic(env, 16);
-  traffic.streams.push_back(Strided(stream_host, StreamStart(1), 1, 1024));
+  traffic.streams.push_back(Strided(stream_host, StreamStart(1, 1024), 1, 1024));
   const Stream& stream = traffic.streams.front();
-  const std::unordered_set<uint64_t> cache_sets = StreamSets(env, stream, false);
-  const std::unordered_set<uint64_t> directory_sets = StreamSets(env, stream, true);
   bool ok = Configure(env, 4, 4, 16);
 
   auto probe = [&](int index, bool beside, uint64_t* latency) {
     uint64_t la = 0;
-    bool done = ProbeLine(env, slice, cache_sets, directory_sets, &la) && Do(env, 0, dmsc::kReadOnce, la);
+    bool done = ProbeLine(env, slice, stream, &la) && Do(env, 0, dmsc::kReadOnce, la);
     env.Run(20);
     if (beside) done = done && PauseStream(env, traffic, stream_host);
     int reader = 1 + index % std::max(1, env.Hosts() - 2);
@@ -785,7 +806,7 @@ TB_TEST(ownership_contention_prefetch) {
   auto pairs = [&](bool prefetching, uint64_t* worst, PrefetchCounters* counts) {
     bool done = SetEnables(env, prefetching ? AllHosts(env) : std::vector<int>{}) && ClearCounts(env);
     StreamTraffic traffic(env, 16);
-    traffic.streams.push_back(Strided(stream_host, StreamStart(1), 1, 8192));
+    traffic.streams.push_back(Strided(stream_host, StreamStart(1, 2048), 1, 2048));
     traffic.Install();
     env.Run(200);
     for (int trial = 0; trial < trials && done; ++trial) {
