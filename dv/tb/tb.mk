@@ -101,6 +101,10 @@ TB_TESTS_manyslice += $(TB_PREFETCH_STREAM)
 TB_TESTS_large += prefetch_stream prefetch_random prefetch_all_hosts prefetch_hit_latency ownership_contention_prefetch
 TB_TESTS_oneslice += prefetch_stream
 
+# The random prefetch test runs on every build with a stride detector.
+TB_PREFETCH_RANDOM := random_prefetch
+$(foreach build,large small wide fullmap manyslice,$(eval TB_TESTS_$(build) += $(TB_PREFETCH_RANDOM)))
+
 # A case file names its build on a config line; any runs on the small and large builds.
 tb_case_config = $(or $(shell sed -n 's/^config[ \t]*\([a-z]*\).*/\1/p' $(1) | head -1),any)
 tb_case_builds = $(if $(filter any,$(1)),small large,$(1))
