@@ -465,7 +465,7 @@ bool RunWithPrefetching(Environment& env, const char* name, bool count_candidate
   Training training(env, AllHosts(env), 0, 4, 16);
   bool ok = body->second(env);
   env.after_reset = nullptr;
-  ok = CheckEnables(env, AllHosts(env)) && DrainPrefetches(env) && ReadPrefetchCounters(env, counts) && ok;
+  if (!CheckEnables(env, AllHosts(env)) || !DrainPrefetches(env) || !ReadPrefetchCounters(env, counts)) return false;
   TB_INFO("%s with prefetching: %" PRIu64 " candidates", name, training.count);
   return CheckPrefetchIdentities(env, *counts, count_candidates ? static_cast<int64_t>(training.count) : -1) && ok;
 }
@@ -848,8 +848,8 @@ TB_TEST(ownership_contention_prefetch) {
 // bw_accuracy clears the counters between its windows, so its candidates are not counted.
 TB_TEST(bw_accuracy_prefetch) {
   PrefetchCounters counts;
-  bool ok = RunWithPrefetching(env, "bw_accuracy", false, &counts);
-  return Expect(counts.issued > 0, "the regulated streams issued no prefetch") && ok;
+  if (!RunWithPrefetching(env, "bw_accuracy", false, &counts)) return false;
+  return Expect(counts.issued > 0, "the regulated streams issued no prefetch");
 }
 
 TB_TEST(wp3_wait_bound_prefetch) {
