@@ -25,7 +25,9 @@ module dmsc_top #(
     parameter DAT_CREDITS = `DMSC_CFG_DAT_CREDITS,
     parameter EGRESS_CREDIT_MAX = `DMSC_CFG_EGRESS_CREDIT_MAX,
     parameter SNOOP_TABLE = `DMSC_CFG_SNOOP_TABLE,
-    parameter CLASSES = `DMSC_CFG_CLASSES
+    parameter CLASSES = `DMSC_CFG_CLASSES,
+    parameter PREFETCH_STREAMS = `DMSC_CFG_PREFETCH_STREAMS,
+    parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
     input rst,
@@ -258,6 +260,26 @@ module dmsc_top #(
   wire [SLICES*`DMSC_CHARGE_LINES_W-1:0] charge_lines;
   reg  [                      HOSTS-1:0] host_throttle_reg;
 
+  // PREFETCH SETTINGS, OFFERS AND EVENTS
+  wire [                      HOSTS-1:0] prefetch_enable;
+  wire [          `DMSC_PF_REGION_W-1:0] pf_region;
+  wire                                   pf_region_write;
+  wire [          `DMSC_PF_DEGREE_W-1:0] pf_degree;
+  wire [        `DMSC_PF_DISTANCE_W-1:0] pf_distance;
+  wire [               HOSTS*SLICES-1:0] pf_offer_valid;
+  wire [               HOSTS*SLICES-1:0] pf_offer_ready;
+  wire [           HOSTS*`DMSC_LA_W-1:0] pf_offer_la;
+  wire [        HOSTS*`DMSC_CLASS_W-1:0] pf_offer_class;
+  wire [                      HOSTS-1:0] pf_issued;
+  wire [      HOSTS*`DMSC_PF_DROP_W-1:0] pf_drop_port;
+  wire [                     SLICES-1:0] pf_drop_router;
+  wire [                   SLICES*2-1:0] pf_drop_slice;
+  wire [                   SLICES*2-1:0] pf_drop_order;
+  wire [                     SLICES-1:0] pf_drop_outcome;
+  wire [                   SLICES*2-1:0] pf_filled;
+  wire [                     SLICES-1:0] pf_useful;
+  wire [                     SLICES-1:0] pf_unused;
+
   // MAINTENANCE
   wire                                   release_failed;
   wire [                      HOSTS-1:0] maint_fence;
@@ -342,7 +364,8 @@ module dmsc_top #(
           .RSP_CREDITS      (RSP_CREDITS),
           .DAT_CREDITS      (DAT_CREDITS),
           .EGRESS_CREDIT_MAX(EGRESS_CREDIT_MAX),
-          .SNOOP_TABLE      (SNOOP_TABLE)
+          .SNOOP_TABLE      (SNOOP_TABLE),
+          .PREFETCH_STREAMS (PREFETCH_STREAMS)
       ) u_host_port (
           .clk             (clk),
           .rst             (rst),
@@ -350,6 +373,18 @@ module dmsc_top #(
           .fence           (port_fence[host]),
           .host_class      (class_of_host),
           .throttle        (host_throttle_reg[host]),
+          .host_enable     (host_enable[host]),
+          .prefetch_enable (prefetch_enable[host]),
+          .pf_region       (pf_region),
+          .pf_region_write (pf_region_write),
+          .pf_degree       (pf_degree),
+          .pf_distance     (pf_distance),
+          .m_pf_valid      (pf_offer_valid[host*SLICES+:SLICES]),
+          .m_pf_ready      (pf_offer_ready[host*SLICES+:SLICES]),
+          .m_pf_la         (pf_offer_la[host*`DMSC_LA_W+:`DMSC_LA_W]),
+          .m_pf_class      (pf_offer_class[host*`DMSC_CLASS_W+:`DMSC_CLASS_W]),
+          .pf_issued       (pf_issued[host]),
+          .pf_dropped      (pf_drop_port[host*`DMSC_PF_DROP_W+:`DMSC_PF_DROP_W]),
           .s_req_valid     (s_req_valid[host]),
           .s_req_msg       (s_req_msg[host*`DMSC_REQ_W+:`DMSC_REQ_W]),
           .s_req_credit    (s_req_credit[host]),
@@ -429,26 +464,34 @@ module dmsc_top #(
 
   // REQUEST ROUTER
   dmsc_request_router #(
-      .HOSTS (HOSTS),
-      .SLICES(SLICES)
+      .HOSTS  (HOSTS),
+      .SLICES (SLICES),
+      .CLASSES(CLASSES)
   ) u_request_router (
-      .clk        (clk),
-      .rst        (rst),
-      .host_enable(host_enable),
-      .s_req_valid(route_valid),
-      .s_req_ready(route_ready),
-      .s_req_op   (route_op),
-      .s_req_rid  (route_rid),
-      .s_req_la   (route_la),
-      .s_req_class(route_class),
-      .host_held  (router_holds),
-      .m_req_valid(slice_req_valid),
-      .m_req_ready(slice_req_ready),
-      .m_req_host (slice_req_host),
-      .m_req_op   (slice_req_op),
-      .m_req_rid  (slice_req_rid),
-      .m_req_la   (slice_req_la),
-      .m_req_class(slice_req_class)
+      .clk            (clk),
+      .rst            (rst),
+      .host_enable    (host_enable),
+      .prefetch_enable(prefetch_enable),
+      .class_throttle (class_throttle),
+      .s_pf_valid     (pf_offer_valid),
+      .s_pf_ready     (pf_offer_ready),
+      .s_pf_la        (pf_offer_la),
+      .s_pf_class     (pf_offer_class),
+      .pf_drop        (pf_drop_router),
+      .s_req_valid    (route_valid),
+      .s_req_ready    (route_ready),
+      .s_req_op       (route_op),
+      .s_req_rid      (route_rid),
+      .s_req_la       (route_la),
+      .s_req_class    (route_class),
+      .host_held      (router_holds),
+      .m_req_valid    (slice_req_valid),
+      .m_req_ready    (slice_req_ready),
+      .m_req_host     (slice_req_host),
+      .m_req_op       (slice_req_op),
+      .m_req_rid      (slice_req_rid),
+      .m_req_la       (slice_req_la),
+      .m_req_class    (slice_req_class)
   );
 
   // HOST TO SLICE CROSSBARS
@@ -698,6 +741,12 @@ module dmsc_top #(
           .event_back_invalidate(event_back_invalidate[slice*EVENT_COUNT_W+:EVENT_COUNT_W]),
           .event_evict          (event_evict[slice]),
           .event_poison_read    (event_poison_read[slice]),
+          .pf_drop_slice        (pf_drop_slice[slice*2+:2]),
+          .pf_drop_order        (pf_drop_order[slice*2+:2]),
+          .pf_filled            (pf_filled[slice*2+:2]),
+          .pf_drop_outcome      (pf_drop_outcome[slice]),
+          .pf_useful            (pf_useful[slice]),
+          .pf_unused            (pf_unused[slice]),
           .error_valid          (slice_error_valid[slice*CHANNELS+:CHANNELS]),
           .error_type           (slice_error_type[slice*CHANNELS*4+:CHANNELS*4]),
           .error_la             (slice_error_la[slice*CHANNELS*42+:CHANNELS*42]),
@@ -927,18 +976,20 @@ module dmsc_top #(
 
   // REGISTERS
   dmsc_regs #(
-      .HOSTS         (HOSTS),
-      .POINTERS      (POINTERS),
-      .SLICES        (SLICES),
-      .CACHE_WAYS    (CACHE_WAYS),
-      .CACHE_SETS    (CACHE_SETS),
-      .DIR_WAYS      (DIR_WAYS),
-      .DIR_SETS      (DIR_SETS),
-      .TRACKERS      (TRACKERS),
-      .EVICT_TRACKERS(EVICT_TRACKERS),
-      .MAINT_TRACKERS(MAINT_TRACKERS),
-      .MEM_PORTS     (MEM_PORTS),
-      .CLASSES       (CLASSES)
+      .HOSTS            (HOSTS),
+      .POINTERS         (POINTERS),
+      .SLICES           (SLICES),
+      .CACHE_WAYS       (CACHE_WAYS),
+      .CACHE_SETS       (CACHE_SETS),
+      .DIR_WAYS         (DIR_WAYS),
+      .DIR_SETS         (DIR_SETS),
+      .TRACKERS         (TRACKERS),
+      .EVICT_TRACKERS   (EVICT_TRACKERS),
+      .MAINT_TRACKERS   (MAINT_TRACKERS),
+      .MEM_PORTS        (MEM_PORTS),
+      .CLASSES          (CLASSES),
+      .PREFETCH_STREAMS (PREFETCH_STREAMS),
+      .PREFETCH_TRACKERS(PREFETCH_TRACKERS)
   ) u_regs (
       .clk                  (clk),
       .rst                  (rst),
@@ -992,7 +1043,21 @@ module dmsc_top #(
       .bw_rate              (bw_rate),
       .bw_burst             (bw_burst),
       .class_lines          (class_lines),
-      .class_counter_clear  (class_counter_clear)
+      .class_counter_clear  (class_counter_clear),
+      .prefetch_enable      (prefetch_enable),
+      .pf_region            (pf_region),
+      .pf_region_write      (pf_region_write),
+      .pf_degree            (pf_degree),
+      .pf_distance          (pf_distance),
+      .pf_issued            (pf_issued),
+      .pf_drop_port         (pf_drop_port),
+      .pf_drop_router       (pf_drop_router),
+      .pf_drop_slice        (pf_drop_slice),
+      .pf_drop_order        (pf_drop_order),
+      .pf_drop_outcome      (pf_drop_outcome),
+      .pf_filled            (pf_filled),
+      .pf_useful            (pf_useful),
+      .pf_unused            (pf_unused)
   );
 
 endmodule
