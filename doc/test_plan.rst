@@ -301,7 +301,7 @@ Top-level tests
    * - ``prefetch_removal_saturated``
      - PF-1. A host streams with prefetching on while the other hosts keep every slice's demand queue busy, and the host is removed. The removal must end within the bound of the other removal tests, no prefetch of the host may enter a slice from the cycle after the fence, and the port and router drop counters must count the dropped entries
    * - ``prefetch_hit_latency``
-     - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0. Eight hits of slice 0 are measured alone and then beside a stream from the last host, which stops sending four cycles before each hit. The hit lines share no cache or directory set with the stream, and every hit beside the stream must take no longer than the slowest one alone
+     - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0. Eight hits of slice 0 are measured alone and then beside a stream from the last host, which stops sending from four cycles before each hit until the hit completes. The hit lines share no cache or directory set with the stream, and every hit beside the stream must take no longer than the slowest one alone
    * - ``prefetch_poison``
      - PF-4. Prefetches over a line with stored poison, over a failed address, and into an injected ``rresp`` error. Only the last may be logged, once, as type 8 with the prefetch flag. None may install the line, each must count as an outcome drop, and a later demand read must get the poison from memory, or good data after the injected error
    * - ``prefetch_races``
@@ -311,7 +311,7 @@ Top-level tests
    * - ``bw_accuracy_prefetch`` and ``wp3_wait_bound_prefetch``
      - PF-2. The regulation tests run again with prefetching on for every host from reset, against the bounds as stated. The detector must have issued prefetches in ``bw_accuracy_prefetch``
    * - ``ownership_contention_prefetch``
-     - Hosts 0 and 1 send ReadOwn of a cold line in one cycle while the last host streams with every host prefetching, six times. Each pair must complete within the 80 cycles of ``ownership_contention``. The stream stops sending four cycles before each pair and resumes when the pair is sent, so that only its prefetches meet the pair's first passes. The same pairs beside the stream with prefetching off are reported, not checked
+     - Hosts 0 and 1 send ReadOwn of a cold line in one cycle while the last host streams with every host prefetching, six times. Each pair must complete within the 80 cycles of ``ownership_contention``. The stream stops sending from four cycles before each pair until the pair completes, so that only its prefetches meet the pair. The same pairs beside the stream with prefetching off are reported, not checked
    * - ``random_prefetch``
      - PF-5. The random suite with prefetching on, drawn configurations and error injection, on every build. Every read is checked, the prefetch checkers must hold, and the counters must satisfy the identities at the end
 

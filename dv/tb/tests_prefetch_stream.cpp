@@ -706,9 +706,9 @@ TB_TEST(prefetch_random) {
 }
 
 // LATENCY BESIDE A STREAM
-// The stream host pauses four cycles before each probe read, so that the probe meets the
-// stream's prefetch passes but none of its demand requests. Probe lines share no cache or
-// directory set with the stream.
+// The stream host stops sending four cycles before each probe read and resumes once the read
+// completes, so that the probe meets the stream's prefetch passes and fills but none of its
+// demand requests. Probe lines share no cache or directory set with the stream.
 TB_TEST(prefetch_hit_latency) {
   if (!BringUp(env)) return false;
   env.SetUnloaded();
@@ -729,9 +729,8 @@ TB_TEST(prefetch_hit_latency) {
     int reader = 1 + index % std::max(1, env.Hosts() - 2);
     int rid = Request(env, reader, index % 2 ? dmsc::kReadShared : dmsc::kReadOnce, la);
     HostModel& model = env.Host(reader);
-    done = done && env.RunUntil([&]() { return model.SendCycle(rid) != 0 || !model.Active(rid); }, 1000, "probe send");
-    traffic.paused = false;
     done = done && WaitDone(env, reader, rid);
+    traffic.paused = false;
     if (done) *latency = model.ResponseCycle(rid) - model.SendCycle(rid);
     env.Run(20);
     return done;
@@ -781,8 +780,8 @@ TB_TEST(prefetch_hit_latency) {
 }
 
 // Two hosts take ownership of a cold line while a third streams with every host
-// prefetching. The stream pauses four cycles before each pair and resumes once the pair is
-// sent. As in ownership_contention, each owner writes the line it receives. The same pairs
+// prefetching. The stream stops sending four cycles before each pair and resumes once the
+// pair completes, so that only its prefetches meet the pair. As in ownership_contention, each owner writes the line it receives. The same pairs
 // beside the stream with prefetching off are only reported, to tell the stream's demand
 // requests apart from its prefetches.
 TB_TEST(ownership_contention_prefetch) {
@@ -815,9 +814,8 @@ TB_TEST(ownership_contention_prefetch) {
       env.scoreboard.completions.clear();
       int first = Request(env, 0, dmsc::kReadOwn, la);
       int second = Request(env, 1, dmsc::kReadOwn, la);
-      env.Step();
-      traffic.paused = false;
       done = done && WaitDone(env, 0, first, 4000) && WaitDone(env, 1, second, 4000);
+      traffic.paused = false;
       for (const Completion& completion : env.scoreboard.completions) {
         if (completion.la == la) *worst = std::max(*worst, completion.done_cycle - completion.send_cycle);
       }
