@@ -227,8 +227,7 @@ Stream Strided(int host, uint64_t first, int64_t stride, uint64_t length) {
   return stream;
 }
 
-// A new block of lines for each run, so that every run starts cold. Blocks are aligned to
-// the largest region and far apart.
+// Cold blocks, far apart and aligned to the largest region
 uint64_t NextBlock() {
   static uint64_t next = 0x20000000ull;
   next += uint64_t{1} << 21;
@@ -247,14 +246,13 @@ uint64_t StreamStart(int64_t stride, uint64_t length) {
   return stride > 0 ? block + start : block + 1023 - start;
 }
 
-// Lines that a run may leave in the cache, up to half of its ways in every set.
+// Half of the cache's ways
 uint64_t ColdBudget(Environment& env) {
   return static_cast<uint64_t>(env.config.slices) * static_cast<uint64_t>(env.config.cache_sets) *
          static_cast<uint64_t>(env.config.cache_ways) / 2;
 }
 
-// Every host with streams runs them in turn, one request a cycle, and silently drops each
-// line once it has arrived.
+// Strided reads, one a cycle per host, each line dropped silently once it arrives
 class StreamTraffic {
  public:
   StreamTraffic(Environment& env, int outstanding) : env_(env), outstanding_(outstanding) {
@@ -335,7 +333,7 @@ double Percent(uint64_t part, uint64_t whole) {
   return whole == 0 ? 0.0 : 100.0 * static_cast<double>(part) / static_cast<double>(whole);
 }
 
-// Send cycle of the first demand read of each line, from the kept completions.
+// First demand send of each line
 std::unordered_map<uint64_t, uint64_t> FirstSends(Environment& env) {
   std::unordered_map<uint64_t, uint64_t> sends;
   for (const Completion& completion : env.scoreboard.completions) {
@@ -503,8 +501,7 @@ bool ProbeLine(Environment& env, int slice, const Stream& stream, uint64_t* line
   return Expect(false, "no line of slice %d outside the stream's cache and directory sets", slice);
 }
 
-// The stream host stops sending and has sent all it queued, four cycles before the caller
-// goes on.
+// Stream host stopped and drained, four cycles back
 bool PauseStream(Environment& env, StreamTraffic& traffic, int host) {
   traffic.paused = true;
   bool ok = env.RunUntil([&env, host]() { return env.Host(host).Unsent() == 0; }, 1000, "stream host to send");
@@ -781,9 +778,9 @@ TB_TEST(prefetch_hit_latency) {
 
 // Two hosts take ownership of a cold line while a third streams with every host
 // prefetching. The stream stops sending four cycles before each pair and resumes once the
-// pair completes, so that only its prefetches meet the pair. As in ownership_contention, each owner writes the line it receives. The same pairs
-// beside the stream with prefetching off are only reported, to tell the stream's demand
-// requests apart from its prefetches.
+// pair completes, so that only its prefetches meet the pair. As in ownership_contention,
+// each owner writes the line it receives. The same pairs beside the stream with prefetching
+// off are reported only.
 TB_TEST(ownership_contention_prefetch) {
   env.scoreboard.keep_completions = true;
   if (!BringUp(env)) return false;
