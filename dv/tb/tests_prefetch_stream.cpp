@@ -480,12 +480,14 @@ uint64_t DemandReads(Environment& env) {
 // PROBES BESIDE A STREAM
 // A probe line shares no cache or directory set of its slice with the stream's lines from 16
 // before its newest to 160 past it, which covers what the stream reads and asks for while
-// the probe is warmed and read.
+// the probe is warmed and read. The window is cut to half of the directory sets on the
+// builds that have fewer.
 bool ProbeLine(Environment& env, int slice, const Stream& stream, uint64_t* line) {
   std::unordered_set<uint64_t> cache_sets;
   std::unordered_set<uint64_t> directory_sets;
+  uint64_t window = std::min<uint64_t>(176, static_cast<uint64_t>(env.config.slices * env.config.dir_sets / 2));
   uint64_t from = stream.issued > 16 ? stream.issued - 16 : 0;
-  for (uint64_t index = from; index < stream.issued + 160 && index < stream.lines.size(); ++index) {
+  for (uint64_t index = from; index < from + window && index < stream.lines.size(); ++index) {
     uint64_t la = stream.lines[index];
     if (env.SliceOf(la) != slice) continue;
     cache_sets.insert(env.CacheSet(la));
