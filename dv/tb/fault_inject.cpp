@@ -169,6 +169,36 @@ int FaultInjector::DirWay(uint64_t la) {
   return way;
 }
 
+int FaultInjector::CacheState(uint64_t la) {
+  int way = CacheWay(la);
+  if (way < 0) return 0;
+  int set = SetIndex(la, config_.cache_sets);
+  Ram ram(SlicePath(la) + ".u_tag_pipe.u_arrays.g_bank[" + std::to_string(set % config_.tag_banks) + "].u_tag_ram");
+  int state_lsb = way * cache_.entry_bits + cache_.tag_bits + cache_.tag_check;
+  return static_cast<int>(ram.Field(set / config_.tag_banks, state_lsb, kLineStateBits));
+}
+
+uint64_t FaultInjector::CountCacheState(int state) {
+  uint64_t count = 0;
+  int rows = config_.cache_sets / config_.tag_banks;
+  for (int slice = 0; slice < config_.slices; ++slice) {
+    for (int bank = 0; bank < config_.tag_banks; ++bank) {
+      char path[96];
+      std::snprintf(path, sizeof(path), "top.dmsc_top.g_slice[%d].u_slice.u_tag_pipe.u_arrays.g_bank[%d].u_tag_ram",
+                    slice, bank);
+      Ram ram(path);
+      if (!ram.Valid()) return count;
+      for (int row = 0; row < rows; ++row) {
+        for (int way = 0; way < config_.cache_ways; ++way) {
+          int state_lsb = way * cache_.entry_bits + cache_.tag_bits + cache_.tag_check;
+          if (static_cast<int>(ram.Field(row, state_lsb, kLineStateBits)) == state) ++count;
+        }
+      }
+    }
+  }
+  return count;
+}
+
 std::string FaultInjector::DataRam(uint64_t la, int way, int* row) const {
   int set = SetIndex(la, config_.cache_sets);
   *row = ((set / data_banks_) << Log2(config_.cache_ways)) + way;  // {set row, way}

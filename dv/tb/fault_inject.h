@@ -37,6 +37,10 @@ class FaultInjector {
   int CacheWay(uint64_t la);
   // Directory way that holds the line's live entry, or -1.
   int DirWay(uint64_t la);
+  // Stored 2-bit state of the line's cache way (dmsc::CacheLineState), or 0 when it is not cached.
+  int CacheState(uint64_t la);
+  // Ways of every slice whose stored state is the given one.
+  uint64_t CountCacheState(int state);
   // Width of a field's code word, data and check bits.
   int TagFieldWidth(tag_field field) const;
   int DirFieldWidth(dir_field field) const;
