@@ -89,6 +89,13 @@ $(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += random_classes))
 TB_MAINTENANCE := flush_range invalidate_range host_removal scrub random_maint random_removal maint_reset
 $(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += $(TB_MAINTENANCE)))
 
+# Prefetch races, limits and errors, on every build with a stride detector.
+TB_PREFETCH_RACE := prefetch_race_reads prefetch_race_writes prefetch_race_maintenance prefetch_invalidate_range \
+  prefetch_ownership_chain prefetch_ownership_conflict prefetch_directory_victim prefetch_budget prefetch_masks \
+  prefetch_poison prefetch_ecc prefetch_counters prefetch_enable_change prefetch_removal_saturated prefetch_reset \
+  prefetch_class_change
+$(foreach build,large small wide fullmap manyslice,$(eval TB_TESTS_$(build) += $(TB_PREFETCH_RACE)))
+
 # A case file names its build on a config line; any runs on the small and large builds.
 tb_case_config = $(or $(shell sed -n 's/^config[ \t]*\([a-z]*\).*/\1/p' $(1) | head -1),any)
 tb_case_builds = $(if $(filter any,$(1)),small large,$(1))
