@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 
@@ -7,6 +8,7 @@
 #include "memory_model.h"
 #include "reference_model.h"
 #include "scoreboard.h"
+#include "stride_model.h"
 
 namespace {
 
@@ -82,6 +84,53 @@ void TestMemoryStore() {
   Check(line.poison == 0x2, "poison from wuser on a full word");
   store.Write(7, data, 0x0full << 8, 0x0);
   Check(store.Read(7).poison == 0x2, "partial word write keeps poison");
+}
+
+// Two reads of one line through a port, the first answered with an injected error.
+void TestInjectedRead() {
+  tb::MemoryStore store(9);
+  tb::InjectedReads injected;
+  tb::MemoryPort port(0, 1, store, 3);
+  port.injected_reads = &injected;
+  int asked = 0;
+  port.inject_read_error = [&asked](uint64_t) { return asked++ == 0 ? dmsc::kAxiSlvErr : dmsc::kAxiOkay; };
+  tb::AxiSlavePins slave;
+  tb::AxiMasterPins master;
+  master.arvalid = true;
+  master.arsize = 6;
+  master.arburst = 1;
+  master.araddr = 0x1240;
+  uint64_t cycle = 0;
+  for (uint32_t id = 0; id < 2; ++id) {
+    port.Drive(++cycle, &slave);
+    master.arid = id;
+    while (!slave.arready) {
+      port.Observe(cycle, master, false);
+      port.Drive(++cycle, &slave);
+    }
+    port.Observe(cycle, master, false);
+  }
+  master.arvalid = false;
+  master.rready = true;
+  std::vector<tb::AxiSlavePins> beats;
+  while (beats.size() < 2 && cycle < 400) {
+    port.Drive(++cycle, &slave);
+    if (slave.rvalid) beats.push_back(slave);
+    port.Observe(cycle, master, false);
+  }
+  Check(beats.size() == 2 && injected.Count() == 1, "two reads, one of them injected");
+  for (const tb::AxiSlavePins& beat : beats) {
+    uint64_t serial = 9;
+    const tb::InjectedReads::Read* read = injected.Find(beat.rdata, &serial);
+    if (beat.rid == 0) {
+      Check(beat.rresp == dmsc::kAxiSlvErr && read != nullptr && serial == 0 && read->la == 0x49 && read->returned != 0,
+            "injected read carries its marker and error");
+    } else {
+      Check(beat.rresp == dmsc::kAxiOkay && read == nullptr &&
+                std::memcmp(beat.rdata, tb::InitialLine(9, 0x49).bytes, 64) == 0,
+            "the next read of the line returns memory's data");
+    }
+  }
 }
 
 void TestOwnership() {
@@ -389,16 +438,58 @@ void TestClassModel() {
   Check(model.AtResetValues(), "reset restores every class register");
 }
 
+void TestStrideModel() {
+  tb::BuildConfig config;
+  tb::StrideModel model(config);
+  tb::PrefetchSettings settings;
+  settings.host_mask = 1;
+  model.Apply(settings);
+  model.recording = true;
+
+  // Three reads confirm the stream, and the fourth runs it on
+  for (uint64_t la : {0x100ull, 0x101ull, 0x102ull}) model.Train(0, dmsc::kReadShared, la);
+  Check(model.asked == std::vector<uint64_t>({0x103, 0x104, 0x105, 0x106}), "third read asks for 0x103 to 0x106");
+  model.asked.clear();
+  model.Train(0, dmsc::kReadOnce, 0x103);
+  Check(model.asked == std::vector<uint64_t>({0x107, 0x108, 0x109, 0x10a}), "fourth read asks for 0x107 to 0x10a");
+
+  // At distance 16 each read asks for one line, up to the end of the region
+  for (uint64_t la = 0x104; la <= 0x13f; ++la) model.Train(0, dmsc::kReadOwn, la);
+  Check(model.asked.back() == 0x13f, "no line past the region's end");
+  Check(model.Candidates() == 61, "every line of the region from 0x103 on asked for once");
+  std::vector<uint64_t> distinct = model.asked;
+  std::sort(distinct.begin(), distinct.end());
+  distinct.erase(std::unique(distinct.begin(), distinct.end()), distinct.end());
+  Check(distinct.size() == model.asked.size(), "no line asked for twice");
+
+  // Writes, a host without the enable and a repeated line train nothing
+  uint64_t before = model.Candidates();
+  for (uint64_t la : {0x200ull, 0x201ull, 0x202ull, 0x203ull}) model.Train(0, dmsc::kWriteNoSnoop, la);
+  for (uint64_t la : {0x200ull, 0x201ull, 0x202ull, 0x203ull}) model.Train(1, dmsc::kReadShared, la);
+  for (uint64_t la : {0x300ull, 0x300ull, 0x300ull}) model.Train(0, dmsc::kReadShared, la);
+  Check(model.Candidates() == before, "writes, a disabled host and one line asked for nothing");
+
+  // A downward stride of two in a 64-line region stops at offset 0
+  settings.degree = 2;
+  settings.distance = 3;
+  model.Apply(settings);
+  model.asked.clear();
+  for (uint64_t la : {0x40aull, 0x408ull, 0x406ull, 0x404ull}) model.Train(0, dmsc::kReadShared, la);
+  Check(model.asked == std::vector<uint64_t>({0x404, 0x402, 0x400}), "degree 2, distance 3, stride -2");
+}
+
 int main() {
   tb::Report::Get().SetErrorLimit(1000);
   TestSignals();
   TestReferenceModel();
   TestMemoryStore();
+  TestInjectedRead();
   TestOwnership();
   TestHost();
   TestReadOnceWindow();
   TestDeparture();
   TestClassModel();
+  TestStrideModel();
   std::printf("%s tb_unit\n", failures == 0 ? "RESULT PASS" : "RESULT FAIL");
   return failures == 0 ? 0 : 1;
 }
