@@ -41,11 +41,13 @@ std::string DescribeCounts(const PrefetchCounts& counts) {
 }
 
 bool ReadPrefetchCounts(Environment& env, PrefetchCounts* counts) {
-  bool ok = true;
-  for (int counter = 0; counter < kPfCounterCount && ok; ++counter) {
-    ok = env.ReadCounter(DMSC_PF_COUNTER_LO(counter), &counts->value[counter]);
-  }
-  return ok;
+  PrefetchCounters read;
+  if (!ReadPrefetchCounters(env, &read)) return false;
+  const uint64_t fields[kPfCounterCount] = {read.issued,     read.drop_port,    read.drop_router,
+                                            read.drop_slice, read.drop_order,   read.drop_outcome,
+                                            read.filled,     read.useful,       read.unused};
+  for (int counter = 0; counter < kPfCounterCount; ++counter) counts->value[counter] = fields[counter];
+  return true;
 }
 
 bool ExpectCounts(const PrefetchCounts& seen, const PrefetchCounts& expected, const char* step) {
@@ -73,30 +75,19 @@ bool CheckIdentities(FaultInjector& faults, const PrefetchCounts& counts, uint64
 }
 
 // REGISTERS
-uint32_t PrefetchConfigWord(int region, int degree, int distance) {
-  return (static_cast<uint32_t>(region) << DMSC_PF_CONFIG_REGION_SHIFT & DMSC_PF_CONFIG_REGION_MASK) |
-         (static_cast<uint32_t>(degree) << DMSC_PF_CONFIG_DEGREE_SHIFT & DMSC_PF_CONFIG_DEGREE_MASK) |
-         (static_cast<uint32_t>(distance) << DMSC_PF_CONFIG_DISTANCE_SHIFT & DMSC_PF_CONFIG_DISTANCE_MASK);
-}
-
 bool SetPrefetchConfig(Environment& env, int region, int degree, int distance) {
-  uint32_t word = PrefetchConfigWord(region, degree, distance);
+  uint32_t word = (static_cast<uint32_t>(region) << DMSC_PF_CONFIG_REGION_SHIFT) |
+                  (static_cast<uint32_t>(degree) << DMSC_PF_CONFIG_DEGREE_SHIFT) |
+                  (static_cast<uint32_t>(distance) << DMSC_PF_CONFIG_DISTANCE_SHIFT);
   uint32_t stored = 0;
-  return env.ApbWrite(DMSC_PREFETCH_CONFIG, word) && env.ApbRead(DMSC_PREFETCH_CONFIG, &stored) &&
+  return PrefetchConfig(env, region, degree, distance) && env.ApbRead(DMSC_PREFETCH_CONFIG, &stored) &&
          Expect(stored == word, "PREFETCH_CONFIG reads 0x%08x after a write of 0x%08x", stored, word);
 }
 
 bool SetPrefetchEnable(Environment& env, const std::vector<int>& hosts) {
-  uint32_t low = 0;
-  uint32_t high = 0;
-  for (int host : hosts) {
-    if (host < 32) {
-      low |= 1u << host;
-    } else {
-      high |= 1u << (host - 32);
-    }
-  }
-  return env.ApbWrite(DMSC_PREFETCH_ENABLE_LO, low) && env.ApbWrite(DMSC_PREFETCH_ENABLE_HI, high);
+  uint64_t mask = 0;
+  for (int host : hosts) mask |= uint64_t{1} << host;
+  return PrefetchEnable(env, mask);
 }
 
 bool SetHostClassTo(Environment& env, int host, int cls) {

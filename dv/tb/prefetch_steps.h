@@ -11,6 +11,7 @@
 #include "environment.h"
 #include "fault_inject.h"
 #include "maintenance.h"
+#include "prefetch.h"
 
 namespace tb {
 
@@ -53,7 +54,7 @@ bool ExpectCounts(const PrefetchCounts& seen, const PrefetchCounts& expected, co
 bool CheckIdentities(FaultInjector& faults, const PrefetchCounts& counts, uint64_t lost_tags, const char* step);
 
 // REGISTERS
-uint32_t PrefetchConfigWord(int region, int degree, int distance);
+// The configuration is read back, so a test never runs with a clamped value it did not ask for.
 bool SetPrefetchConfig(Environment& env, int region, int degree, int distance);
 bool SetPrefetchEnable(Environment& env, const std::vector<int>& hosts);
 bool SetHostClassTo(Environment& env, int host, int cls);

@@ -40,7 +40,8 @@ bool ExpectErrorCounts(const ErrorCounts& seen, const ErrorCounts& expected, con
                 seen.corrected, seen.uncorrected, seen.other, expected.corrected, expected.uncorrected, expected.other);
 }
 
-// One logged error since the last clear, of this type and line.
+// One logged error since the last clear, of this type and line. A slice's record carries the
+// line of the pass that found the error, not that of the failing entry.
 bool ExpectOneRecord(Environment& env, uint32_t type, uint64_t la, const std::string& step, ErrorRecord* record) {
   ErrorRecord last;
   bool ok = ReadErrorRecord(env, true, record) && ReadErrorRecord(env, false, &last);
@@ -120,7 +121,9 @@ bool OneWayMask(LimitBench& bench) {
   uint64_t first = StreamTarget(env);
   uint64_t second = TargetBeside(env, first, env.config.cache_sets);
   uint64_t kept = env.SameCacheSet(second, 2).back();
-  bool ok = Do(env, other, dmsc::kReadOnce, kept) && SetClassMask(env, cls, 1u << only_way);
+  const int other_class = env.scoreboard.classes.ClassOf(other);
+  bool ok = SetClassMask(env, other_class, env.scoreboard.classes.AllWays() & ~(1u << only_way)) &&
+            Do(env, other, dmsc::kReadOnce, kept) && RestoreMask(env, other_class) && SetClassMask(env, cls, 1u << only_way);
   ok = ok && bench.Begin() && TrainAndWait(env, kStreamer, first);
   ok = ok && bench.End(std::string(step) + ", first", Counts({{kPfIssued, 1}, {kPfFilled, 1}}));
   ok = ok && Expect(bench.faults.CacheWay(first) == only_way, "%s: first line in way %d, the mask allows %d", step,
@@ -230,17 +233,21 @@ bool ReadError(LimitBench& bench) {
   const char* step = "prefetch read with an rresp error";
   uint64_t la = StreamTarget(env);
   MemoryPort& port = env.Port(env.PortOf(la));
-  port.read_errors[la] = dmsc::kAxiSlvErr;
+  int injected = 0;
+  port.inject_read_error = [&injected, la](uint64_t line) {
+    if (line != la || injected++ > 0) return dmsc::kAxiOkay;
+    return dmsc::kAxiSlvErr;
+  };
   bool ok = ClearErrorLog(env) && bench.Begin() && TrainAndWait(env, kStreamer, la);
   ok = ok && bench.End(step, Counts({{kPfIssued, 1}, {kPfDropOutcome, 1}}));
-  port.read_errors.erase(la);
+  port.inject_read_error = nullptr;
   ErrorCounts errors;
   ErrorRecord record;
+  ok = ok && Expect(injected == 1, "%s: %d memory reads of the line, expected the prefetch's alone", step, injected);
   ok = ok && bench.ExpectState(la, 0, step) && ReadErrors(env, &errors) && ExpectErrorCounts(errors, {0, 0, 1}, step);
   ok = ok && ExpectOneRecord(env, kErrorMemoryRead, la, step, &record);
   ok = ok && Expect((record.info & DMSC_ERR_INFO_PREFETCH) != 0, "%s: record 0x%08x lacks the prefetch flag", step,
                     record.info);
-  ok = ok && Expect(bench.axi.Reads(la) == 1, "%s: %d memory reads", step, bench.axi.Reads(la));
   return ok && Do(env, 1, dmsc::kReadShared, la) && env.Quiesce(2000);
 }
 
@@ -263,7 +270,7 @@ bool TagErrorInSet(LimitBench& bench, tag_field field, bool double_bit, uint32_t
   ErrorCounts expected;
   (type == kErrorCorrected ? expected.corrected : expected.uncorrected) = 1;
   ok = ok && ReadErrors(env, &errors) && ExpectErrorCounts(errors, expected, step);
-  ok = ok && ExpectOneRecord(env, type, neighbour, step, &record);
+  ok = ok && ExpectOneRecord(env, type, la, step, &record);
   ok = ok && bench.ExpectState(la, 0, step);
   return ok && Do(env, 2, dmsc::kReadOnce, neighbour) && env.Quiesce(2000);
 }
@@ -304,7 +311,7 @@ bool LostPrefetchedState(LimitBench& bench) {
   ok = ok && bench.Begin() && Do(env, 1, dmsc::kReadOnce, neighbour);
   ok = ok && bench.End(step, Counts({}));
   ErrorRecord record;
-  ok = ok && ExpectOneRecord(env, kErrorState, la, step, &record);
+  ok = ok && ExpectOneRecord(env, kErrorState, neighbour, step, &record);
   return ok && Do(env, 2, dmsc::kReadOnce, la) && env.Quiesce(2000);
 }
 
