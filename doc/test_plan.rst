@@ -272,7 +272,7 @@ A bound checker asserts on every pass that an allocated way is in the requester'
 Stride prefetcher
 -----------------
 
-These tests are planned and none of them has been written or run. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
+The rows say which of these tests are written. None has yet run against a design with the prefetcher. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
 
 Unit test
 ~~~~~~~~~
@@ -293,13 +293,39 @@ Top-level tests
    * - ``prefetch_random``
      - Uniform random reads from every host with prefetching on. Prefetches issued must stay under 1% of demand reads, and on the large build the 70% bandwidth target must still hold
    * - ``prefetch_removal_saturated``
-     - PF-1. A host streams with prefetching on while the other hosts keep every slice's demand queue busy, and the host is removed. The removal must end within the bound of the other removal tests, no prefetch of the host may enter a slice from the cycle after the fence, and the port and router drop counters must count the dropped entries
+     - PF-1. Host 0 streams with prefetching on (degree 4, distance 32) while the other hosts keep every slice's demand queue busy with hits, and host 0 is removed under that load. The removal must end within 8 x ``DIR_SETS`` + 40,000 cycles, ``PF_ISSUED`` and ``PF_DROP_PORT`` must not move in the 500 cycles after it, and ``PF_DROP_PORT`` and ``PF_DROP_ROUTER`` must both have counted aged or cleared entries. Written
    * - ``prefetch_hit_latency``
      - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0
    * - ``prefetch_poison``
-     - PF-4. Prefetches over a line with stored poison, over a failed address, and into an injected ``rresp`` error. Only the last may be logged, once, as type 8 with the prefetch flag. None may install the line, each must count as an outcome drop, and a later demand read must get the poison from memory, or good data after the injected error
-   * - ``prefetch_races``
-     - Each request kind to a line whose prefetch is ordered, chained behind it, or ordered ahead of it, and a prefetch of a line that is exclusively owned, has a WriteBack in flight, sits in the victim buffer, or is in a range command. Every outcome must match the Races table, and the counters must satisfy the accounting identities
+     - PF-4. Prefetches over stored poison, behind a WriteBack around the cache whose write fails (and again once the line is in the failed-write table), and into an ``rresp`` error injected on the prefetch's own read. Each must count as an outcome drop and install nothing. Stored poison and the failed line log nothing beyond the write error (type 9). The ``rresp`` error is logged once, as type 8 with info bit 12 set and the line's address, and counted once in ``ERR_COUNT_OTHER``. A later demand read gets the poison from memory, or good data after the injected error. Written
+   * - ``prefetch_race_reads``
+     - ReadShared, ReadOwn and ReadOnce reach P2 while the prefetch's fill is outstanding (memory latency 300) and take it over, with one memory read of the line, ``PF_FILLED`` and ``PF_USEFUL`` up by one and the line cached CLEAN or DIRTY. Each read kind after the fill hits the PREFETCHED line and leaves it CLEAN. A read ordered first drops the prefetch at P2. Prefetches of one line from two hosts end as one fill and one order drop, and a prefetch of a PREFETCHED line is dropped at P3. Written
+   * - ``prefetch_race_writes``
+     - A prefetch of a line owned clean or dirty is dropped at P3 and snoops nobody. One behind a read that snoops a slow dirty owner is dropped at P2. A WriteBack sent from 6 cycles before to 12 cycles after the training drops the prefetch at P2 or P3 and the line is never read again. A WriteBack and a WriteNoSnoop written around the cache (empty mask) hold the prefetch's read until their write response, so the PREFETCHED line holds the written bytes. WriteNoSnoop of a whole and of a partial line, on a filled prefetch and behind an outstanding one, hits the PREFETCHED line once (useful) and leaves it DIRTY. A CleanEvict by a sharer, on a filled prefetch and behind an outstanding one, leaves the line PREFETCHED and counts nothing. Written
+   * - ``prefetch_race_maintenance``
+     - A prefetch of a line whose directory eviction waits on a slow owner's SnpInv is dropped at P2. Flush range and scrub over a PREFETCHED line leave it PREFETCHED, count it neither useful nor unused and write it nowhere, with a second stream running during each command. Written
+   * - ``prefetch_invalidate_range``
+     - PF-8. Lines 0x103 to 0x1FF of a 1,024-line block are invalidated with four PREFETCHED lines inside the range (degree 4, distance 16). Host 0 reads lines 0x100 to 0x102 during the command, and in a second command the command starts 6 cycles after the third of those reads. No line of the range may be cached at the end, every prefetch issued must be dropped at P3 or filled and counted unused, and in the first command all four are dropped at P3. Written
+   * - ``prefetch_ownership_chain``
+     - PF-6. Host 0 reads X - 3 to X - 1, and hosts 0 and 1 then send ReadOwn X with the gap after the third read swept from 0 to 20 cycles. Each pair must complete within 80 cycles, with one memory read of X. Written
+   * - ``prefetch_ownership_conflict``
+     - PF-7. The same pair of ReadOwns of X, with the stream asking for a line of X's slice and directory set, first at gaps of 0 to 20 cycles after the third read and then with the training sent 0 to 60 cycles after the ReadOwns, which covers B's successor pass. Each pair must complete within 80 cycles. Written
+   * - ``prefetch_directory_victim``
+     - PF-9. X has a shared entry and no cache copy, and its prefetch waits on a 400-cycle memory read while a hit on Y needs a directory way in X's full set. The read of Y must complete within 100 cycles, X's sharer must not be snooped, and the prefetch must fill. Written
+   * - ``prefetch_budget``
+     - Two streams per slice (degree 4, distance 32) into 1,500-cycle memory. ``PARAM3`` must give the build's streams and prefetch trackers, ``PF_DROP_SLICE`` must count budget drops, and a demand miss beside the full budgets must complete within the memory latency plus 100 cycles. Written
+   * - ``prefetch_masks``
+     - Prefetches of a class with an empty mask and with every allowed way pending under a slow demand fill are dropped at P3 without a memory read. Through a one-way mask the second prefetch of a set replaces the first in that way, counted unused and not written back, while another class's line stays. A class throttled by a limit of rate 1 and burst 0 trains, offers nothing, and loses its head at the port. Written
+   * - ``prefetch_ecc``
+     - A single-bit address tag and tag state in another way of the prefetch's set (type 1), a double-bit address tag (type 4) and a double-bit tag state (type 5) each drop the prefetch at P3 with one record and count. A double-bit state in the line's own directory entry drops it with nothing logged, and the next read logs type 5. Written
+   * - ``prefetch_counters``
+     - PF-10 and PF-11. ReadShared, ReadOwn, ReadOnce, CleanEvict and WriteNoSnoop (whole and partial) meet a PREFETCHED line, with and without a single-bit tag error in another way of the set. Each counts useful once (CleanEvict never) and leaves the line CLEAN, DIRTY or, for CleanEvict, PREFETCHED, and a second hit counts nothing. A PREFETCHED line whose tag state takes a double-bit error is written back by the next pass of its set and logged as type 5, and the identities hold with it counted as lost. A cancelled WriteBack on a PREFETCHED line is not reached, because the host model sends a WriteBack only for a line it holds dirty, which no prefetch fills. Written
+   * - ``prefetch_enable_change``
+     - A stream read one line at a time checks exact counts across a degree change (4 to 1), a distance change (16 to 2) and a region write, which clears the stream so that it must be confirmed again. Enables, region, degree and distance then change at random under mixed traffic, and with every bit clear the port, router and slice counters must stay still. Written
+   * - ``prefetch_reset``
+     - A reset during mixed traffic with prefetching on for every host. ``PREFETCH_ENABLE`` must read 0, ``PREFETCH_CONFIG`` 0x00100400, every counter 0 and no line PREFETCHED, traffic at reset values must move no counter, and one stream enabled again must fill one line. Written
+   * - ``prefetch_class_change``
+     - PF-12. Host 0's class is written at offsets of -4 to 16 cycles from the third training read of lines that hit, once alone and once with a one-cycle throttle pulse of the old class. The prefetch must be charged exactly one line to the old or the new class, and without the pulse the charge must move from the new class to the old one exactly once as the offset grows. Written
    * - ``prefetch_config``
      - Enables, region, degree and distance are written under traffic. A region write must clear every queue, counted as port drops, and a degree or distance write must clear nothing. Clamped values must read back as stored
    * - ``bw_accuracy`` and ``wp3_wait_bound`` with prefetching
@@ -307,7 +333,7 @@ Top-level tests
    * - ``random_prefetch``
      - PF-5. The random suite with prefetching on, drawn configurations and error injection, on every build. Every read is checked, the prefetch checkers must hold, and the counters must satisfy the identities at the end
 
-The prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
+Every step of the written tests checks how far each of the nine counters moved, every host read against the reference model, and the accounting identities with the PREFETCHED lines counted in the tag arrays. They run on the large, small, 64-host, full-map and sixteen-slice builds (``make test-one TEST=small/prefetch_race_reads``). The other prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
 
 Checkers and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -332,9 +358,9 @@ A bound checker asserts on every prefetch pass that it sends no snoop, no respon
    * - a prefetch dropped at P0 for its age
      - ``prefetch_hit_latency``
    * - a prefetch dropped at P2
-     - ``prefetch_races``
+     - ``prefetch_race_reads``, ``prefetch_race_writes``
    * - each P3 drop of the Prefetch in the slice table
-     - ``prefetch_races``, ``random_prefetch``
+     - ``prefetch_race_writes``, ``prefetch_masks``, ``prefetch_ecc``, ``prefetch_poison``, ``random_prefetch``
    * - a late prefetch, with a demand read chained behind its fill
      - ``prefetch_stream``
    * - a PREFETCHED line hit (useful) and one evicted unhit (unused)
