@@ -132,7 +132,7 @@ uint64_t StreamTarget(Environment& env) {
   }
 }
 
-uint64_t TargetBeside(Environment& env, uint64_t la, int sets) {
+uint64_t TargetBeside(Environment& env, uint64_t la, int sets, bool last_read_elsewhere) {
   for (uint64_t candidate : env.SameSet(la, sets, 64)) {
     uint64_t region = candidate & ~(kRegionLines - 1);
     uint64_t offset = candidate & (kRegionLines - 1);
@@ -142,6 +142,7 @@ uint64_t TargetBeside(Environment& env, uint64_t la, int sets) {
                          (env.CacheSet(below) == env.CacheSet(candidate) ||
                           env.DirectorySet(below) == env.DirectorySet(candidate)));
     }
+    if (last_read_elsewhere && env.SliceOf(candidate - 1) == env.SliceOf(la)) continue;
     if (offset >= 3 && offset + 8 < kRegionLines && apart && env.SliceOf(candidate) == env.SliceOf(la) &&
         UsedRegions().insert(region).second) {
       return candidate;

@@ -69,8 +69,9 @@ bool PrefetchBringUp(Environment& env, const std::vector<int>& hosts);
 // A line at offset 32 of a 4 KiB region that no earlier call returned a line of.
 uint64_t StreamTarget(Environment& env);
 // A line of la's slice and set, of a cache or directory with this many sets, at an offset
-// of its region that leaves room below it for three training reads in other sets.
-uint64_t TargetBeside(Environment& env, uint64_t la, int sets);
+// of its region that leaves room below it for three training reads in other sets. The
+// last of them can be asked to fall in another slice than la.
+uint64_t TargetBeside(Environment& env, uint64_t la, int sets, bool last_read_elsewhere = false);
 // Reads of la - 3, la - 2 and la - 1 in that order. With the one-line settings the third
 // confirms a stride of one and asks for la. Returns the rid of the third read.
 int Train(Environment& env, int host, uint64_t la, uint32_t op = dmsc::kReadOnce);

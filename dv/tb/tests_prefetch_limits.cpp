@@ -87,6 +87,19 @@ class LimitBench {
   PrefetchCounts total_;
 };
 
+// A line of la's cache set whose tag differs from la's above its two lowest bits, so that
+// no flip of those bits makes its entry read as la.
+uint64_t FlipSafeNeighbour(Environment& env, uint64_t la) {
+  const uint32_t slices = static_cast<uint32_t>(env.config.slices);
+  const uint32_t sets = static_cast<uint32_t>(env.config.cache_sets);
+  std::vector<uint64_t> lines = env.SameCacheSet(la, 16);
+  for (uint64_t line : lines) {
+    if (((dmsc::TagOf(line, slices, sets) ^ dmsc::TagOf(la, slices, sets)) & ~uint64_t{3}) != 0) return line;
+  }
+  TB_ERROR("no line of the cache set of %" PRIx64 " has a tag apart from it", la);
+  return lines.front();
+}
+
 int StreamerClass(Environment& env) { return env.scoreboard.classes.ClassOf(kStreamer); }
 
 bool RestoreMask(Environment& env, int cls) { return SetClassMask(env, cls, env.scoreboard.classes.AllWays()); }
@@ -260,7 +273,7 @@ bool TagErrorInSet(LimitBench& bench, tag_field field, bool double_bit, uint32_t
   std::string step = std::string("prefetch meeting a ") + (double_bit ? "double" : "single") + "-bit " +
                      (field == tag_field::address ? "address tag" : "tag state") + " in its set";
   uint64_t la = StreamTarget(env);
-  uint64_t neighbour = env.SameCacheSet(la, 1).front();
+  uint64_t neighbour = FlipSafeNeighbour(env, la);
   bool ok = Do(env, 1, dmsc::kReadOnce, neighbour) && Settle(env) && ClearErrorLog(env);
   ok = ok && Expect(bench.faults.flip_tag(neighbour, field, 0, double_bit ? 1 : -1), "%s: flip failed", step.c_str());
   ok = ok && bench.Begin() && TrainAndWait(env, kStreamer, la);
@@ -271,7 +284,7 @@ bool TagErrorInSet(LimitBench& bench, tag_field field, bool double_bit, uint32_t
   (type == kErrorCorrected ? expected.corrected : expected.uncorrected) = 1;
   ok = ok && ReadErrors(env, &errors) && ExpectErrorCounts(errors, expected, step);
   ok = ok && ExpectOneRecord(env, type, la, step, &record);
-  ok = ok && bench.ExpectState(la, 0, step);
+  ok = ok && Expect(bench.axi.Reads(la) == 0, "%s: line read from memory", step.c_str());
   return ok && Do(env, 2, dmsc::kReadOnce, neighbour) && env.Quiesce(2000);
 }
 
@@ -324,7 +337,7 @@ bool KindOnPrefetched(LimitBench& bench, uint32_t op, uint64_t write_mask, bool 
                      " on a PREFETCHED line" + (tag_error ? " with a corrected tag beside it" : "");
   const int requester = 1;
   uint64_t la = StreamTarget(env);
-  uint64_t neighbour = env.SameCacheSet(la, 1).front();
+  uint64_t neighbour = FlipSafeNeighbour(env, la);
   bool ok = Do(env, 2, dmsc::kReadOnce, neighbour);
 
   // A CleanEvict needs a copy, which a class with no ways leaves in the directory only
@@ -585,7 +598,7 @@ TB_TEST(prefetch_removal_saturated) {
   LimitBench bench(env);
   MaintenanceDriver maint(env);
   HostModel& gone = env.Host(kStreamer);
-  for (int host = 0; host < env.Hosts(); ++host) {
+  for (int host = 1; host < env.Hosts(); ++host) {
     for (int channel = 0; channel < 3; ++channel) env.Host(host).settings.egress_credits[channel] = 32;
   }
 

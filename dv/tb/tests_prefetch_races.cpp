@@ -521,33 +521,44 @@ TB_TEST(prefetch_ownership_chain) {
 }
 
 // The prefetch is of a line in the directory set of the owned line, timed first
-// against the first ReadOwn's pass and then against the second one's successor pass.
+// against the first ReadOwn's pass and then against the second one's successor pass. The
+// first two training reads go ahead, and the third, which asks for the line, comes from a
+// host outside the pair and goes to another slice, so that only the prefetch meets the
+// ReadOwns.
 TB_TEST(prefetch_ownership_conflict) {
-  if (!PrefetchBringUp(env, {kStreamer})) return false;
+  const int trainer = 2;
+  if (!PrefetchBringUp(env, {trainer})) return false;
   RaceBench bench(env);
   StoreOnOwnership(env, true);
   uint64_t worst = 0;
   bool ok = true;
+  auto prepare = [&env](uint64_t* la, uint64_t* beside) {
+    *la = StreamTarget(env);
+    *beside = TargetBeside(env, *la, env.config.dir_sets, true);
+    return Do(env, trainer, dmsc::kReadOnce, *beside - 3) && Do(env, trainer, dmsc::kReadOnce, *beside - 2) &&
+           env.Quiesce(2000);
+  };
   for (int gap = 0; gap <= 20 && ok; ++gap) {
-    uint64_t la = StreamTarget(env);
-    uint64_t beside = TargetBeside(env, la, env.config.dir_sets);
+    uint64_t la = 0;
+    uint64_t beside = 0;
     std::string step = "ownership conflict, gap " + std::to_string(gap);
-    int third = Train(env, kStreamer, beside);
-    ok = env.RunUntil([&env, third]() { return env.Host(kStreamer).SendCycle(third) != 0; }, 2000,
-                      "third training read sent");
+    ok = prepare(&la, &beside);
+    int third = Request(env, trainer, dmsc::kReadOnce, beside - 1);
+    ok = ok && env.RunUntil([&env, third]() { return env.Host(trainer).SendCycle(third) != 0; }, 2000,
+                            "third training read sent");
     env.Run(static_cast<uint64_t>(gap));
     ok = ok && bench.Begin() && OwnershipPair(bench, la, step, &worst);
   }
   for (int lead = 0; lead <= 60 && ok; lead += 2) {
-    uint64_t la = StreamTarget(env);
-    uint64_t beside = TargetBeside(env, la, env.config.dir_sets);
+    uint64_t la = 0;
+    uint64_t beside = 0;
     std::string step = "ownership conflict at the successor pass, training " + std::to_string(lead) + " cycles later";
+    ok = prepare(&la, &beside) && bench.Begin();
     env.scoreboard.completions.clear();
-    ok = bench.Begin();
     Request(env, 0, dmsc::kReadOwn, la);
     Request(env, 1, dmsc::kReadOwn, la);
     env.Run(static_cast<uint64_t>(lead));
-    Train(env, kStreamer, beside);
+    Request(env, trainer, dmsc::kReadOnce, beside - 1);
     ok = ok && env.Quiesce(4000);
     uint64_t pair = std::max(CompletionLatency(env, 0, la), CompletionLatency(env, 1, la));
     worst = std::max(worst, pair);
