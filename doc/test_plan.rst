@@ -309,7 +309,7 @@ Top-level tests
    * - ``prefetch_ownership_chain``
      - PF-6. Host 0 reads X - 3 to X - 1, and hosts 0 and 1 then send ReadOwn X with the gap after the third read swept from 0 to 20 cycles. Each pair must complete within 80 cycles, with one memory read of X. Written
    * - ``prefetch_ownership_conflict``
-     - PF-7. The same pair of ReadOwns of X, with the stream asking for a line of X's slice and directory set, first at gaps of 0 to 20 cycles after the third read and then with the training sent 0 to 60 cycles after the ReadOwns, which covers B's successor pass. Each pair must complete within 80 cycles. Written
+     - PF-7. Hosts 0 and 1 send ReadOwn X while host 2's stream asks for a line of X's slice and directory set. The stream's first two reads go ahead, and its third, which falls in another slice so that only the prefetch meets the ReadOwns, comes 0 to 20 cycles before the ReadOwns and then 0 to 60 cycles after them, which covers B's successor pass. Each pair must complete within 80 cycles, with one memory read of X. Written
    * - ``prefetch_directory_victim``
      - PF-9. X has a shared entry and no cache copy, and its prefetch waits on a 400-cycle memory read while a hit on Y needs a directory way in X's full set. The read of Y must complete within 100 cycles, X's sharer must not be snooped, and the prefetch must fill. Written
    * - ``prefetch_budget``
