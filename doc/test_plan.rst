@@ -333,7 +333,7 @@ Top-level tests
    * - ``random_prefetch``
      - PF-5. The random suite with prefetching on, drawn configurations and error injection, on every build. Every read is checked, the prefetch checkers must hold, and the counters must satisfy the identities at the end
 
-Every step of the written tests checks how far each of the nine counters moved, every host read against the reference model, and the accounting identities with the PREFETCHED lines counted in the tag arrays. They run on the large, small, 64-host, full-map and sixteen-slice builds (``make test-one TEST=small/prefetch_race_reads``). The other prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
+The written tests check every host read against the reference model. After each step they check how far the nine counters moved, exactly where the outcome is fixed and in the part that is fixed where timing leaves a choice, and the accounting identities with the PREFETCHED lines counted in the tag arrays. They run on the large, small, 64-host, full-map and sixteen-slice builds (``make test-one TEST=small/prefetch_race_reads``). The other prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
 
 Checkers and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~
