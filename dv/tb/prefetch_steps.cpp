@@ -25,9 +25,9 @@ PrefetchCounts Counts(std::initializer_list<std::pair<PrefetchCounter, uint64_t>
 }
 
 const char* PrefetchCounterName(int counter) {
-  static const char* const names[kPfCounterCount] = {"PF_ISSUED",      "PF_DROP_PORT",    "PF_DROP_ROUTER",
-                                                     "PF_DROP_SLICE",  "PF_DROP_ORDER",   "PF_DROP_OUTCOME",
-                                                     "PF_FILLED",      "PF_USEFUL",       "PF_UNUSED"};
+  static const char* const names[kPfCounterCount] = {"PF_ISSUED",     "PF_DROP_PORT",  "PF_DROP_ROUTER",
+                                                     "PF_DROP_SLICE", "PF_DROP_ORDER", "PF_DROP_OUTCOME",
+                                                     "PF_FILLED",     "PF_USEFUL",     "PF_UNUSED"};
   return counter >= 0 && counter < kPfCounterCount ? names[counter] : "?";
 }
 
@@ -43,9 +43,9 @@ std::string DescribeCounts(const PrefetchCounts& counts) {
 bool ReadPrefetchCounts(Environment& env, PrefetchCounts* counts) {
   PrefetchCounters read;
   if (!ReadPrefetchCounters(env, &read)) return false;
-  const uint64_t fields[kPfCounterCount] = {read.issued,     read.drop_port,    read.drop_router,
-                                            read.drop_slice, read.drop_order,   read.drop_outcome,
-                                            read.filled,     read.useful,       read.unused};
+  const uint64_t fields[kPfCounterCount] = {read.issued,     read.drop_port,  read.drop_router,
+                                            read.drop_slice, read.drop_order, read.drop_outcome,
+                                            read.filled,     read.useful,     read.unused};
   for (int counter = 0; counter < kPfCounterCount; ++counter) counts->value[counter] = fields[counter];
   return true;
 }
@@ -58,15 +58,15 @@ bool ExpectCounts(const PrefetchCounts& seen, const PrefetchCounts& expected, co
                 DescribeCounts(expected).c_str());
 }
 
-bool CheckIdentities(FaultInjector& faults, const PrefetchCounts& counts, uint64_t lost_tags,
-                     const char* step) {
+bool CheckIdentities(FaultInjector& faults, const PrefetchCounts& counts, uint64_t lost_tags, const char* step) {
   uint64_t prefetched = faults.CountCacheState(dmsc::kCachePrefetched);
   uint64_t ended = counts.Drops() + counts[kPfFilled];
   uint64_t kept = counts[kPfUseful] + counts[kPfUnused] + prefetched + lost_tags;
   TB_INFO("%s: %" PRIu64 " lines PREFETCHED in the cache", step, prefetched);
-  bool ok = Expect(counts[kPfIssued] == ended,
-                   "%s: PF_ISSUED %" PRIu64 " differs from the router, slice, order and outcome drops and fills, %" PRIu64,
-                   step, counts[kPfIssued], ended);
+  bool ok =
+      Expect(counts[kPfIssued] == ended,
+             "%s: PF_ISSUED %" PRIu64 " differs from the router, slice, order and outcome drops and fills, %" PRIu64,
+             step, counts[kPfIssued], ended);
   return Expect(counts[kPfFilled] == kept,
                 "%s: PF_FILLED %" PRIu64 " differs from useful %" PRIu64 " + unused %" PRIu64 " + %" PRIu64
                 " PREFETCHED lines + %" PRIu64 " lost tags",
@@ -138,9 +138,10 @@ uint64_t TargetBeside(Environment& env, uint64_t la, int sets, bool last_read_el
     uint64_t offset = candidate & (kRegionLines - 1);
     bool apart = true;
     for (uint64_t below = candidate - 3; below < candidate; ++below) {
-      apart = apart && !(env.SliceOf(below) == env.SliceOf(candidate) &&
-                         (env.CacheSet(below) == env.CacheSet(candidate) ||
-                          env.DirectorySet(below) == env.DirectorySet(candidate)));
+      apart =
+          apart &&
+          !(env.SliceOf(below) == env.SliceOf(candidate) &&
+            (env.CacheSet(below) == env.CacheSet(candidate) || env.DirectorySet(below) == env.DirectorySet(candidate)));
     }
     if (last_read_elsewhere && env.SliceOf(candidate - 1) == env.SliceOf(la)) continue;
     if (offset >= 3 && offset + 8 < kRegionLines && apart && env.SliceOf(candidate) == env.SliceOf(la) &&
@@ -199,6 +200,42 @@ int LineSnoops::Snoops(uint64_t la) const {
   int count = 0;
   for (const auto& snoop : seen_) count += snoop.second == la ? 1 : 0;
   return count;
+}
+
+PrefetchBench::PrefetchBench(Environment& env) : env(env), faults(env.config) { axi.Attach(env); }
+
+PrefetchBench::~PrefetchBench() { axi.Detach(env); }
+
+bool PrefetchBench::Moved(PrefetchCounts* moved) {
+  PrefetchCounts now;
+  bool ok = Settle(env) && ReadPrefetchCounts(env, &now);
+  *moved = now - mark_;
+  total_ = now;
+  return ok;
+}
+
+bool PrefetchBench::End(const std::string& step, const PrefetchCounts& expected) {
+  PrefetchCounts moved;
+  bool ok = Moved(&moved) && ExpectCounts(moved, expected, step.c_str());
+  return Identities(step) && ok;
+}
+
+bool PrefetchBench::ExpectState(uint64_t la, int state, const std::string& step) {
+  int seen = faults.CacheState(la);
+  return Expect(seen == state, "%s: line %" PRIx64 " in cache state %d, expected %d", step.c_str(), la, seen, state);
+}
+
+bool PrefetchBench::ExpectReads(uint64_t la, int reads, const std::string& step) {
+  return Expect(axi.Reads(la) == reads, "%s: %d memory reads of line %" PRIx64 ", expected %d", step.c_str(),
+                axi.Reads(la), la, reads);
+}
+
+bool PrefetchBench::WaitPrefetchOrdered(int host, int third) {
+  HostModel& model = env.Host(host);
+  bool ok = env.RunUntil([&model, third]() { return model.SendCycle(third) != 0 || !model.Active(third); }, 2000,
+                         "third training read sent");
+  env.Run(40);
+  return ok;
 }
 
 uint64_t CompletionLatency(const Environment& env, int host, uint64_t la) {

@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <initializer_list>
 #include <set>
+#include <string>
 #include <utility>
 #include <vector>
 
@@ -95,6 +96,34 @@ class LineSnoops {
 
  private:
   std::vector<std::pair<int, uint64_t>> seen_;
+};
+
+// One prefetch case at a time, each checked against the counters it should move.
+class PrefetchBench {
+ public:
+  explicit PrefetchBench(Environment& env);
+  ~PrefetchBench();
+
+  bool Begin() { return ReadPrefetchCounts(env, &mark_); }
+  // Settles the block and gives how far every counter moved since Begin.
+  bool Moved(PrefetchCounts* moved);
+  bool End(const std::string& step, const PrefetchCounts& expected);
+  bool Identities(const std::string& step) { return CheckIdentities(faults, total_, lost_tags, step.c_str()); }
+  bool ExpectState(uint64_t la, int state, const std::string& step);
+  bool ExpectReads(uint64_t la, int reads, const std::string& step);
+
+  // The prefetch is past P2 and waits for its fill once the third training read has been
+  // sent this long ago, since a prefetch takes only idle cycles at the router and at P0.
+  bool WaitPrefetchOrdered(int host, int third);
+
+  Environment& env;
+  FaultInjector faults;
+  AxiLog axi;
+  uint64_t lost_tags = 0;
+
+ private:
+  PrefetchCounts mark_;
+  PrefetchCounts total_;
 };
 
 // Cycles from a request's send to its completion, from the completion list.

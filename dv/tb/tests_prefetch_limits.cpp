@@ -34,10 +34,10 @@ bool ClearErrorLog(Environment& env) {
 }
 
 bool ExpectErrorCounts(const ErrorCounts& seen, const ErrorCounts& expected, const std::string& step) {
-  return Expect(seen.corrected == expected.corrected && seen.uncorrected == expected.uncorrected &&
-                    seen.other == expected.other,
-                "%s: error counts corrected %u, uncorrected %u, other %u, expected %u, %u, %u", step.c_str(),
-                seen.corrected, seen.uncorrected, seen.other, expected.corrected, expected.uncorrected, expected.other);
+  return Expect(
+      seen.corrected == expected.corrected && seen.uncorrected == expected.uncorrected && seen.other == expected.other,
+      "%s: error counts corrected %u, uncorrected %u, other %u, expected %u, %u, %u", step.c_str(), seen.corrected,
+      seen.uncorrected, seen.other, expected.corrected, expected.uncorrected, expected.other);
 }
 
 // One logged error since the last clear, of this type and line. A slice's record carries the
@@ -52,40 +52,6 @@ bool ExpectOneRecord(Environment& env, uint32_t type, uint64_t la, const std::st
                       "%s: last record (type %u line %" PRIx64 ") differs from the first", step.c_str(), last.Type(),
                       last.address);
 }
-
-class LimitBench {
- public:
-  explicit LimitBench(Environment& env) : env(env), faults(env.config) { axi.Attach(env); }
-  ~LimitBench() { axi.Detach(env); }
-
-  bool Begin() { return ReadPrefetchCounts(env, &mark_); }
-  bool Moved(PrefetchCounts* moved) {
-    PrefetchCounts now;
-    bool ok = Settle(env) && ReadPrefetchCounts(env, &now);
-    *moved = now - mark_;
-    total_ = now;
-    return ok;
-  }
-  bool End(const std::string& step, const PrefetchCounts& expected) {
-    PrefetchCounts moved;
-    bool ok = Moved(&moved) && ExpectCounts(moved, expected, step.c_str());
-    return CheckIdentities(faults, total_, lost_tags, step.c_str()) && ok;
-  }
-  bool Identities(const std::string& step) { return CheckIdentities(faults, total_, lost_tags, step.c_str()); }
-  bool ExpectState(uint64_t la, int state, const std::string& step) {
-    int seen = faults.CacheState(la);
-    return Expect(seen == state, "%s: line %" PRIx64 " in cache state %d, expected %d", step.c_str(), la, seen, state);
-  }
-
-  Environment& env;
-  FaultInjector faults;
-  AxiLog axi;
-  uint64_t lost_tags = 0;
-
- private:
-  PrefetchCounts mark_;
-  PrefetchCounts total_;
-};
 
 // A line of la's cache set whose tag differs from la's above its two lowest bits, so that
 // no flip of those bits makes its entry read as la.
@@ -113,7 +79,7 @@ bool ReadStream(Environment& env, int host, uint64_t first, uint64_t last) {
 
 // CLASS LIMITS
 // An empty mask leaves no way to allocate, so the prefetch is dropped at P3 without a read.
-bool EmptyMask(LimitBench& bench) {
+bool EmptyMask(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch of a class with an empty mask";
   uint64_t la = StreamTarget(env);
@@ -125,7 +91,7 @@ bool EmptyMask(LimitBench& bench) {
 
 // With one way allowed, a second prefetch of the set replaces the first PREFETCHED line in
 // that way, which counts unused and is not written back. Another class's line in the set stays.
-bool OneWayMask(LimitBench& bench) {
+bool OneWayMask(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetches through a one-way mask";
   const int cls = StreamerClass(env);
@@ -136,7 +102,8 @@ bool OneWayMask(LimitBench& bench) {
   uint64_t kept = env.SameCacheSet(second, 2).back();
   const int other_class = env.scoreboard.classes.ClassOf(other);
   bool ok = SetClassMask(env, other_class, env.scoreboard.classes.AllWays() & ~(1u << only_way)) &&
-            Do(env, other, dmsc::kReadOnce, kept) && RestoreMask(env, other_class) && SetClassMask(env, cls, 1u << only_way);
+            Do(env, other, dmsc::kReadOnce, kept) && RestoreMask(env, other_class) &&
+            SetClassMask(env, cls, 1u << only_way);
   ok = ok && bench.Begin() && TrainAndWait(env, kStreamer, first);
   ok = ok && bench.End(std::string(step) + ", first", Counts({{kPfIssued, 1}, {kPfFilled, 1}}));
   ok = ok && Expect(bench.faults.CacheWay(first) == only_way, "%s: first line in way %d, the mask allows %d", step,
@@ -153,7 +120,7 @@ bool OneWayMask(LimitBench& bench) {
 
 // The class's only way waits on a slow demand fill, so the prefetch of another line of the
 // set finds every allowed way pending and is dropped at P3.
-bool AllWaysPending(LimitBench& bench) {
+bool AllWaysPending(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch with every allowed way pending";
   const int cls = StreamerClass(env);
@@ -171,7 +138,7 @@ bool AllWaysPending(LimitBench& bench) {
 }
 
 // A throttled class trains but offers nothing, so its head ages out at the port.
-bool ThrottledClass(LimitBench& bench) {
+bool ThrottledClass(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch of a throttled class";
   const int cls = StreamerClass(env);
@@ -190,7 +157,7 @@ bool ThrottledClass(LimitBench& bench) {
 // ERROR LOG
 // Memory holds the line with poison. The fill installs nothing, counts an outcome drop and
 // logs nothing, and a demand read gets the poison.
-bool StoredPoison(LimitBench& bench) {
+bool StoredPoison(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch of stored poison";
   uint64_t la = StreamTarget(env);
@@ -207,7 +174,7 @@ bool StoredPoison(LimitBench& bench) {
 // A WriteBack around the cache fails while the prefetch's read waits for it. The fill is
 // poisoned and installs nothing, and the next prefetch finds the line in the failed-write
 // table. Only the write error is logged.
-bool FailedWrite(LimitBench& bench) {
+bool FailedWrite(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch behind a failing write";
   const int writer = 1;
@@ -241,7 +208,7 @@ bool FailedWrite(LimitBench& bench) {
 
 // An rresp error on the prefetch's own read is logged once by the memory port, as type 8
 // with the prefetch flag, and a demand read afterwards gets good data.
-bool ReadError(LimitBench& bench) {
+bool ReadError(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch read with an rresp error";
   uint64_t la = StreamTarget(env);
@@ -268,7 +235,7 @@ bool ReadError(LimitBench& bench) {
 // A line of the prefetch's set with a flipped tag or state, or the prefetched line's own
 // directory entry with a double-bit state. The prefetch is dropped at P3 in each case and
 // writes only what a demand first pass would for the same error.
-bool TagErrorInSet(LimitBench& bench, tag_field field, bool double_bit, uint32_t type) {
+bool TagErrorInSet(PrefetchBench& bench, tag_field field, bool double_bit, uint32_t type) {
   Environment& env = bench.env;
   std::string step = std::string("prefetch meeting a ") + (double_bit ? "double" : "single") + "-bit " +
                      (field == tag_field::address ? "address tag" : "tag state") + " in its set";
@@ -288,7 +255,7 @@ bool TagErrorInSet(LimitBench& bench, tag_field field, bool double_bit, uint32_t
   return ok && Do(env, 2, dmsc::kReadOnce, neighbour) && env.Quiesce(2000);
 }
 
-bool DirectoryStateError(LimitBench& bench) {
+bool DirectoryStateError(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch meeting a double-bit directory state";
   const int sharer = 1;
@@ -312,7 +279,7 @@ bool DirectoryStateError(LimitBench& bench) {
 
 // The uncorrectable tag state of a PREFETCHED line is written back and the line lost,
 // which the identity counts apart.
-bool LostPrefetchedState(LimitBench& bench) {
+bool LostPrefetchedState(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "PREFETCHED line with a double-bit tag state";
   uint64_t la = StreamTarget(env);
@@ -331,9 +298,10 @@ bool LostPrefetchedState(LimitBench& bench) {
 // COUNTERS
 // Each request kind meets a PREFETCHED line, with or without a corrected tag error in
 // another way of the set, and the line counts useful exactly once.
-bool KindOnPrefetched(LimitBench& bench, uint32_t op, uint64_t write_mask, bool tag_error) {
+bool KindOnPrefetched(PrefetchBench& bench, uint32_t op, uint64_t write_mask, bool tag_error) {
   Environment& env = bench.env;
-  std::string step = std::string(ReqOpName(op)) + (op == dmsc::kWriteNoSnoop && write_mask != ~uint64_t{0} ? " partial" : "") +
+  std::string step = std::string(ReqOpName(op)) +
+                     (op == dmsc::kWriteNoSnoop && write_mask != ~uint64_t{0} ? " partial" : "") +
                      " on a PREFETCHED line" + (tag_error ? " with a corrected tag beside it" : "");
   const int requester = 1;
   uint64_t la = StreamTarget(env);
@@ -387,7 +355,7 @@ TB_TEST(prefetch_budget) {
   std::vector<int> hosts;
   for (int host = 0; host < env.config.hosts; ++host) hosts.push_back(host);
   if (!PrefetchBringUp(env, hosts)) return false;
-  LimitBench bench(env);
+  PrefetchBench bench(env);
   uint32_t param3 = 0;
   bool ok = env.ApbRead(kParam3Address, &param3);
   int budget = static_cast<int>((param3 & DMSC_PARAM3_PF_TRACKERS_MASK) >> DMSC_PARAM3_PF_TRACKERS_SHIFT);
@@ -429,7 +397,7 @@ TB_TEST(prefetch_budget) {
 // MASKS AND THROTTLE
 TB_TEST(prefetch_masks) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  LimitBench bench(env);
+  PrefetchBench bench(env);
   bool ok = EmptyMask(bench) && OneWayMask(bench) && AllWaysPending(bench) && ThrottledClass(bench);
   return ok && env.Quiesce(5000);
 }
@@ -437,14 +405,14 @@ TB_TEST(prefetch_masks) {
 // ERRORS ON PREFETCH READS
 TB_TEST(prefetch_poison) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  LimitBench bench(env);
+  PrefetchBench bench(env);
   bool ok = StoredPoison(bench) && FailedWrite(bench) && ReadError(bench);
   return ok && env.Quiesce(5000);
 }
 
 TB_TEST(prefetch_ecc) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  LimitBench bench(env);
+  PrefetchBench bench(env);
   bool ok = TagErrorInSet(bench, tag_field::address, false, kErrorCorrected);
   ok = ok && TagErrorInSet(bench, tag_field::state, false, kErrorCorrected);
   ok = ok && TagErrorInSet(bench, tag_field::address, true, kErrorTagAddress);
@@ -456,7 +424,7 @@ TB_TEST(prefetch_ecc) {
 // USEFUL COUNT PER REQUEST KIND
 TB_TEST(prefetch_counters) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  LimitBench bench(env);
+  PrefetchBench bench(env);
   bool ok = true;
   for (bool tag_error : {false, true}) {
     for (uint32_t op : {dmsc::kReadShared, dmsc::kReadOwn, dmsc::kReadOnce, dmsc::kCleanEvict}) {
@@ -527,7 +495,8 @@ std::vector<int> AllHosts(const Environment& env) {
 
 bool EnableAllHosts(Environment& env) {
   uint32_t low = env.config.hosts >= 32 ? 0xffffffffu : (1u << env.config.hosts) - 1;
-  uint32_t high = env.config.hosts > 32 ? (env.config.hosts >= 64 ? 0xffffffffu : (1u << (env.config.hosts - 32)) - 1) : 0;
+  uint32_t high =
+      env.config.hosts > 32 ? (env.config.hosts >= 64 ? 0xffffffffu : (1u << (env.config.hosts - 32)) - 1) : 0;
   return env.ApbWrite(DMSC_HOST_ENABLE_LO, low) && (env.config.hosts <= 32 || env.ApbWrite(DMSC_HOST_ENABLE_HI, high));
 }
 
@@ -541,12 +510,13 @@ bool EnableAllHosts(Environment& env) {
 TB_TEST(prefetch_enable_change) {
   env.watchdog_bound = 30000;
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  LimitBench bench(env);
+  PrefetchBench bench(env);
   uint64_t base = StreamTarget(env) - 32;
   bool ok = SetPrefetchConfig(env, 0, 4, 16) && bench.Begin() && ReadStream(env, kStreamer, base, base + 2);
   ok = ok && SetPrefetchConfig(env, 0, 1, 16) && ReadStream(env, kStreamer, base + 3, base + 4);
   ok = ok && bench.End("degree 4 then 1", Counts({{kPfIssued, 6}, {kPfFilled, 6}, {kPfUseful, 2}}));
-  for (uint64_t la = base + 5; la <= base + 8; ++la) ok = ok && bench.ExpectState(la, dmsc::kCachePrefetched, "degree change");
+  for (uint64_t la = base + 5; la <= base + 8; ++la)
+    ok = ok && bench.ExpectState(la, dmsc::kCachePrefetched, "degree change");
 
   ok = ok && bench.Begin() && SetPrefetchConfig(env, 0, 1, 2) && ReadStream(env, kStreamer, base + 5, base + 6);
   ok = ok && bench.End("distance 2, ahead 3 and 2", Counts({{kPfUseful, 2}}));
@@ -595,18 +565,29 @@ TB_TEST(prefetch_enable_change) {
 TB_TEST(prefetch_removal_saturated) {
   env.watchdog_bound = 60000;
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  LimitBench bench(env);
+  PrefetchBench bench(env);
   MaintenanceDriver maint(env);
   HostModel& gone = env.Host(kStreamer);
   for (int host = 1; host < env.Hosts(); ++host) {
     for (int channel = 0; channel < 3; ++channel) env.Host(host).settings.egress_credits[channel] = 32;
   }
 
-  // Cached lines of every slice for the other hosts to hit
+  // Cached lines for the other hosts to hit, in as many slices as they can keep busy at one
+  // request per host and cycle, which is every slice but on the sixteen-slice build
+  const int busy_slices = std::min(env.config.slices, env.Hosts() - 1);
   std::vector<uint64_t> hot;
-  while (static_cast<int>(hot.size()) < 32 * env.config.slices) hot.push_back(FreshLine(env));
+  std::vector<int> per_slice(env.config.slices, 0);
+  while (static_cast<int>(hot.size()) < 16 * busy_slices) {
+    uint64_t la = FreshLine(env);
+    int slice = env.SliceOf(la);
+    if (slice >= busy_slices || per_slice[slice] >= 16) continue;
+    hot.push_back(la);
+    ++per_slice[slice];
+  }
   bool ok = SetPrefetchConfig(env, 0, 4, 32);
-  for (size_t i = 0; i < hot.size() && ok; ++i) ok = Do(env, 1 + static_cast<int>(i % (env.Hosts() - 1)), dmsc::kReadOnce, hot[i]);
+  for (size_t i = 0; i < hot.size() && ok; ++i) {
+    ok = Request(env, 1 + static_cast<int>(i % static_cast<size_t>(env.Hosts() - 1)), dmsc::kReadOnce, hot[i]) >= 0;
+  }
   ok = ok && Settle(env) && bench.Begin();
 
   uint64_t next = StreamTarget(env) - 32;
@@ -620,7 +601,8 @@ TB_TEST(prefetch_removal_saturated) {
         if (model.CanIssue(dmsc::kReadOnce, la)) model.Issue(dmsc::kReadOnce, la);
       }
     }
-    if (streaming && gone.Outstanding() < 8 && gone.CanIssue(dmsc::kReadOnce, next)) gone.Issue(dmsc::kReadOnce, next++);
+    if (streaming && gone.Outstanding() < 8 && gone.CanIssue(dmsc::kReadOnce, next))
+      gone.Issue(dmsc::kReadOnce, next++);
   };
   env.Run(1500);
 
@@ -630,7 +612,7 @@ TB_TEST(prefetch_removal_saturated) {
   Departure departure = gone.Depart();
   ApplyDeparture(env, kStreamer, departure);
   ok = ok && maint.Start(DMSC_MAINT_OP_REMOVE_HOST, kStreamer);
-  gone.Fence(maint.start_cycle + 2);
+  gone.Fence(maint.FenceCycle());
   uint64_t start = maint.start_cycle;
   ok = ok && maint.WaitDone(8 * static_cast<uint64_t>(env.config.dir_sets) + 40000, "removal of a streaming host");
   Report::Get().Metric("prefetch_removal_saturated_" + env.config.name, static_cast<double>(maint.done_cycle - start),
@@ -647,8 +629,9 @@ TB_TEST(prefetch_removal_saturated) {
                     DescribeCounts(removed).c_str(), DescribeCounts(later).c_str());
   PrefetchCounts moved;
   ok = ok && bench.Moved(&moved) && bench.Identities("removal of a streaming host");
-  ok = ok && Expect(moved[kPfDropPort] > 0 && moved[kPfDropRouter] > 0,
-                    "saturated slices aged no prefetch out at the port or the router: %s", DescribeCounts(moved).c_str());
+  ok = ok &&
+       Expect(moved[kPfDropPort] > 0 && moved[kPfDropRouter] > 0,
+              "saturated slices aged no prefetch out at the port or the router: %s", DescribeCounts(moved).c_str());
 
   // The host comes back
   ok = ok && EnableAllHosts(env);
@@ -762,16 +745,20 @@ TB_TEST(prefetch_class_change) {
       uint64_t to_new = new_after - new_before;
       PrefetchCounts counts;
       ok = ok && ReadPrefetchCounts(env, &counts) && CheckIdentities(faults, counts, 0, step.c_str());
-      ok = ok && Expect(to_old + to_new == 1, "%s: prefetch charged %" PRIu64 " lines to the old class and %" PRIu64
-                        " to the new one, expected one line", step.c_str(), to_old, to_new);
+      ok = ok && Expect(to_old + to_new == 1,
+                        "%s: prefetch charged %" PRIu64 " lines to the old class and %" PRIu64
+                        " to the new one, expected one line",
+                        step.c_str(), to_old, to_new);
       if (pulse == 0 && to_old == 1 && !charged_old) {
         charged_old = true;
         ++switches;
         Report::Get().Metric("prefetch_class_switch_offset_" + env.config.name, offset, "cycles");
       }
       if (pulse == 0) {
-        ok = ok && Expect(!(charged_old && to_new == 1), "%s: charged to the new class after a later offset took the"
-                          " old one", step.c_str());
+        ok = ok && Expect(!(charged_old && to_new == 1),
+                          "%s: charged to the new class after a later offset took the"
+                          " old one",
+                          step.c_str());
       }
     }
   }

@@ -13,60 +13,6 @@ constexpr int kSlowMemory = 300;
 constexpr uint64_t kOwnershipBound = 80;
 constexpr int kStreamer = 0;
 
-// One prefetch case at a time, each checked against the counters it should move.
-class RaceBench {
- public:
-  explicit RaceBench(Environment& env) : env(env), faults(env.config) { axi.Attach(env); }
-  ~RaceBench() { axi.Detach(env); }
-
-  bool Begin() { return ReadPrefetchCounts(env, &mark_); }
-
-  bool Moved(PrefetchCounts* moved) {
-    PrefetchCounts now;
-    bool ok = Settle(env) && ReadPrefetchCounts(env, &now);
-    *moved = now - mark_;
-    total_ = now;
-    return ok;
-  }
-
-  bool End(const std::string& step, const PrefetchCounts& expected) {
-    PrefetchCounts moved;
-    bool ok = Moved(&moved) && ExpectCounts(moved, expected, step.c_str());
-    return Identities(step) && ok;
-  }
-
-  bool Identities(const std::string& step) { return CheckIdentities(faults, total_, lost_tags, step.c_str()); }
-
-  bool ExpectState(uint64_t la, int state, const std::string& step) {
-    int seen = faults.CacheState(la);
-    return Expect(seen == state, "%s: line %" PRIx64 " in cache state %d, expected %d", step.c_str(), la, seen, state);
-  }
-
-  bool ExpectReads(uint64_t la, int reads, const std::string& step) {
-    return Expect(axi.Reads(la) == reads, "%s: %d memory reads of line %" PRIx64 ", expected %d", step.c_str(),
-                  axi.Reads(la), la, reads);
-  }
-
-  // The prefetch of la is past P2 and waits for its fill once the third read has been sent
-  // this long ago, since the prefetch takes only idle cycles at the router and at P0.
-  bool WaitPrefetchOrdered(int third) {
-    HostModel& host = env.Host(kStreamer);
-    bool ok = env.RunUntil([&host, third]() { return host.SendCycle(third) != 0 || !host.Active(third); }, 2000,
-                           "third training read sent");
-    env.Run(40);
-    return ok;
-  }
-
-  Environment& env;
-  FaultInjector faults;
-  AxiLog axi;
-  uint64_t lost_tags = 0;
-
- private:
-  PrefetchCounts mark_;
-  PrefetchCounts total_;
-};
-
 std::string Named(const char* what, uint32_t op) { return std::string(what) + " " + ReqOpName(op); }
 
 int WriteLine(Environment& env, int host, uint64_t la, uint64_t mask) {
@@ -79,19 +25,20 @@ int WriteLine(Environment& env, int host, uint64_t la, uint64_t mask) {
 
 // A held copy is dropped silently, as a host may do.
 bool Release(Environment& env, int host, uint64_t la) {
-  return env.Host(host).State(la) == LineState::kI || Expect(env.Host(host).Drop(la), "host %d could not drop line %" PRIx64, host, la);
+  return env.Host(host).State(la) == LineState::kI ||
+         Expect(env.Host(host).Drop(la), "host %d could not drop line %" PRIx64, host, la);
 }
 
 const uint32_t kReads[] = {dmsc::kReadShared, dmsc::kReadOwn, dmsc::kReadOnce};
 
 // READS
 // A read that reaches P2 while the prefetch waits for its fill takes the prefetch over.
-bool ReadTakesOver(RaceBench& bench, uint32_t op) {
+bool ReadTakesOver(PrefetchBench& bench, uint32_t op) {
   Environment& env = bench.env;
   std::string step = Named("read taking over an outstanding prefetch:", op);
   uint64_t la = StreamTarget(env);
   int latency = SetMemoryLatency(env, kSlowMemory);
-  bool ok = bench.Begin() && bench.WaitPrefetchOrdered(Train(env, kStreamer, la));
+  bool ok = bench.Begin() && bench.WaitPrefetchOrdered(kStreamer, Train(env, kStreamer, la));
   ok = ok && Do(env, 1, op, la, 5000);
   SetMemoryLatency(env, latency);
   ok = ok && bench.End(step, Counts({{kPfIssued, 1}, {kPfFilled, 1}, {kPfUseful, 1}}));
@@ -103,7 +50,7 @@ bool ReadTakesOver(RaceBench& bench, uint32_t op) {
 }
 
 // A read after the fill hits the PREFETCHED line, counts it useful and leaves it CLEAN.
-bool ReadHitsFilled(RaceBench& bench, uint32_t op) {
+bool ReadHitsFilled(PrefetchBench& bench, uint32_t op) {
   Environment& env = bench.env;
   std::string step = Named("read of a filled prefetch:", op);
   uint64_t la = StreamTarget(env);
@@ -117,7 +64,7 @@ bool ReadHitsFilled(RaceBench& bench, uint32_t op) {
 }
 
 // A read ordered first keeps its line until its fill, so the prefetch is dropped at P2.
-bool ReadOrderedFirst(RaceBench& bench) {
+bool ReadOrderedFirst(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch behind an outstanding read";
   uint64_t la = StreamTarget(env);
@@ -133,7 +80,7 @@ bool ReadOrderedFirst(RaceBench& bench) {
 
 // Two hosts ask for one line. The second prefetch meets the first one ordered, or the
 // filled line at P3.
-bool TwoPrefetches(RaceBench& bench) {
+bool TwoPrefetches(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "two prefetches of one line";
   uint64_t la = StreamTarget(env);
@@ -154,7 +101,7 @@ bool TwoPrefetches(RaceBench& bench) {
 
 // WRITES AND OWNERS
 // An owner's exclusive entry drops the prefetch at P3, and the owner is never snooped.
-bool OwnedLine(RaceBench& bench, bool dirty) {
+bool OwnedLine(PrefetchBench& bench, bool dirty) {
   Environment& env = bench.env;
   std::string step = dirty ? "prefetch of a line owned dirty" : "prefetch after a completed ReadOwn";
   uint64_t la = StreamTarget(env);
@@ -175,7 +122,7 @@ bool OwnedLine(RaceBench& bench, bool dirty) {
 
 // A read that snoops a slow dirty owner keeps its tracker ordered, so the prefetch is
 // dropped at P2 and the reader gets the owner's data.
-bool SnoopedOwner(RaceBench& bench) {
+bool SnoopedOwner(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch behind a read snooping a dirty owner";
   uint64_t la = StreamTarget(env);
@@ -193,7 +140,7 @@ bool SnoopedOwner(RaceBench& bench) {
 // A granted WriteBack is ordered until its data arrives, and the line then hits, so the
 // prefetch is dropped at P2 or at P3 wherever it meets the WriteBack. Negative offsets
 // send the WriteBack first.
-bool WriteBackRace(RaceBench& bench) {
+bool WriteBackRace(PrefetchBench& bench) {
   Environment& env = bench.env;
   bool ok = true;
   for (int offset = -6; offset <= 12 && ok; offset += 2) {
@@ -213,9 +160,9 @@ bool WriteBackRace(RaceBench& bench) {
     ok = ok && WaitDone(env, kStreamer, third) && WaitDone(env, 1, write_back);
     PrefetchCounts moved;
     ok = ok && bench.Moved(&moved) && bench.Identities(step);
-    ok = ok && Expect(moved[kPfIssued] == 1 && moved[kPfFilled] == 0 &&
-                          moved[kPfDropOrder] + moved[kPfDropOutcome] == 1,
-                      "%s: %s, expected one prefetch dropped at P2 or P3", step.c_str(), DescribeCounts(moved).c_str());
+    ok =
+        ok && Expect(moved[kPfIssued] == 1 && moved[kPfFilled] == 0 && moved[kPfDropOrder] + moved[kPfDropOutcome] == 1,
+                     "%s: %s, expected one prefetch dropped at P2 or P3", step.c_str(), DescribeCounts(moved).c_str());
     ok = ok && bench.ExpectReads(la, 1, step) && Do(env, 2, dmsc::kReadOnce, la);
   }
   return ok;
@@ -223,10 +170,10 @@ bool WriteBackRace(RaceBench& bench) {
 
 // A write of a class with no ways goes around the cache, and the prefetch's read waits
 // for its write response, so the PREFETCHED line holds the written data.
-bool WrittenAround(RaceBench& bench, bool write_back) {
+bool WrittenAround(PrefetchBench& bench, bool write_back) {
   Environment& env = bench.env;
-  std::string step = write_back ? "prefetch behind a WriteBack around the cache"
-                                : "prefetch behind a WriteNoSnoop around the cache";
+  std::string step =
+      write_back ? "prefetch behind a WriteBack around the cache" : "prefetch behind a WriteNoSnoop around the cache";
   const int writer = 1;
   const int writer_class = env.scoreboard.classes.ClassOf(writer);
   uint64_t la = StreamTarget(env);
@@ -251,20 +198,22 @@ bool WrittenAround(RaceBench& bench, bool write_back) {
 
 // WriteNoSnoop on a filled PREFETCHED line, and one that arrives while the fill is out
 // and chains behind the prefetch. Both hit the PREFETCHED line and leave it DIRTY.
-bool WriteNoSnoopHit(RaceBench& bench, uint64_t mask, bool in_flight) {
+bool WriteNoSnoopHit(PrefetchBench& bench, uint64_t mask, bool in_flight) {
   Environment& env = bench.env;
-  std::string step = std::string("WriteNoSnoop ") + (in_flight ? "behind an outstanding prefetch" : "of a filled prefetch") +
+  std::string step = std::string("WriteNoSnoop ") +
+                     (in_flight ? "behind an outstanding prefetch" : "of a filled prefetch") +
                      (mask == ~uint64_t{0} ? ", whole line" : ", partial");
   uint64_t la = StreamTarget(env);
   bool ok = bench.Begin();
   if (in_flight) {
     int latency = SetMemoryLatency(env, kSlowMemory);
-    ok = ok && bench.WaitPrefetchOrdered(Train(env, kStreamer, la)) &&
+    ok = ok && bench.WaitPrefetchOrdered(kStreamer, Train(env, kStreamer, la)) &&
          WaitDone(env, 1, WriteLine(env, 1, la, mask), 5000);
     SetMemoryLatency(env, latency);
     ok = ok && bench.End(step, Counts({{kPfIssued, 1}, {kPfFilled, 1}, {kPfUseful, 1}}));
   } else {
-    ok = ok && TrainAndWait(env, kStreamer, la) && bench.End(step + " (fill)", Counts({{kPfIssued, 1}, {kPfFilled, 1}}));
+    ok =
+        ok && TrainAndWait(env, kStreamer, la) && bench.End(step + " (fill)", Counts({{kPfIssued, 1}, {kPfFilled, 1}}));
     ok = ok && bench.Begin() && WaitDone(env, 1, WriteLine(env, 1, la, mask)) &&
          bench.End(step, Counts({{kPfUseful, 1}}));
   }
@@ -274,7 +223,7 @@ bool WriteNoSnoopHit(RaceBench& bench, uint64_t mask, bool in_flight) {
 
 // A WriteNoSnoop miss ordered ahead of the prefetch. Wherever the prefetch meets it, the
 // line it leaves must hold the written bytes.
-bool WriteNoSnoopFirst(RaceBench& bench) {
+bool WriteNoSnoopFirst(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch behind a WriteNoSnoop miss";
   uint64_t la = StreamTarget(env);
@@ -293,7 +242,7 @@ bool WriteNoSnoopFirst(RaceBench& bench) {
 
 // A CleanEvict by a sharer runs as usual and leaves the line PREFETCHED. The sharer's
 // class has no ways, so its copy leaves a directory entry and no cache line.
-bool CleanEvictBehind(RaceBench& bench, bool in_flight) {
+bool CleanEvictBehind(PrefetchBench& bench, bool in_flight) {
   Environment& env = bench.env;
   std::string step = in_flight ? "CleanEvict behind an outstanding prefetch" : "CleanEvict of a filled prefetch";
   const int sharer = 1;
@@ -304,7 +253,8 @@ bool CleanEvictBehind(RaceBench& bench, bool in_flight) {
   ok = ok && bench.Begin();
   if (in_flight) {
     int latency = SetMemoryLatency(env, kSlowMemory);
-    ok = ok && bench.WaitPrefetchOrdered(Train(env, kStreamer, la)) && Do(env, sharer, dmsc::kCleanEvict, la, 5000);
+    ok = ok && bench.WaitPrefetchOrdered(kStreamer, Train(env, kStreamer, la)) &&
+         Do(env, sharer, dmsc::kCleanEvict, la, 5000);
     SetMemoryLatency(env, latency);
   } else {
     ok = ok && TrainAndWait(env, kStreamer, la) && Settle(env) && Do(env, sharer, dmsc::kCleanEvict, la);
@@ -319,7 +269,7 @@ bool CleanEvictBehind(RaceBench& bench, bool in_flight) {
 // REQUEST KINDS AGAINST A PREFETCH
 TB_TEST(prefetch_race_reads) {
   if (!PrefetchBringUp(env, {kStreamer, 1})) return false;
-  RaceBench bench(env);
+  PrefetchBench bench(env);
   bool ok = true;
   for (uint32_t op : kReads) ok = ok && ReadTakesOver(bench, op);
   for (uint32_t op : kReads) ok = ok && ReadHitsFilled(bench, op);
@@ -329,7 +279,7 @@ TB_TEST(prefetch_race_reads) {
 
 TB_TEST(prefetch_race_writes) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  RaceBench bench(env);
+  PrefetchBench bench(env);
   bool ok = OwnedLine(bench, false) && OwnedLine(bench, true) && SnoopedOwner(bench) && WriteBackRace(bench);
   ok = ok && WrittenAround(bench, true) && WrittenAround(bench, false);
   for (bool in_flight : {false, true}) {
@@ -349,7 +299,7 @@ uint64_t WalkLimit(const Environment& env) {
 // MAINTENANCE
 // A directory eviction whose back-invalidation waits on a slow owner is ordered on its
 // line, so a prefetch of the victim is dropped at P2.
-bool DirectoryEviction(RaceBench& bench) {
+bool DirectoryEviction(PrefetchBench& bench) {
   Environment& env = bench.env;
   const char* step = "prefetch of a line under directory eviction";
   const int owner = 1;
@@ -377,7 +327,7 @@ bool DirectoryEviction(RaceBench& bench) {
 
 // Flush range and scrub leave a PREFETCHED line as it is, and a prefetch that runs
 // during either command may fill or not, but writes nothing to memory.
-bool CommandOverPrefetch(RaceBench& bench, uint32_t op) {
+bool CommandOverPrefetch(PrefetchBench& bench, uint32_t op) {
   Environment& env = bench.env;
   std::string step = op == DMSC_MAINT_OP_FLUSH_RANGE ? "flush range" : "directory scrub";
   MaintenanceDriver maint(env);
@@ -394,8 +344,8 @@ bool CommandOverPrefetch(RaceBench& bench, uint32_t op) {
   ok = ok && Expect(moved[kPfIssued] == 1 && moved[kPfUseful] == 0 && moved[kPfUnused] == 0,
                     "%s: %s, expected one prefetch issued and no line used or dropped", step.c_str(),
                     DescribeCounts(moved).c_str());
-  ok = ok && Expect(bench.axi.Writes(filled) + bench.axi.Writes(streamed) == 0, "%s: a prefetched line was written back",
-                    step.c_str());
+  ok = ok && Expect(bench.axi.Writes(filled) + bench.axi.Writes(streamed) == 0,
+                    "%s: a prefetched line was written back", step.c_str());
   return ok && env.ApbWrite(DMSC_IRQ_STATUS, DMSC_IRQ_MAINT_DONE);
 }
 
@@ -417,7 +367,7 @@ void StoreOnOwnership(Environment& env, bool on) {
 
 // Both ReadOwns of la from hosts 0 and 1, with the worst completion checked against the
 // two-host bound and a single memory read of the line.
-bool OwnershipPair(RaceBench& bench, uint64_t la, const std::string& step, uint64_t* worst) {
+bool OwnershipPair(PrefetchBench& bench, uint64_t la, const std::string& step, uint64_t* worst) {
   Environment& env = bench.env;
   env.scoreboard.completions.clear();
   Request(env, 0, dmsc::kReadOwn, la);
@@ -426,7 +376,8 @@ bool OwnershipPair(RaceBench& bench, uint64_t la, const std::string& step, uint6
   uint64_t pair = std::max(CompletionLatency(env, 0, la), CompletionLatency(env, 1, la));
   *worst = std::max(*worst, pair);
   ok = Expect(pair <= kOwnershipBound, "%s: two-host ReadOwn took %" PRIu64 " cycles, bound %" PRIu64, step.c_str(),
-              pair, kOwnershipBound) && ok;
+              pair, kOwnershipBound) &&
+       ok;
   PrefetchCounts moved;
   ok = ok && bench.Moved(&moved) && bench.Identities(step);
   return ok && bench.ExpectReads(la, 1, step);
@@ -436,7 +387,7 @@ bool OwnershipPair(RaceBench& bench, uint64_t la, const std::string& step, uint6
 
 TB_TEST(prefetch_race_maintenance) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  RaceBench bench(env);
+  PrefetchBench bench(env);
   bool ok = DirectoryEviction(bench);
   ok = ok && CommandOverPrefetch(bench, DMSC_MAINT_OP_FLUSH_RANGE);
   ok = ok && CommandOverPrefetch(bench, DMSC_MAINT_OP_DIRECTORY_SCRUB);
@@ -448,12 +399,12 @@ TB_TEST(prefetch_race_maintenance) {
 // dropped by its cache walk, so no line of the range is cached when it ends.
 TB_TEST(prefetch_invalidate_range) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  RaceBench bench(env);
+  PrefetchBench bench(env);
   MaintenanceDriver maint(env);
   bool ok = SetPrefetchConfig(env, 0, 4, 16);
   for (int round = 0; round < 2 && ok; ++round) {
     std::string step = round == 0 ? "invalidate range, stream during the command"
-                                   : "invalidate range started behind the stream's last read";
+                                  : "invalidate range started behind the stream's last read";
     uint64_t base = StreamTarget(env) & ~uint64_t{0x3ff};
     LineRange range{base + 0x103, base + 0x1ff};
 
@@ -475,7 +426,8 @@ TB_TEST(prefetch_invalidate_range) {
       ok = ok && maint.Start(DMSC_MAINT_OP_INVALIDATE_RANGE) && WaitDone(env, kStreamer, third);
     }
     ok = ok && maint.WaitDone(WalkLimit(env), step.c_str());
-    ok = ok && Expect((maint.last_status & DMSC_MAINT_STATUS_WRITE_ERROR) == 0, "%s: write error reported", step.c_str());
+    ok = ok &&
+         Expect((maint.last_status & DMSC_MAINT_STATUS_WRITE_ERROR) == 0, "%s: write error reported", step.c_str());
 
     PrefetchCounts moved;
     ok = ok && bench.Moved(&moved) && bench.Identities(step);
@@ -490,8 +442,11 @@ TB_TEST(prefetch_invalidate_range) {
                       "%s: %s, expected 4 issued, each dropped at P3 or filled, and every filled line unused",
                       step.c_str(), DescribeCounts(moved).c_str());
     if (round == 0) {
-      ok = ok && Expect(moved[kPfDropOutcome] == 4, "%s: %" PRIu64 " of the prefetches issued during the command"
-                        " were dropped at P3, expected 4", step.c_str(), moved[kPfDropOutcome]);
+      ok = ok && Expect(moved[kPfDropOutcome] == 4,
+                        "%s: %" PRIu64
+                        " of the prefetches issued during the command"
+                        " were dropped at P3, expected 4",
+                        step.c_str(), moved[kPfDropOutcome]);
     }
     ok = ok && env.ApbWrite(DMSC_IRQ_STATUS, DMSC_IRQ_MAINT_DONE);
   }
@@ -502,7 +457,7 @@ TB_TEST(prefetch_invalidate_range) {
 // every gap from 0 to 20 cycles after that read.
 TB_TEST(prefetch_ownership_chain) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  RaceBench bench(env);
+  PrefetchBench bench(env);
   StoreOnOwnership(env, true);
   uint64_t worst = 0;
   bool ok = true;
@@ -528,7 +483,7 @@ TB_TEST(prefetch_ownership_chain) {
 TB_TEST(prefetch_ownership_conflict) {
   const int trainer = 2;
   if (!PrefetchBringUp(env, {trainer})) return false;
-  RaceBench bench(env);
+  PrefetchBench bench(env);
   StoreOnOwnership(env, true);
   uint64_t worst = 0;
   bool ok = true;
@@ -563,7 +518,8 @@ TB_TEST(prefetch_ownership_conflict) {
     uint64_t pair = std::max(CompletionLatency(env, 0, la), CompletionLatency(env, 1, la));
     worst = std::max(worst, pair);
     ok = Expect(pair <= kOwnershipBound, "%s: two-host ReadOwn took %" PRIu64 " cycles, bound %" PRIu64, step.c_str(),
-                pair, kOwnershipBound) && ok;
+                pair, kOwnershipBound) &&
+         ok;
     PrefetchCounts moved;
     ok = ok && bench.Moved(&moved) && bench.Identities(step) && bench.ExpectReads(la, 1, step);
   }
@@ -576,7 +532,7 @@ TB_TEST(prefetch_ownership_conflict) {
 // A hit on Y needs a directory way in X's full set and must not wait for X's fill.
 TB_TEST(prefetch_directory_victim) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
-  RaceBench bench(env);
+  PrefetchBench bench(env);
   LineSnoops snoops;
   const int sharer = 1;
   const int filler = 2;
@@ -600,15 +556,19 @@ TB_TEST(prefetch_directory_victim) {
   const uint64_t bound = 100;
   int latency = SetMemoryLatency(env, slow);
   snoops.Attach(env);
-  ok = ok && bench.Begin() && bench.WaitPrefetchOrdered(Train(env, kStreamer, la));
+  ok = ok && bench.Begin() && bench.WaitPrefetchOrdered(kStreamer, Train(env, kStreamer, la));
   ok = ok && Do(env, reader, dmsc::kReadShared, hit, 5000);
   uint64_t read_latency = CompletionLatency(env, reader, hit);
   ok = ok && Settle(env);
   SetMemoryLatency(env, latency);
   snoops.Detach(env);
-  Report::Get().Metric("prefetch_directory_victim_read_" + env.config.name, static_cast<double>(read_latency), "cycles");
-  ok = ok && Expect(read_latency <= bound, "read of the hit line took %" PRIu64 " cycles with a memory latency of %d,"
-                    " bound %" PRIu64, read_latency, slow, bound);
+  Report::Get().Metric("prefetch_directory_victim_read_" + env.config.name, static_cast<double>(read_latency),
+                       "cycles");
+  ok = ok && Expect(read_latency <= bound,
+                    "read of the hit line took %" PRIu64
+                    " cycles with a memory latency of %d,"
+                    " bound %" PRIu64,
+                    read_latency, slow, bound);
   ok = ok && Expect(snoops.Snoops(la) == 0 && env.Host(sharer).State(la) == LineState::kSC,
                     "the prefetched line's entry was evicted (%d snoops, sharer in %s)", snoops.Snoops(la),
                     LineStateName(env.Host(sharer).State(la)));
