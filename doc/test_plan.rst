@@ -293,7 +293,7 @@ Top-level tests
    * - ``prefetch_random``
      - Uniform random reads from every host with prefetching on. Prefetches issued must stay under 1% of demand reads, and on the large build the 70% bandwidth target must still hold
    * - ``prefetch_removal_saturated``
-     - PF-1. Host 0 streams with prefetching on (degree 4, distance 32) while the other hosts keep every slice's demand queue busy with hits, and host 0 is removed under that load. The removal must end within 8 x ``DIR_SETS`` + 40,000 cycles, ``PF_ISSUED`` and ``PF_DROP_PORT`` must not move in the 500 cycles after it, and ``PF_DROP_PORT`` and ``PF_DROP_ROUTER`` must both have counted aged or cleared entries. Written
+     - PF-1. Host 0 streams with prefetching on (degree 4, distance 32) while the other hosts keep every slice's demand queue busy with hits, and host 0 is removed under that load. On the sixteen-slice build the five other hosts can keep only five slices busy, so the load goes to those. The removal must end within 8 x ``DIR_SETS`` + 40,000 cycles, ``PF_ISSUED`` and ``PF_DROP_PORT`` must not move in the 500 cycles after it, and ``PF_DROP_PORT`` and ``PF_DROP_ROUTER`` must both have counted aged or cleared entries. Written
    * - ``prefetch_hit_latency``
      - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0
    * - ``prefetch_poison``
@@ -313,7 +313,7 @@ Top-level tests
    * - ``prefetch_directory_victim``
      - PF-9. X has a shared entry and no cache copy, and its prefetch waits on a 400-cycle memory read while a hit on Y needs a directory way in X's full set. The read of Y must complete within 100 cycles, X's sharer must not be snooped, and the prefetch must fill. Written
    * - ``prefetch_budget``
-     - Two streams per slice (degree 4, distance 32) into 1,500-cycle memory. ``PARAM3`` must give the build's streams and prefetch trackers, ``PF_DROP_SLICE`` must count budget drops, and a demand miss beside the full budgets must complete within the memory latency plus 100 cycles. Written
+     - Two streams per slice, as far as the build has hosts, (degree 4, distance 32) read into 1,500-cycle memory. ``PARAM3`` must give the build's streams and prefetch trackers, ``PF_DROP_SLICE`` must count budget drops, and a demand miss beside the full budgets must complete within the memory latency plus 100 cycles. Written
    * - ``prefetch_masks``
      - Prefetches of a class with an empty mask and with every allowed way pending under a slow demand fill are dropped at P3 without a memory read. Through a one-way mask the second prefetch of a set replaces the first in that way, counted unused and not written back, while another class's line stays. A class throttled by a limit of rate 1 and burst 0 trains, offers nothing, and loses its head at the port. Written
    * - ``prefetch_ecc``
