@@ -313,7 +313,7 @@ Top-level tests
    * - ``prefetch_directory_victim``
      - PF-9. X has a shared entry and no cache copy, and its prefetch waits on a 400-cycle memory read while a hit on Y needs a directory way in X's full set. The read of Y must complete within 100 cycles, X's sharer must not be snooped, and the prefetch must fill. Written
    * - ``prefetch_budget``
-     - Two streams per slice, as far as the build has hosts, (degree 4, distance 32) read into 1,500-cycle memory. ``PARAM3`` must give the build's streams and prefetch trackers, ``PF_DROP_SLICE`` must count budget drops, and a demand miss beside the full budgets must complete within the memory latency plus 100 cycles. Written
+     - Up to two streams per slice, one per host, read into 1,500-cycle memory with degree 4 and distance 32. ``PARAM3`` must give the build's streams and prefetch trackers, ``PF_DROP_SLICE`` must count budget drops, and a demand miss beside the full budgets must complete within the memory latency plus 100 cycles. Written
    * - ``prefetch_masks``
      - Prefetches of a class with an empty mask and with every allowed way pending under a slow demand fill are dropped at P3 without a memory read. Through a one-way mask the second prefetch of a set replaces the first in that way, counted unused and not written back, while another class's line stays. A class throttled by a limit of rate 1 and burst 0 trains, offers nothing, and loses its head at the port. Written
    * - ``prefetch_ecc``
