@@ -84,6 +84,17 @@ bool SetPrefetchConfig(Environment& env, int region, int degree, int distance) {
          Expect(stored == word, "PREFETCH_CONFIG reads 0x%08x after a write of 0x%08x", stored, word);
 }
 
+bool SetPrefetchShape(Environment& env, int degree, int distance) {
+  uint32_t stored = 0;
+  bool ok = env.ApbRead(DMSC_PREFETCH_CONFIG, &stored);
+  uint32_t word = (stored & DMSC_PF_CONFIG_REGION_MASK) |
+                  (static_cast<uint32_t>(degree) << DMSC_PF_CONFIG_DEGREE_SHIFT) |
+                  (static_cast<uint32_t>(distance) << DMSC_PF_CONFIG_DISTANCE_SHIFT);
+  ok = ok && env.ApbWrite(DMSC_PREFETCH_CONFIG, word, 0x6) && env.ApbRead(DMSC_PREFETCH_CONFIG, &stored);
+  return ok &&
+         Expect(stored == word, "PREFETCH_CONFIG reads 0x%08x after a write of 0x%08x to lanes 1 and 2", stored, word);
+}
+
 bool SetPrefetchEnable(Environment& env, const std::vector<int>& hosts) {
   uint64_t mask = 0;
   for (int host : hosts) mask |= uint64_t{1} << host;

@@ -57,6 +57,8 @@ bool CheckIdentities(FaultInjector& faults, const PrefetchCounts& counts, uint64
 // REGISTERS
 // The configuration is read back, so a test never runs with a clamped value it did not ask for.
 bool SetPrefetchConfig(Environment& env, int region, int degree, int distance);
+// Degree and distance alone, written without byte lane 0 so that no stream table is cleared.
+bool SetPrefetchShape(Environment& env, int degree, int distance);
 bool SetPrefetchEnable(Environment& env, const std::vector<int>& hosts);
 bool SetHostClassTo(Environment& env, int host, int cls);
 bool SetClassMask(Environment& env, int cls, uint32_t mask);

@@ -513,12 +513,12 @@ TB_TEST(prefetch_enable_change) {
   PrefetchBench bench(env);
   uint64_t base = StreamTarget(env) - 32;
   bool ok = SetPrefetchConfig(env, 0, 4, 16) && bench.Begin() && ReadStream(env, kStreamer, base, base + 2);
-  ok = ok && SetPrefetchConfig(env, 0, 1, 16) && ReadStream(env, kStreamer, base + 3, base + 4);
+  ok = ok && SetPrefetchShape(env, 1, 16) && ReadStream(env, kStreamer, base + 3, base + 4);
   ok = ok && bench.End("degree 4 then 1", Counts({{kPfIssued, 6}, {kPfFilled, 6}, {kPfUseful, 2}}));
   for (uint64_t la = base + 5; la <= base + 8; ++la)
     ok = ok && bench.ExpectState(la, dmsc::kCachePrefetched, "degree change");
 
-  ok = ok && bench.Begin() && SetPrefetchConfig(env, 0, 1, 2) && ReadStream(env, kStreamer, base + 5, base + 6);
+  ok = ok && bench.Begin() && SetPrefetchShape(env, 1, 2) && ReadStream(env, kStreamer, base + 5, base + 6);
   ok = ok && bench.End("distance 2, ahead 3 and 2", Counts({{kPfUseful, 2}}));
   ok = ok && bench.Begin() && ReadStream(env, kStreamer, base + 7, base + 8);
   ok = ok && bench.End("distance 2, ahead 1", Counts({{kPfIssued, 2}, {kPfFilled, 2}, {kPfUseful, 2}}));
@@ -540,7 +540,9 @@ TB_TEST(prefetch_enable_change) {
       if (chooser.Chance(0.5)) enabled.push_back(host);
     }
     ok = SetPrefetchEnable(env, enabled);
-    if (ok && chooser.Chance(0.4)) {
+    if (ok && chooser.Chance(0.3)) {
+      ok = SetPrefetchShape(env, chooser.Range(1, 4), chooser.Range(1, 32));
+    } else if (ok && chooser.Chance(0.2)) {
       ok = SetPrefetchConfig(env, chooser.Range(0, 3), chooser.Range(1, 4), chooser.Range(1, 32));
     }
   }
