@@ -321,7 +321,7 @@ Top-level tests
    * - ``prefetch_counters``
      - PF-10 and PF-11. ReadShared, ReadOwn, ReadOnce, CleanEvict and WriteNoSnoop (whole and partial) meet a PREFETCHED line, with and without a single-bit tag error in another way of the set. Each counts useful once (CleanEvict never) and leaves the line CLEAN, DIRTY or, for CleanEvict, PREFETCHED, and a second hit counts nothing. A PREFETCHED line whose tag state takes a double-bit error is written back by the next pass of its set and logged as type 5, and the identities hold with it counted as lost. A cancelled WriteBack on a PREFETCHED line is not reached, because the host model sends a WriteBack only for a line it holds dirty, which no prefetch fills. Written
    * - ``prefetch_enable_change``
-     - A stream read one line at a time checks exact counts across a degree change (4 to 1), a distance change (16 to 2) and a region write, which clears the stream so that it must be confirmed again. Enables, region, degree and distance then change at random under mixed traffic, and with every bit clear the port, router and slice counters must stay still. Written
+     - A stream read one line at a time checks exact counts across a degree change (4 to 1) and a distance change (16 to 2), both written without byte lane 0, and then a whole-word write of the same values, which counts as a region write and clears the stream so that it must be confirmed again. Enables, region, degree and distance then change at random under mixed traffic, and with every bit clear the port, router and slice counters must stay still. Written
    * - ``prefetch_reset``
      - A reset during mixed traffic with prefetching on for every host. ``PREFETCH_ENABLE`` must read 0, ``PREFETCH_CONFIG`` 0x00100400, every counter 0 and no line PREFETCHED, traffic at reset values must move no counter, and one stream enabled again must fill one line. Written
    * - ``prefetch_class_change``
