@@ -89,6 +89,10 @@ $(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += random_classes))
 TB_MAINTENANCE := flush_range invalidate_range host_removal scrub random_maint random_removal maint_reset
 $(foreach build,$(TB_BUILDS),$(eval TB_TESTS_$(build) += $(TB_MAINTENANCE)))
 
+# The random prefetch test runs on every build with a stride detector.
+TB_PREFETCH_RANDOM := random_prefetch
+$(foreach build,large small wide fullmap manyslice,$(eval TB_TESTS_$(build) += $(TB_PREFETCH_RANDOM)))
+
 # Prefetch races, limits and errors, on every build with a stride detector.
 TB_PREFETCH_RACE := prefetch_race_reads prefetch_race_writes prefetch_race_maintenance prefetch_invalidate_range \
   prefetch_ownership_chain prefetch_ownership_conflict prefetch_directory_victim prefetch_budget prefetch_masks \
