@@ -338,8 +338,9 @@ bool KindOnPrefetched(PrefetchBench& bench, uint32_t op, uint64_t write_mask, bo
   expected.corrected = tag_error ? 1 : 0;
   ok = ok && ReadErrors(env, &errors) && ExpectErrorCounts(errors, expected, step);
 
-  // Another hit of the now CLEAN or DIRTY line counts nothing
-  ok = ok && bench.Begin() && Do(env, 3, dmsc::kReadOnce, la) && bench.End(step + ", second hit", Counts({}));
+  // The next hit counts nothing, unless a CleanEvict left the line PREFETCHED
+  ok = ok && bench.Begin() && Do(env, 3, dmsc::kReadOnce, la) &&
+       bench.End(step + ", next hit", Counts({{kPfUseful, 1 - useful}}));
   if (env.Host(requester).State(la) == LineState::kSC || env.Host(requester).State(la) == LineState::kUC) {
     ok = ok && Expect(env.Host(requester).Drop(la), "drop failed");
   }
