@@ -188,7 +188,11 @@ bool FailedWrite(PrefetchBench& bench) {
   bool ok = SetClassMask(env, writer_class, 0) && Do(env, writer, dmsc::kReadOwn, la) && StoreRandom(env, writer, la);
   ok = ok && ClearErrorLog(env) && bench.Begin();
   int latency = SetMemoryLatency(env, 300);
-  ok = ok && Do(env, writer, dmsc::kWriteBack, la, 5000) && TrainAndWait(env, kStreamer, la);
+  ok = ok && Do(env, writer, dmsc::kWriteBack, la, 5000);
+
+  // The WriteBack's tracker stays ordered until its data has arrived and its pass has run
+  env.Run(40);
+  ok = ok && TrainAndWait(env, kStreamer, la);
   SetMemoryLatency(env, latency);
   ok = ok && bench.End(step, Counts({{kPfIssued, 1}, {kPfDropOutcome, 1}}));
   ok = ok && bench.ExpectState(la, 0, step);

@@ -12,6 +12,7 @@ namespace {
 constexpr int kSlowMemory = 300;
 constexpr uint64_t kOwnershipBound = 80;
 constexpr int kStreamer = 0;
+constexpr uint64_t kWriteSettle = 40;
 
 std::string Named(const char* what, uint32_t op) { return std::string(what) + " " + ReqOpName(op); }
 
@@ -185,6 +186,9 @@ bool WrittenAround(PrefetchBench& bench, bool write_back) {
   } else {
     ok = ok && bench.Begin() && WaitDone(env, writer, WriteLine(env, writer, la, 0x0f0f0f0f00ff00ffull), 5000);
   }
+  // The write's tracker stays ordered on the line until its data has arrived and its pass
+  // has run, so the training waits for that, well inside the write's memory latency.
+  env.Run(kWriteSettle);
   ok = ok && TrainAndWait(env, kStreamer, la);
   SetMemoryLatency(env, latency);
   ok = ok && bench.End(step, Counts({{kPfIssued, 1}, {kPfFilled, 1}}));
