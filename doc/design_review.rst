@@ -609,7 +609,7 @@ The plan for host classes, way masks and the bandwidth regulator was reviewed be
 Stride prefetcher
 -----------------
 
-The plan for the stride prefetcher was reviewed before design work on the same terms, by one reviewer with the requirements and the whole plan. No coherence or data fault was found, because a prefetch is kept from every place where memory can be older than the line: a host owner, a dirty cache line, an ordered tracker, the victim buffer, and a pending or failed write. The review recomputed the budgets and found that they hold except for the regulator bounds (PF-2). The fixes below are in the interface specification and the design notes. The rows say which of the tests that cover them are written, and none has yet run with the prefetcher's RTL.
+The plan for the stride prefetcher was reviewed before design work on the same terms, by one reviewer with the requirements and the whole plan. No coherence or data fault was found, because a prefetch is kept from every place where memory can be older than the line: a host owner, a dirty cache line, an ordered tracker, the victim buffer, and a pending or failed write. The review recomputed the budgets and found that they hold except for the regulator bounds (PF-2). The fixes below are in the interface specification and the design notes. The rows say which of the tests that cover them are written. Their results are in the known issues.
 
 PF-6 to PF-13 came from a second review of the specification and the slice's stage plan, before the RTL and on the same terms, which also read the slice RTL that the plan extends. It recomputed the budgets with prefetching on. A read hit that meets a prefetch pass leaves by cycle 15 at worst, within the target's 16, and the regulator bounds and the demand tracker budget hold, but the two-host ownership bound does not (PF-6, PF-7). The fixes of PF-6 to PF-13 are in the interface specification, and those of PF-8 to PF-12 in the slice notes as well.
 
@@ -626,7 +626,7 @@ PF-6 to PF-13 came from a second review of the specification and the slice's sta
      - Host 0 streams with prefetching on, and slice 3's router prefetch register holds its prefetch of X while hosts 1 to 15 keep slice 3's demand queue busy in every cycle. When host 0 is removed, the register still holds a request of host 0, so the removal drain never ends while the load lasts, or the prefetch enters after the walk under a host that is gone. A port head aimed at a saturated slice also blocks every later prefetch of its host.
      - high
      - A prefetch is dropped after 16 cycles at the port's queue head, in the router's prefetch register or at P0. The router drops its entry when the host is fenced or disabled, when its prefetch enable is off, or when its class is throttled. The removal drain waits for demand requests only.
-     - top-level test ``prefetch_removal_saturated``, written and not yet run with the prefetcher's RTL: removal of a streaming host with every slice saturated by other hosts, with the drain's end and the port and router drop counters checked
+     - top-level test ``prefetch_removal_saturated``, written: removal of a streaming host with every slice saturated by other hosts, with the drain's end and the port and router drop counters checked
    * - PF-2
      - Class 0 (host 0 alone) runs at rate 1 and burst 0. Just before its throttle rises, seven router registers hold prefetches of host 0. They enter in later idle cycles, each charging up to two lines, and push the count back each time it nears zero. The held demand request waits about 14K cycles past the stated bound, and the class moves 14 lines past its window bound.
      - medium
@@ -641,7 +641,7 @@ PF-6 to PF-13 came from a second review of the specification and the slice's sta
      - A poisoned dirty line is evicted to memory with its poison in ``wuser``. Host B loops over its region with prefetching on, and on every loop the prefetch of X reads the stored poison, installs nothing and logs a memory read error on sound memory. A line held in the failed-write table would likewise gain a read error record on every loop.
      - low
      - Stored poison and a failed line are outcome drops and are not logged. Only an ``rresp`` error on a prefetch read is logged, once, as a memory read error with the prefetch flag (bit 12 of the info word) set.
-     - top-level test ``prefetch_poison``, written and not yet run with the prefetcher's RTL: prefetches over stored poison, over a failed address and into an injected ``rresp`` error, with the error log and the prefetch counters checked
+     - top-level test ``prefetch_poison``, written: prefetches over stored poison, over a failed address and into an injected ``rresp`` error, with the error log and the prefetch counters checked
    * - PF-5
      - A prefetch meets an injected double-bit directory state error, and a checker that a prefetch never changes a directory entry fires on a correct design if the prefetch recovers the entry. An injected SLVERR lands on a prefetch instead of the demand request, the demand request then reads good data, and a model that predicted poison fails.
      - low
@@ -651,27 +651,27 @@ PF-6 to PF-13 came from a second review of the specification and the slice's sta
      - Small build, prefetching on for host 0. Host 0 reads X - 3, X - 2 and X - 1, and the third read asks for X. Hosts 0 and 1 then send ReadOwn X, timed so that A, the first of them, reaches P0 of X's slice one cycle after the prefetch of X issues there. The prefetch is ordered first, and A is held three cycles at P0 and then chains behind it. The prefetch's read leaves one cycle before A's own would have, but A now waits for the fill to be written into the data array, for the prefetch to complete, and for a whole hit pass and send, at least 11 cycles from the fill to beat 1 at host A, where its own miss takes 3 through the fill bypass. B completes about 88 cycles after its acceptance, against 80. The design notes' budget says a ReadOwn never waits for a prefetch, and every demand read that finds its prefetch still in flight pays the same cycles.
      - medium
      - A demand request that joins behind a prefetch whose fill has not arrived takes over its miss. Its first pass runs at once, finds the line in the prefetch's pending way, takes the way as its own allocation in the state its opcode writes (counted useful), issues no read, and waits for the prefetch's fill, which the memory request unit hands to the demand tracker's line buffer entry for the fill bypass. The prefetch then completes with its fill (counted filled). The race row of the interface specification and the ownership budget change with the RTL.
-     - top-level test ``prefetch_ownership_chain``, written and not yet run with the prefetcher's RTL: the case above with the gap from the third read to the two ReadOwns swept over 0 to 20 cycles, each run checked against 80 cycles
+     - top-level test ``prefetch_ownership_chain``, written: the case above with the gap from the third read to the two ReadOwns swept over 0 to 20 cycles, each run checked against 80 cycles
    * - PF-7
      - Small build, prefetching on for host 0. Y = X ^ 0x801 lies in X's slice and directory set. Host 0 reads Y - 3, Y - 2 and Y - 1, and the prefetch of Y issues from the P0 slot in cycle c, in which nothing else offers. A, the first ReadOwn of X, reaches P0 in cycle c + 1 and is held by the set conflict until the prefetch leaves P3, so its decision comes three cycles late and B completes at 81 of 80. B's successor pass meets the same hold: B becomes the continuation candidate in the cycle A's CompAck arrives, in which no source offers, so a prefetch issued in that cycle holds B three more cycles, 84 in all. The design notes claim no cycle on this path.
      - medium
      - A demand operation is never held at P0 by a prefetch pass. A continuation or new request whose set or bank check fails only on prefetch passes in P1 to P3 issues, and those passes are killed. They write nothing at P4, return their reservations, are masked from the tail compare of later passes and free their trackers with an order drop. A new request likewise skips the new-request stage when only prefetch passes are in P1 to P3. The race row that allows a three-cycle hold changes with the RTL.
-     - top-level test ``prefetch_ownership_conflict``, written and not yet run with the prefetcher's RTL: the case above with the prefetch timed against A's first pass and against B's successor pass, and a checker assertion (not part of the test) that no demand operation waits at P0 on a prefetch pass
+     - top-level test ``prefetch_ownership_conflict``, written: the case above with the prefetch timed against A's first pass and against B's successor pass, and a checker assertion (not part of the test) that no demand operation waits at P0 on a prefetch pass
    * - PF-8
      - Software invalidates lines 0x103 to 0x1FF, and no host sends a request to them. During the command host 0 reads 0x100, 0x101 and 0x102, outside the range, and its stream asks for 0x103 to 0x106. The prefetches reach their slices after the drain that follows the directory walk, and the cache walk has already scanned their sets, so the four lines are PREFETCHED when the command ends. The exact outcome of invalidate range, no line of the range cached, fails. The race row said as much without making it an exception to that outcome.
      - medium
      - A prefetch that reaches P3 while an invalidate range command is busy is dropped there, whatever its line. One that passed P3 earlier is busy at the drain before the cache walk or has already filled, so the walk finds its line and drops it. Fixed in the interface specification (Prefetch in the slice, Races) and the slice notes.
-     - top-level test ``prefetch_invalidate_range``, written and not yet run with the prefetcher's RTL: a stream beside the range during an invalidate range command, with the cache checked against the exact outcome
+     - top-level test ``prefetch_invalidate_range``, written: a stream beside the range during an invalidate range command, with the cache checked against the exact outcome
    * - PF-9
      - Line X has a shared entry (host 1) and no cache copy, and host 0's prefetch of X is ordered and waits for memory. Every demand first pass records the way of its line's entry, but the prefetch recorded none. A ReadShared of Y, which hits the cache and needs a directory way in X's full set, picks X's entry as victim, its eviction tracker chains behind the prefetch, and the read of Y waits for an unrelated line's memory read before its back-invalidation starts.
      - low
      - The prefetch records the way of its line's entry when the lookup finds one, as any first pass does with the record the directory already forms, so victim choice passes over the way while the prefetch heads the chain, and a waiter inherits it. Fixed in the slice notes.
-     - top-level test ``prefetch_directory_victim``, written and not yet run with the prefetcher's RTL: the case above, with the latency of the read of Y measured at the host port
+     - top-level test ``prefetch_directory_victim``, written: the case above, with the latency of the read of Y measured at the host port
    * - PF-10
      - Host 1 sends a WriteBack for a PREFETCHED line that it does not own. The first pass counts the hit useful and sends WbCancel, but in the RTL that pass writes no cache row, so the line stays PREFETCHED and a later ReadShared counts it again. A WriteNoSnoop's first pass writes no row either, and when another line's miss evicts the line before its merge pass, the line counts as useful and unused. A first pass that replays for a tag correction in another way would count once more. The slice notes said the CLEAN write rides on the hit's RRPV write, which these passes do not make.
      - low
      - The first pass of a WriteNoSnoop and of a cancelled WriteBack that hits a PREFETCHED way writes the row with that way CLEAN and every RRPV as read. P0 already holds the bank of every pass in P3, so this needs no new hold. An ECC replay writes only its corrected entry and counts nothing. Fixed in the interface specification and the slice notes.
-     - top-level test ``prefetch_counters``, written and not yet run with the prefetcher's RTL: every request kind hits a PREFETCHED line, with and without a tag error injected in another way of the set, and the counter identities are checked after each
+     - top-level test ``prefetch_counters``, written: every request kind hits a PREFETCHED line, with and without a tag error injected in another way of the set, and the counter identities are checked after each
    * - PF-11
      - A PREFETCHED line whose tag state takes a double-bit error is written back and dropped by the next pass of its set, and counts as neither useful nor unused. ``PF_FILLED`` is then one more than ``PF_USEFUL`` + ``PF_UNUSED`` + the lines still PREFETCHED, but the identity subtracted the lost line, so a check written from it fails by two.
      - low
@@ -681,7 +681,7 @@ PF-6 to PF-13 came from a second review of the specification and the slice's sta
      - Host 0's queue head is offered with class 2. Class 2's throttle rises for a cycle and falls, and meanwhile host 0 moves to class 5. One reading keeps class 2 while the head remains, another takes class 5 at the next offer. The offer was also gated by the host's current class while it carried the held one, so a head could be offered under an open throttle while charged to a throttled class, which Classes rules out for demand. Whether an illegal oldest demand request also holds the prefetch head was not said.
      - low
      - An offer stands in consecutive cycles only and is gated by the throttle of the class it carries. Its first cycle takes the host's current class under the demand rule (n + 2 after a class write), and the next offer after a gap takes it anew. The illegal-request hold does not apply to the prefetch head. Fixed in the interface specification (Prefetch queue).
-     - top-level test ``prefetch_class_change``, written and not yet run with the prefetcher's RTL: class writes and throttle edges at every cycle offset against a standing offer, with the class of the router's entry checked
+     - top-level test ``prefetch_class_change``, written: class writes and throttle edges at every cycle offset against a standing offer, with the class of the router's entry checked
    * - PF-13
      - Each stream entry keeps a confidence from 0 to 3 that no step reads, because candidates depend only on d matching the stride. One engineer gates candidates on it, another builds it as written and carries two bits per entry that are never read.
      - low

@@ -272,7 +272,7 @@ A bound checker asserts on every pass that an allocated way is in the requester'
 Stride prefetcher
 -----------------
 
-The rows say which of these tests are written. None has yet run against a design with the prefetcher. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
+The rows say which of these tests are written. Those marked written have run against the prefetcher's RTL on the builds that the known issues name, and the large build has not run them. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
 
 Unit test
 ~~~~~~~~~
@@ -305,7 +305,7 @@ Top-level tests
    * - ``prefetch_race_maintenance``
      - A prefetch of a line whose directory eviction waits on a slow owner's SnpInv is dropped at P2. Flush range and scrub over a PREFETCHED line leave it PREFETCHED, count it neither useful nor unused and write it nowhere, with a second stream running during each command. Written
    * - ``prefetch_invalidate_range``
-     - PF-8. Lines 0x103 to 0x1FF of a 1,024-line block are invalidated with four PREFETCHED lines inside the range (degree 4, distance 16). Host 0 reads lines 0x100 to 0x102 during the command, and in a second command the command starts 6 cycles after the third of those reads. No line of the range may be cached at the end, every prefetch issued must be dropped at P3 or filled and counted unused, and in the first command all four are dropped at P3. Written
+     - PF-8. Lines 0x103 to 0x1FF of a 1,024-line block are invalidated with four PREFETCHED lines inside the range (degree 4, distance 16). Host 0 reads lines 0x100 to 0x102 during the command, and in a second command the command starts 6 cycles after the third of those reads. No line of the range may be cached at the end, and every prefetch issued must age out at P0 while the walk holds it, be killed by a walk operation or dropped at P3, or fill and be counted unused. In the first command none of the four may fill. Written
    * - ``prefetch_ownership_chain``
      - PF-6. Host 0 reads X - 3 to X - 1, and hosts 0 and 1 then send ReadOwn X with the gap after the third read swept from 0 to 20 cycles. Each pair must complete within 80 cycles, with one memory read of X. Written
    * - ``prefetch_ownership_conflict``

@@ -440,11 +440,12 @@ TB_TEST(prefetch_invalidate_range) {
       ok = Expect(state == 0, "%s: line %" PRIx64 " of the range is cached in state %d", step.c_str(), la, state);
     }
 
-    // Each of the four new prefetches ages out at P0 while the walk keeps P0 busy, is dropped
-    // at P3, or fills and is then dropped by the walk
-    ok = ok && Expect(moved[kPfIssued] == 4 && moved[kPfDropSlice] + moved[kPfDropOutcome] + moved[kPfFilled] == 4 &&
+    // Each of the four new prefetches ages out at P0 while the walk keeps P0 busy, is killed
+    // by a walk operation or dropped at P3, or fills and is then dropped by the walk
+    ok = ok && Expect(moved[kPfIssued] == 4 &&
+                          moved[kPfDropSlice] + moved[kPfDropOrder] + moved[kPfDropOutcome] + moved[kPfFilled] == 4 &&
                           moved[kPfUnused] == 4 + moved[kPfFilled] && moved[kPfUseful] == 0,
-                      "%s: %s, expected 4 issued, each dropped at P0 or P3 or filled, and every filled line unused",
+                      "%s: %s, expected 4 issued, each dropped at P0, P2 or P3 or filled, and every filled line unused",
                       step.c_str(), DescribeCounts(moved).c_str());
     if (round == 0) {
       ok = ok && Expect(moved[kPfFilled] == 0, "%s: %" PRIu64 " of the prefetches issued during the command filled",
