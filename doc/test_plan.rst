@@ -311,7 +311,7 @@ Top-level tests
    * - ``prefetch_ownership_conflict``
      - PF-7. Hosts 0 and 1 send ReadOwn X while host 2's stream asks for a line of X's slice and directory set. The stream's first two reads go ahead, and its third, which falls in another slice so that only the prefetch meets the ReadOwns, comes 0 to 20 cycles before the ReadOwns and then 0 to 60 cycles after them, which covers B's successor pass. Each pair must complete within 80 cycles, with one memory read of X. Written
    * - ``prefetch_directory_victim``
-     - PF-9. X has a shared entry and no cache copy, and its prefetch waits on a 400-cycle memory read while a hit on Y needs a directory way in X's full set. The read of Y must complete within 100 cycles, X's sharer must not be snooped, and the prefetch must fill. Written
+     - PF-9. X has a shared entry and no cache copy, and its prefetch waits on a 400-cycle memory read while a hit on Y needs a directory way in X's full set. The other entries of the set belong to a class with no ways, so that the prefetch's fill cannot evict Y where cache and directory sets coincide (64-host build). The read of Y must complete within 100 cycles, X's sharer must not be snooped, and the prefetch must fill. Written
    * - ``prefetch_budget``
      - Up to two streams per slice, one per host, read into 1,500-cycle memory with degree 4 and distance 32. ``PARAM3`` must give the build's streams and prefetch trackers, ``PF_DROP_SLICE`` must count budget drops, and a demand miss beside the full budgets must complete within the memory latency plus 100 cycles. Written
    * - ``prefetch_masks``

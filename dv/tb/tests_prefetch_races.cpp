@@ -546,11 +546,15 @@ TB_TEST(prefetch_directory_victim) {
   uint64_t hit = set.back();
   set.pop_back();
 
-  // The set's other ways are shared by one host, and Y is cached with no entry
-  bool ok = Do(env, reader, dmsc::kReadOnce, hit);
+  // The set's other ways are shared by one host, and Y is cached with no entry. The sharers'
+  // classes have no ways, so that on builds whose cache and directory sets coincide the
+  // prefetch's fill does not evict Y.
+  const int filler_class = env.scoreboard.classes.ClassOf(filler);
+  bool ok = Do(env, reader, dmsc::kReadOnce, hit) && SetClassMask(env, filler_class, 0);
   for (uint64_t line : set) ok = ok && Do(env, filler, dmsc::kReadShared, line);
   ok = ok && SetClassMask(env, sharer_class, 0) && Do(env, sharer, dmsc::kReadShared, la);
-  ok = ok && SetClassMask(env, sharer_class, env.scoreboard.classes.AllWays()) && env.Quiesce(2000);
+  ok = ok && SetClassMask(env, sharer_class, env.scoreboard.classes.AllWays()) &&
+       SetClassMask(env, filler_class, env.scoreboard.classes.AllWays()) && env.Quiesce(2000);
   ok = ok && bench.ExpectState(la, 0, "shared line without a cache copy");
 
   // The memory latency stands well above a hit with a back-invalidation, so a read that
@@ -560,6 +564,7 @@ TB_TEST(prefetch_directory_victim) {
   int latency = SetMemoryLatency(env, slow);
   snoops.Attach(env);
   ok = ok && bench.Begin() && bench.WaitPrefetchOrdered(kStreamer, Train(env, kStreamer, la));
+  ok = ok && Expect(bench.faults.CacheWay(hit) >= 0, "line %" PRIx64 " to be hit is not cached", hit);
   ok = ok && Do(env, reader, dmsc::kReadShared, hit, 5000);
   uint64_t read_latency = CompletionLatency(env, reader, hit);
   ok = ok && Settle(env);
