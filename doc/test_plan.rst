@@ -272,7 +272,7 @@ A bound checker asserts on every pass that an allocated way is in the requester'
 Stride prefetcher
 -----------------
 
-The rows say which of these tests are written. Those marked written have run against the prefetcher's RTL on the builds that the known issues name, and the large build has not run them. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
+The rows say which of these tests are written. Those marked written have run with the prefetcher's RTL on the small, 64-host, full-map and sixteen-slice builds (seed 1), and the known issues list the runs that fail. The large build has not run them. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
 
 Unit test
 ~~~~~~~~~
