@@ -98,7 +98,8 @@ bool ReadEach(Environment& env, const std::vector<uint64_t>& lines) {
 
 // Random traffic beside strided streams, with prefetching on for every host under drawn
 // settings, memory read errors injected into prefetch reads of read-only lines, permanent
-// read errors on other read-only lines, and bit flips in the slice RAMs.
+// read errors on other read-only lines, bit flips in the slice RAMs and lost directory
+// entries of read-only lines.
 TB_TEST(random_prefetch) {
   env.watchdog_bound = 30000;
   if (!BringUp(env)) return false;
@@ -130,27 +131,48 @@ TB_TEST(random_prefetch) {
     }
   }
   quiet.Poison(env);
+  double error_share = static_cast<double>(NumberArgument(env, "+read_error_percent=", 30)) / 100.0;
   for (int port = 0; port < env.Ports(); ++port) {
-    env.Port(port).inject_read_error = [&env, &streams, &chooser](uint64_t la) {
+    env.Port(port).inject_read_error = [&env, &streams, &chooser, error_share](uint64_t la) {
       if (!streams.read_only_set.count(la)) return dmsc::kAxiOkay;
       for (int host = 0; host < env.Hosts(); ++host) {
         if (env.Host(host).HasActive(la)) return dmsc::kAxiOkay;
       }
-      if (!chooser.Chance(0.3)) return dmsc::kAxiOkay;
+      if (!chooser.Chance(error_share)) return dmsc::kAxiOkay;
       return chooser.Chance(0.5) ? dmsc::kAxiSlvErr : dmsc::kAxiDecErr;
     };
   }
 
-  // Bit flips, double-bit ones only in clean data that memory also holds
+  // Bit flips, double-bit ones only in clean data that memory also holds. Every other
+  // read-only line is kept from single flips, so that a double flip of its directory entry
+  // never meets one in the same code word.
   QuietLines clean;
   clean.lines = quiet.lines;
   clean.lines.insert(clean.lines.end(), streams.read_only_lines.begin(), streams.read_only_lines.end());
   std::vector<uint64_t> flip_pool = settings.pool;
-  flip_pool.insert(flip_pool.end(), streams.read_only_lines.begin(), streams.read_only_lines.end());
+  std::vector<uint64_t> lost_pool;
+  for (size_t i = 0; i < streams.read_only_lines.size(); ++i) {
+    (i % 2 == 0 ? flip_pool : lost_pool).push_back(streams.read_only_lines[i]);
+  }
   Injector injector(env, chooser);
+  FaultInjector faults(env.config);
+  std::unordered_set<uint64_t> lost;
+  uint64_t lost_entries = 0;
+  auto lose_entry = [&]() {
+    if (lost_pool.empty() || !chooser.Chance(0.001)) return;
+    uint64_t la = lost_pool[chooser.Below(lost_pool.size())];
+    int bit = static_cast<int>(chooser.Below(static_cast<uint64_t>(std::max(faults.DirPayloadBits() - 1, 1))));
+    if (lost.insert(la).second && faults.flip_directory(la, dir_field::payload, bit, bit + 1)) ++lost_entries;
+  };
 
   StrideModel detectors(env.config);
-  env.on_request = [&detectors](int host, const ReqMsg& msg) { detectors.Train(host, msg.op, msg.la); };
+  // Reads sent while an injected read of their line is out. Each must take the prefetch
+  // over if it reaches P2 before the fill, so some of them should be served by that read.
+  uint64_t late_reads = 0;
+  env.on_request = [&](int host, const ReqMsg& msg) {
+    detectors.Train(host, msg.op, msg.la);
+    if (msg.op <= dmsc::kReadOnce && env.scoreboard.injected_reads.InFlight(msg.la)) ++late_reads;
+  };
 
   // Segments, each under settings of its own applied in a gap in the traffic
   uint64_t length = 8000;
@@ -171,6 +193,7 @@ TB_TEST(random_prefetch) {
       streams.Tick();
       quiet.Tick(env, chooser);
       injector.Tick(flip_pool, clean);
+      lose_entry();
     };
     env.Run(length / static_cast<uint64_t>(segments));
     env.before_cycle = nullptr;
@@ -190,9 +213,10 @@ TB_TEST(random_prefetch) {
   ok = ok && CheckPrefetchIdentities(env, counters, static_cast<int64_t>(detectors.Candidates()));
 
   TB_INFO("random_prefetch: %d segments, %" PRIu64 " reads checked, %" PRIu64 " candidates, %zu reads injected with "
-          "an error, %" PRIu64 " host reads served by them, %" PRIu64 " bit flips",
+          "an error, %" PRIu64 " host reads sent while one of them was out, %" PRIu64 " host reads served by them, %" PRIu64
+          " bit flips, %" PRIu64 " directory entries lost",
           segments, env.scoreboard.reads_checked, detectors.Candidates(), env.scoreboard.injected_reads.Count(),
-          env.scoreboard.injected_reads.served, injector.injected);
+          late_reads, env.scoreboard.injected_reads.served, injector.injected, lost_entries);
   ok = ok && Expect(env.scoreboard.reads_checked > 100, "too few reads checked");
   ok = ok && Expect(counters.issued > 0, "no prefetch was issued");
   return ok && Expect(env.scoreboard.injected_reads.Count() > 0, "no read error was injected into a prefetch's read");
