@@ -166,6 +166,13 @@
   wire [EVENT_W-1:0] event_back_invalidate;
   wire event_evict;
   wire event_poison_read;
+  wire [1:0] pf_drop_slice;
+  wire [1:0] pf_drop_order;
+  wire [1:0] pf_filled;
+  wire pf_drop_outcome;
+  wire pf_useful;
+  wire pf_unused;
+  wire m_mrd_prefetch;
   // Error channels: 0 data, 1 tag or directory, 2 protocol.
   localparam ERROR_CHANNELS = 3;
   wire [ERROR_CHANNELS-1:0] error_valid;
@@ -228,6 +235,9 @@
       .m_mrd_ready          (m_mrd_ready),
       .m_mrd_la             (m_mrd_la),
       .m_mrd_tag            (m_mrd_tag),
+`ifdef DMSC_SLICE_PREFETCH_PORTS
+      .m_mrd_prefetch       (m_mrd_prefetch),
+`endif
       .s_mrd_valid          (s_mrd_valid),
       .s_mrd_ready          (s_mrd_ready),
       .s_mrd_tag            (s_mrd_tag),
@@ -269,6 +279,14 @@
       .event_back_invalidate(event_back_invalidate),
       .event_evict          (event_evict),
       .event_poison_read    (event_poison_read),
+`ifdef DMSC_SLICE_PREFETCH_PORTS
+      .pf_drop_slice        (pf_drop_slice),
+      .pf_drop_order        (pf_drop_order),
+      .pf_filled            (pf_filled),
+      .pf_drop_outcome      (pf_drop_outcome),
+      .pf_useful            (pf_useful),
+      .pf_unused            (pf_unused),
+`endif
       .error_valid          (error_valid),
       .error_type           (error_type),
       .error_la             (error_la),
