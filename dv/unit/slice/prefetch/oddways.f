@@ -1,0 +1,7 @@
++define+DMSC_BUILD_ODDWAYS
++define+DMSC_SLICE_PREFETCH_PORTS
+-f rtl/common/common.f
+-f rtl/slice/datapath.f
+-f rtl/slice/core.f
++incdir+dv/unit/slice
+dv/unit/slice/prefetch/tb.sv
