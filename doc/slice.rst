@@ -406,6 +406,41 @@ The random test ends its random traffic with a phase under drawn masks. One host
 
 Each step compares the lines charged to each class with the memory reads and writes the bench's memory model saw during the step, and expects no charge to any other class.
 
+The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory models and feeds the request input as the router does. Demand is taken whenever there is any, and otherwise a one-entry prefetch register, which drops its entry after 16 cycles. A prefetch carries opcode 6, rid 0, its host and that host's class. Demand never uses rid 0, so any answer to a prefetch shows up as an answer with no request. Besides the read and invariant checks of the random test, the bench checks that:
+
+* every snoop from a request tracker belongs to a demand request of its line, and a prefetch on its own sends nothing to a host and leaves the directory rows of the bench's sets unchanged,
+* a line that turns PREFETCHED lies in a way of the mask of one of its prefetches' classes,
+* no memory read of a line leaves while a write of the line is in flight, and a read flagged ``m_mrd_prefetch`` is of a line that a prefetch asked for,
+* the outcomes counted never exceed the prefetches accepted, and once traffic has drained the accepted prefetches equal the four outcome counts, the fills equal the useful and unused counts plus the PREFETCHED lines in the cache, and the prefetch reads equal the fills plus the poisoned fills.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+   * - fill
+     - one prefetch read, one fill and a PREFETCHED line, with nothing sent to a host
+   * - request kinds
+     - ReadShared, ReadOwn, ReadOnce, WriteNoSnoop and a WriteBack that gets WbCancel each hit a PREFETCHED line, count it useful once and leave it CLEAN or DIRTY. A CleanEvict counts nothing and leaves it PREFETCHED. A second read counts nothing and reads no memory
+   * - P3 drops
+     - a clean hit, a dirty hit, a line owned under an empty mask (exclusive entry), a class with an empty mask, a class whose one way is pending under another prefetch, and a line with a failed write each give one outcome drop and no prefetch read
+   * - poisoned fills
+     - a fill of stored poison and a fill returned with every word poisoned give an outcome drop and install nothing, and the next demand read is served from memory
+   * - P2 drops
+     - a prefetch behind a ReadShared that waits for its CompAck is an order drop, and of two prefetches of one line exactly one fills
+   * - takeover
+     - a ReadShared, a ReadOwn and a ReadOnce that arrive while the prefetch's read is held send no memory read, get their data no later after the fill than a held miss does, and count filled and useful once. A WriteNoSnoop chains behind the prefetch and hits the filled line
+   * - kill sweep
+     - a read hit in the set of a prefetch accepted 1 to 8 cycles before it takes 9 cycles every time, and at least one prefetch pass is killed with an order drop
+   * - age drop
+     - with a new request or continuation offered to P0 in each of the 16 cycles after acceptance, the prefetch is counted as a slice drop 17 cycles after acceptance and reads nothing
+   * - tracker budget
+     - with ``PREFETCH_TRACKERS`` prefetches waiting for held reads, the next prefetch is counted as a slice drop in the cycle after its acceptance, and the other request trackers all take demand misses
+   * - unused
+     - misses that evict PREFETCHED lines count each of them unused
+
+Random traffic then runs for 20,000 cycles with prefetches offered in 15% of cycles. Host h is in class h mod 4, and the four classes may use every way, the low half of the ways, one way and no way. Every memory line the phase moves must be charged, and every prefetch read must fill. Last, hits to one line are timed while prefetches are offered in 40% of cycles, and each must take 9 cycles. The test runs on the small build, and as ``slice/prefetch/wide``, ``slice/prefetch/oddways`` and ``slice/prefetch/manyslice`` on those builds.
+
 Directory monitor
 -----------------
 
