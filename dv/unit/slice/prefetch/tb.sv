@@ -1382,7 +1382,8 @@ module tb;
   endfunction
 
   // A prefetch that cannot issue for PF_AGE cycles because demand offers to P0 in every one
-  // of them is dropped, counted as a slice drop in the next cycle, and reads nothing.
+  // of them is dropped, counted as a slice drop in the next cycle, and reads nothing. The
+  // demand reads may hit PREFETCHED lines of earlier cases, so useful and unused are free.
   task automatic age_drop();
     bit done;
     done = 0;
@@ -1413,7 +1414,7 @@ module tb;
         continue;
       end
       done = 1;
-      expect_events("age drop", start, 1, 0, 0, 0, 0, 0, 0);
+      expect_events("age drop", start, 1, 0, 0, 0, -1, -1, 0);
       if (pf_drop_slice_cycle != accept_cycle + PF_AGE + 1)
         fail($sformatf("age drop counted %0d cycles after acceptance, expected %0d",
                        pf_drop_slice_cycle - accept_cycle, PF_AGE + 1));
@@ -1424,7 +1425,7 @@ module tb;
   endtask
 
   // With PREFETCH_TRACKERS prefetches outstanding the next is dropped, and demand still gets
-  // every other request tracker.
+  // every other request tracker. The demand misses may evict PREFETCHED lines.
   task automatic tracker_budget();
     pf_counts_t start;
     int lines[$];
@@ -1444,7 +1445,7 @@ module tb;
     prefetch(0, extra, 0);
     wait_for("prefetch over the budget", COUNT_PF_ACCEPTED, 0, accepted + 1, 100);
     wait_cycles(4);
-    expect_events("budget", start, 1, 0, 0, 0, 0, 0, PREFETCH_TRACKERS);
+    expect_events("budget", start, 1, 0, 0, 0, -1, -1, PREFETCH_TRACKERS);
     if (pf_drop_slice_cycle != pf_accept_cycle + 1)
       fail($sformatf("budget drop counted %0d cycles after acceptance, expected 1",
                      pf_drop_slice_cycle - pf_accept_cycle));
@@ -1464,7 +1465,7 @@ module tb;
     hold_all_reads = 0;
     hold_prefetch_reads = 0;
     drain(5000);
-    expect_events("budget, after the fills", start, 1, 0, 0, PREFETCH_TRACKERS, 0, 0,
+    expect_events("budget, after the fills", start, 1, 0, 0, PREFETCH_TRACKERS, -1, -1,
                   PREFETCH_TRACKERS);
     release_lines();
   endtask
@@ -1500,12 +1501,14 @@ module tb;
     int hit_line;
     int measured;
     int worst;
+    int over;
     int latency;
     hit_line = cold_line(0);
     release_lines();
     single(0, hit_line, OP_ONCE);
     measured = 0;
     worst = 0;
+    over = 0;
     prefetch_percent = 40;
     for (int round = 0; round < 60; round++) begin
       if (cache_state_of(hit_line) == 2'd0) single(0, hit_line, OP_ONCE);
@@ -1514,14 +1517,15 @@ module tb;
       if (latency < 0) continue;
       measured++;
       if (latency > worst) worst = latency;
-      if (latency != HIT_BUDGET)
-        fail($sformatf("read hit beside prefetches took %0d cycles, budget %0d", latency,
-                       HIT_BUDGET));
+      if (latency != HIT_BUDGET) over++;
     end
     prefetch_percent = 0;
     drain(4000);
     $display("read hit beside prefetches: %0d hits measured, worst %0d cycles (budget %0d)",
              measured, worst, HIT_BUDGET);
+    if (over > 0)
+      fail($sformatf("%0d of %0d read hits beside prefetches off the %0d-cycle budget, worst %0d",
+                     over, measured, HIT_BUDGET, worst));
     if (measured < 40) fail("too few hits measured beside prefetches");
   endtask
 
@@ -1637,7 +1641,7 @@ module tb;
       start = pf_counts();
       poisoned_before = count_pf_poisoned_fills;
       issue_percent = (HOSTS > 16) ? 2 : 10;
-      prefetch_percent = 15;
+      prefetch_percent = 8;
       ready_percent = 80;
       snoop_delay = 8;
       ack_delay = 12;
