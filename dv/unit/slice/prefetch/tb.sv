@@ -130,6 +130,10 @@ module tb;
   int watch_rid = -1;
   longint watch_accept = -1;
   longint watch_data = -1;
+  int follow_host = -1;  // host of a ReadOnce issued follow_gap cycles after a prefetch is taken
+  int follow_line;
+  int follow_gap;
+  longint follow_at = -1;
 
   // STATISTICS
   int count_requests = 0;
@@ -617,6 +621,7 @@ module tb;
           pf_accepted_of_line[line]++;
           pf_classes[line][s_req_class] = 1'b1;
           pf_reg_valid = 0;
+          if (follow_host >= 0 && follow_at < 0) follow_at = cycle + longint'(follow_gap) - 1;
         end else begin
           if (int'(s_req_host) == watch_host && int'(s_req_rid) == watch_rid) watch_accept = cycle;
           count_demand_accepted++;
@@ -790,6 +795,17 @@ module tb;
           end
         end
       end
+    end
+
+    // A read that follows a prefetch enters the queue in this step, so a gap of one cycle
+    // offers it in the cycle after the prefetch was taken.
+    if (!rst && follow_at >= 0 && cycle >= follow_at) begin
+      watch_accept = -1;
+      watch_data = -1;
+      watch_host = follow_host;
+      watch_rid = issue(follow_host, follow_line, OP_ONCE);
+      follow_host = -1;
+      follow_at = -1;
     end
 
     // DRIVE INPUTS
@@ -1350,25 +1366,31 @@ module tb;
       int pf_line;
       int latency;
       int accepted;
+      int reads_before;
       longint accept_cycle;
       if (cache_state_of(hit_line) == 2'd0) single(3 % HOSTS, hit_line, OP_ONCE);
       pf_line = cold_line(1);
       start = pf_counts();
-      accepted = count_pf_accepted;
+      reads_before = reads_of_line[hit_line];
+      watch_data = -1;
+      follow_line = hit_line;
+      follow_gap = gap;
+      follow_host = 3 % HOSTS;
       prefetch(0, pf_line, 0);
-      wait_for("prefetch acceptance", COUNT_PF_ACCEPTED, 0, accepted + 1, 100);
+      wait_for("prefetch acceptance", COUNT_PF_ACCEPTED, 0, start.accepted + 1, 100);
       accept_cycle = pf_accept_cycle;
-      wait_cycles(gap - 1);
-      timed_hit(3 % HOSTS, hit_line, latency);
+      wait_watched(500);
+      latency = int'(watch_data - watch_accept);
+      watch_host = -1;
       drain(2000);
       kills += count_pf_drop_order - start.drop_order;
       $display("kill sweep: hit accepted %0d cycles after the prefetch, latency %0d, order drops %0d",
                watch_accept - accept_cycle, latency, count_pf_drop_order - start.drop_order);
       expect_events($sformatf("kill sweep gap %0d", gap), start, 0, -1, 0, -1, 0, -1, -1);
-      if (latency >= 0 && latency != HIT_BUDGET)
+      if (reads_of_line[hit_line] != reads_before) fail("kill sweep: the cached line missed");
+      else if (latency != HIT_BUDGET)
         fail($sformatf("hit %0d cycles after a prefetch of its set took %0d cycles, budget %0d",
                        watch_accept - accept_cycle, latency, HIT_BUDGET));
-      if (latency < 0) fail("kill sweep: the cached line missed");
     end
     if (kills == 0) fail("kill sweep: no prefetch pass was killed by the hit");
     release_lines();
