@@ -411,7 +411,7 @@ The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory mo
 * every snoop from a request tracker belongs to a demand request of its line, and a prefetch on its own sends nothing to a host and leaves the directory rows of the bench's sets unchanged,
 * a line that turns PREFETCHED lies in a way of the mask of one of its prefetches' classes,
 * no memory read of a line leaves while a write of the line is in flight, and a read flagged ``m_mrd_prefetch`` is of a line that a prefetch asked for,
-* the outcomes counted never exceed the prefetches accepted, and once traffic has drained the accepted prefetches equal the four outcome counts, the fills equal the useful and unused counts plus the PREFETCHED lines in the cache, and the prefetch reads equal the fills plus the poisoned fills.
+* the outcomes counted never exceed the prefetches accepted, the prefetches accepted two cycles back less the outcomes counted never exceed ``PREFETCH_TRACKERS``, and once traffic has drained the accepted prefetches equal the four outcome counts, the fills equal the useful and unused counts plus the PREFETCHED lines in the cache, and the prefetch reads equal the fills plus the poisoned fills.
 
 .. list-table::
    :header-rows: 1

@@ -169,6 +169,8 @@ module tb;
   int count_pf_poisoned_fills = 0;
   int count_pf_installs = 0;
   longint pf_accept_cycle = -1;
+  int accepted_one_ago = 0;  // prefetches accepted up to the edges one and two cycles back
+  int accepted_two_ago = 0;
   longint pf_drop_slice_cycle = -1;
   int pf_accepted_of_line[LINES];
   logic [15:0] pf_classes[LINES];  // classes of the line's prefetches since its last install
@@ -734,6 +736,14 @@ module tb;
       if (pf_ends() > count_pf_accepted)
         fail($sformatf("%0d prefetch outcomes for %0d prefetches accepted", pf_ends(),
                        count_pf_accepted));
+
+      // An outcome is counted in the cycle after its tracker is freed. The check allows one
+      // cycle more, so it fails only when a prefetch holds a tracker over the budget.
+      if (accepted_two_ago - pf_ends() > PREFETCH_TRACKERS)
+        fail($sformatf("%0d prefetches hold trackers, over the budget of %0d",
+                       accepted_two_ago - pf_ends(), PREFETCH_TRACKERS));
+      accepted_two_ago = accepted_one_ago;
+      accepted_one_ago = count_pf_accepted;
 
       // No error is injected, and a prefetch over a failed write or stored poison logs nothing.
       for (int channel = 0; channel < ERROR_CHANNELS; channel++) begin
