@@ -169,6 +169,7 @@ module tb;
   int count_pf_poisoned_fills = 0;
   int count_pf_installs = 0;
   longint pf_accept_cycle = -1;
+  int count_pf_quick_drops = 0;  // slice drops counted in the cycle after an acceptance
   int accepted_one_ago = 0;  // prefetches accepted up to the edges one and two cycles back
   int accepted_two_ago = 0;
   longint pf_drop_slice_cycle = -1;
@@ -729,6 +730,7 @@ module tb;
       if (pf_useful) count_pf_useful++;
       if (pf_unused) count_pf_unused++;
       if (pf_drop_slice != 2'd0) pf_drop_slice_cycle = cycle;
+      if (pf_drop_slice != 2'd0 && accepted_one_ago != accepted_two_ago) count_pf_quick_drops++;
       if ($isunknown(
               {pf_drop_slice, pf_drop_order, pf_filled, pf_drop_outcome, pf_useful, pf_unused}
           ))
@@ -1568,9 +1570,9 @@ module tb;
     int prefetched;
     prefetched = prefetched_lines();
     $display(
-        "%s: %0d prefetches accepted, dropped %0d slice, %0d order, %0d outcome, %0d filled, %0d useful, %0d unused, %0d PREFETCHED",
-        when, count_pf_accepted, count_pf_drop_slice, count_pf_drop_order, count_pf_drop_outcome,
-        count_pf_filled, count_pf_useful, count_pf_unused, prefetched);
+        "%s: %0d prefetches accepted, dropped %0d slice (%0d in the cycle after acceptance), %0d order, %0d outcome, %0d filled, %0d useful, %0d unused, %0d PREFETCHED",
+        when, count_pf_accepted, count_pf_drop_slice, count_pf_quick_drops, count_pf_drop_order,
+        count_pf_drop_outcome, count_pf_filled, count_pf_useful, count_pf_unused, prefetched);
     if (pf_ends() != count_pf_accepted)
       fail($sformatf("%s: %0d prefetches ended of %0d accepted", when, pf_ends(),
                      count_pf_accepted));
