@@ -411,7 +411,7 @@ The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory mo
 * every snoop from a request tracker belongs to a demand request of its line, and a prefetch on its own sends nothing to a host and leaves the directory rows of the bench's sets unchanged,
 * a line that turns PREFETCHED lies in a way of the mask of one of its prefetches' classes,
 * no memory read of a line leaves while a write of the line is in flight, and a read flagged ``m_mrd_prefetch`` is of a line that a prefetch asked for,
-* the outcomes counted never exceed the prefetches accepted, the prefetches accepted two cycles back less the outcomes counted never exceed ``PREFETCH_TRACKERS``, and once traffic has drained the accepted prefetches equal the four outcome counts, the fills equal the useful and unused counts plus the PREFETCHED lines in the cache, and the prefetch reads equal the fills plus the poisoned fills.
+* the outcomes counted never exceed the prefetches accepted, the prefetches accepted two cycles back less the outcomes counted never exceed ``PREFETCH_TRACKERS``, and once traffic has drained the accepted prefetches equal the four outcome counts, the fills equal the useful and unused counts plus the PREFETCHED lines in the cache and those whose tag was lost, and the prefetch reads equal the fills plus the poisoned fills.
 
 .. list-table::
    :header-rows: 1
@@ -438,6 +438,8 @@ The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory mo
      - with ``PREFETCH_TRACKERS`` prefetches waiting for held reads, the next prefetch is counted as a slice drop in the cycle after its acceptance, and the other request trackers all take demand misses
    * - unused
      - misses that evict PREFETCHED lines count each of them unused
+   * - lost tags
+     - a double-bit error in the tag state and in the address tag of a PREFETCHED line is logged (type 5 and type 4) when the line is next read, and the line counts neither useful nor unused
 
 Random traffic then runs for 20,000 cycles with prefetches offered in 8% of cycles. Host h is in class h mod 4, and the four classes may use every way, the low half of the ways, one way and no way. Every memory line the phase moves must be charged, and every prefetch read must fill. Last, hits to one line are timed while prefetches are offered in 40% of cycles, and each must take 9 cycles. The test runs on the small build, and as ``slice/prefetch/wide``, ``slice/prefetch/oddways`` and ``slice/prefetch/manyslice`` on those builds.
 

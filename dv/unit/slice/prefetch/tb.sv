@@ -96,6 +96,34 @@ module tb;
     return state;
   endfunction
 
+  function automatic void write_tag_row(int line, logic [CACHE_WAYS*CENTRY_W-1:0] entries);
+    int set;
+    int row;
+    set = set_of(la_of(line), CACHE_SETS);
+    row = set >> BANK_W;
+    case (set % TAG_BANKS)
+      0: dut.u_tag_pipe.u_arrays.g_bank[0].u_tag_ram.g_flop.memory[row] = entries;
+      1: dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>1?1 : 0].u_tag_ram.g_flop.memory[row] = entries;
+      2: dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>2?2 : 0].u_tag_ram.g_flop.memory[row] = entries;
+      default:
+      dut.u_tag_pipe.u_arrays.g_bank[TAG_BANKS>3?3 : 0].u_tag_ram.g_flop.memory[row] = entries;
+    endcase
+  endfunction
+
+  // Flips two bits of the cache way that holds a line; returns 0 when it is not cached.
+  function automatic bit flip_cache(int line, int first_bit, int second_bit);
+    logic [1:0] state;
+    logic [CACHE_WAYS*CENTRY_W-1:0] entries;
+    int way;
+    way = cache_lookup(line, state);
+    if (way < 0) return 0;
+    entries = tag_row_of(line);
+    entries[way*CENTRY_W+first_bit]  = ~entries[way*CENTRY_W+first_bit];
+    entries[way*CENTRY_W+second_bit] = ~entries[way*CENTRY_W+second_bit];
+    write_tag_row(line, entries);
+    return 1;
+  endfunction
+
   function automatic int prefetched_lines();
     int count;
     count = 0;
@@ -134,6 +162,9 @@ module tb;
   int follow_line;
   int follow_gap;
   longint follow_at = -1;
+
+  logic [3:0] expected_errors[$];  // record types still to be reported
+  int lost_prefetched = 0;  // PREFETCHED lines whose tag the bench made uncorrectable
 
   // STATISTICS
   int count_requests = 0;
@@ -747,11 +778,17 @@ module tb;
       accepted_two_ago = accepted_one_ago;
       accepted_one_ago = count_pf_accepted;
 
-      // No error is injected, and a prefetch over a failed write or stored poison logs nothing.
+      // Only the injected tag errors may be logged. A prefetch over a failed write or stored
+      // poison logs nothing.
       for (int channel = 0; channel < ERROR_CHANNELS; channel++) begin
-        if (error_valid[channel])
-          fail($sformatf("error report channel %0d type %0d la %h", channel,
-                         error_type[channel*4+:4], error_la[channel*42+:42]));
+        if (error_valid[channel]) begin
+          int index[$];
+          index = expected_errors.find_first_index(item) with (item == error_type[channel*4+:4]);
+          if (index.size() > 0) expected_errors.delete(index[0]);
+          else
+            fail($sformatf("error report channel %0d type %0d la %h", channel,
+                           error_type[channel*4+:4], error_la[channel*42+:42]));
+        end
       end
 
       // HOST ACTIVITY
@@ -1565,6 +1602,40 @@ module tb;
     if (measured < 40) fail("too few hits measured beside prefetches");
   endtask
 
+  // PF-11. A PREFETCHED line whose tag state or address tag takes a double-bit error is lost
+  // at the next pass of its set. It counts neither useful nor unused.
+  task automatic lost_tags();
+    int bits[2][2];
+    logic [3:0] types[2];
+    bits = '{
+        '{CTAG_W + dmsc_secded_check_width(CTAG_W), CTAG_W + dmsc_secded_check_width(CTAG_W) + 1},
+        '{0, 1}
+    };
+    types = '{4'd5, 4'd4};
+    foreach (types[index]) begin
+      pf_counts_t start;
+      int line;
+      string name;
+      name = (index == 0) ? "lost tag state" : "lost address tag";
+      line = cold_line(index % SET_GROUPS);
+      prefetch(0, line, 0);
+      drain(2000);
+      if (cache_state_of(line) != LINE_PREFETCHED) fail($sformatf("%s: no PREFETCHED line", name));
+      if (!flip_cache(line, bits[index][0], bits[index][1]))
+        fail($sformatf("%s: line not cached", name));
+      lost_prefetched++;
+      expected_errors.push_back(types[index]);
+      start = pf_counts();
+      single(1 % HOSTS, line, OP_ONCE);
+      expect_events(name, start, 0, 0, 0, 0, 0, -1, 0);
+      if (expected_errors.size() != 0) begin
+        fail($sformatf("%s: the error was not logged", name));
+        expected_errors.delete();
+      end
+    end
+    release_lines();
+  endtask
+
   // Lines that a prefetch filled, less those counted useful or unused, are still PREFETCHED.
   function automatic void check_identities(string when);
     int prefetched;
@@ -1576,9 +1647,10 @@ module tb;
     if (pf_ends() != count_pf_accepted)
       fail($sformatf("%s: %0d prefetches ended of %0d accepted", when, pf_ends(),
                      count_pf_accepted));
-    if (count_pf_filled != count_pf_useful + count_pf_unused + prefetched)
-      fail($sformatf("%s: %0d filled against %0d useful, %0d unused and %0d PREFETCHED", when,
-                     count_pf_filled, count_pf_useful, count_pf_unused, prefetched));
+    if (count_pf_filled != count_pf_useful + count_pf_unused + prefetched + lost_prefetched)
+      fail($sformatf("%s: %0d filled against %0d useful, %0d unused, %0d PREFETCHED and %0d lost",
+                     when, count_pf_filled, count_pf_useful, count_pf_unused, prefetched,
+                     lost_prefetched));
     if (count_pf_reads != count_pf_filled + count_pf_poisoned_fills)
       fail($sformatf("%s: %0d prefetch reads against %0d filled and %0d poisoned fills", when,
                      count_pf_reads, count_pf_filled, count_pf_poisoned_fills));
@@ -1647,6 +1719,7 @@ module tb;
     age_drop();
     tracker_budget();
     unused_eviction();
+    lost_tags();
     check_identities("directed cases");
     if (errors == 0) $display("directed prefetch cases done");
 
