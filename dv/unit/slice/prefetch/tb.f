@@ -1,5 +1,4 @@
 +define+DMSC_BUILD_SMALL
-+define+DMSC_SLICE_PREFETCH_PORTS
 -f rtl/common/common.f
 -f rtl/slice/datapath.f
 -f rtl/slice/core.f
