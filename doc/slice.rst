@@ -470,7 +470,7 @@ The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory mo
    * - lost tags
      - a double-bit error in the tag state and in the address tag of a PREFETCHED line is logged (type 5 and type 4) when the line is next read, and the line counts neither useful nor unused
 
-Random traffic then runs for 20,000 cycles with prefetches offered in 8% of cycles. Host h is in class h mod 4, and the four classes may use every way, the low half of the ways, one way and no way. Every memory line the phase moves must be charged, and every prefetch read must fill. Last, hits to one line are timed while prefetches are offered in 40% of cycles, and each must take 9 cycles. The test runs on the small build, and as ``slice/prefetch/wide``, ``slice/prefetch/oddways`` and ``slice/prefetch/manyslice`` on those builds.
+Random traffic then runs for 20,000 cycles, with demand in about a quarter of the cycles so that the prefetch register finds the input idle, and prefetches offered in 8% of cycles. At least 200 prefetches must enter the slice. Host h is in class h mod 4, and the four classes may use every way, the low half of the ways, one way and no way. Every memory line the phase moves must be charged, and every prefetch read must fill. Last, hits to one line are timed while prefetches are offered in 40% of cycles, and each must take 9 cycles. The test runs on the small build, and as ``slice/prefetch/wide``, ``slice/prefetch/oddways`` and ``slice/prefetch/manyslice`` on those builds.
 
 Directory monitor
 -----------------

@@ -142,14 +142,13 @@ module tb;
 
   // TEST KNOBS
   int fail_write_line = -1;  // memory writes of this line answer with an error
-  int issue_percent = 0;
+  int issue_permille = 0;  // chance per host and cycle of a new demand request
   int prefetch_percent = 0;  // chance per cycle of a random prefetch from the router
   int snoop_delay = 4;
   int ack_delay = 4;
   int ack_hold = 0;  // extra CompAck delay that keeps read trackers open
   int ready_percent = 100;
   bit allow_silent_drop = 1;
-  bit allow_write_poison = 1;
   int read_latency = -1;  // fixed memory read latency, or -1 for 4 to 33 cycles
   bit hold_all_reads = 0;  // memory returns no read data while set
   bit hold_prefetch_reads = 0;  // memory returns no data of a read flagged as a prefetch
@@ -311,8 +310,9 @@ module tb;
   endfunction
 
   // HOSTS
-  // Demand never uses rid 0, which every prefetch carries, so an answer to a prefetch is
-  // caught as an answer with no request.
+  // Writes carry no poison, so memory holds poison only where a case stores it. Demand never
+  // uses rid 0, which every prefetch carries, so an answer to a prefetch is caught as an
+  // answer with no request.
   function automatic int issue(int host, int line, logic [2:0] op);
     int rid;
     rid = next_rid[host];
@@ -323,7 +323,6 @@ module tb;
     requests[host][rid] = '{1'b1, line, op, random_line(), {rnd(), rnd()}, 8'd0, cycle};
     if (op == OP_WNS) begin
       if (pick(4) == 0) requests[host][rid].mask = {64{1'b1}};
-      if (allow_write_poison && pick(8) == 0) requests[host][rid].poison = 8'(1 << pick(8));
     end
     busy[host][line] = 1;
     trace(line, $sformatf(
@@ -796,7 +795,7 @@ module tb;
         if (snoop_inbox[host].size() > 0 && snoop_inbox[host][0].due <= cycle) begin
           answer_snoop(host, snoop_inbox[host].pop_front());
         end
-        if (int'(pick(100)) < issue_percent && req_queue.size() < 8) host_step(host);
+        if (int'(pick(1000)) < issue_permille && req_queue.size() < 8) host_step(host);
       end
       if (int'(pick(100)) < prefetch_percent && pf_pending.size() < 2) begin
         int host;
@@ -1584,7 +1583,12 @@ module tb;
     over = 0;
     prefetch_percent = 40;
     for (int round = 0; round < 60; round++) begin
-      if (cache_state_of(hit_line) == 2'd0) single(0, hit_line, OP_ONCE);
+      // The prefetches go on, so a reload waits for its data and not for a drain.
+      if (cache_state_of(hit_line) == 2'd0) begin
+        watched(0, hit_line, OP_ONCE);
+        wait_watched(500);
+        watch_host = -1;
+      end
       wait_cycles(pick(12));
       timed_hit(1 % HOSTS, hit_line, latency);
       if (latency < 0) continue;
@@ -1726,7 +1730,8 @@ module tb;
     // RANDOM TRAFFIC WITH PREFETCHES
     // Host h is in class h % 4: every way, the low half, one way and none. Prefetches carry
     // their host's class. Every memory line of the phase must be charged, and with no poison
-    // every prefetch read must fill.
+    // every prefetch read must fill. Demand is kept to about a quarter of the cycles, because
+    // the router's prefetch register enters only in a cycle without demand.
     begin
       int memory_lines_before;
       int charged_before;
@@ -1743,19 +1748,18 @@ module tb;
         class_way_mask[class_index*CACHE_WAYS+:CACHE_WAYS] <= mask;
       end
       for (int host = 0; host < HOSTS; host++) host_class[host] = 4'((host % 4) % CLASSES);
-      allow_write_poison = 0;
       wait_cycles(2);
       memory_lines_before = count_memory_reads + count_memory_writes;
       charged_before = count_charged_lines;
       start = pf_counts();
       poisoned_before = count_pf_poisoned_fills;
-      issue_percent = (HOSTS > 16) ? 2 : 10;
+      issue_permille = 240 / HOSTS;
       prefetch_percent = 8;
       ready_percent = 80;
       snoop_delay = 8;
       ack_delay = 12;
       wait_cycles(20000);
-      issue_percent = 0;
+      issue_permille = 0;
       prefetch_percent = 0;
       drain(WATCHDOG);
       ready_percent = 100;
@@ -1772,6 +1776,9 @@ module tb;
                        start.reads, count_pf_filled - start.filled));
       $display("random phase: %0d prefetches offered, %0d dropped by the router register",
                count_pf_offered, count_pf_router_drops);
+      if (count_pf_accepted - start.accepted < 200)
+        fail($sformatf("random phase: only %0d prefetches entered the slice",
+                       count_pf_accepted - start.accepted));
       check_identities("random traffic");
       class_way_mask <= '1;
       for (int host = 0; host < HOSTS; host++) host_class[host] = 4'd0;
