@@ -1,4 +1,3 @@
-// Slice unit test with prefetches from the router's prefetch lane beside demand traffic.
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 
@@ -131,8 +130,7 @@ module tb;
     return count;
   endfunction
 
-  // The bench lines fill directory sets 0 to SET_GROUPS - 1, which lines 0 to SET_GROUPS - 1
-  // stand for.
+  // Lines 0 to SET_GROUPS - 1 stand for the directory sets of the bench lines.
   typedef logic [DIR_WAYS*DENTRY_W-1:0] dir_rows_t[SET_GROUPS];
   function automatic dir_rows_t dir_rows();
     dir_rows_t rows;
@@ -288,7 +286,7 @@ module tb;
     end else $display("%s: prefetch events as expected", name);
   endfunction
 
-  // A prefetch alone must leave the hosts and the directory untouched.
+  // Hosts and directory untouched
   function automatic void expect_silent(string name, pf_counts_t start, dir_rows_t rows);
     pf_counts_t now;
     dir_rows_t rows_now;
@@ -777,8 +775,7 @@ module tb;
       accepted_two_ago = accepted_one_ago;
       accepted_one_ago = count_pf_accepted;
 
-      // Only the injected tag errors may be logged. A prefetch over a failed write or stored
-      // poison logs nothing.
+      // Injected tag errors only
       for (int channel = 0; channel < ERROR_CHANNELS; channel++) begin
         if (error_valid[channel]) begin
           int index[$];
@@ -1090,8 +1087,7 @@ module tb;
     release_lines();
   endtask
 
-  // Each host request kind hits a PREFETCHED line. Every kind but CleanEvict counts it useful
-  // once and leaves it CLEAN or DIRTY, and a second read of the line counts nothing.
+  // PREFETCHED line hit by each request kind
   task automatic useful_by_kind();
     logic [2:0] kinds[6];
     kinds = '{OP_RS, OP_RO, OP_ONCE, OP_WNS, OP_WB, OP_CE};
@@ -1132,8 +1128,7 @@ module tb;
     end
   endtask
 
-  // The prefetch is dropped at P3 when the line is cached, held exclusively by a host, has no
-  // allowed way or a failed write, and reads nothing.
+  // Drops at P3
   task automatic outcome_drops();
     pf_counts_t start;
     dir_rows_t rows;
@@ -1248,8 +1243,7 @@ module tb;
     release_lines();
   endtask
 
-  // A poisoned fill installs nothing and counts as an outcome drop. The next demand read
-  // finds memory's own value, poisoned or not.
+  // Poisoned fills
   task automatic poisoned_fills();
     pf_counts_t start;
     dir_rows_t rows;
@@ -1296,8 +1290,7 @@ module tb;
     release_lines();
   endtask
 
-  // A prefetch of a line with an ordered demand request, and a second prefetch of a line,
-  // are dropped at P2 (or the second at P3 by the hit).
+  // Drops at P2
   task automatic order_drops();
     pf_counts_t start;
     int line;
@@ -1323,9 +1316,9 @@ module tb;
     release_lines();
   endtask
 
-  // PF-6. A read that reaches P2 while the prefetch's read is outstanding takes it over. It
-  // sends no memory read, gets the fill no later after its arrival than its own miss would,
-  // and the prefetch counts filled and useful.
+  // Takeover of an outstanding prefetch
+  // The read's data must leave no later after the fill than that of a miss whose read was
+  // held as long, because the takeover gives it the prefetch's fill through the bypass.
   int miss_fill_to_data;
 
   task automatic miss_baseline();
@@ -1401,9 +1394,9 @@ module tb;
     release_lines();
   endtask
 
-  // PF-7. A prefetch of the set of a cached line enters, and a hit to that line follows at a
-  // growing gap. The hit is never held, so it takes HIT_BUDGET cycles, and a prefetch pass
-  // that it meets in P1 to P3 is killed with an order drop.
+  // Hits behind a prefetch of their set
+  // A hit is never held by a prefetch pass, so every gap takes HIT_BUDGET cycles, and some
+  // gap must meet the pass in P1 to P3 and kill it.
   task automatic kill_sweep();
     int kills;
     int hit_line;
@@ -1453,9 +1446,8 @@ module tb;
     if (host >= 0) void'(issue(host, line, OP_ONCE));
   endfunction
 
-  // A prefetch that cannot issue for PF_AGE cycles because demand offers to P0 in every one
-  // of them is dropped, counted as a slice drop in the next cycle, and reads nothing. The
-  // demand reads may hit PREFETCHED lines of earlier cases, so useful and unused are free.
+  // Age drop at P0
+  // The demand reads may hit PREFETCHED lines of earlier cases, so useful and unused are free.
   task automatic age_drop();
     bit done;
     done = 0;
@@ -1496,8 +1488,7 @@ module tb;
     release_lines();
   endtask
 
-  // With PREFETCH_TRACKERS prefetches outstanding the next is dropped, and demand still gets
-  // every other request tracker. The demand misses may evict PREFETCHED lines.
+  // Prefetch tracker budget
   task automatic tracker_budget();
     pf_counts_t start;
     int lines[$];
@@ -1542,7 +1533,7 @@ module tb;
     release_lines();
   endtask
 
-  // A PREFETCHED line evicted by demand misses counts unused.
+  // Unused evictions
   task automatic unused_eviction();
     pf_counts_t start;
     int line;
@@ -1568,7 +1559,7 @@ module tb;
     release_lines();
   endtask
 
-  // Hits to a cached line of set 0 while the router sends prefetches of every set.
+  // Hit latency beside prefetches
   task automatic hit_latency_beside();
     int hit_line;
     int measured;
@@ -1606,8 +1597,7 @@ module tb;
     if (measured < 40) fail("too few hits measured beside prefetches");
   endtask
 
-  // PF-11. A PREFETCHED line whose tag state or address tag takes a double-bit error is lost
-  // at the next pass of its set. It counts neither useful nor unused.
+  // Lost tags of PREFETCHED lines
   task automatic lost_tags();
     int bits[2][2];
     logic [3:0] types[2];
@@ -1640,7 +1630,7 @@ module tb;
     release_lines();
   endtask
 
-  // Lines that a prefetch filled, less those counted useful or unused, are still PREFETCHED.
+  // Accounting identities
   function automatic void check_identities(string when);
     int prefetched;
     prefetched = prefetched_lines();
@@ -1728,10 +1718,9 @@ module tb;
     if (errors == 0) $display("directed prefetch cases done");
 
     // RANDOM TRAFFIC WITH PREFETCHES
-    // Host h is in class h % 4: every way, the low half, one way and none. Prefetches carry
-    // their host's class. Every memory line of the phase must be charged, and with no poison
-    // every prefetch read must fill. Demand is kept to about a quarter of the cycles, because
-    // the router's prefetch register enters only in a cycle without demand.
+    // Host h is in class h % 4 (every way, the low half, one way, none). Demand is kept to
+    // about a quarter of the cycles, because the prefetch register enters only in a cycle
+    // without demand.
     begin
       int memory_lines_before;
       int charged_before;
