@@ -456,7 +456,7 @@ The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory mo
    * - poisoned fills
      - a fill of stored poison and a fill returned with every word poisoned give an outcome drop and install nothing, and the next demand read is served from memory
    * - P2 drops
-     - a prefetch behind a ReadShared that waits for its CompAck is an order drop, and of two prefetches of one line exactly one fills
+     - a prefetch behind a ReadShared that waits for its CompAck, and one behind a granted WriteBack whose data is held back, is an order drop. After the WriteBack the next prefetch of the line is an outcome drop, and of two prefetches of one line exactly one fills
    * - takeover
      - a ReadShared, a ReadOwn and a ReadOnce that arrive while the prefetch's read is held send no memory read, get their data no later after the fill than a held miss does, and count filled and useful once. A WriteNoSnoop chains behind the prefetch and hits the filled line
    * - kill sweep

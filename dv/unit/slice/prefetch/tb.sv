@@ -145,6 +145,7 @@ module tb;
   int snoop_delay = 4;
   int ack_delay = 4;
   int ack_hold = 0;  // extra CompAck delay that keeps read trackers open
+  int write_delay = 0;  // extra delay of granted WriteBack data
   int ready_percent = 100;
   bit allow_silent_drop = 1;
   int read_latency = -1;  // fixed memory read latency, or -1 for 4 to 33 cycles
@@ -534,7 +535,7 @@ module tb;
           model_data[line]   = writeback_data[host][line];
           model_poison[line] = writeback_poison[host][line];
           send_line(host, tracker, `DMSC_DATI_KIND_WRITE, writeback_data[host][line], {64{1'b1}},
-                    writeback_poison[host][line], pick(4));
+                    writeback_poison[host][line], write_delay + pick(4));
           writeback_held[host][line] = 0;
           count_writebacks++;
         end else if (request.op == OP_WNS) begin
@@ -1305,6 +1306,34 @@ module tb;
     ack_hold = 0;
     drain(2000);
 
+    // GRANTED WRITEBACK
+    // The WriteBack's data is held back, so its tracker stays ordered on the line.
+    line = cold_line(3);
+    single(0, line, OP_RO);
+    host_state[0][line] = ST_I;
+    writeback_held[0][line] = 1;
+    writeback_data[0][line] = random_line();
+    writeback_poison[0][line] = 8'd0;
+    write_delay = 200;
+    begin
+      int writebacks_before;
+      writebacks_before = count_writebacks;
+      void'(issue(0, line, OP_WB));
+      while (count_writebacks == writebacks_before) wait_cycles(1);
+    end
+    start = pf_counts();
+    prefetch(1 % HOSTS, line, 0);
+    wait_cycles(60);
+    expect_events("granted WriteBack", start, 0, 1, 0, 0, 0, 0, 0);
+    write_delay = 0;
+    drain(2000);
+    start = pf_counts();
+    prefetch(1 % HOSTS, line, 0);
+    drain(2000);
+    expect_events("after the WriteBack", start, 0, 0, 1, 0, 0, 0, 0);
+    single(2 % HOSTS, line, OP_ONCE);
+
+    // TWO PREFETCHES OF ONE LINE
     line = cold_line(2);
     start = pf_counts();
     prefetch(0, line, 0);
