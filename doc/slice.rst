@@ -456,11 +456,11 @@ The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory mo
    * - poisoned fills
      - a fill of stored poison and a fill returned with every word poisoned give an outcome drop and install nothing, and the next demand read is served from memory
    * - P2 drops
-     - a prefetch behind a ReadShared that waits for its CompAck, and one behind a granted WriteBack whose data is held back, is an order drop. After the WriteBack the next prefetch of the line is an outcome drop, and of two prefetches of one line exactly one fills
+     - a prefetch behind a ReadShared that waits for its CompAck, and one behind a granted WriteBack whose data is held back, are each an order drop. After the WriteBack the next prefetch of the line is an outcome drop, and of two prefetches of one line exactly one fills
    * - takeover
      - a ReadShared, a ReadOwn and a ReadOnce that arrive while the prefetch's read is held send no memory read, get their data no later after the fill than a held miss does, and count filled and useful once. A WriteNoSnoop chains behind the prefetch and hits the filled line
    * - kill sweep
-     - a read hit in the set of a prefetch accepted 1 to 8 cycles before it takes 9 cycles every time, and at least one prefetch pass is killed with an order drop
+     - a read hit in the set of a prefetch accepted 1 to 8 cycles before it takes the unloaded hit latency every time, and at least one prefetch pass is killed with an order drop
    * - age drop
      - with a new request or continuation offered to P0 in each of the 16 cycles after acceptance, the prefetch is counted as a slice drop 17 cycles after acceptance and reads nothing
    * - tracker budget
@@ -470,7 +470,7 @@ The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory mo
    * - lost tags
      - a double-bit error in the tag state and in the address tag of a PREFETCHED line is logged (type 5 and type 4) when the line is next read, and the line counts neither useful nor unused
 
-Random traffic then runs for 20,000 cycles, with demand in about a quarter of the cycles so that the prefetch register finds the input idle, and prefetches offered in 8% of cycles. At least 200 prefetches must enter the slice. Host h is in class h mod 4, and the four classes may use every way, the low half of the ways, one way and no way. Every memory line the phase moves must be charged, and every prefetch read must fill. Last, hits to one line are timed while prefetches are offered in 40% of cycles, and each must take 9 cycles. The test runs on the small build, and as ``slice/prefetch/wide``, ``slice/prefetch/oddways`` and ``slice/prefetch/manyslice`` on those builds.
+Random traffic then runs for 20,000 cycles, with demand in about a quarter of the cycles so that the prefetch register finds the input idle, and prefetches offered in 8% of cycles. At least 200 prefetches must enter the slice. Host h is in class h mod 4, and the four classes may use every way, the low half of the ways, one way and no way. Every memory line the phase moves must be charged, and every prefetch read must fill. Last, hits to one line are timed while prefetches are offered in 40% of cycles, and each must take the unloaded hit latency. The test runs on the small build, and as ``slice/prefetch/wide``, ``slice/prefetch/oddways`` and ``slice/prefetch/manyslice`` on those builds.
 
 Directory monitor
 -----------------
