@@ -451,6 +451,8 @@ The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory mo
      - one prefetch read, one fill and a PREFETCHED line, with nothing sent to a host
    * - request kinds
      - ReadShared, ReadOwn, ReadOnce, WriteNoSnoop and a WriteBack that gets WbCancel each hit a PREFETCHED line, count it useful once and leave it CLEAN or DIRTY. A CleanEvict counts nothing and leaves it PREFETCHED. A second read counts nothing and reads no memory
+   * - replay
+     - a read of a PREFETCHED line whose first pass replays for a corrected tag in another way of the set counts the line useful once
    * - P3 drops
      - a clean hit, a dirty hit, a line owned under an empty mask (exclusive entry), a class with an empty mask, a class whose one way is pending under another prefetch, and a line with a failed write each give one outcome drop and no prefetch read
    * - poisoned fills

@@ -109,7 +109,7 @@ module tb;
     endcase
   endfunction
 
-  // Flips two bits of the cache way that holds a line; returns 0 when it is not cached.
+  // Flips one or two bits of the cache way that holds a line; returns 0 when it is not cached.
   function automatic bit flip_cache(int line, int first_bit, int second_bit);
     logic [1:0] state;
     logic [CACHE_WAYS*CENTRY_W-1:0] entries;
@@ -118,7 +118,7 @@ module tb;
     if (way < 0) return 0;
     entries = tag_row_of(line);
     entries[way*CENTRY_W+first_bit]  = ~entries[way*CENTRY_W+first_bit];
-    entries[way*CENTRY_W+second_bit] = ~entries[way*CENTRY_W+second_bit];
+    if (second_bit >= 0) entries[way*CENTRY_W+second_bit] = ~entries[way*CENTRY_W+second_bit];
     write_tag_row(line, entries);
     return 1;
   endfunction
@@ -1129,6 +1129,37 @@ module tb;
     end
   endtask
 
+  // Useful once across an ECC replay
+  // A corrected tag in another way of the set makes the read's first pass replay, and only
+  // the pass that writes the state may count the line.
+  task automatic useful_after_replay();
+    pf_counts_t start;
+    int line;
+    int other;
+    line = cold_line(2);
+    prefetch(0, line, 0);
+    drain(2000);
+    if (cache_state_of(line) != LINE_PREFETCHED) fail("replay: no PREFETCHED line");
+    other = -1;
+    for (int candidate = 2; candidate < LINES; candidate += SET_GROUPS) begin
+      if (candidate != line && cache_state_of(candidate) != 2'd0) other = candidate;
+    end
+    if (other < 0) begin
+      other = cold_line(2);
+      single(1 % HOSTS, other, OP_ONCE);
+    end
+    if (!flip_cache(other, 3, -1)) fail("replay: second line not cached");
+    expected_errors.push_back(4'd1);
+    start = pf_counts();
+    single(1 % HOSTS, line, OP_ONCE);
+    expect_events("useful across a replay", start, 0, 0, 0, 0, 1, 0, 0);
+    if (expected_errors.size() != 0) begin
+      fail("replay: the corrected tag was not logged");
+      expected_errors.delete();
+    end
+    release_lines();
+  endtask
+
   // Drops at P3
   task automatic outcome_drops();
     pf_counts_t start;
@@ -1733,6 +1764,7 @@ module tb;
     // DIRECTED CASES
     prefetch_fill();
     useful_by_kind();
+    useful_after_replay();
     outcome_drops();
     poisoned_fills();
     order_drops();
@@ -1780,6 +1812,9 @@ module tb;
       issue_permille = 0;
       prefetch_percent = 0;
       drain(WATCHDOG);
+
+      // A write around the cache reaches memory after its tracker has completed.
+      wait_cycles(60);
       ready_percent = 100;
       snoop_delay = 4;
       ack_delay = 4;
