@@ -198,6 +198,7 @@ module tb;
   int count_pf_poisoned_fills = 0;
   int count_pf_installs = 0;
   longint pf_accept_cycle = -1;
+  longint pf_accept_recent[$];  // acceptance cycles of the last 8 prefetches
   int count_pf_quick_drops = 0;  // slice drops counted in the cycle after an acceptance
   int accepted_one_ago = 0;  // prefetches accepted up to the edges one and two cycles back
   int accepted_two_ago = 0;
@@ -650,6 +651,8 @@ module tb;
           line = line_of(s_req_la);
           count_pf_accepted++;
           pf_accept_cycle = cycle;
+          pf_accept_recent.push_back(cycle);
+          if (pf_accept_recent.size() > 8) void'(pf_accept_recent.pop_front());
           pf_accepted_of_line[line]++;
           pf_classes[line][s_req_class] = 1'b1;
           pf_reg_valid = 0;
@@ -1645,7 +1648,17 @@ module tb;
       if (latency < 0) continue;
       measured++;
       if (latency > worst) worst = latency;
-      if (latency != HIT_BUDGET) over++;
+      if (latency != HIT_BUDGET) begin
+        over++;
+        begin
+          string recent;
+          recent = "";
+          foreach (pf_accept_recent[index])
+            recent = {recent, $sformatf(" %0d", pf_accept_recent[index])};
+          $display("hit accepted at cycle %0d took %0d cycles, last prefetches accepted at%s",
+                   watch_accept, latency, recent);
+        end
+      end
     end
     prefetch_percent = 0;
     drain(4000);
