@@ -631,12 +631,12 @@ PF-6 to PF-13 came from a second review of the specification and the slice's sta
      - Class 0 (host 0 alone) runs at rate 1 and burst 0. Just before its throttle rises, seven router registers hold prefetches of host 0. They enter in later idle cycles, each charging up to two lines, and push the count back each time it nears zero. The held demand request waits about 14K cycles past the stated bound, and the class moves 14 lines past its window bound.
      - medium
      - The router drops the prefetches of a throttled class, using the regulator's throttle, which shows a charge a cycle before the ports gate demand. Only prefetches already past the port when a charge leaves its slice can then enter a slice, and the bounds hold with a prefetch counted as a request of its class from its push into the port's queue.
-     - top-level tests ``bw_accuracy`` and ``wp3_wait_bound`` run again with prefetching on for every host, not yet written
+     - top-level tests ``bw_accuracy_prefetch`` and ``wp3_wait_bound_prefetch``, the regulation tests run again with prefetching on for every host
    * - PF-3
      - Slice s takes prefetch P (set 40) in an idle cycle, and demand request D (a hit, or a CleanEvict to set 900) is queued behind it. P0 cannot issue P for three cycles (a set conflict, or no victim buffer entry), so D's hit takes 15 cycles, or the CleanEvict waits as long as P.
      - low
      - A prefetch's first pass issues from its own slot at P0, only in a cycle in which no other source offers an operation, and it is dropped after 16 cycles there. A demand request never waits behind a prefetch in issue order.
-     - top-level test ``prefetch_hit_latency``, not yet written: hit latency with a stream beside it on the same slice, and a checker assertion that a prefetch issues only in a cycle in which no continuation, maintenance operation or new request is offered to P0
+     - top-level test ``prefetch_hit_latency``: hit latency with a stream beside it on the same slice. The tag issue checker asserts that a prefetch issues only in a cycle in which no continuation, maintenance operation or new request is offered (``a_prefetch_idle_cycle``)
    * - PF-4
      - A poisoned dirty line is evicted to memory with its poison in ``wuser``. Host B loops over its region with prefetching on, and on every loop the prefetch of X reads the stored poison, installs nothing and logs a memory read error on sound memory. A line held in the failed-write table would likewise gain a read error record on every loop.
      - low
@@ -656,7 +656,7 @@ PF-6 to PF-13 came from a second review of the specification and the slice's sta
      - Small build, prefetching on for host 0. Y = X ^ 0x801 lies in X's slice and directory set. Host 0 reads Y - 3, Y - 2 and Y - 1, and the prefetch of Y issues from the P0 slot in cycle c, in which nothing else offers. A, the first ReadOwn of X, reaches P0 in cycle c + 1 and is held by the set conflict until the prefetch leaves P3, so its decision comes three cycles late and B completes at 81 of 80. B's successor pass meets the same hold: B becomes the continuation candidate in the cycle A's CompAck arrives, in which no source offers, so a prefetch issued in that cycle holds B three more cycles, 84 in all. The design notes claim no cycle on this path.
      - medium
      - A demand operation is never held at P0 by a prefetch pass. A continuation or new request whose set or bank check fails only on prefetch passes in P1 to P3 issues, and those passes are killed. They write nothing at P4, return their reservations, are masked from the tail compare of later passes and free their trackers with an order drop. A new request likewise skips the new-request stage when only prefetch passes are in P1 to P3. The race row that allows a three-cycle hold changes with the RTL.
-     - top-level test ``prefetch_ownership_conflict``, written: the case above with the prefetch timed against A's first pass and against B's successor pass, and a checker assertion (not part of the test) that no demand operation waits at P0 on a prefetch pass
+     - top-level test ``prefetch_ownership_conflict``, written: the case above with the prefetch timed against A's first pass and against B's successor pass, and the tag issue checker's assertions that no continuation, maintenance operation or new request waits at P0 on a prefetch pass and that the prefetch passes it meets are killed (``a_cont_not_held_by_prefetch``, ``a_maint_not_held_by_prefetch``, ``a_new_not_held_by_prefetch``, ``a_kill_cont``, ``a_kill_maint``)
    * - PF-8
      - Software invalidates lines 0x103 to 0x1FF, and no host sends a request to them. During the command host 0 reads 0x100, 0x101 and 0x102, outside the range, and its stream asks for 0x103 to 0x106. The prefetches reach their slices after the drain that follows the directory walk, and the cache walk has already scanned their sets, so the four lines are PREFETCHED when the command ends. The exact outcome of invalidate range, no line of the range cached, fails. The race row said as much without making it an exception to that outcome.
      - medium
@@ -685,5 +685,5 @@ PF-6 to PF-13 came from a second review of the specification and the slice's sta
    * - PF-13
      - Each stream entry keeps a confidence from 0 to 3 that no step reads, because candidates depend only on d matching the stride. One engineer gates candidates on it, another builds it as written and carries two bits per entry that are never read.
      - low
-     - Remove the field from the entry and from step 3 of Training, which leaves 71 bits an entry. This changes the design notes' entry layout and state count with the specification, so it is not yet applied.
-     - unit test of the detector, not yet written, against the steps of Training
+     - Remove the field from the entry and from step 3 of Training, which leaves 71 bits an entry. Applied in the interface specification, the design notes and the detector
+     - unit test of the detector (``prefetcher``) against a model of the steps of Training
