@@ -97,7 +97,12 @@ module prefetcher_proof #(
   reg [`DMSC_PF_DEGREE_W-1:0] degree_before;
   reg [`DMSC_PF_DEGREE_W-1:0] degree_earlier;
 
+  reg valid_before;
+  reg valid_earlier;
+
   always @(posedge clk) begin
+    valid_before   <= s_train_valid;
+    valid_earlier  <= valid_before;
     la_before      <= s_train_la;
     la_earlier     <= la_before;
     degree_before  <= degree;
@@ -220,6 +225,7 @@ module prefetcher_proof #(
       // Every candidate lies in the region of its access, and no access makes more than the
       // degree.
       a_made_bound : assert (made <= 4 && made <= degree_earlier);
+      a_made_by_access : assert (made == 0 || valid_earlier);
       a_region : assert (!enabled || !outside_region);
 
       // The queue holds at most four and counts its drops.
@@ -235,6 +241,18 @@ module prefetcher_proof #(
       a_tracked_place : assert (!tracking || ahead < count_reg);
       a_tracked_line : assert (!tracking || u_dut.queue_la_reg[tracked_slot] == tracked_la);
       a_tracked_leaves : assert (!tracked_leaves || m_pf_la == tracked_la);
+    end
+  end
+
+  // COVERS
+  // The region and degree bounds are met by accesses that make candidates, not only by an
+  // idle detector.
+  always @(posedge clk) begin
+    if (started && !rst) begin
+      c_made_degree : cover (enabled && made == 3'd4 && degree_earlier == 3'd4);
+      c_made_below_degree : cover (enabled && made != 3'd0 && made < degree_earlier);
+      c_tracked_leaves : cover (tracked_leaves && issued);
+      c_disabled_with_queue : cover (!enabled && count_reg != 4'd0);
     end
   end
 
