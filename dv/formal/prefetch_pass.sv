@@ -41,6 +41,8 @@ module prefetch_pass_proof #(
     input [          DWAY_W-1:0] rotate,
     input                        failed,
     input                        invalidate_busy,
+    input                        takeover,
+    input [      CACHE_WAYS-1:0] prefetch_pending,
     input                        class_pass,
     input                        no_allocate_flag,
     input [`DMSC_SLICE_ID_W-1:0] slice_index,
@@ -90,7 +92,8 @@ module prefetch_pass_proof #(
     input [          `DMSC_CLASS_W-1:0] p3_class,
     input [(CACHE_WAYS+DIR_WAYS)*8-1:0] p3_way_syndromes,
     input                               p3_ctx_flush,
-    input                               p3_no_allocate
+    input                               p3_no_allocate,
+    input [       $clog2(TRACKERS)-1:0] p3_taken_tracker
 );
 
   // A prefetch runs on a request tracker, which is never an eviction or maintenance tracker.
@@ -167,6 +170,7 @@ module prefetch_pass_proof #(
   wire base_ecc_directory;
   wire [3:0] base_ecc_way;
   wire base_prefetch_drop;
+  wire base_takeover;
   wire base_useful;
   wire hit_prefetched;
   wire victim_prefetched;
@@ -325,6 +329,8 @@ module prefetch_pass_proof #(
   wire p4_pf_drop;
   wire p4_pf_useful;
   wire p4_pf_unused;
+  wire p4_takeover;
+  wire [$clog2(TRACKERS)-1:0] p4_taken_tracker;
 
   dmsc_tag_decide #(
       .SLICES    (SLICES),
@@ -352,6 +358,8 @@ module prefetch_pass_proof #(
       .rotate                (rotate),
       .failed                (failed),
       .invalidate_busy       (invalidate_busy),
+      .takeover              (takeover),
+      .prefetch_pending      (prefetch_pending),
       .cache_match           (cache_match),
       .cache_valid           (cache_valid),
       .cache_state           (cache_state),
@@ -443,6 +451,7 @@ module prefetch_pass_proof #(
       .ecc_directory         (base_ecc_directory),
       .ecc_way               (base_ecc_way),
       .prefetch_drop         (base_prefetch_drop),
+      .takeover_taken        (base_takeover),
       .useful                (base_useful),
       .hit_prefetched        (hit_prefetched),
       .victim_prefetched     (victim_prefetched)
@@ -599,6 +608,7 @@ module prefetch_pass_proof #(
   wire p3_pf_drop = base_prefetch_drop;
   wire p3_pf_useful = base_useful & ~maint;
   wire p3_pf_unused = p3_evict_event & victim_prefetched;
+  wire p3_takeover = base_takeover & ~p3_replay & ~p3_rerun;
 
   dmsc_tag_commit #(
       .SLICES    (SLICES),
@@ -675,6 +685,7 @@ module prefetch_pass_proof #(
       assert (!p3_evict_alloc && !p3_defer && !p3_reserve && !p3_rerun &&
               p3_outcome_write == {DIR_WAYS{1'b0}});
       a_no_replay : assert (!first_pass || !p3_replay);
+      a_no_takeover : assert (!p3_takeover);
       a_dir_write_ecc_only :
       assert (!p3_dir_row_write || (first_pass && p3_ecc_type != 4'd0 && p3_ecc_directory));
       a_dir_row_corrected :
@@ -696,7 +707,7 @@ module prefetch_pass_proof #(
       a_p4_silent :
       assert (!dec_valid || (dec_snoop_targets == {HOSTS{1'b0}} && !dec_read_data &&
                              !dec_rsp_valid && !dec_ack && !dec_probe && !dec_defer &&
-                             !dec_reserve && !p4_evict_alloc && !p4_broadcast));
+                             !dec_reserve && !p4_evict_alloc && !p4_broadcast && !p4_takeover));
     end
   end
 
