@@ -391,7 +391,7 @@ A bound checker asserts on every prefetch pass that it sends no snoop, no respon
    * - a poisoned fill that installs nothing
      - ``prefetch_poison``
 
-The slice's prefetch cover points are in ``dmsc_slice_prefetch_cover``, which is in the required cover list, and ``dmsc_slice_prefetch_pending_cover``, which holds the points that no passing small-build run reaches yet. We ran the small build's prefetch tests (the stream, random and race lists) with these checkers bound and the top-level prefetch tests merged in, then ``make coverage-runs`` and ``make coverage-report``. Ten of the 25 prefetch runs passed, and every point of the required checker was hit by them:
+The slice's prefetch cover points are in ``dmsc_slice_prefetch_cover``, which is in the required cover list, and ``dmsc_slice_prefetch_pending_cover``, which holds the points that no passing small-build run reaches yet. We ran the small build's prefetch tests (the stream, random and race lists) with these checkers bound and the top-level prefetch tests merged in, then ``make coverage-runs`` and ``make coverage-report``. We did not run ``make coverage-units``, so the report missed the points that only the unit models reach. Ten of the 25 prefetch runs passed, and every point of the required checker was hit by them:
 
 .. list-table::
    :header-rows: 1
@@ -416,10 +416,10 @@ The slice's prefetch cover points are in ``dmsc_slice_prefetch_cover``, which is
      - ``prefetch_counters``, ``prefetch_ownership_chain``
    * - ``c_unused``
      - ``prefetch_invalidate_range``, ``prefetch_masks``
-   * - ``c_late_chained``
+   * - ``c_late_chained``, ``c_late_takeover``
      - ``prefetch_ownership_chain``
 
-The pending points are the budget drop at acceptance, the P2 order drop, the kills at P1, P2 and P3, and the P3 drops on a hit and on an exclusive directory entry. The runs that should reach them stop earlier on the tracker order and tracker entry checkers. No point covers a read that takes over a prefetch yet, because the slice does not build the takeover.
+The pending points are the budget drop at acceptance, the P2 order drop, the kills at P1, P2 and P3, and the P3 drops on a hit and on an exclusive directory entry. The runs that should reach them stop earlier on the tracker order and tracker entry checkers.
 
 Formal proofs
 -------------
@@ -436,7 +436,7 @@ The tracker proof drives ``dmsc_tracker`` through its ports only, from a model o
 
 The error log proof reads ``dmsc_error_log`` through its ports only, from free reports on every input and free clears. The harness keeps the reports of the last three cycles and the log's own outputs of the cycle before, and checks that each count grows by exactly the reports of its class three cycles earlier and holds at 0xFFFFFFFF, that the first record changes only while the log is empty and then takes the earliest report of its cycle, that the last record takes the latest report of every cycle that has one, that the overflow flag is set by the second uncorrectable or fatal report since a clear, and that every interrupt cause follows its reports by one cycle. A clear drops the reports of the cycles before it and keeps those of its own cycle, and it drops no cause. These delays are the register timing, because the register block reads the log's outputs as they stand. The counts depend only on the last three cycles, so k-induction of length 8 proves them. Whether the log is empty is not seen at the ports, so the records, the overflow flag and the causes are proved by abc pdr. Each property group is its own task.
 
-The prefetch pass proof takes the P3 request decision, its maintenance and removed-requester overlay and the P4 commit, connected as the tag check connects them, with the opcode fixed to Prefetch and every set content, flag and host enable free. A prefetch runs on a request tracker and gets no grant, so the harness holds the eviction, maintenance, scan and forget flags low, and a later pass is the invalidate pass after a poisoned fill. The first pass must not snoop, answer, send data or ask for a CompAck, start a probe, claim or defer an eviction, reserve a way, rerun or replay. It writes a directory row only for a corrected directory entry, and that row changes one way, to its corrected entry or to I after a lost tag. It allocates only on a miss whose directory entry is neither exclusive nor lost, outside the failed-write table and while no invalidate range is busy, and writes the way PREFETCHED. The invalidate pass asks for no fill and writes no directory entry, unless it replays after a cache ECC correction like any other pass. At P4 the directory write of a prefetch pass needs a directory ECC record and changes at most one way, and the decision sent to the tracker names no host. A cover task shows an allocation (also for a removed requester), a directory correction, a drop and an invalidate pass that writes its way at P4, so the assertions are not met only by passes that do nothing. We planted seven faults, one per copy of the RTL, and each failed the proof: the prefetch unmasked from the directory row, from broadcast and from the replay, the failed-write check left out, a fill on the invalidate pass, the P4 valid taken without the kill, and a P4 keep mask that dropped ways.
+The prefetch pass proof takes the P3 request decision, its maintenance and removed-requester overlay and the P4 commit, connected as the tag check connects them, with the opcode fixed to Prefetch and every set content, flag and host enable free. A prefetch runs on a request tracker and gets no grant, so the harness holds the eviction, maintenance, scan and forget flags low, and a later pass is the invalidate pass after a poisoned fill. The first pass must not snoop, answer, send data or ask for a CompAck, start a probe, claim or defer an eviction, reserve a way, rerun or replay. It writes a directory row only for a corrected directory entry, and that row changes one way, to its corrected entry or to I after a lost tag. It allocates only on a miss whose directory entry is neither exclusive nor lost, outside the failed-write table and while no invalidate range is busy, and writes the way PREFETCHED. The invalidate pass asks for no fill and writes no directory entry, unless it replays after a cache ECC correction like any other pass. At P4 the directory write of a prefetch pass needs a directory ECC record and changes at most one way, and the decision sent to the tracker names no host. A cover task shows an allocation (also for a removed requester), a directory correction, a drop and an invalidate pass that writes its way at P4, so the assertions are not met only by passes that do nothing. We planted seven faults, one per copy of the RTL, and each failed the proof: the prefetch unmasked from the directory row, from broadcast and from the replay, the failed-write check left out, a fill on the invalidate pass, the P4 valid taken without the kill, and a P4 keep mask that dropped ways. A prefetch pass must also never take over a line, since only a read does.
 
 The detector proof follows one pushed candidate through the port queue, as the queue proofs do. It asserts that nothing is pushed or offered while the detector is not enabled, that every candidate lies in the region of its access and that no access makes more candidates than its degree, and that no candidate appears without an access two cycles before. Its cover run, ``prefetcher_cover``, shows an access that makes the full degree of four, one that makes fewer than its degree, a tracked entry that leaves the queue with its own line and a clear with entries queued. Copies of the detector that ignored the region, ignored the degree, offered while disabled or trained without a valid access each failed the proof. At depth 4 they fail by an undecided induction, which fails the target, and at depth 8 the base case gives a trace. The times of the two prefetch proofs come from ``make formal-one`` for each run.
 
@@ -529,21 +529,21 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
      - nothing pushed or offered while not enabled, every candidate in its access's region, at most the degree per access, no candidate without an access, tracked entry order and line, queue count, head age and drops
      - smtbmc yices
      - k-induction of length 4
-     - 10.4
+     - 7.9
    * - ``prefetcher_cover``
      - ``dmsc_prefetcher``
      - 2 streams and 2 slices
      - covers of the full degree, fewer than the degree, a tracked entry leaving the queue and a clear with entries queued
      - smtbmc yices
      - 12 cycles
-     - 1.5
+     - 1.4
    * - ``prefetch_pass``
      - ``dmsc_tag_decide``, ``dmsc_tag_decide_maint``, ``dmsc_tag_commit``
      - 3 hosts and 2 pointers, 2 hosts full map, 4 cache and 4 directory ways, 2 slices
-     - no snoop, response, data, CompAck, probe, eviction, reservation, rerun or replay for a prefetch, a directory row only for a corrected entry, allocation only on an allowed miss in the PREFETCHED state, the invalidate pass, the same at P4, and a cover task for allocation, correction, drop and invalidation
+     - no snoop, response, data, CompAck, probe, eviction, reservation, rerun, replay or takeover for a prefetch, a directory row only for a corrected entry, allocation only on an allowed miss in the PREFETCHED state, the invalidate pass, the same at P4, and a cover task for allocation, correction, drop and invalidation
      - smtbmc yices
      - k-induction of length 3, covers within 4 cycles
-     - 10.1, 10.0, 11.5 (cover)
+     - 7.4, 6.7, 9.3 (cover)
 
 The times are the processor seconds that ``make formal`` printed for each run, in one run with two jobs on a shared machine. The whole target took 183 processor seconds and 212 seconds of wall time before the error log proof was added, whose times come from ``make formal-one`` for each task, and the ``fifo`` times are from a later run, which added the 5-entry case. The regulator's times come from ``make formal-one`` for each task. The tracker's figure is from ``make formal-one PROOF=tracker`` after the CompAck hand-off, which lets a successor be offered its pass in its predecessor's last cycle, and took about ten minutes of wall time on a heavily loaded machine. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports. The error log's properties are the assertions of ``dmsc_error_log_port_checker``, which reads the log's ports, and the error log unit test carries ``ERR_COUNT_OTHER`` past its limit in simulation.
 

@@ -23,7 +23,8 @@ module dmsc_slice_prefetch_cover #(
     input                        pf_fill_event,
     input                        pipe_pf_drop,
     input                        pipe_pf_useful,
-    input                        pipe_pf_unused
+    input                        pipe_pf_unused,
+    input                        handover_valid
 );
 
   // P0 SLOT
@@ -74,6 +75,10 @@ module dmsc_slice_prefetch_cover #(
   cover property (@(posedge clk) disable iff (rst)
       order_valid && order_join && tracker_prefetch[order_predecessor]);
 
+  // A read that takes over a prefetch whose fill has not arrived.
+  c_late_takeover :
+  cover property (@(posedge clk) disable iff (rst) handover_valid);
+
 endmodule
 
 bind dmsc_slice dmsc_slice_prefetch_cover #(
@@ -100,5 +105,6 @@ bind dmsc_slice dmsc_slice_prefetch_cover #(
     .pf_fill_event(pf_fill_event),
     .pipe_pf_drop(pipe_pf_drop),
     .pipe_pf_useful(pipe_pf_useful),
-    .pipe_pf_unused(pipe_pf_unused)
+    .pipe_pf_unused(pipe_pf_unused),
+    .handover_valid(handover_valid)
 );

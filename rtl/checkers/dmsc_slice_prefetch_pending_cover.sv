@@ -11,8 +11,7 @@ module dmsc_slice_prefetch_pending_cover (
     input       p3_drop,
     input       p3_ecc_replay,
     input       p3_hit,
-    input       p3_dir_exclusive,
-    input       handover_valid
+    input       p3_dir_exclusive
 );
 
   // ACCEPTANCE
@@ -41,10 +40,6 @@ module dmsc_slice_prefetch_pending_cover (
   c_p3_drop_exclusive :
   cover property (@(posedge clk) disable iff (rst) dropped && p3_dir_exclusive);
 
-  // A read that takes over a prefetch whose fill has not arrived.
-  c_late_takeover :
-  cover property (@(posedge clk) disable iff (rst) handover_valid);
-
 endmodule
 
 bind dmsc_slice dmsc_slice_prefetch_pending_cover u_prefetch_pending_cover (
@@ -59,6 +54,5 @@ bind dmsc_slice dmsc_slice_prefetch_pending_cover u_prefetch_pending_cover (
     .p3_drop          (u_tag_pipe.u_check.u_decide.prefetch_drop),
     .p3_ecc_replay    (u_tag_pipe.u_check.u_decide.ecc_replay),
     .p3_hit           (u_tag_pipe.u_check.u_decide.hit_found),
-    .p3_dir_exclusive (u_tag_pipe.u_check.u_decide.dir_exclusive),
-    .handover_valid   (handover_valid)
+    .p3_dir_exclusive (u_tag_pipe.u_check.u_decide.dir_exclusive)
 );
