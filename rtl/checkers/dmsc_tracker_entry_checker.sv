@@ -12,6 +12,7 @@ module dmsc_tracker_entry_checker #(
     input             new_reg,
     input             issue,
     input             alloc,
+    input             drop,
     input             order,
     input             order_join,
     input             p6_done,
@@ -63,7 +64,7 @@ module dmsc_tracker_entry_checker #(
   logic in_pipe_model;
 
   always_ff @(posedge clk) begin
-    if (rst || alloc) begin
+    if (rst || alloc || drop) begin
       in_pipe_model <= 1'b0;
     end else if (!complete) begin
       if (issue) in_pipe_model <= 1'b1;

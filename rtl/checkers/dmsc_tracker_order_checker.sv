@@ -5,32 +5,36 @@ module dmsc_tracker_order_checker #(
     parameter EVICT_TRACKERS = 16,
     parameter MAINT_TRACKERS = 4
 ) (
-    input                        clk,
-    input                        rst,
-    input                        init_done,
-    input                        s_req_valid,
-    input                        s_req_ready,
-    input                        m_new_valid,
-    input                        m_new_ready,
-    input [$clog2(TRACKERS)-1:0] m_new_tracker,
-    input [      `DMSC_LA_W-1:0] m_new_la,
-    input                        m_pf_valid,
-    input                        m_pf_ready,
-    input [$clog2(TRACKERS)-1:0] m_pf_tracker,
-    input [      `DMSC_LA_W-1:0] m_pf_la,
-    input                        age_drop,
-    input                        pf_budget_drop,
-    input                        order_valid,
-    input                        order_takeover,
-    input [$clog2(TRACKERS)-1:0] order_tracker,
-    input [$clog2(TRACKERS)-1:0] order_predecessor,
-    input [$clog2(TRACKERS)-1:0] age_drop_tracker,
-    input                        m_cont_valid,
-    input [$clog2(TRACKERS)-1:0] m_cont_tracker,
-    input                        dec_valid,
-    input [$clog2(TRACKERS)-1:0] dec_tracker,
-    input [        TRACKERS-1:0] send_rsp_ready,
-    input [        TRACKERS-1:0] tracker_busy
+    input                          clk,
+    input                          rst,
+    input                          init_done,
+    input                          s_req_valid,
+    input                          s_req_ready,
+    input                          m_new_valid,
+    input                          m_new_ready,
+    input [  $clog2(TRACKERS)-1:0] m_new_tracker,
+    input [        `DMSC_LA_W-1:0] m_new_la,
+    input                          m_pf_valid,
+    input                          m_pf_ready,
+    input [  $clog2(TRACKERS)-1:0] m_pf_tracker,
+    input [        `DMSC_LA_W-1:0] m_pf_la,
+    input                          age_drop,
+    input                          pf_budget_drop,
+    input                          order_valid,
+    input                          order_takeover,
+    input [  $clog2(TRACKERS)-1:0] order_tracker,
+    input [  $clog2(TRACKERS)-1:0] order_predecessor,
+    input [  $clog2(TRACKERS)-1:0] age_drop_tracker,
+    input                          m_cont_valid,
+    input [  $clog2(TRACKERS)-1:0] m_cont_tracker,
+    input                          dec_valid,
+    input [  $clog2(TRACKERS)-1:0] dec_tracker,
+    input [          TRACKERS-1:0] send_rsp_ready,
+    input [          TRACKERS-1:0] tracker_busy,
+    input [          TRACKERS-1:0] tracker_prefetch,
+    input                          order_drop,
+    input [                   2:0] kill_valid,
+    input [3*$clog2(TRACKERS)-1:0] kill_tracker
 );
 
   localparam REQUEST_POOL = TRACKERS - EVICT_TRACKERS - MAINT_TRACKERS;
@@ -54,16 +58,35 @@ module dmsc_tracker_order_checker #(
   logic [        TRACKERS-1:0] same_line;
   wire  [        TRACKERS-1:0] freed = busy_before & ~tracker_busy;
   logic [    REQUEST_POOL-1:0] aged_reg;
+  logic [        TRACKERS-1:0] dropped;  // prefetch dropped at P2 or killed
+
+  // Prefetch drops
+  // A prefetch that meets a chained tail at P2, or whose pass is killed, is freed while the
+  // earlier requests on its line are still busy. It has written nothing and sent nothing, so
+  // its completion is left out of the line order. The tracker frees in the cycle after the
+  // drop or the registered kill, when the bit below is already set.
+  logic [        TRACKERS-1:0] drop_now;
+
+  always_comb begin
+    drop_now = '0;
+    if (order_drop) drop_now[order_tracker] = 1'b1;
+    for (int stage = 0; stage < 3; stage++) begin
+      if (kill_valid[stage])
+        drop_now[kill_tracker[stage*$clog2(TRACKERS)+:$clog2(TRACKERS)]] = 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       busy_before <= '0;
       popped      <= '0;
       aged_reg    <= '0;
+      dropped     <= '0;
     end else begin
       busy_before <= tracker_busy;
       aged_reg    <= age_drop ? REQUEST_POOL'(1) << age_drop_tracker : '0;
       popped      <= popped & ~freed;
+      dropped     <= (dropped & ~freed) | (drop_now & tracker_busy);
       if (pop) begin
         popped[pop_tracker] <= 1'b1;
         line[pop_tracker]   <= pop_la;
@@ -154,8 +177,12 @@ module dmsc_tracker_order_checker #(
   // LINE ORDER
   a_line_order :
   assert property (@(posedge clk) disable iff (rst) |freed[REQUEST_POOL-1:0] |-> !early_completion(
-      freed
+      freed & ~dropped
   ));
+
+  // Only a prefetch is dropped at P2 or killed
+  a_drop_prefetch :
+  assert property (@(posedge clk) disable iff (rst) (drop_now & tracker_busy & ~tracker_prefetch) == '0);
 
   a_one_head_decides :
   assert property (@(posedge clk) disable iff (rst) dec_valid && int'(dec_tracker) < REQUEST_POOL &&
