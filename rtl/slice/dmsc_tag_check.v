@@ -161,13 +161,14 @@ module dmsc_tag_check #(
     output                                                                    p3_probe_start,
     output                                                                    p3_reserve,
     output [                                            $clog2(DIR_WAYS)-1:0] p3_reserve_way,
-    output [                                                  `DMSC_LA_W-1:0] p3_evict_la,
+    output [                                         DIR_WAYS*`DMSC_LA_W-1:0] p3_dir_way_la,
     output [                                                       HOSTS-1:0] p3_evict_targets,
     output                                                                    p3_evict_owner,
     output                                                                    p3_evict_broadcast,
     output                                                                    p3_cache_write,
     output [                               CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] p3_cache_state_row,
     output [                  CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] p3_cache_tag_row,
+    output [                                                  CACHE_WAYS-1:0] p3_cache_key_ways,
     output [                                                  CACHE_WAYS-1:0] p3_cache_keep,
     output [                                     CACHE_WAYS*`DMSC_RRPV_W-1:0] p3_rrpv_row,
     output                                                                    p3_dir_row_write,
@@ -175,6 +176,9 @@ module dmsc_tag_check #(
     output [                                          DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row,
     output [                      DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] p3_dir_tag_row,
     output [                                                    DIR_WAYS-1:0] p3_dir_keep,
+    output [                                                    DIR_WAYS-1:0] p3_dir_next_ways,
+    output [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_dir_next_state,
+    output [                                          DIR_WAYS*POINTER_W-1:0] p3_dir_next_pointers,
     output [                                                    DIR_WAYS-1:0] p3_outcome_write,
     output [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_outcome_state,
     output [                                          DIR_WAYS*POINTER_W-1:0] p3_outcome_pointers,
@@ -523,6 +527,7 @@ module dmsc_tag_check #(
   wire                           base_cache_write;
   wire [CACHE_WAYS*LSTATE_W-1:0] base_cache_state_row;
   wire [  CACHE_WAYS*CTAG_W-1:0] base_cache_tag_row;
+  wire [         CACHE_WAYS-1:0] base_cache_key_ways;
   wire [         CACHE_WAYS-1:0] base_cache_keep;
   wire [  CACHE_WAYS*RRPV_W-1:0] base_rrpv_row;
   wire                           base_dir_row_write;
@@ -646,13 +651,13 @@ module dmsc_tag_check #(
       .probe_start           (base_probe_start),
       .reserve               (base_way_reserve),
       .reserve_way           (p3_reserve_way),
-      .evict_la              (p3_evict_la),
       .evict_targets         (p3_evict_targets),
       .evict_owner           (p3_evict_owner),
       .evict_broadcast       (p3_evict_broadcast),
       .cache_write           (base_cache_write),
       .cache_state_row       (base_cache_state_row),
       .cache_tag_row         (base_cache_tag_row),
+      .cache_key_ways        (base_cache_key_ways),
       .cache_keep            (base_cache_keep),
       .rrpv_row              (base_rrpv_row),
       .dir_row_write         (base_dir_row_write),
@@ -660,6 +665,7 @@ module dmsc_tag_check #(
       .dir_pointers_row      (base_dir_pointers_row),
       .dir_tag_row           (base_dir_tag_row),
       .dir_keep              (base_dir_keep),
+      .dir_way_la            (p3_dir_way_la),
       .dir_next_write        (base_next_write),
       .dir_next_state        (base_next_state),
       .dir_next_pointers     (base_next_pointers),
@@ -744,6 +750,7 @@ module dmsc_tag_check #(
       .base_cache_write     (base_cache_write),
       .base_cache_state_row (base_cache_state_row),
       .base_cache_tag_row   (base_cache_tag_row),
+      .base_cache_key_ways  (base_cache_key_ways),
       .base_cache_keep      (base_cache_keep),
       .base_rrpv_row        (base_rrpv_row),
       .base_dir_row_write   (base_dir_row_write),
@@ -790,6 +797,7 @@ module dmsc_tag_check #(
       .cache_write          (p3_cache_write),
       .cache_state_row      (p3_cache_state_row),
       .cache_tag_row        (p3_cache_tag_row),
+      .cache_key_ways       (p3_cache_key_ways),
       .cache_keep           (p3_cache_keep),
       .rrpv_row             (p3_rrpv_row),
       .dir_row_write        (p3_dir_row_write),
@@ -797,6 +805,7 @@ module dmsc_tag_check #(
       .dir_pointers_row     (p3_dir_pointers_row),
       .dir_tag_row          (p3_dir_tag_row),
       .dir_keep             (p3_dir_keep),
+      .dir_next_ways        (p3_dir_next_ways),
       .dir_outcome_write    (p3_outcome_write),
       .dir_outcome_state    (p3_outcome_state),
       .dir_outcome_pointers (p3_outcome_pointers),
@@ -871,6 +880,8 @@ module dmsc_tag_check #(
   assign p3_class_pass = p3_class_pass_reg;
   assign p3_no_allocate = base_no_allocate & p3_class_pass_reg;
   assign p3_way_syndromes = p3_way_syndromes_reg;
+  assign p3_dir_next_state = base_next_state;
+  assign p3_dir_next_pointers = base_next_pointers;
 
   // PREFETCH EVENTS
   // A maintenance pass runs the request decision underneath its own, so only its own

@@ -64,13 +64,14 @@ module dmsc_tag_commit #(
     input                                                                    p3_probe_start,
     input                                                                    p3_reserve,
     input [                                            $clog2(DIR_WAYS)-1:0] p3_reserve_way,
-    input [                                                  `DMSC_LA_W-1:0] p3_evict_la,
+    input [                                         DIR_WAYS*`DMSC_LA_W-1:0] p3_dir_way_la,
     input [                                                       HOSTS-1:0] p3_evict_targets,
     input                                                                    p3_evict_owner,
     input                                                                    p3_evict_broadcast,
     input                                                                    p3_cache_write,
     input [                               CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] p3_cache_state_row,
     input [                  CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] p3_cache_tag_row,
+    input [                                                  CACHE_WAYS-1:0] p3_cache_key_ways,
     input [                                                  CACHE_WAYS-1:0] p3_cache_keep,
     input [                                     CACHE_WAYS*`DMSC_RRPV_W-1:0] p3_rrpv_row,
     input                                                                    p3_dir_row_write,
@@ -78,6 +79,9 @@ module dmsc_tag_commit #(
     input [                                          DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row,
     input [                      DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] p3_dir_tag_row,
     input [                                                    DIR_WAYS-1:0] p3_dir_keep,
+    input [                                                    DIR_WAYS-1:0] p3_next_ways,
+    input [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_next_state,
+    input [                                          DIR_WAYS*POINTER_W-1:0] p3_next_pointers,
     input [                                                    DIR_WAYS-1:0] p3_outcome_write,
     input [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_outcome_state,
     input [                                          DIR_WAYS*POINTER_W-1:0] p3_outcome_pointers,
@@ -227,6 +231,8 @@ module dmsc_tag_commit #(
   localparam SET_LSB = `DMSC_SET_LSB(SLICES);
   localparam SYNDROMES_W = (CACHE_WAYS + DIR_WAYS) * 8;
 
+  `include "slice/dmsc_line_split.vh"
+
   reg                           p4_valid_reg;
   reg                           p4_evict_claim_reg;
 
@@ -261,7 +267,7 @@ module dmsc_tag_commit #(
   reg                           p4_reserve_reg;
   reg [             DWAY_W-1:0] p4_reserve_way_reg;
   reg                           p4_op_evict_reg;
-  reg [               LA_W-1:0] p4_evict_la_reg;
+  reg [      DIR_WAYS*LA_W-1:0] p4_way_la_reg;
   reg [              HOSTS-1:0] p4_evict_targets_reg;
   reg                           p4_evict_owner_reg;
   reg                           p4_evict_broadcast_reg;
@@ -302,11 +308,15 @@ module dmsc_tag_commit #(
   reg [         CACHE_WAYS-1:0] p4_cache_keep_reg;
   reg [CACHE_WAYS*LSTATE_W-1:0] p4_cache_state_reg;
   reg [  CACHE_WAYS*CTAG_W-1:0] p4_cache_tag_reg;
+  reg [         CACHE_WAYS-1:0] p4_key_ways_reg;
   reg [  CACHE_WAYS*RRPV_W-1:0] p4_rrpv_reg;
   reg [           DIR_WAYS-1:0] p4_dir_keep_reg;
   reg [  DIR_WAYS*DSTATE_W-1:0] p4_dir_state_reg;
   reg [ DIR_WAYS*POINTER_W-1:0] p4_dir_pointers_reg;
   reg [    DIR_WAYS*DTAG_W-1:0] p4_dir_tag_reg;
+  reg [           DIR_WAYS-1:0] p4_next_ways_reg;
+  reg [  DIR_WAYS*DSTATE_W-1:0] p4_next_state_reg;
+  reg [ DIR_WAYS*POINTER_W-1:0] p4_next_pointers_reg;
   reg [           DIR_WAYS-1:0] p4_outcome_write_reg;
   reg [  DIR_WAYS*DSTATE_W-1:0] p4_outcome_state_reg;
   reg [ DIR_WAYS*POINTER_W-1:0] p4_outcome_pointers_reg;
@@ -357,7 +367,7 @@ module dmsc_tag_commit #(
       p4_reserve_reg         <= p3_reserve;
       p4_reserve_way_reg     <= p3_reserve_way;
       p4_op_evict_reg        <= p3_op_evict;
-      p4_evict_la_reg        <= p3_evict_la;
+      p4_way_la_reg          <= p3_dir_way_la;
       p4_evict_targets_reg   <= p3_evict_targets;
       p4_evict_owner_reg     <= p3_evict_owner;
       p4_evict_broadcast_reg <= p3_evict_broadcast;
@@ -398,11 +408,15 @@ module dmsc_tag_commit #(
       p4_cache_keep_reg      <= p3_cache_keep;
       p4_cache_state_reg     <= p3_cache_state_row;
       p4_cache_tag_reg       <= p3_cache_tag_row;
+      p4_key_ways_reg        <= p3_cache_key_ways;
       p4_rrpv_reg            <= p3_rrpv_row;
       p4_dir_keep_reg        <= p3_dir_keep;
       p4_dir_state_reg       <= p3_dir_state_row;
       p4_dir_pointers_reg    <= p3_dir_pointers_row;
       p4_dir_tag_reg         <= p3_dir_tag_row;
+      p4_next_ways_reg       <= p3_next_ways;
+      p4_next_state_reg      <= p3_next_state;
+      p4_next_pointers_reg   <= p3_next_pointers;
       p4_prefetch_reg        <= p3_prefetch;
       p4_pf_drop_reg         <= p3_pf_drop;
       p4_pf_useful_reg       <= p3_pf_useful;
@@ -426,16 +440,43 @@ module dmsc_tag_commit #(
     end
   end
 
-  // REMOVED REQUESTER OUTCOME
-  // The ways that a removed requester's pass writes take its outcome over the row as read.
+  // ROWS AS WRITTEN
+  // P3 registers the rows without the new tags and the directory's next entries, and the ways
+  // that take them. They are put in here, so the directory decision only drives the way flops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [             KEY_W-1:0] cache_key = set_major(p4_la_reg, CSET_W);
+  wire    [             KEY_W-1:0] dir_key = set_major(p4_la_reg, DSET_W);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg     [ CACHE_WAYS*CTAG_W-1:0] written_cache_tag_row;
+  reg     [   DIR_WAYS*DTAG_W-1:0] written_tag_row;
   reg     [ DIR_WAYS*DSTATE_W-1:0] written_state_row;
   reg     [DIR_WAYS*POINTER_W-1:0] written_pointers_row;
+  integer                          key_way;
   integer                          outcome_way;
 
   always @* begin
+    written_cache_tag_row = p4_cache_tag_reg;
+    for (key_way = 0; key_way < CACHE_WAYS; key_way = key_way + 1) begin
+      if (p4_key_ways_reg[key_way]) begin
+        written_cache_tag_row[key_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
+      end
+    end
+  end
+
+  // The ways that a removed requester's pass writes take its outcome over the row as read.
+  always @* begin
+    written_tag_row      = p4_dir_tag_reg;
     written_state_row    = p4_dir_state_reg;
     written_pointers_row = p4_dir_pointers_reg;
     for (outcome_way = 0; outcome_way < DIR_WAYS; outcome_way = outcome_way + 1) begin
+      if (p4_next_ways_reg[outcome_way]) begin
+        written_tag_row[outcome_way*DTAG_W+:DTAG_W] = dir_key[DSET_W+:DTAG_W];
+        written_state_row[outcome_way*DSTATE_W+:DSTATE_W] =
+            p4_next_state_reg[outcome_way*DSTATE_W+:DSTATE_W];
+        written_pointers_row[outcome_way*POINTER_W+:POINTER_W] =
+            p4_next_pointers_reg[outcome_way*POINTER_W+:POINTER_W];
+      end
       if (p4_outcome_write_reg[outcome_way]) begin
         written_state_row[outcome_way*DSTATE_W+:DSTATE_W] =
             p4_outcome_state_reg[outcome_way*DSTATE_W+:DSTATE_W];
@@ -479,12 +520,12 @@ module dmsc_tag_commit #(
   assign write_dir_set      = p4_dir_set_reg;
   assign write_cache_keep   = p4_cache_keep_reg;
   assign write_cache_state  = p4_cache_state_reg;
-  assign write_cache_tag    = p4_cache_tag_reg;
+  assign write_cache_tag    = written_cache_tag_row;
   assign write_rrpv         = p4_rrpv_reg;
-  assign write_dir_keep     = p4_dir_keep_reg & ~p4_outcome_write_reg;
+  assign write_dir_keep     = p4_dir_keep_reg & ~p4_next_ways_reg & ~p4_outcome_write_reg;
   assign write_dir_state    = written_state_row;
   assign write_dir_pointers = written_pointers_row;
-  assign write_dir_tag      = p4_dir_tag_reg;
+  assign write_dir_tag      = written_tag_row;
 
   // RECORD SYNDROME
   // The record takes the syndrome of the entry its way field names.
@@ -510,7 +551,7 @@ module dmsc_tag_commit #(
   assign p4_evict_defer = p4_evict_defer_reg;
   assign p4_evict_way = p4_evict_way_reg;
   assign p4_op_evict = p4_op_evict_reg;
-  assign p4_evict_la = p4_evict_la_reg;
+  assign p4_evict_la = p4_way_la_reg[p4_evict_way_reg*LA_W+:LA_W];
   assign p4_evict_targets = p4_evict_targets_reg;
   assign p4_evict_owner = p4_evict_owner_reg;
   assign p4_evict_broadcast = p4_evict_broadcast_reg;

@@ -20,7 +20,9 @@ module dmsc_tag_decide #(
     input [`DMSC_REQ_OP_W-1:0] op,
     input evict,
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] host,
-    input [`DMSC_LA_W-1:0] la,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [`DMSC_LA_W-1:0] la,  // only the set bits are read
+    /* verilator lint_on UNUSEDSIGNAL */
     input op_record_valid,
     input [$clog2(DIR_WAYS)-1:0] op_record_way,
     input merge,
@@ -94,7 +96,6 @@ module dmsc_tag_decide #(
     // DIRECTORY EVICTION
     output reg                        evict_alloc,
     output reg                        evict_defer,
-    output     [      `DMSC_LA_W-1:0] evict_la,
     output     [$clog2(DIR_WAYS)-1:0] evict_way,
     output     [           HOSTS-1:0] evict_targets,
     output                            evict_owner,
@@ -109,6 +110,7 @@ module dmsc_tag_decide #(
     output reg                                                  cache_write,
     output reg [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state_row,
     output reg [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag_row,
+    output     [                                CACHE_WAYS-1:0] cache_key_ways,
     output reg [                                CACHE_WAYS-1:0] cache_keep,
     output reg [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] rrpv_row,
     output reg                                                  dir_row_write,
@@ -116,6 +118,7 @@ module dmsc_tag_decide #(
     output reg [                        DIR_WAYS*POINTER_W-1:0] dir_pointers_row,
     output reg [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_row,
     output reg [                                  DIR_WAYS-1:0] dir_keep,
+    output     [                       DIR_WAYS*`DMSC_LA_W-1:0] dir_way_la,
 
     // NEXT ENTRY BY WAY
     output [                  DIR_WAYS-1:0] dir_next_write,
@@ -175,10 +178,6 @@ module dmsc_tag_decide #(
 
   wire [CSET_W-1:0] cache_set = la[SET_LSB+:CSET_W];
   wire [DSET_W-1:0] dir_set = la[SET_LSB+:DSET_W];
-  // verilator lint_off UNUSEDSIGNAL
-  wire [KEY_W-1:0] cache_key = set_major(la, CSET_W);
-  wire [KEY_W-1:0] dir_key = set_major(la, DSET_W);
-  // verilator lint_on UNUSEDSIGNAL
   wire first_pass = (kind == KIND_FIRST);
 
   // ECC
@@ -474,7 +473,6 @@ module dmsc_tag_decide #(
     cache_write     = 1'b0;
     cache_keep      = {CACHE_WAYS{1'b0}};
     cache_state_row = cache_state;
-    cache_tag_row   = cache_tag;
     rrpv_row        = rrpv;
     dir_row_write   = 1'b0;
     cmd_valid       = 1'b0;
@@ -509,10 +507,8 @@ module dmsc_tag_decide #(
         cache_keep[way] = (cache_logged_way != way[CWAY_W-1:0]);
         if (cache_tag_double[way] || cache_state_bad[way]) begin
           cache_state_row[way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
-          cache_tag_row[way*CTAG_W+:CTAG_W] = {CTAG_W{1'b0}};
         end else begin
           cache_state_row[way*LSTATE_W+:LSTATE_W] = cache_state_corrected[way*LSTATE_W+:LSTATE_W];
-          cache_tag_row[way*CTAG_W+:CTAG_W] = cache_tag_corrected[way*CTAG_W+:CTAG_W];
         end
       end
       // A tag whose state is unknown is written back as if dirty, then dropped.
@@ -542,7 +538,6 @@ module dmsc_tag_decide #(
         pending_valid = 1'b1;
         pending_way = victim_way;
         cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_PREFETCHED;
-        cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
         evict_event = victim_line_valid;
         if (victim_dirty) begin
           cmd_valid   = 1'b1;
@@ -644,7 +639,6 @@ module dmsc_tag_decide #(
             pending_valid = 1'b1;
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
-            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
             evict_event = victim_line_valid;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
@@ -672,7 +666,6 @@ module dmsc_tag_decide #(
             pending_valid = 1'b1;
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
-            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
             evict_event = victim_line_valid;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
@@ -764,7 +757,6 @@ module dmsc_tag_decide #(
         cmd_way = victim_way;
         ctx_update = 1'b1;
         cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
-        cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
         evict_event = victim_line_valid;
         if (victim_dirty) begin
           ctx_victim  = 1'b1;
@@ -797,10 +789,34 @@ module dmsc_tag_decide #(
   // cache decision, and P4 drops the flag for them.
   assign no_allocate = first_pass & ~evict & ~hit_found & mask_empty & (op_read | op_write_back);
 
+  // CACHE TAG ROW
+  // Only an allocated victim way takes the new tag. The way select is registered apart from
+  // the row and applied at P4, because the allocate decision waits on the directory.
+  localparam [CACHE_WAYS-1:0] FIRST_CACHE_WAY = 1;
+
+  assign cache_key_ways = allocate ? (FIRST_CACHE_WAY << victim_way) : {CACHE_WAYS{1'b0}};
+
+  integer tag_way;
+
+  always @* begin
+    cache_tag_row = cache_tag;
+    if (ecc_replay) begin
+      for (tag_way = 0; tag_way < CACHE_WAYS; tag_way = tag_way + 1) begin
+        if (cache_tag_double[tag_way] || cache_state_bad[tag_way]) begin
+          cache_tag_row[tag_way*CTAG_W+:CTAG_W] = {CTAG_W{1'b0}};
+        end else begin
+          cache_tag_row[tag_way*CTAG_W+:CTAG_W] = cache_tag_corrected[tag_way*CTAG_W+:CTAG_W];
+        end
+      end
+    end
+  end
+
   // DIRECTORY ROW
   // Every way takes its own entry from the directory, so the match picks only at the end.
   // A first pass writes its next entry, also after a lost state, unless it starts a probe.
   // A full set writes nothing, and the directory's row already leaves it out.
+  // The row below leaves the next entries out. P4 puts them in after its registers, where
+  // dir_next_write selects them, so the directory decision does not drive the wide row select.
   wire first_row = ~ecc_replay & first_pass & ~evict & ~op_prefetch;
 
   assign dir_next_write = {DIR_WAYS{first_row}} & dir_row_way &
@@ -838,12 +854,6 @@ module dmsc_tag_decide #(
         dir_keep[row_way] = 1'b0;
         dir_state_row[row_way*DSTATE_W+:DSTATE_W] = probe_state;
         dir_pointers_row[row_way*POINTER_W+:POINTER_W] = probe_pointers;
-      end else if (dir_next_write[row_way]) begin
-        dir_keep[row_way] = 1'b0;
-        dir_state_row[row_way*DSTATE_W+:DSTATE_W] = dir_row_state[row_way*DSTATE_W+:DSTATE_W];
-        dir_pointers_row[row_way*POINTER_W+:POINTER_W] =
-            dir_row_pointers[row_way*POINTER_W+:POINTER_W];
-        dir_tag_row[row_way*DTAG_W+:DTAG_W] = dir_key[DSET_W+:DTAG_W];
       end
     end
   end
@@ -851,10 +861,21 @@ module dmsc_tag_decide #(
   assign broadcast = (reserve ? (held_live & held_broadcast) : dir_broadcast) & ~replay &
       ~(first_pass & op_prefetch);
   assign evict_way = evict_defer ? defer_way : dir_evict_way;
-  assign evict_la = line_of_key({dir_tag[evict_way*DTAG_W+:DTAG_W], dir_set}, DSET_W, slice_index);
   assign evict_targets = evict_defer ? {HOSTS{1'b0}} : dir_evict_targets;
   assign evict_owner = dir_evict_owner & ~evict_defer;
   assign evict_broadcast = dir_evict_broadcast & ~evict_defer;
   assign reserve_way = op_record_way;
+
+  // LINE ADDRESS OF EACH WAY
+  // The evicted way's address is picked at P4, after the register, so the eviction address
+  // does not wait on the victim search.
+  genvar la_way;
+  generate
+    for (la_way = 0; la_way < DIR_WAYS; la_way = la_way + 1) begin : g_way_la
+      assign dir_way_la[la_way*LA_W+:LA_W] = line_of_key(
+          {dir_tag[la_way*DTAG_W+:DTAG_W], dir_set}, DSET_W, slice_index
+      );
+    end
+  endgenerate
 
 endmodule

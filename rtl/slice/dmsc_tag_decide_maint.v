@@ -72,6 +72,7 @@ module dmsc_tag_decide_maint #(
     input                                                  base_cache_write,
     input [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] base_cache_state_row,
     input [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] base_cache_tag_row,
+    input [                                CACHE_WAYS-1:0] base_cache_key_ways,
     input [                                CACHE_WAYS-1:0] base_cache_keep,
     input [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] base_rrpv_row,
     input                                                  base_dir_row_write,
@@ -122,6 +123,7 @@ module dmsc_tag_decide_maint #(
     output reg                                                  cache_write,
     output reg [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state_row,
     output reg [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag_row,
+    output     [                                CACHE_WAYS-1:0] cache_key_ways,
     output reg [                                CACHE_WAYS-1:0] cache_keep,
     output reg [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] rrpv_row,
     output reg                                                  dir_row_write,
@@ -129,6 +131,7 @@ module dmsc_tag_decide_maint #(
     output reg [                        DIR_WAYS*POINTER_W-1:0] dir_pointers_row,
     output reg [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_row,
     output reg [                                  DIR_WAYS-1:0] dir_keep,
+    output     [                                  DIR_WAYS-1:0] dir_next_ways,
     output     [                                  DIR_WAYS-1:0] dir_outcome_write,
     output reg [                DIR_WAYS*`DMSC_DIR_STATE_W-1:0] dir_outcome_state,
     output reg [                        DIR_WAYS*POINTER_W-1:0] dir_outcome_pointers,
@@ -588,6 +591,12 @@ module dmsc_tag_decide_maint #(
       end
     end
   end
+
+  // TAG AND NEXT ENTRY SELECTS
+  // The rows leave out the new tags and the directory's next entries, which P4 puts in after
+  // its registers. A line action or a removed requester writes neither.
+  assign cache_key_ways = take ? {CACHE_WAYS{1'b0}} : base_cache_key_ways;
+  assign dir_next_ways = base_next_write & ~{DIR_WAYS{take | requester_removed}};
 
   // DIRECTORY ROW
   // A line action or a removed requester writes only its chosen way over the row as read.

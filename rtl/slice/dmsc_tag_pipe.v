@@ -382,13 +382,14 @@ module dmsc_tag_pipe #(
   wire                           p3_probe_start;
   wire                           p3_reserve;
   wire [             DWAY_W-1:0] p3_reserve_way;
-  wire [               LA_W-1:0] p3_evict_la;
+  wire [      DIR_WAYS*LA_W-1:0] p3_dir_way_la;
   wire [              HOSTS-1:0] p3_evict_targets;
   wire                           p3_evict_owner;
   wire                           p3_evict_broadcast;
   wire                           p3_cache_write;
   wire [CACHE_WAYS*LSTATE_W-1:0] p3_cache_state_row;
   wire [  CACHE_WAYS*CTAG_W-1:0] p3_cache_tag_row;
+  wire [         CACHE_WAYS-1:0] p3_cache_key_ways;
   wire [         CACHE_WAYS-1:0] p3_cache_keep;
   wire [  CACHE_WAYS*RRPV_W-1:0] p3_rrpv_row;
   wire                           p3_dir_row_write;
@@ -396,6 +397,9 @@ module dmsc_tag_pipe #(
   wire [ DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row;
   wire [    DIR_WAYS*DTAG_W-1:0] p3_dir_tag_row;
   wire [           DIR_WAYS-1:0] p3_dir_keep;
+  wire [           DIR_WAYS-1:0] p3_dir_next_ways;
+  wire [  DIR_WAYS*DSTATE_W-1:0] p3_dir_next_state;
+  wire [ DIR_WAYS*POINTER_W-1:0] p3_dir_next_pointers;
   wire [           DIR_WAYS-1:0] p3_outcome_write;
   wire [  DIR_WAYS*DSTATE_W-1:0] p3_outcome_state;
   wire [ DIR_WAYS*POINTER_W-1:0] p3_outcome_pointers;
@@ -773,13 +777,14 @@ module dmsc_tag_pipe #(
       .p3_probe_start            (p3_probe_start),
       .p3_reserve                (p3_reserve),
       .p3_reserve_way            (p3_reserve_way),
-      .p3_evict_la               (p3_evict_la),
+      .p3_dir_way_la             (p3_dir_way_la),
       .p3_evict_targets          (p3_evict_targets),
       .p3_evict_owner            (p3_evict_owner),
       .p3_evict_broadcast        (p3_evict_broadcast),
       .p3_cache_write            (p3_cache_write),
       .p3_cache_state_row        (p3_cache_state_row),
       .p3_cache_tag_row          (p3_cache_tag_row),
+      .p3_cache_key_ways         (p3_cache_key_ways),
       .p3_cache_keep             (p3_cache_keep),
       .p3_rrpv_row               (p3_rrpv_row),
       .p3_dir_row_write          (p3_dir_row_write),
@@ -787,6 +792,9 @@ module dmsc_tag_pipe #(
       .p3_dir_pointers_row       (p3_dir_pointers_row),
       .p3_dir_tag_row            (p3_dir_tag_row),
       .p3_dir_keep               (p3_dir_keep),
+      .p3_dir_next_ways          (p3_dir_next_ways),
+      .p3_dir_next_state         (p3_dir_next_state),
+      .p3_dir_next_pointers      (p3_dir_next_pointers),
       .p3_outcome_write          (p3_outcome_write),
       .p3_outcome_state          (p3_outcome_state),
       .p3_outcome_pointers       (p3_outcome_pointers),
@@ -878,13 +886,14 @@ module dmsc_tag_pipe #(
       .p3_probe_start     (p3_probe_start),
       .p3_reserve         (p3_reserve),
       .p3_reserve_way     (p3_reserve_way),
-      .p3_evict_la        (p3_evict_la),
+      .p3_dir_way_la      (p3_dir_way_la),
       .p3_evict_targets   (p3_evict_targets),
       .p3_evict_owner     (p3_evict_owner),
       .p3_evict_broadcast (p3_evict_broadcast),
       .p3_cache_write     (p3_cache_write),
       .p3_cache_state_row (p3_cache_state_row),
       .p3_cache_tag_row   (p3_cache_tag_row),
+      .p3_cache_key_ways  (p3_cache_key_ways),
       .p3_cache_keep      (p3_cache_keep),
       .p3_rrpv_row        (p3_rrpv_row),
       .p3_dir_row_write   (p3_dir_row_write),
@@ -892,6 +901,9 @@ module dmsc_tag_pipe #(
       .p3_dir_pointers_row(p3_dir_pointers_row),
       .p3_dir_tag_row     (p3_dir_tag_row),
       .p3_dir_keep        (p3_dir_keep),
+      .p3_next_ways       (p3_dir_next_ways),
+      .p3_next_state      (p3_dir_next_state),
+      .p3_next_pointers   (p3_dir_next_pointers),
       .p3_outcome_write   (p3_outcome_write),
       .p3_outcome_state   (p3_outcome_state),
       .p3_outcome_pointers(p3_outcome_pointers),
