@@ -550,16 +550,16 @@ The other units gain these ports.
 Read handover
 ~~~~~~~~~~~~~
 
-When a read takes over a prefetch, the slice names the prefetch's tracker (from) and the read's tracker (to) on the handover input of the memory request unit. The memory tag stays the index of the tracker that sent the read, so the unit redirects the fill itself. A table with one entry per tracker holds the target from the handover until that fill is taken. A return looks the table up as it enters the fill stage, and a fill already in the fill stage or the output stage compares its origin with the handover of the cycle. The fill is therefore offered to ``to`` from the cycle of the handover on, that cycle included, even while it is already on offer. ``m_fill_origin`` keeps the index of the tracker that sent the read, and equals ``m_fill_tracker`` for a fill that was not handed over. Only ``m_fill_tracker`` may change while a fill waits for ``m_fill_ready``.
+When a read takes over a prefetch, the slice names the prefetch's tracker (from) and the read's tracker (to) on the handover input of the memory request unit. The memory tag stays the index of the tracker that sent the read, so the unit redirects the fill itself. A table with one entry per tracker holds the target from the handover until that fill is taken. A return looks the table up as it enters the fill stage, and a fill already in the fill stage or the output stage compares its origin with the handover of the cycle and registers the result. The fill is therefore offered to ``to`` from the cycle after the handover on, even while it is already on offer. The slice holds the prefetch's fill back in the handover's own cycle, so the compare stays off the fill output, which reaches the tracker entries. ``m_fill_origin`` keeps the index of the tracker that sent the read, and equals ``m_fill_tracker`` for a fill that was not handed over. Only ``m_fill_tracker`` may change while a fill waits for ``m_fill_ready``.
 
-The output path of ``m_fill_tracker`` gains one compare and one 2:1 select, and no cycle. The table holds a valid bit and a tracker index per tracker. At the large build's 128 trackers, ``make synth TOP=dmsc_mem_req`` gives 42,350 cells and 8,705 registers against 38,100 and 7,648 on commit 2335b74, with no failing endpoint in either. The worst slack is 247.5 ps against 93.8 ps, on the same path from the read candidate's address into the miss queue, whose slack moves between runs. The handover inputs reach ``m_fill_tracker`` through 6 levels with 1,248.7 ps of slack under the port delays.
+The output path of ``m_fill_tracker`` gains one 2:1 select between registered targets, and no cycle. The table holds a valid bit and a tracker index per tracker. At the large build's 128 trackers, ``make synth TOP=dmsc_mem_req`` gives 42,350 cells and 8,705 registers against 38,100 and 7,648 on commit 2335b74, with no failing endpoint in either. The worst slack is 247.5 ps against 93.8 ps, on the same path from the read candidate's address into the miss queue, whose slack moves between runs. The handover inputs reach ``m_fill_tracker`` through 6 levels with 1,248.7 ps of slack under the port delays.
 
-The unit relies on these rules, and its checker asserts the first three:
+The unit relies on these rules, and its checker asserts them:
 
 * a handover names a read that is outstanding, or sent in the same cycle, and not yet handed over,
 * ``to`` has no read of its own and is not the target of another handover,
 * the ``from`` tracker sends no new miss until the handed-over fill has been taken,
-* the handover inputs do not depend on ``m_fill_ready`` in the same cycle, because ``m_fill_tracker`` depends on them and the line buffer's ready depends on ``m_fill_tracker``.
+* the fill of ``from`` is not taken in the cycle of its handover.
 
 The third rule matters because the miss address and the memory tag are indexed by tracker, so a new read of that tracker would be taken for the old one. The slice must keep the prefetch's tracker index out of use until ``m_fill_origin`` shows its fill taken, even where the tracker itself is freed earlier.
 

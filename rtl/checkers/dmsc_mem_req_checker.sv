@@ -66,7 +66,8 @@ module dmsc_mem_req_checker #(
       {m_mwr_la, m_mwr_tag, m_mwr_data, m_mwr_strb, m_mwr_poison}
   ));
 
-  // A handover may retarget a fill while it is offered, so only the target can change.
+  // A handover may retarget a fill while it is offered, so only the target can change, in the
+  // cycle after the handover.
   a_fill_stable :
   assert property (@(posedge clk) disable iff (rst) m_fill_valid && !m_fill_ready |=> m_fill_valid &&
       $stable(
@@ -74,9 +75,15 @@ module dmsc_mem_req_checker #(
   ));
 
   a_fill_target_stable :
-  assert property (@(posedge clk) disable iff (rst) m_fill_valid && !m_fill_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (rst) m_fill_valid && !m_fill_ready &&
+      !(s_handover_valid && s_handover_from == m_fill_origin) |=> $stable(
       m_fill_tracker
-  ) || (s_handover_valid && s_handover_from == m_fill_origin));
+  ));
+
+  // The slice holds a fill back in the cycle of its own handover.
+  a_fill_held_at_handover :
+  assert property (@(posedge clk) disable iff (rst) s_handover_valid && m_fill_valid &&
+      m_fill_origin == s_handover_from |-> !m_fill_ready);
 
   a_mrd_return_stable :
   assert property (@(posedge clk) disable iff (rst) s_mrd_valid && !s_mrd_ready |=> s_mrd_valid &&
@@ -185,8 +192,7 @@ module dmsc_mem_req_checker #(
   logic [TRACKER_W-1:0] expected_target;
 
   always_comb begin
-    if (s_handover_valid && s_handover_from == m_fill_origin) expected_target = s_handover_to;
-    else if (handed_over[m_fill_origin]) expected_target = handed_to[m_fill_origin];
+    if (handed_over[m_fill_origin]) expected_target = handed_to[m_fill_origin];
     else expected_target = m_fill_origin;
   end
 

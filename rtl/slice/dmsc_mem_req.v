@@ -405,7 +405,10 @@ module dmsc_mem_req #(
   end
 
   // The target of a returning read is looked up as it enters the fill stage. A fill that is
-  // already past the lookup compares its origin with the handover of the cycle.
+  // already past the lookup compares its origin with the handover of the cycle, and the result
+  // is registered, so a fill on offer is retargeted from the cycle after the handover. The
+  // handover's own cycle is kept off the fill output because the slice holds that fill back
+  // then, and the compare would otherwise lie on the path into the tracker entries.
   wire [TRACKER_W-1:0] return_origin = s_mrd_tag[TRACKER_W-1:0];
   wire [TRACKER_W-1:0] return_target;
 
@@ -519,7 +522,7 @@ module dmsc_mem_req #(
   wire [FILL_W-1:0] fill_out = held_valid_reg ? held_fill_reg : f1_fill;
 
   assign m_fill_valid   = held_valid_reg | f1_offer;
-  assign m_fill_tracker = held_valid_reg ? held_target : f1_target;
+  assign m_fill_tracker = held_valid_reg ? held_target_reg : f1_target_reg;
   assign m_fill_origin  = fill_out[FILL_W-1-:TRACKER_W];
   assign m_fill_poison  = fill_out[LINE_W+:WORDS];
   assign m_fill_data    = fill_out[LINE_W-1:0];

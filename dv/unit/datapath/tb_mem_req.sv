@@ -199,7 +199,7 @@ module tb;
   int handovers_staged;  // fill in the fill stage
   int handovers_held;  // fill in the output stage
   int handovers_spare;  // fill behind another in the output stage
-  int handovers_taken;  // fill taken in the cycle of the handover
+  int handovers_taken;  // fill on offer, and held, in the cycle of the handover
 
   // R CHANNEL
   bit r_active;
@@ -352,8 +352,9 @@ module tb;
     fill_taken = m_fill_valid && m_fill_ready;
     if (m_fill_valid) begin
       int expected_target;
-      expected_target = tracker_handed[m_fill_origin] ? tracker_target[m_fill_origin] :
-          int'(m_fill_origin);
+      expected_target = (tracker_handed[m_fill_origin] &&
+                         !(s_handover_valid && s_handover_from == m_fill_origin)) ?
+          tracker_target[m_fill_origin] : int'(m_fill_origin);
       if (int'(m_fill_tracker) != expected_target) begin
         $fatal(1, "cycle %0d: fill of tracker %0d offered to %0d, expected %0d", cycle,
                m_fill_origin, m_fill_tracker, expected_target);
@@ -651,12 +652,14 @@ module tb;
         m_fill_ready = watch_offers >= step_watch_release;
       end
     end
+    // The slice holds a fill back in the cycle of its own handover.
+    if (s_handover_valid && m_fill_valid && m_fill_origin == s_handover_from) m_fill_ready = 1'b0;
     #1;
     if (step_watch && m_fill_valid && int'(m_fill_origin) == step_handover_from) begin
       if (int'(m_fill_tracker) == step_handover_from) watch_own++;
       else watch_handed++;
     end
-    if (s_handover_valid && m_fill_valid && m_fill_ready && m_fill_origin == s_handover_from) begin
+    if (s_handover_valid && m_fill_valid && m_fill_origin == s_handover_from) begin
       handovers_taken++;
     end
     if (step_count_parked && dut.u_read_issue.candidate_park) begin
@@ -766,8 +769,8 @@ module tb;
 
   // HANDOVER
   // A prefetch read of tracker 0 is handed to tracker 1 while it is still at memory (mode 0),
-  // in the cycle its fill is first offered and taken (mode 1), or in the third cycle of an
-  // offer that the line buffer holds off for four cycles (mode 2).
+  // in the cycle its fill is first offered (mode 1), or in the third cycle of an offer that
+  // the line buffer holds off for four cycles (mode 2).
   task automatic handover_test(input int mode);
     bit [41:0] la;
     int own;
@@ -803,8 +806,9 @@ module tb;
       step_watch_release = mode == 2 ? 5 : 1;
       run_step();
     end
-    own = mode == 2 ? 2 : 0;
-    handed = mode == 2 ? 3 : 1;
+    // The offer in the handover's own cycle is held and still names the origin.
+    own = mode == 2 ? 3 : mode == 1 ? 1 : 0;
+    handed = mode == 2 ? 2 : 1;
     if (tracker_busy[0] || watch_own != own || watch_handed != handed) begin
       $fatal(
           1,
@@ -989,7 +993,7 @@ module tb;
         handovers_taken == 0) begin
       $fatal(
           1,
-          "weak handover coverage: %0d prefetch reads, %0d parked, handovers %0d early, %0d staged, %0d held, %0d spare, %0d taken at once",
+          "weak handover coverage: %0d prefetch reads, %0d parked, handovers %0d early, %0d staged, %0d held, %0d spare, %0d on offer at once",
           prefetch_reads, parked_prefetches, handovers_early, handovers_staged, handovers_held,
           handovers_spare, handovers_taken);
     end
