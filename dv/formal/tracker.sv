@@ -150,6 +150,7 @@ module tracker_proof #(
       .s_req_ready         (s_req_ready),
       .s_req_host          (`DMSC_HOST_ID_W'(request_host)),
       .s_req_op            (request_op),
+      .s_req_prefetch      (request_op == `DMSC_REQ_PREFETCH),
       .s_req_rid           (request_rid),
       .s_req_la            (LA_W'(request_line)),
       .s_req_class         (4'd0),

@@ -37,6 +37,7 @@ module dmsc_request_router #(
     input  [                SLICES-1:0] m_req_ready,
     output [SLICES*`DMSC_HOST_ID_W-1:0] m_req_host,
     output [ SLICES*`DMSC_REQ_OP_W-1:0] m_req_op,
+    output [                SLICES-1:0] m_req_prefetch,  // m_req_op is the prefetch code
     output [    SLICES*`DMSC_RID_W-1:0] m_req_rid,
     output [     SLICES*`DMSC_LA_W-1:0] m_req_la,
     output [  SLICES*`DMSC_CLASS_W-1:0] m_req_class
@@ -234,6 +235,11 @@ module dmsc_request_router #(
       wire [HOST_W-1:0] request_host = head_valid_reg ? head_host_reg : pf_host_reg;
 
       assign m_req_valid[slice] = head_valid_reg | pf_offer;
+
+      // The slice's tracker budget and allocation read this bit, not a decode of m_req_op,
+      // because every op bit drives the op register of each tracker entry.
+      assign m_req_prefetch[slice] = ~head_valid_reg |
+          (head_payload_reg[0+:`DMSC_REQ_OP_W] == `DMSC_REQ_PREFETCH);
 
       // A removal waits until neither entry holds a request of its host.
       for (host = 0; host < HOSTS; host = host + 1) begin : g_held

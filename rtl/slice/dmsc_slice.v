@@ -28,6 +28,7 @@ module dmsc_slice #(
     output                       s_req_ready,
     input  [`DMSC_HOST_ID_W-1:0] s_req_host,
     input  [ `DMSC_REQ_OP_W-1:0] s_req_op,
+    input                        s_req_prefetch,  // s_req_op is the prefetch code
     input  [    `DMSC_RID_W-1:0] s_req_rid,
     input  [     `DMSC_LA_W-1:0] s_req_la,
     input  [  `DMSC_CLASS_W-1:0] s_req_class,
@@ -588,6 +589,7 @@ module dmsc_slice #(
       .s_req_ready         (s_req_ready),
       .s_req_host          (s_req_host),
       .s_req_op            (s_req_op),
+      .s_req_prefetch      (s_req_prefetch),
       .s_req_rid           (s_req_rid),
       .s_req_la            (s_req_la),
       .s_req_class         (s_req_class),

@@ -25,6 +25,7 @@ module dmsc_tracker #(
     input  [`DMSC_HOST_ID_W-1:0] s_req_host,
     /* verilator lint_on UNUSEDSIGNAL */
     input  [ `DMSC_REQ_OP_W-1:0] s_req_op,
+    input                        s_req_prefetch,
     input  [    `DMSC_RID_W-1:0] s_req_rid,
     input  [     `DMSC_LA_W-1:0] s_req_la,
     input  [  `DMSC_CLASS_W-1:0] s_req_class,
@@ -315,7 +316,7 @@ module dmsc_tracker #(
       .init_done          (init_done),
       .s_req_valid        (s_req_valid),
       .s_req_ready        (s_req_ready),
-      .s_req_prefetch     (s_req_op == `DMSC_REQ_PREFETCH),
+      .s_req_prefetch     (s_req_prefetch),
       .s_req_host         (s_req_host[HOST_W-1:0]),
       .s_req_la           (s_req_la),
       .request_accept     (request_accept),

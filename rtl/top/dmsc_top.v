@@ -141,6 +141,7 @@ module dmsc_top #(
   wire [                     SLICES-1:0] slice_req_ready;
   wire [     SLICES*`DMSC_HOST_ID_W-1:0] slice_req_host;
   wire [      SLICES*`DMSC_REQ_OP_W-1:0] slice_req_op;
+  wire [                     SLICES-1:0] slice_req_prefetch;
   wire [         SLICES*`DMSC_RID_W-1:0] slice_req_rid;
   wire [          SLICES*`DMSC_LA_W-1:0] slice_req_la;
   wire [       SLICES*`DMSC_CLASS_W-1:0] slice_req_class;
@@ -489,6 +490,7 @@ module dmsc_top #(
       .m_req_ready    (slice_req_ready),
       .m_req_host     (slice_req_host),
       .m_req_op       (slice_req_op),
+      .m_req_prefetch (slice_req_prefetch),
       .m_req_rid      (slice_req_rid),
       .m_req_la       (slice_req_la),
       .m_req_class    (slice_req_class)
@@ -654,6 +656,7 @@ module dmsc_top #(
           .s_req_ready          (slice_req_ready[slice]),
           .s_req_host           (slice_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W]),
           .s_req_op             (slice_req_op[slice*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W]),
+          .s_req_prefetch       (slice_req_prefetch[slice]),
           .s_req_rid            (slice_req_rid[slice*`DMSC_RID_W+:`DMSC_RID_W]),
           .s_req_la             (slice_req_la[slice*`DMSC_LA_W+:`DMSC_LA_W]),
           .s_req_class          (slice_req_class[slice*`DMSC_CLASS_W+:`DMSC_CLASS_W]),

@@ -42,6 +42,7 @@ module tb_request_router #(
   logic [   SLICES-1:0] m_req_ready;
   wire  [ SLICES*6-1:0] m_req_host;
   wire  [ SLICES*3-1:0] m_req_op;
+  wire  [   SLICES-1:0] m_req_prefetch;
   wire  [ SLICES*8-1:0] m_req_rid;
   wire  [SLICES*42-1:0] m_req_la;
   wire  [ SLICES*4-1:0] m_req_class;
@@ -77,6 +78,7 @@ module tb_request_router #(
       .m_req_ready    (m_req_ready),
       .m_req_host     (m_req_host),
       .m_req_op       (m_req_op),
+      .m_req_prefetch (m_req_prefetch),
       .m_req_rid      (m_req_rid),
       .m_req_la       (m_req_la),
       .m_req_class    (m_req_class)
@@ -237,6 +239,11 @@ module tb_request_router #(
               s, entry.host, entry.la, entry.prefetch_class, int'(m_req_host[s*6+:6]),
               m_req_op[s*3+:3], m_req_la[s*42+:42], m_req_class[s*4+:4]);
         end
+      end
+      if (m_req_valid[s] &&
+          m_req_prefetch[s] != (m_req_op[s*3+:3] == `DMSC_REQ_PREFETCH)) begin
+        $fatal(1, "tb_request_router: slice %0d prefetch flag %0b with op %0d", s,
+               m_req_prefetch[s], m_req_op[s*3+:3]);
       end
       if (demand && m_req_op[s*3+:3] == `DMSC_REQ_PREFETCH) begin
         $fatal(1, "tb_request_router: slice %0d offers a prefetch over demand", s);

@@ -190,6 +190,7 @@
       .s_req_ready          (s_req_ready),
       .s_req_host           (s_req_host),
       .s_req_op             (s_req_op),
+      .s_req_prefetch       (s_req_op == `DMSC_REQ_PREFETCH),
       .s_req_rid            (s_req_rid),
       .s_req_la             (s_req_la),
       .s_req_class          (s_req_class),
