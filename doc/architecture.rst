@@ -427,7 +427,7 @@ An entry holds 71 bits: valid, a 42-bit last line, a 7-bit stride, a 6-bit ahead
 Router
 ~~~~~~
 
-Each slice's router path keeps its demand queue as it is. Beside it a round-robin arbiter over the hosts' prefetch offers for the slice loads a one-entry register with the line, host, class and a 4-bit age. The register loads when it is empty, when the slice takes it, or when it drops its entry in the same cycle. The slice's request input is driven by one 2:1 select after the demand queue's head register: the head when its valid is set, the prefetch register otherwise, with opcode 6 and rid 0. The select is steered by the head's valid, a register, so demand gains no cycle and no arbitration depth. The register's drop conditions come from registers too: its age, ``host_enable`` and the host's ``PREFETCH_ENABLE`` bit, and the regulator's throttle of the entry's class, selected by the stored class. ``host_held``, which the removal drain waits on, still looks only at the demand queue.
+Each slice's router path keeps its demand queue as it is. Beside it a round-robin arbiter over the hosts' prefetch offers for the slice loads a one-entry register with the line, host, class and a 4-bit age. The register loads when it is empty, when the slice takes it, or when it drops its entry in the same cycle. The slice's request input is driven by one 2:1 select after the demand queue's head register: the head when its valid is set, the prefetch register otherwise, with opcode 6 and rid 0. The select is steered by the head's valid, a register, so demand gains no cycle and no arbitration depth. The router also sends a prefetch bit with the request, set when the select gives opcode 6. The slice's tracker budget and allocation read this bit rather than decode the opcode, because each opcode bit loads the opcode register of every tracker entry and is too late for the allocation enable at 360 MHz. The register's drop conditions come from registers too: its age, ``host_enable`` and the host's ``PREFETCH_ENABLE`` bit, and the regulator's throttle of the entry's class, selected by the stored class. ``host_held``, which the removal drain waits on, still looks only at the demand queue.
 
 Slice
 ~~~~~

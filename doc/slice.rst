@@ -344,7 +344,7 @@ P4 forms the sum (zero, one or two) from its registers, with the class. A pass o
 Prefetch
 --------
 
-A prefetch arrives on the request input with opcode 6, like a new request, and runs as a request tracker with a prefetch flag. The interface specification gives its outcomes (Prefetch). With no prefetch in the slice no pass behaves differently from before, and at reset values none arrives.
+A prefetch arrives on the request input with opcode 6 and the prefetch bit set, like a new request, and runs as a request tracker with a prefetch flag. The interface specification gives its outcomes (Prefetch). With no prefetch in the slice no pass behaves differently from before, and at reset values none arrives.
 
 .. list-table::
    :header-rows: 1
