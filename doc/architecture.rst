@@ -1531,3 +1531,31 @@ The large build took 674 processor seconds and 9.6 GB, and the layout build 159 
      - 74.9
 
 The large build therefore meets 360 MHz with 9.2 ps to spare, far below the 100 ps we aim for, since the slice's figure moves by up to 200 ps between unrelated changes. In the layout build the worst group now starts at ``cache_write_bank_reg`` and ends in the RRPV read registers (11 levels), and the whole layout build netlist leaves reset with every control output known (``make gate-reset``).
+
+Prefetch request input
+~~~~~~~~~~~~~~~~~~~~~~
+
+With the slice's prefetch kind merged, the whole large build (``make synth``) failed by 411.7 ps, with a total negative slack of -1,960,947.6 ps. Every failing group started at the router's demand head valid, ``u_request_router.g_slice[*].head_valid_reg``, and ended in the tracker entries' flags (20 to 26 levels). The head valid steers the 2:1 select between the demand head and the prefetch register, and each opcode bit out of that select loads the opcode register of every tracker entry (109 loads). The tracker decoded opcode 6 from those bits for its prefetch budget, so the allocation enable of every entry waited on three high fan-out nets in series before its own fan-out.
+
+The router now sends a prefetch bit beside the opcode (``m_req_prefetch`` into the slice's ``s_req_prefetch``). It is formed from the head valid and the head's stored opcode, so it equals the decode whenever the request is valid. The tracker's budget drop, acceptance, prefetch flags, new-request queue and prefetch slot read the bit, and the entries still store the opcode. No port of the block and no cycle changes. The slice unit tests drive the bit from their opcode, and the router's unit test checks it against the opcode in every valid cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - cells
+     - worst slack (ps)
+     - total negative slack (ps)
+   * - ``make synth``, before the change
+     - not recorded
+     - 4,112,839
+     - -411.7
+     - -1,960,947.6
+   * - ``make synth``
+     - 0f08505
+     - 4,117,358
+     - +9.4
+     - 0
+
+The run on 0f08505 took 621 processor seconds and 10.2 GB. None of its 24 worst groups, whose slack reaches 236.9 ps, starts in the router. The worst three are the maintenance unit's range registers into the P4 scan ways (+9.4 ps and +14.8 ps, 25 and 26 levels) and the P4 taken flags into the line buffer's read row (+18.8 ps, 30 levels), neither of which the change touches. The host port's stride detector follows, from ``update_la_reg`` into its entry and update registers (+59.0 ps, 41 levels). The synthesis estimate of the layout misses the clock by 57 ps on a path from the write data crossbar into the slice's host data input, so the margin is not yet the 100 ps we aim for.
