@@ -203,7 +203,12 @@ module prefetch_pass_proof #(
   wire p3_probe_start;
   wire p3_reserve;
   wire [DWAY_W-1:0] p3_reserve_way;
-  wire [`DMSC_LA_W-1:0] p3_evict_la;
+  wire [DIR_WAYS*`DMSC_LA_W-1:0] p3_dir_way_la;
+  wire [CACHE_WAYS-1:0] base_cache_key_ways;
+  wire [CACHE_WAYS-1:0] p3_cache_key_ways;
+  wire [DIR_WAYS-1:0] p3_next_ways;
+  wire [DIR_WAYS*DSTATE_W-1:0] p3_next_state = base_next_state;
+  wire [DIR_WAYS*POINTER_W-1:0] p3_next_pointers = base_next_pointers;
   wire [HOSTS-1:0] p3_evict_targets;
   wire p3_evict_owner;
   wire p3_evict_broadcast;
@@ -412,7 +417,8 @@ module prefetch_pass_proof #(
       .no_allocate           (base_no_allocate),
       .evict_alloc           (base_evict_alloc),
       .evict_defer           (p3_evict_defer),
-      .evict_la              (p3_evict_la),
+      .cache_key_ways        (base_cache_key_ways),
+      .dir_way_la            (p3_dir_way_la),
       .evict_way             (p3_evict_way),
       .evict_targets         (p3_evict_targets),
       .evict_owner           (p3_evict_owner),
@@ -528,6 +534,9 @@ module prefetch_pass_proof #(
       .base_next_state      (base_next_state),
       .base_next_pointers   (base_next_pointers),
       .base_next_snoops     (base_next_snoops),
+      .base_cache_key_ways  (base_cache_key_ways),
+      .cache_key_ways       (p3_cache_key_ways),
+      .dir_next_ways        (p3_next_ways),
       .base_cmd_valid       (base_cmd_valid),
       .base_cmd_way         (base_cmd_way),
       .base_ctx_read        (base_ctx_read),

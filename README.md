@@ -26,6 +26,7 @@ Duitama-MSC is a memory-side cache and coherent home agent for a pooled-memory a
 - 512-bit AXI4 memory ports with out-of-order returns, one write per line outstanding, and SLVERR, DECERR and write errors turned into poison.
 - Host classes (1 to 16) for way partitioning and memory bandwidth regulation. Each class has a cache way mask that limits where its misses allocate and which lines its misses age, and a token-bucket limit (rate in lines per 1,024 cycles and a burst) on the memory lines its requests create. A throttled class holds back only new requests at its host ports, so it takes no tracker or buffer while it waits and never delays snoops, responses or data. At reset values every class may use every way and none is regulated.
 - APB registers with the parameters, host enable, host classes, way masks and bandwidth limits, error log, 48-bit counters (per-class charged lines among them) and interrupts.
+- A stride prefetcher. A detector at each host port learns its host's strided read streams within regions of 4 KiB to 2 MiB and asks for up to four lines ahead per access, up to a set distance. The prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle, within a budget of request trackers per slice. A prefetch installs the line clean, at the lowest replacement priority, in its class's ways, and tells no host. A read that arrives while the prefetch's fill is on its way takes the fill over, and an operation that would wait on a prefetch pass kills it instead. Prefetching is enabled per host and is off at reset, and nine counters report what became of the prefetches.
 - A maintenance engine with range flush and invalidate, directory scrub on command and by interval, and host removal with a port fence. Each slice walks its sets in parallel through a share of its pipeline while requests keep flowing, and line actions take their place in the line's order on their own trackers.
 
 The large build has 16 hosts, 8 slices of 4 MiB and 8 memory ports. The small build has 4 hosts, 2 slices of 1 MiB and 2 memory ports.
@@ -112,6 +113,8 @@ The total negative slack is 0 at both corners on every unit laid out, and every 
 
 Every row but those named below comes from `make pnr` on commit e08d757, run as `make -k -j3 pnr NPROC=2`, so three units were laid out at a time on a machine shared with other jobs and the flow times are only a guide. The memory request unit's row comes from `make pnr-dmsc_mem_req NPROC=2` on commit 8ee59d9, whose memory request unit is that of this tree. The rows of the units that this tree changed come from this tree's RTL, laid out two at a time beside other jobs with `make -k -j2 pnr-<unit> NPROC=2`: the host port, request router, register block, tracker and bandwidth regulator on commit 20c3e98, whose RTL of those units is that of 23a7ab4, and the tag pipeline on 23a7ab4. Their proof times were not recorded. The regulator was also laid out at the largest size, 16 slices and 16 classes (`PNR_PARAMS_dmsc_bandwidth_regulator="SLICES=16 CLASSES=16"` on the command line), with the regulator of commit e644c07, which is this tree's regulator. It had 8,715 cells after synthesis and 11,582 placed, met the clock with 481.1 ps of setup slack at the slow corner and 1,332.5 ps at the fast one, held 29.6 and 11.2 ps of hold slack, routed all 12,387 nets with no DRC violation and was proved equal to its RTL.
 
+With the stride prefetcher the units were laid out again with `make -k -j2 pnr-<unit> NPROC=2`, two at a time: the eighteen units whose RTL did not change after commit bd6f538 on that commit, and the request router, the tracker, the memory request unit and the tag pipeline on commit df432a1, whose RTL is this tree's. All 22 route every net with no DRC violation, meet setup and hold at both corners and are proved equal to their RTL. The worst setup slack is 525.3 ps at the slow corner, in the tag pipeline (72,811 placed cells and 140 macros), and the worst hold slack 4.7 ps, in the maintenance walker. The table above keeps the figures of the earlier trees. `make gate-reset` and `make gate-test` pass on df432a1. `make pnr` was not run as one command.
+
 The memory request unit needs a macro placement of its own. Left to the macro placer on commit e08d757, the victim buffer's 14 register-file macros were stacked two deep along the left edge of the die, a few microns from it. About 1,200 pins, most of them the victim data and the memory write data, were then placed on that edge, and global routing ended with congestion in the channel between the edge and the macros, which 2,556 to 3,260 nets had to cross. It failed at the common 30% utilization (GRT-0116) and at 22% (GRT-0232). The RTL changes since the older tree 7d6caaa did not cause this. We reran the flow's floorplan steps by hand on both netlists, up to macro placement. With the ports on the virtual clock and its latency aligned from the floorplan on, the older tree's netlist got the same stack along the left edge. Without that alignment, this tree's netlist got a row along the top edge, as the older tree had got along the bottom one. The macro placer also weighs the timing of its arrangements, and the aligned latency was enough to change its choice.
 
 `syn/macro_row.tcl` now places this unit's macros before the placer runs (`PNR_FLOW_dmsc_mem_req`). They form one row along the bottom of the core, with equal gaps of about 6.4 um between them and the core's ends. Each macro has its pins on its left edge, so each gap takes the pins of one macro. The macros still get the common halo, and the rows in the gaps keep their end taps. The die and utilization are the common ones. With the row, global routing needed 548,410 um of wire against 706,076 um with the placer's stack (commit 3e1df18), and the unit routes with no DRC violation, meets setup and hold at both corners and is proved equal to the RTL (the row above). On the older tree, with the placer's own row, it had 96,605 placed cells, setup 752.6 / 1,317.1 ps and hold 42.4 / 29.0 ps, and `make pnr-dmsc_mem_req NPROC=2` in a checkout of 7d6caaa still gives those figures.
@@ -138,9 +141,13 @@ On this tree `make gate-reset` passes, with every control output known for 2,048
 | Way partitioning keeps a class's working set | a class whose working set fits its ways keeps hitting beside a streaming class | 0% hits with shared masks, 100% with disjoint masks, on the small and 64-host builds | `make test` (`wp_isolation`) |
 | An unregulated class beside a throttled one | loses no more than a tenth of its bandwidth | 273.1 lines per 1,024 cycles alone, 271.7 beside (0.5% less), small and 64-host builds | `make test` (`bw_neighbour`) |
 | Regulated class over a long window | at most rate x W / 1,024 + burst + lines in flight | 1.053 times rate x W / 1,024 at rate 96 and 1.003 (small) or 1.015 (64 hosts) at rate 300, inside the bound. A held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy`, `wp3_wait_bound`) |
-| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | met on commit 6f6648e with no failing endpoint: the whole large build with +9.2 ps (3.94 million cells, slice kept as a block), one slice with +110.9 ps and the whole layout build with +115.5 ps. The large build's margin is small (see the known issues). Groups in the design notes (Timing) | `make synth TOP=dmsc_slice`, `make synth`, `make gate-reset` |
-| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units: no DRC violation, every net routed, worst setup slack 497 ps and worst hold slack 4.7 ps over both corners, each routed netlist proved equal to the RTL, the tracker at 32 trackers. The units were laid out one or two at a time (see Layout). The slice and the top as a whole are not laid out | `make pnr-<unit>` |
-| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (seed 1, 15,271 cycles, 5,136 reads checked) | `make gate-reset`, `make gate-test` |
+| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | missed by the whole large build on commit df432a1, whose RTL is this tree's: -205.4 ps before repair, from the maintenance walker's queue and HOST_ENABLE into the request tracker entries, the P3 host into the P4 outcome and the stride detector's update stage (see the known issues). Met by one slice with +113.4 ps and by the whole layout build with +111.3 ps (697,856 cells), both on df432a1 with no failing endpoint. The best large-build figure with the prefetcher was +9.4 ps on commit 0f08505 | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
+| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units with this tree's RTL: no DRC violation, every net routed, worst setup slack 525.3 ps (tag pipeline) and worst hold slack 4.7 ps (maintenance walker) over both corners, each routed netlist proved equal to the RTL, the tracker at 32 trackers. The units were laid out two at a time (see Layout). The slice and the top as a whole are not laid out | `make pnr-<unit>` |
+| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met on commit df432a1: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (seed 1, with prefetching on, 15,389 cycles, 5,090 reads checked) | `make gate-reset`, `make gate-test` |
+| Cold sequential stream, one host, ReadShared, 16 outstanding, degree 4, distance 16, 64 KiB regions | 75% of demand reads served with no memory read of their own, and 1.5 times the lines per cycle of prefetching off | met on the large build (91.8%, 1.73 times) and the sixteen-slice build (84.8%, 1.64 times). Missed on the small and 64-host builds (62.1%, 1.39 times) and the full-map build (35.5%, 1.20 times), whose two slices have 8 or 4 prefetch trackers each (see the known issues). The 4 KiB region gave 66.8% and 1.40 times on the large build | `make test` (`prefetch_stream`) |
+| Uniform random reads with prefetching on for every host, large build | prefetches issued under 1% of demand reads, 70% of host-port bandwidth | 0.000% of demand reads prefetched, and 70.1% of host-port bandwidth on seed 1. Seeds 2 to 4 not run | `make test` (`large/prefetch_random`) |
+| Hit latency and the two-host ownership bound with prefetching on and a stream beside them | 12 cycles, 80 cycles | 12 cycles and 78 cycles on every build with a detector | `make test` (`prefetch_hit_latency`, `ownership_contention_prefetch`) |
+| Regulation with prefetching on for every host | the regulation bounds above | 1.053 times rate x W / 1,024 at rate 96 and 1.003 at rate 300 on the small build, and a held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy_prefetch`, `wp3_wait_bound_prefetch`) |
 | Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.7% of lines (3070 of 3110) and 97.2% of branches (1270 of 1307) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 65 cover points hit | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 42 of the 42 rows in CI killed. Of the 56 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 survives (see the known issues), and the others left the table when their lines were gone | `make mutants-ci` |
 
