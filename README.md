@@ -148,10 +148,10 @@ On this tree `make gate-reset` passes, with every control output known for 2,048
 | Uniform random reads with prefetching on for every host, large build | prefetches issued under 1% of demand reads, 70% of host-port bandwidth | 0.000% of demand reads prefetched, and 70.1% of host-port bandwidth on seed 1. Seeds 2 to 4 not run | `make test` (`large/prefetch_random`) |
 | Hit latency and the two-host ownership bound with prefetching on and a stream beside them | 12 cycles, 80 cycles | 12 cycles and 78 cycles on every build with a detector | `make test` (`prefetch_hit_latency`, `ownership_contention_prefetch`) |
 | Regulation with prefetching on for every host | the regulation bounds above | 1.053 times rate x W / 1,024 at rate 96 and 1.003 at rate 300 on the small build, and a held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy_prefetch`, `wp3_wait_bound_prefetch`) |
-| Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.7% of lines (3070 of 3110) and 97.2% of branches (1270 of 1307) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 65 cover points hit | `make coverage` |
-| Planted faults killed | 30, at most 2 waived | 42 of the 42 rows in CI killed. Of the 56 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 survives (see the known issues), and the others left the table when their lines were gone | `make mutants-ci` |
+| Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.7% of lines (3516 of 3561) and 97.1% of branches (1496 of 1540) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 79 cover points hit, the slice's prefetch points among them (commit df432a1) | `make coverage` |
+| Planted faults killed | 30, at most 2 waived | 42 of the 42 rows in CI killed on commit df432a1. Twenty rows (m57 to m76) were then drawn from the lines the stride prefetcher added or changed: thirteen are killed by unit tests and now run in CI, six are killed by small-build top-level prefetch tests and run in `make mutants` only, and m75 survives (see the known issues). Of the 76 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 and m75 survive, and the others left the table when their lines were gone | `make mutants-ci`, `dv/mutants/run.sh ids` |
 
-Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on clean clones of commits 23a7ab4 and 26f7cf2, which gave the same figures, and the bandwidth figures on seeds 2 to 4 from the large harness of the first clone.
+Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit df432a1, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
 
 ## Release 1.1
 
