@@ -380,7 +380,7 @@ The large build adds about 10,500 registers in all, under 2% of its 538,000.
 Stride prefetcher
 -----------------
 
-The interface specification gives the behaviour (Prefetch). A detector at each host port sees its host's stream before the slice hash spreads it, because consecutive lines go to different slices and no slice sees a constant stride. Its prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle. In the slice a prefetch is a request tracker with opcode 6 and a pass that allocates like a read miss and touches no directory entry. With every ``PREFETCH_ENABLE`` bit clear no detector trains or offers, the router's prefetch registers stay empty, and no pass behaves differently from before. We have not built or synthesized any of this yet.
+The interface specification gives the behaviour (Prefetch). A detector at each host port sees its host's stream before the slice hash spreads it, because consecutive lines go to different slices and no slice sees a constant stride. Its prefetches reach the slices on a lane of their own and enter a slice only in a cycle that demand leaves idle. In the slice a prefetch is a request tracker with opcode 6 and a pass that allocates like a read miss and touches no directory entry. With every ``PREFETCH_ENABLE`` bit clear no detector trains or offers, the router's prefetch registers stay empty, and no pass behaves differently from before. The detector in the host port, the router's prefetch lane, the registers and the memory side (the memory request unit's prefetch bit and read handover, the read crossbar, the AXI master and the error log) are built, each with its unit test.
 
 Units
 ~~~~~
@@ -427,12 +427,12 @@ An entry holds 71 bits: valid, a 42-bit last line, a 7-bit stride, a 6-bit ahead
 Router
 ~~~~~~
 
-Each slice's router path keeps its demand queue as it is. Beside it a round-robin arbiter over the hosts' prefetch offers for the slice loads a one-entry register with the line, host, class and a 4-bit age. The register loads when it is empty, when the slice takes it, or when it drops its entry in the same cycle. The slice's request input is driven by one 2:1 select after the demand queue's head register: the head when its valid is set, the prefetch register otherwise, with opcode 6 and rid 0. The select is steered by the head's valid, a register, so demand gains no cycle and no arbitration depth. The register's drop conditions come from registers too: its age, ``host_enable`` and the host's ``PREFETCH_ENABLE`` bit, and the regulator's throttle of the entry's class, selected by the stored class. ``host_held``, which the removal drain waits on, still looks only at the demand queue.
+Each slice's router path keeps its demand queue as it is. Beside it a round-robin arbiter over the hosts' prefetch offers for the slice loads a one-entry register with the line, host, class and a 4-bit age. The register loads when it is empty, when the slice takes it, or when it drops its entry in the same cycle. The slice's request input is driven by one 2:1 select after the demand queue's head register: the head when its valid is set, the prefetch register otherwise, with opcode 6 and rid 0. The select is steered by the head's valid, a register, so demand gains no cycle and no arbitration depth. The router also sends a prefetch bit with the request, set when the select gives opcode 6. The slice's tracker budget and allocation read this bit rather than decode the opcode, because each opcode bit loads the opcode register of every tracker entry and is too late for the allocation enable at 360 MHz. The register's drop conditions come from registers too: its age, ``host_enable`` and the host's ``PREFETCH_ENABLE`` bit, and the regulator's throttle of the entry's class, selected by the stored class. ``host_held``, which the removal drain waits on, still looks only at the demand queue.
 
 Slice
 ~~~~~
 
-The slice notes give the stage plan. In short, a prefetch takes a free request tracker like demand only while the slice's prefetch count is below ``PREFETCH_TRACKERS``, waits in a slot of its own that P0 serves only when no other source offers, is dropped at P2 instead of chaining, and at P3 is either dropped or allocates a way in the PREFETCHED state at RRPV 3 with a memory read. Its tracker completes when the fill is written into the data array. The memory read carries a prefetch bit through the memory crossbar to the AXI master's ID table.
+The slice notes give the stage plan. In short, a prefetch takes a free request tracker like demand only while the slice's prefetch count is below ``PREFETCH_TRACKERS``, waits in a slot of its own that P0 serves only when no other source offers, is dropped at P2 instead of chaining, and at P3 is either dropped or allocates a way in the PREFETCHED state at RRPV 3 with a memory read. Its tracker completes when the fill is written into the data array. An operation offered at P0 kills the prefetch passes in P1 to P3 that it conflicts with instead of waiting on them, and a read that finds the prefetch as its line's tail with the fill still outstanding takes the prefetch's way and read over. The memory read carries a prefetch bit through the memory crossbar to the AXI master's ID table.
 
 Unit ports
 ~~~~~~~~~~
@@ -531,15 +531,37 @@ The other units gain these ports.
    * - unit
      - ports
    * - ``dmsc_regs``
-     - out ``prefetch_enable`` (``HOSTS``), ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. In the per-source event counts of the nine counters
+     - parameters ``PREFETCH_STREAMS`` and ``PREFETCH_TRACKERS`` for ``PARAM3``. Out ``prefetch_enable`` (``HOSTS``), ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. In the per-source event counts of the nine counters: ``pf_issued`` (1 bit per host), ``pf_drop_port`` (``DMSC_PF_DROP_W`` per host), ``pf_drop_router`` (1 bit per slice), ``pf_drop_slice``, ``pf_drop_order`` and ``pf_filled`` (2 bits per slice), ``pf_drop_outcome``, ``pf_useful`` and ``pf_unused`` (1 bit per slice)
    * - ``dmsc_host_port``
-     - in ``prefetch_enable``, ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. Out ``m_pf_valid``, ``m_pf_la``, ``m_pf_class`` (per slice), in ``m_pf_ready``, out ``pf_issued``, ``pf_dropped``
+     - parameter ``PREFETCH_STREAMS``. In ``host_enable``, ``prefetch_enable``, ``pf_region``, ``pf_region_write``, ``pf_degree``, ``pf_distance``. Out ``m_pf_valid`` (per slice), ``m_pf_la``, ``m_pf_class``, in ``m_pf_ready`` (per slice), out ``pf_issued``, ``pf_dropped``. The detector takes the port's registered fence and registered class
    * - ``dmsc_request_router``
-     - in ``s_pf_valid``, ``s_pf_la``, ``s_pf_class`` (per host and slice), out ``s_pf_ready``, in ``prefetch_enable`` (``HOSTS``) and ``class_throttle`` (``CLASSES``), out ``pf_drop`` (``SLICES``)
+     - parameter ``CLASSES``. In ``s_pf_valid`` (per host and slice), ``s_pf_la`` and ``s_pf_class`` (per host), out ``s_pf_ready`` (per host and slice), in ``prefetch_enable`` (``HOSTS``) and ``class_throttle`` (``CLASSES``), out ``pf_drop`` (``SLICES``)
    * - ``dmsc_slice``
      - out the counts ``pf_drop_slice``, ``pf_drop_order`` and ``pf_filled`` (2 bits each) and the pulses ``pf_drop_outcome``, ``pf_useful`` and ``pf_unused``, registered at the boundary like the other events, and ``m_mrd_prefetch`` beside the memory read address
+   * - ``dmsc_mem_req``
+     - in ``s_miss_prefetch`` beside the miss, out ``m_mrd_prefetch`` beside the memory read address. In ``s_handover_valid``, ``s_handover_from`` and ``s_handover_to`` (tracker indices), out ``m_fill_origin`` beside ``m_fill_tracker`` (see Read handover)
+   * - ``dmsc_mem_xbar_read``
+     - in ``s_slice_rd_prefetch`` (``SLICES``), out ``m_port_rd_prefetch`` (``MEM_PORTS``), carried with the read's tag
    * - ``dmsc_axi_master``
-     - in a prefetch bit beside each read address, out the prefetch flag beside its read error report. ``dmsc_mem_xbar_read`` carries the bit from the slices to the ports
+     - in ``s_rd_prefetch`` beside the read address, kept in the read ID table. Out ``error_prefetch``, high with ``error_read`` when the failed read was a prefetch
+   * - ``dmsc_error_log``
+     - in ``mem_error_prefetch`` (``MEM_PORTS``), which ``dmsc_regs`` passes through from the memory ports. It sets bit 12 of the info word in a type 8 record only
+
+Read handover
+~~~~~~~~~~~~~
+
+When a read takes over a prefetch, the slice names the prefetch's tracker (from) and the read's tracker (to) on the handover input of the memory request unit. The memory tag stays the index of the tracker that sent the read, so the unit redirects the fill itself. A table with one entry per tracker holds the target from the handover until that fill is taken. A return looks the table up as it enters the fill stage, and a fill already in the fill stage or the output stage compares its origin with the handover of the cycle and registers the result. The fill is therefore offered to ``to`` from the cycle after the handover on, even while it is already on offer. The slice holds the prefetch's fill back in the handover's own cycle, so the compare stays off the fill output, which reaches the tracker entries. ``m_fill_origin`` keeps the index of the tracker that sent the read, and equals ``m_fill_tracker`` for a fill that was not handed over. Only ``m_fill_tracker`` may change while a fill waits for ``m_fill_ready``.
+
+The output path of ``m_fill_tracker`` gains one 2:1 select between registered targets, and no cycle. The table holds a valid bit and a tracker index per tracker. At the large build's 128 trackers, ``make synth TOP=dmsc_mem_req`` gives 42,350 cells and 8,705 registers against 38,100 and 7,648 on commit 2335b74, with no failing endpoint in either. The worst slack is 247.5 ps against 93.8 ps, on the same path from the read candidate's address into the miss queue, whose slack moves between runs. The handover inputs reach ``m_fill_tracker`` through 6 levels with 1,248.7 ps of slack under the port delays.
+
+The unit relies on these rules, and its checker asserts them:
+
+* a handover names a read that is outstanding, or sent in the same cycle, and not yet handed over,
+* ``to`` has no read of its own and is not the target of another handover,
+* the ``from`` tracker sends no new miss until the handed-over fill has been taken,
+* the fill of ``from`` is not taken in the cycle of its handover.
+
+The third rule matters because the miss address and the memory tag are indexed by tracker, so a new read of that tracker would be taken for the old one. The slice must keep the prefetch's tracker index out of use until ``m_fill_origin`` shows its fill taken, even where the tracker itself is freed earlier.
 
 State added
 ~~~~~~~~~~~
@@ -553,19 +575,19 @@ We counted the registers from the design above, not from a netlist.
      - registers
      - large build
    * - each host port
-     - 8 entries of 73 bits, the pointer, the compare and update stage registers with four candidates and their slices, a 4-entry queue of line and slice, the head age and the offer's class
-     - 584 + 3 + 300 + 184 + 10, about 1,080
+     - 8 entries of 71 bits, the pointer, the compare and update stage registers with four candidates and their slices, a 4-entry queue of line and slice, the head age and the offer's class
+     - 568 + 3 + 300 + 184 + 10, about 1,070
    * - router
      - per slice a prefetch register with line, host, class, age and valid
      - 8 x 56, 448
    * - each slice
-     - a prefetch flag per request tracker, the prefetch count, the P0 slot's tracker indices and ages, a prefetch bit in P0 to P4, the event registers
-     - 108 + 3 + 4 x 12 + 5 + 10, about 175
+     - a prefetch flag per request tracker and the budget bit, the P0 slot of ``PREFETCH_TRACKERS`` entries of tracker index, host, line and acceptance stamp, the kill and takeover registers of the tag pipeline, and the event registers
+     - 108 + 1 + 16 x 58 + 40 + 10, about 1,090
    * - registers
      - enables, configuration, nine 48-bit counters with 16-bit shadows
      - 64 + 13 + 576, about 650
 
-The large build adds about 19,800 registers in all, under 4% of its 538,000. The AXI masters' ID tables gain one bit per read ID.
+The large build adds about 27,000 registers in all, about 5% of its 538,000. The AXI masters' ID tables gain one bit per read ID.
 
 Budgets
 ~~~~~~~
@@ -1413,3 +1435,127 @@ One slice after the change (``make synth TOP=dmsc_slice`` with the RTL of 21b548
      - 240.7
 
 None of the 2,000 worst endpoints, whose slack reaches 313.5 ps, has its worst path start in the data array's result registers or in the tag check's P3 RRPV, and neither the token pool nor the registered release is among them. The two groups that now lead, from the send unit's data arbiter and from the maintenance walker's result queue into the tracker entries, are not changed here. The large build has not been synthesized with this change.
+
+Continuation acceptance and the init walk select
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On dc00c07 the whole large build (``make synth``) failed by 82.7 ps, with a total negative slack of -19,531.9 ps and 3,929,109 cells. Every failing path started at the continuation candidate ``u_issue.cand_onehot_reg`` and ran through the candidate's fields, the P0 conflict check and the continuation ready into the issue input of every tracker entry (24 to 29 levels). The RTL sets only ``in_pipe_reg`` from that input, but the paths ended in most of the entry's flags (feed, merge, read, fill and others). One slice synthesized alone met the clock on the same tree, and its own paths from the maintenance walker's queue through the maintenance issue into the same flags were its second worst group.
+
+The whole layout build (the synthesis of ``make gate-reset`` on dc00c07, 662,206 cells) failed by 79.2 ps, from the tag arrays' ``walk_done_reg`` into the read registers of the flop-based RRPV arrays (14 levels). The done flag selected the walk row ahead of the write and read rows in every bank's address, and it also zeroes the write data of every bank, so its net had thousands of loads.
+
+The changes:
+
+* Each tracker entry registers its issue (``issued_reg``) and counts the registered copy as in the pipeline until ``in_pipe_reg`` takes it in the next cycle. The continuation ready, the new-request issue and the maintenance issue now end in one flop per entry. The entry's readies, completion, feed and response admission and its ``in_pipe`` output read either of the two (``in_pipe_now``), which equals the old flag in every cycle, because a tracker is never allocated, completed, ordered or finished at P6 in its own issue cycle. The entry checker keeps the old flag as a model and asserts that ``in_pipe`` matches it in every cycle.
+* The tag arrays' registered write bank select (``cache_write_bank_reg`` and ``dir_write_bank_reg``) now also holds the init walk, formed a cycle early from the walker's next row. The RAMs take their write and enable from it, and the address takes the write side row only when it is set. The done flag now picks only between the walk row and the P4 row on the write side, and it still zeroes the write data. The tag arrays checker asserts the select against the P4 write and the walk.
+
+No port moves by a cycle. While the walk is past the last row of the smaller array, that array's address now shows the read row instead of the walk row. Its enable is low then, as it was before, so nothing is read or written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - cells
+     - worst slack (ps)
+     - total negative slack (ps)
+   * - ``make synth``
+     - dc00c07
+     - 3,929,109
+     - -82.7
+     - -19,531.9
+   * - ``make synth``
+     - 6f6648e
+     - 3,938,260
+     - +9.2
+     - 0
+   * - ``make synth TOP=dmsc_slice``
+     - 2335b74
+     - 390,651
+     - +145.5
+     - 0
+   * - ``make synth TOP=dmsc_slice``, entry change alone
+     - c8f3d5c
+     - 390,322
+     - +179.0
+     - 0
+   * - ``make synth TOP=dmsc_slice``
+     - 6f6648e
+     - 390,848
+     - +110.9
+     - 0
+   * - ``make gate-reset`` (synthesis)
+     - dc00c07
+     - 662,206
+     - -79.2
+     - not recorded
+   * - ``make gate-reset`` (synthesis)
+     - 6f6648e
+     - 665,935
+     - +115.5
+     - 0
+
+The large build took 674 processor seconds and 9.6 GB, and the layout build 159 processor seconds and 2.9 GB. In the large build none of the 2,000 worst endpoints, whose slack reaches 121.0 ps, starts at the continuation candidate. Its worst groups on 6f6648e lie outside the trackers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - levels
+     - endpoints
+     - worst slack (ps)
+   * - ``u_mem_req.u_fill_skid.main_valid_reg``
+     - ``u_send.read_header_reg``
+     - 32
+     - 112
+     - 9.2
+   * - ``u_send.rsp_pick_reg``
+     - ``g_host[*].u_host_port.u_req_credit.pending_reg``
+     - 38
+     - 4
+     - 15.5
+   * - ``u_send.rsp_pick_reg``
+     - ``g_host[*].u_host_port.req_unreturned_reg``
+     - 39
+     - 4
+     - 16.6
+   * - ``u_tag_pipe.u_check.p3_dir_state_reg``
+     - ``u_tag_pipe.u_commit.p4_cache_tag_reg``
+     - 29
+     - 1,596
+     - 21.1
+   * - ``u_mem_req.u_fill_skid.main_valid_reg``
+     - ``u_tracker.g_entry[*].u_entry.read_reg``
+     - 28
+     - 112
+     - 74.9
+
+The large build therefore meets 360 MHz with 9.2 ps to spare, far below the 100 ps we aim for, since the slice's figure moves by up to 200 ps between unrelated changes. In the layout build the worst group now starts at ``cache_write_bank_reg`` and ends in the RRPV read registers (11 levels), and the whole layout build netlist leaves reset with every control output known (``make gate-reset``).
+
+Prefetch request input
+~~~~~~~~~~~~~~~~~~~~~~
+
+With the slice's prefetch kind merged, the whole large build (``make synth``) failed by 411.7 ps, with a total negative slack of -1,960,947.6 ps. Every failing group started at the router's demand head valid, ``u_request_router.g_slice[*].head_valid_reg``, and ended in the tracker entries' flags (20 to 26 levels). The head valid steers the 2:1 select between the demand head and the prefetch register, and each opcode bit out of that select loads the opcode register of every tracker entry (109 loads). The tracker decoded opcode 6 from those bits for its prefetch budget, so the allocation enable of every entry waited on three high fan-out nets in series before its own fan-out.
+
+The router now sends a prefetch bit beside the opcode (``m_req_prefetch`` into the slice's ``s_req_prefetch``). It is formed from the head valid and the head's stored opcode, so it equals the decode whenever the request is valid. The tracker's budget drop, acceptance, prefetch flags, new-request queue and prefetch slot read the bit, and the entries still store the opcode. No port of the block and no cycle changes. The slice unit tests drive the bit from their opcode, and the router's unit test checks it against the opcode in every valid cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - commit
+     - cells
+     - worst slack (ps)
+     - total negative slack (ps)
+   * - ``make synth``, before the change
+     - not recorded
+     - 4,112,839
+     - -411.7
+     - -1,960,947.6
+   * - ``make synth``
+     - 0f08505
+     - 4,117,358
+     - +9.4
+     - 0
+
+The run on 0f08505 took 621 processor seconds and 10.2 GB. None of its 24 worst groups, whose slack reaches 236.9 ps, starts in the router. The worst three are the maintenance unit's range registers into the P4 scan ways (+9.4 ps and +14.8 ps, 25 and 26 levels) and the P4 taken flags into the line buffer's read row (+18.8 ps, 30 levels), neither of which the change touches. The host port's stride detector follows, from ``update_la_reg`` into its entry and update registers (+59.0 ps, 41 levels). The synthesis estimate of the layout misses the clock by 57 ps on a path from the write data crossbar into the slice's host data input, so the margin is not yet the 100 ps we aim for.

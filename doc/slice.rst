@@ -344,7 +344,7 @@ P4 forms the sum (zero, one or two) from its registers, with the class. A pass o
 Prefetch
 --------
 
-A prefetch arrives on the request input with opcode 6, like a new request, and runs as a request tracker with a prefetch flag. The interface specification gives its outcomes (Prefetch). With no prefetch in the slice no pass behaves differently from before, and at reset values none arrives.
+A prefetch arrives on the request input with opcode 6 and the prefetch bit set, like a new request, and runs as a request tracker with a prefetch flag. The interface specification gives its outcomes (Prefetch). With no prefetch in the slice no pass behaves differently from before, and at reset values none arrives.
 
 .. list-table::
    :header-rows: 1
@@ -352,25 +352,84 @@ A prefetch arrives on the request input with opcode 6, like a new request, and r
    * - where
      - prefetch work
    * - acceptance
-     - ``s_req_ready`` is the free-tracker pick as for demand. ``dmsc_tracker_issue`` keeps a count of the request trackers with the prefetch flag. Below ``PREFETCH_TRACKERS`` the prefetch takes the picked tracker and the flag is set. At the limit it is taken and dropped in the same cycle, with no tracker, and counted as a slice drop. It never enters the new-request queue
+     - ``s_req_ready`` is the free-tracker pick as for demand. ``dmsc_tracker_issue`` keeps a prefetch flag per request tracker and a registered budget bit, formed from the flags of the valid trackers plus a prefetch taken in the cycle. While the bit is set the prefetch takes the picked tracker and sets its flag. Otherwise it is taken and dropped in the same cycle, with no tracker, and counted as a slice drop. A freed prefetch tracker leaves the count from the second cycle after its valid falls, as it joins the free-tracker pick. A prefetch never enters the new-request queue
    * - P0 slot
-     - ``dmsc_tracker_issue`` keeps the prefetch trackers that wait for their first pass in acceptance order, each with a 4-bit age. ``dmsc_tag_issue`` takes the oldest as a fourth source, below continuations, maintenance and new requests, only in a cycle in which none of those three offers and the new-request stage is empty. It passes the set and bank conflict checks and takes a victim buffer token, and claims no eviction tracker. A prefetch whose age reaches 16 leaves the slot, its tracker is freed and a slice drop is counted
+     - the prefetch trackers that wait for their first pass are kept in acceptance order in a queue of ``PREFETCH_TRACKERS`` entries, each with the 5-bit cycle stamp of its acceptance. The head is the oldest, so only the head can reach the age limit. ``dmsc_tag_issue`` takes the head as a fourth source only in a cycle in which no continuation, maintenance operation or new request is offered and the new-request stage is empty. It passes the set and bank conflict checks and takes a victim buffer token, and claims no eviction tracker. A head that reaches age 16 without issuing leaves the queue at the end of that cycle, its tracker is freed and a slice drop is counted
    * - P1
      - reads as any first pass, the failed-write table lookup included. The tracker array returns the class
    * - P2
-     - ordering. A prefetch that finds a chained tail on its line does not join. It is marked killed, returns its reservations at P3, and its tracker is freed at P4 with an order drop. Otherwise it takes the tail mark, so later requests chain behind it. The class's mask and the allowed ways are registered as for any pass
+     - ordering. A prefetch that finds a chained tail on its line does not join. Its tracker is freed at the end of P2 and an order drop is counted, and the pass goes on as a killed operation that returns its token at P3. Otherwise it takes the tail mark, so later requests chain behind it. The class's mask and the allowed ways are registered as for any pass
    * - P3
-     - ``dmsc_tag_decide`` gains a prefetch branch beside the read miss. It drops on a hit, an exclusive directory entry, no allowed way, a failed line, an overflowed failed-write table or a busy invalidate range command, and after a replay's correction, a dropped address tag, a lost tag state write-back or a lost directory state, which it leaves as stored. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It records the directory way of its line's entry when the lookup finds one, as any first pass does, so victim choice passes over that way while the prefetch heads the line's chain and a waiter inherits it. It sets no snoop targets, no directory write, no read data and no response
+     - ``dmsc_tag_decide`` has a prefetch branch after the ECC replay branch. It drops on a hit, an exclusive directory entry, a lost directory state, no allowed way, a line in the failed-write table or a busy invalidate range command. A prefetch that finds an ECC error takes the replay branch's writes and log record and is dropped instead of replaying. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It records the directory way of its line's entry when the lookup finds a live one, so victim choice passes over that way while the prefetch heads the line's chain and a waiter inherits it. It sets no snoop targets, no directory write, no read data and no response, and its directory outputs are masked from the row and from a removed requester's outcome
    * - P4
-     - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch frees its tracker here and counts an outcome drop. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. The first passes of a WriteNoSnoop and of a WriteBack that gets WbCancel write no cache row otherwise, so on a PREFETCHED hit they write the row with that way CLEAN and every RRPV as read. An ECC replay writes only its corrected entry and counts nothing. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
+     - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch counts an outcome drop here, and its tracker completes when the pass leaves P7, since nothing else is left for it to wait on. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. The first passes of a WriteNoSnoop and of a WriteBack that gets WbCancel write no cache row otherwise, so on a PREFETCHED hit they write the row with that way CLEAN and every RRPV as read. A granted WriteBack that hits a PREFETCHED way also leaves every RRPV as read, so the RRPV select does not wait for the directory's owner check. An ECC replay writes only its corrected entry and counts nothing. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
    * - P5 to P7
      - only a dirty victim's read and push to the victim buffer, as for a read miss
    * - fill
-     - the fill goes to the line buffer and the bank write queue as for a read miss. The tracker completes after the bank write and counts filled. A fill with an ``rresp`` error or any ``ruser`` bit, and a fill that the memory request unit returns poisoned for a failed write, is not written. The tracker asks for an invalidate pass instead, the refetch pass's tag write without its miss, which writes the way invalid, and completes after it with an outcome drop
+     - the fill goes to the line buffer and the bank write queue as for a read miss, and counts filled when the line buffer takes it. The tracker completes after the bank write. The memory request unit folds an ``rresp`` error, the ``ruser`` bits and a failed write of the line into the fill's poison bits, and a prefetch fill with any poison bit set is not written into the cache. The poison arrives late from that unit's failed-write lookup, so it only cancels the bank write queue push, and such a fill still waits for queue space like any fill to the cache. The tracker then takes an invalidate pass, which is the refetch pass without its read and writes the way invalid, and counts an outcome drop at its P4
 
-The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's row write at P4. The two first passes that gain a row write on a PREFETCHED hit need no new hold, because P0 already holds the bank of every pass in P3. The P0 slot adds one one-hot term to the source select, steered by the three valids that already exist, and its conflict check runs on its own registered sets in parallel with the others. A demand request whose first pass meets a prefetch in P1 to P3 on the same set waits on the conflict check, and one that arrives while a prefetch is in P1 to P3 goes through the new-request stage, in both cases as behind any pass.
+An invalidate range command is busy for the prefetch decision from the start of its directory walk to the drain that follows its cache walk. A prefetch that passed P3 before the start is busy at the drain that ends the directory walk, so the cache walk finds its line.
 
-The slice adds a prefetch flag per request tracker, the prefetch count, the P0 slot's tracker indices and ages, a prefetch bit in each stage from P0 to P4, and the six event outputs. The memory read carries the prefetch bit to the memory port, and the invalidate pass reuses the refetch pass's decision.
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - width
+     - counts, one cycle after the event
+   * - ``pf_drop_slice``
+     - 2
+     - budget drops at acceptance and age drops at the P0 slot
+   * - ``pf_drop_order``
+     - 2
+     - prefetches dropped at P2
+   * - ``pf_filled``
+     - 2
+     - prefetch fills taken into the line buffer for the cache
+   * - ``pf_drop_outcome``
+     - 1
+     - prefetch passes dropped at P4, and invalidate passes after a poisoned fill
+   * - ``pf_useful``
+     - 1
+     - demand first passes that hit a PREFETCHED line
+   * - ``pf_unused``
+     - 1
+     - PREFETCHED lines evicted or invalidated at P4
+
+Killed prefetch passes
+~~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch pass never holds another operation at P0. The conflict check forms, for each source, the stages of P1 to P3 whose set it shares (for P3 also its tag banks), and a conflict counts only against stages that do not hold the first pass of a prefetch. A continuation, a maintenance operation or a staged new request whose only conflicts are prefetch passes therefore issues in that cycle, and the prefetch passes it conflicts with are killed. A new request goes straight to P0, past the new-request stage, when P1 to P3 hold nothing but prefetch passes, and kills those whose set it shares in the same way. The prefetch slot itself never kills anything, because it issues only into a cycle that no other source wants.
+
+A kill takes effect at once in the stage that holds the pass:
+
+* at P1 the pass moves on to P2 marked killed, where it is not ordered, and is then killed at P3,
+* at P2 the pass is marked killed at P3 (its ordering in that cycle is undone when its tracker is freed),
+* at P3 the pass returns its victim buffer token, its P4 valid and the P4 tag and directory bank selects are cleared, so it writes nothing and starts no miss.
+
+A killed pass holds no set or bank for the conflict check of later operations. The kills are registered in ``dmsc_tag_issue`` with the passes' tracker indices, and in the next cycle the tracker array frees those trackers. A tracker freed there is no longer chained or a tail when the operation that killed it reaches P2, so that operation never orders behind it. Each kill counts one order drop. A pass killed at P2 in the cycle in which it was dropped for a chained tail counts once.
+
+Only a prefetch's first pass can be killed. The invalidate pass after a poisoned fill holds its set like any other pass. The checkers assert that a continuation, maintenance operation or staged new request whose only conflicts are prefetch passes issues, that the passes it kills are exactly those, and that the prefetch slot issues only in a cycle in which no other source offers.
+
+The kill decision comes from the same set compare as the issue, so its new fan-out (the P2 and P3 kill marks, the P4 valid, the registered bank selects, the token release and the kill registers) all ends in registers. The tracker entries see the kill only from those registers. The P0 slot keeps each prefetch's line and host in its own entry, so its conflict check does not wait for a select over every tracker. Its age drop also reaches the tracker entries from a register, a cycle after the slot lets the prefetch go.
+
+Prefetch taken over by a read
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch tracker is takeable while it holds a pending way and waits for its fill, has not been handed over, and its fill is not taken in the current cycle. The P2 compare reports whether the chained tail on the pass's line is takeable, beside the chain hit. A ReadShared, ReadOwn or ReadOnce that is ordered at P2 and finds a takeable tail does not join. It is ordered as the line's new tail, and the prefetch tracker leaves the chain in the same cycle (its chained and tail marks fall). So the takeover applies only when the prefetch is the line's tail. A prefetch with a request chained behind it is never taken over, and a later read chains behind that request.
+
+At P3 the read finds the line in the prefetch's way, which the prefetch wrote PREFETCHED at its own P4. The decision takes that way as a read miss takes a victim: the way is written CLEAN and becomes the read's pending way, the read asks for a fill and answers as a read miss, and the directory is updated as for any read. It counts a miss, and useful. P4 starts no memory read and charges no read, counts the line filled, and hands the prefetch's read over to the read (``handover_valid``, ``handover_from``, ``handover_to``). The prefetch tracker then drops its pending way and record and keeps only its fill wait. When the fill is taken for the read, the prefetch tracker completes without writing anything.
+
+The prefetch's fill must not arrive between the read's P2 sample and the handover. The slice holds back a fill whose tracker is the prefetch while the read is at P3 and at P4, so the fill status seen at P2 still holds at P4. From the cycle after the handover the fill is offered as the read's. The memory request unit renames the fill (``m_fill_tracker`` is the read, ``m_fill_origin`` the prefetch), and the slice frees the origin tracker when the line buffer takes that fill. The memory read of a prefetch carries ``s_miss_prefetch`` from the tracker's prefetch flag, and the unit returns it as ``m_mrd_prefetch``.
+
+A read whose pass does not take the prefetch over after all (an ECC replay or a directory rerun at P3) is still the line's tail. When its pass hits a way that a prefetch tracker holds pending, it replays until the prefetch completes, and then hits the PREFETCHED line. A read that arrives after the fill was taken chains behind the prefetch and hits when it completes.
+
+The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's row write at P4. The two first passes that gain a row write on a PREFETCHED hit need no new hold, because P0 already holds the bank of every pass in P3. The P0 slot adds one term to the source select, steered by the valids that already exist, and its conflict check runs on the slot head's set in parallel with the others. An operation that meets only prefetch passes in P1 to P3 neither waits on the conflict check nor goes through the new-request stage for them, as described above.
+
+In synthesis of one slice of the large build (``make synth TOP=dmsc_slice``) with the prefetch kind, the kill and the takeover, the worst slack was 61.5 ps with no failing endpoint (402,160 cells, 51,404 registers), against 145.5 ps on the tree before them. With the memory request unit's prefetch flag and handover merged, and no change to the tag pipeline, the same run misses by 65.9 ps (404,104 cells, 51,429 registers) in four groups from the P3 directory state into the P4 eviction address, directory pointers, cache tags and directory write bank. These are the groups that already led before the prefetch kind. Four paths were cut on the way there. The age drop reaches the tracker entries from a register, the takeover's fill hold at P2 is formed from registers alone instead of the entries' fill-taken compare, a poisoned prefetch fill only cancels its bank write queue push, and the RRPV select of a PREFETCHED write hit does not wait for the owner check.
+
+We then moved the wide selects of those groups behind the P4 registers. P3 registers the cache and directory rows without the new tags and the directory's next entries, together with the ways that take them (an allocated victim's one-hot way and ``dir_next_write`` after a line action or a removed requester has cleared it). P4 puts the new tags, taken from its own line address, and the next entries into those ways before the outcome of a removed requester. P3 also registers the line address of every directory way, and P4 picks the eviction address by the registered eviction way. The P3 decision therefore ends at a few way flops instead of fanning out over whole rows, at the cost of about 500 registers on the large build. With this change the same run gives a worst slack of -63.4 ps (404,175 cells, 51,967 registers). No path from the P3 directory state is among the 2,000 worst endpoints any more, so each of them has at least 304 ps of slack. The four failing groups now run from the registered taken tracker of a takeover (``handover_from``) through the memory request unit's fill rename and the fill index into the request tracker entries (rewrite, snoop beat count, update and poison flags, 35 logic levels). That path is not changed here, so the slice still misses 360 MHz.
+
+The slice adds a prefetch flag per request tracker, the budget bit, the slot queue, a prefetch bit at P4, the invalidate range busy flag and the six event registers. The allocation enables of the request trackers now also depend on the request's opcode and the budget bit, both a decode or a register deep.
 
 Events
 ------
@@ -405,6 +464,45 @@ The random test ends its random traffic with a phase under drawn masks. One host
      - a read of one class evicts a directory entry whose owner holds the line dirty, and the back-invalidation data lands in a way of the reading class
 
 Each step compares the lines charged to each class with the memory reads and writes the bench's memory model saw during the step, and expects no charge to any other class.
+
+The prefetch test in ``dv/unit/slice/prefetch`` uses the same host and memory models and feeds the request input as the router does. Demand is taken whenever there is any, and otherwise a one-entry prefetch register, which drops its entry after 16 cycles. A prefetch carries opcode 6, rid 0, its host and that host's class. Demand never uses rid 0, so any answer to a prefetch shows up as an answer with no request. Besides the read and invariant checks of the random test, the bench checks that:
+
+* every snoop from a request tracker belongs to a demand request of its line, and a prefetch on its own sends nothing to a host and leaves the directory rows of the bench's sets unchanged,
+* a line that turns PREFETCHED lies in a way of the mask of one of its prefetches' classes,
+* no memory read of a line leaves while a write of the line is in flight, and a read flagged ``m_mrd_prefetch`` is of a line that a prefetch asked for,
+* the outcomes counted never exceed the prefetches accepted, the prefetches accepted two cycles back less the outcomes counted never exceed ``PREFETCH_TRACKERS``, and once traffic has drained the accepted prefetches equal the four outcome counts, the fills equal the useful and unused counts plus the PREFETCHED lines in the cache and those whose tag was lost, and the prefetch reads equal the fills plus the poisoned fills.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+   * - fill
+     - one prefetch read, one fill and a PREFETCHED line, with nothing sent to a host
+   * - request kinds
+     - ReadShared, ReadOwn, ReadOnce, WriteNoSnoop and a WriteBack that gets WbCancel each hit a PREFETCHED line, count it useful once and leave it CLEAN or DIRTY. A CleanEvict counts nothing and leaves it PREFETCHED. A second read counts nothing and reads no memory
+   * - replay
+     - a read of a PREFETCHED line whose first pass replays for a corrected tag in another way of the set counts the line useful once
+   * - P3 drops
+     - a clean hit, a dirty hit, a line owned under an empty mask (exclusive entry), a class with an empty mask, a class whose one way is pending under another prefetch, and a line with a failed write each give one outcome drop and no prefetch read
+   * - poisoned fills
+     - a fill of stored poison and a fill returned with every word poisoned give an outcome drop and install nothing, and the next demand read is served from memory
+   * - P2 drops
+     - a prefetch behind a ReadShared that waits for its CompAck, and one behind a granted WriteBack whose data is held back, are each an order drop. After the WriteBack the next prefetch of the line is an outcome drop, and of two prefetches of one line exactly one fills
+   * - takeover
+     - a ReadShared, a ReadOwn and a ReadOnce that arrive while the prefetch's read is held send no memory read, get their data no later after the fill than a held miss does, and count filled and useful once. A WriteNoSnoop chains behind the prefetch and hits the filled line
+   * - kill sweep
+     - a read hit in the set of a prefetch accepted 1 to 8 cycles before it takes the unloaded hit latency every time, and at least one prefetch pass is killed with an order drop
+   * - age drop
+     - with a new request or continuation offered to P0 in each of the 16 cycles after acceptance, the prefetch is counted as a slice drop 17 cycles after acceptance and reads nothing
+   * - tracker budget
+     - with ``PREFETCH_TRACKERS`` prefetches waiting for held reads, the next prefetch is counted as a slice drop in the cycle after its acceptance, and the other request trackers all take demand misses
+   * - unused
+     - misses that evict PREFETCHED lines count each of them unused
+   * - lost tags
+     - a double-bit error in the tag state and in the address tag of a PREFETCHED line is logged (type 5 and type 4) when the line is next read, and the line counts neither useful nor unused
+
+Random traffic then runs for 20,000 cycles, with demand in about a quarter of the cycles so that the prefetch register finds the input idle, and prefetches offered in 8% of cycles. At least 200 prefetches must enter the slice. Host h is in class h mod 4, and the four classes may use every way, the low half of the ways, one way and no way. Every memory line the phase moves must be charged, and every prefetch read must fill. Last, hits to one line are timed while prefetches are offered in 40% of cycles, and each must take the unloaded hit latency. The test runs on the small build, and as ``slice/prefetch/wide``, ``slice/prefetch/oddways`` and ``slice/prefetch/manyslice`` on those builds.
 
 Directory monitor
 -----------------

@@ -25,7 +25,7 @@ Unit tests
      - every snoop sent once, per-host order, offers held until taken, one-cycle broadcast, event counts
    * - ``datapath/mem_req`` and variants
      - memory request unit
-     - read after write per line, one write per line, failed-write poison and overflow, release, out-of-order memory
+     - read after write per line, one write per line, failed-write poison and overflow, release, out-of-order memory, the prefetch bit of every read (through the side list of blocked reads too), and read handovers, at random and in three directed cases: before the read returns, in the cycle its fill is first offered and taken, and in the third cycle of an offer held off for four cycles. Every fill's target is checked in every cycle it is offered, and the random runs must hand over a read at memory, in the fill stage, in the output stage, behind another fill there and in the cycle its fill is taken
    * - ``directory`` and variants
      - directory decision
      - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
@@ -38,12 +38,15 @@ Unit tests
    * - ``slice/directed/removal``, ``slice/directed/removal_oddways``
      - whole slice
      - a remove-host walk whose scan marks a line the host shares and a line it owns in the last directory way of the same set, while every maintenance tracker waits behind an open reader of a line scanned earlier. A read of a new line of the set then evicts the shared line's entry before its action pass. No entry may name the host after the walk, the set's other entries must be unchanged, and the owned line must read poisoned. ``slice/directed/removal`` runs on the small build with 8 directory ways and ``slice/directed/removal_oddways`` with 6
+   * - ``slice/prefetch``, ``slice/prefetch/wide``, ``slice/prefetch/oddways``, ``slice/prefetch/manyslice``
+     - whole slice
+     - prefetches on the request input as the router sends them, beside demand: the fill, a hit on a PREFETCHED line by every request kind, each P3 drop that the bench can reach, poisoned fills, P2 drops, the takeover of an outstanding prefetch by each read kind, a hit beside a prefetch of its set at gaps of 1 to 8 cycles, the P0 age drop, the tracker budget, unused evictions, random traffic with prefetches under fixed class masks and hit latency beside a stream of prefetches, with the accounting identities after each phase (see the slice notes, Unit test)
    * - ``host``
      - host port, router, crossbars
      - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, line data one cycle after its crossbar handshake (noise in every other cycle), and a host response at the slices one cycle after it is sent, with one response taken per cycle for at least 100 cycles in a row where the port has three or more response credits, the port's class taken with the first offer and carried through the router, no new offer under the throttle, and offers held with their payload and class until taken while the throttle rises under them or the host's class changes
    * - ``mem/*``
      - AXI master, memory crossbars
-     - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash
+     - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash, and the prefetch flag of each read through the read crossbar and with its read error report
    * - ``maint``
      - maintenance engine and walkers
      - command phases and their order (directory walk, drain, cache walk, drain), every set scanned once per walk plus a second scan after an error, one action per wanted way on a maintenance tracker, drains against a snapshot of busy trackers and writes, the removal fence waits, background scrubs with commands held behind them, and write errors in ``MAINT_STATUS``, against a model of the slices at three sizes
@@ -55,7 +58,7 @@ Unit tests
      - the throttle, the token count and the line count of every class in every cycle against a model written from the interface specification's Token count rules, at 1 class and 1 slice, 4 and 2, 16 and 8, and 16 and 16. Random charges on every class field value, rate and burst changes, enables, disables, clears and resets in traffic, every class driven to its debt floor, and every class enabled by a write that changes its burst, with and without charges in that cycle, which must start from the new burst. In windows of fixed limits each class is a source held by its throttle that still sends now and then while throttled, and over each window a class may move at most ``RATE`` x W / 1,024 + ``BURST`` lines, plus the lines sent while throttled and two cycles of charges from every slice
    * - ``error_log``
      - error log
-     - counts, both records, the overflow flag and every interrupt cause in every cycle against a model written from the register description, at 16 slices, 16 memory ports and 64 hosts, at 8, 8 and 16, at 2, 2 and 4, and at 1, 1 and 2. Each size runs random mixtures of slice, memory port, host and register interface errors, from 1% of the sources in a cycle to all of them, with clears and a reset, then every source in one cycle in each class with a clear from zero to four cycles later, and a second uncorrectable report in the cycle before a clear, alone and together with the first, whose overflow cause must still rise. At the largest size every source then reports for about 30 million cycles, which carries ``ERR_COUNT_OTHER`` past its limit, and the count must hold at 0xFFFFFFFF and clear. The test took about 100 processor seconds in ``make test-one TEST=error_log``, nearly all of it in that run
+     - counts, both records, the overflow flag and every interrupt cause in every cycle against a model written from the register description, at 16 slices, 16 memory ports and 64 hosts, at 8, 8 and 16, at 2, 2 and 4, and at 1, 1 and 2. Each size runs random mixtures of slice, memory port, host and register interface errors, from 1% of the sources in a cycle to all of them, with clears and a reset, then every source in one cycle in each class with a clear from zero to four cycles later, and a second uncorrectable report in the cycle before a clear, alone and together with the first, whose overflow cause must still rise. A read error of a prefetch must set bit 12 of the info word, and a write error with the flag high must not. At the largest size every source then reports for about 30 million cycles, which carries ``ERR_COUNT_OTHER`` past its limit, and the count must hold at 0xFFFFFFFF and clear. The test took about 100 processor seconds in ``make test-one TEST=error_log``, nearly all of it in that run
 
 Slice hash spread
 -----------------
@@ -272,7 +275,15 @@ A bound checker asserts on every pass that an allocated way is in the requester'
 Stride prefetcher
 -----------------
 
-These tests are planned and none of them has been written or run. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
+These tests cover the interface specification's Prefetch part. The unit test, ``random_prefetch`` and the tests that the rows mark as written are written, and the other top-level tests are planned. The written race, limit and error tests have run with the prefetcher's RTL on the small, 64-host, full-map and sixteen-slice builds (seed 1), and the known issues list the runs that fail. The large build has not run them. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. No check of the harness ties a memory read to a host request, so a prefetch's read passes the memory model's checks like any other read.
+
+The harness models the candidates of every port's detector by taking the training steps on each request that a host sends, in order. The count is exact while the settings change only in a gap in the traffic. A run is drained by clearing every enable bit and waiting 40 cycles for the router registers and the P0 slot. The hosts and memory ports must then stay idle for 64 cycles, because a miss can still be on its way to its port, and the last pass and the counters take a few cycles more. Every queue is then empty, so the modelled candidates must equal ``PF_ISSUED`` + ``PF_DROP_PORT``, and ``PF_ISSUED`` must equal the sum of the router and slice drops and ``PF_FILLED``. ``PF_FILLED`` must be at least ``PF_USEFUL`` + ``PF_UNUSED``, and exceed it by no more than the lines that the cache holds.
+
+Under read-error injection the model must know which AXI read served each demand read. An injected error can land on a prefetch, which installs nothing, so a later demand read gets good data, while a read that took the prefetch over gets the error. The memory model can answer one read with SLVERR or DECERR, and it then returns a marker in place of the line's data, with the line address and a serial number of the read. A poisoned word keeps the data that came with its poison, so a host read whose words all arrive poisoned is tied to the read whose marker it carries. That read must be of the same line, and its R beat must have been taken before the host's first beat. The line is then expected with every word poisoned, and a read without a marker is checked against the model as before. Only reads of lines that nothing writes, accepted while no host has a request to the line outstanding, take an injected error. Such a read can only be a prefetch's, and a host read meets its error only by taking the prefetch over, or later from the line that such a read filled. The harness cannot see from the ports whether a read reached P2 before the fill, so it accepts either outcome for a read sent while the prefetch's read is out, and ``random_prefetch`` reports how many such reads there were and how many were served by an injected read.
+
+On odd seeds ``random_mix``, ``random_hot``, ``random_reset`` and ``random_soak`` turn prefetching on with drawn settings (enable mask, region, degree and distance), write new settings up to twice under traffic without waiting for them, some without byte lane 0, and end with the drained identities. Their traffic and length are unchanged. CI runs seed 1, so it runs them with prefetching on, and even seeds run them with every enable bit clear. The random pool seldom confirms a stream, so these runs mostly check that training, the enables and the clears under traffic change no read.
+
+The stream tests (``prefetch_stream``, ``prefetch_region_end``, ``prefetch_two_streams``, ``prefetch_all_hosts``, ``prefetch_random``, ``prefetch_hit_latency`` and ``ownership_contention_prefetch``) and the two regulation variants are written, and the other tests below are planned. They cover the interface specification's Prefetch part. The reference model needs no prefetch state for data, because a prefetch changes no value that a host can read, so every read is still checked against it and the directory invariant holds unchanged. The model predicts the detector exactly: it runs the training steps on every accepted read, keeps each port's queue with its room and head age, and predicts ``PF_ISSUED`` and ``PF_DROP_PORT`` from the router's takes, which the ports show through a bound monitor. The slice counters are checked against the accounting identities once traffic has drained. Under read-error injection the harness tells the model which AXI read served each demand read, because an injected error can land on a prefetch, which installs nothing, and the chained demand read then gets good data.
 
 Unit test
 ~~~~~~~~~
@@ -289,25 +300,63 @@ Top-level tests
    * - test
      - stimulus and pass condition
    * - ``prefetch_stream``
-     - One host reads a cold sequential stream with 16 outstanding, degree 4, distance 16 and 64 KiB regions, then strides of -1, 2 and 5 lines and a 4 KiB region. At least 75% of its demand reads must be served with no memory read of their own, and it must complete at least 1.5 times the lines per cycle that it completes with prefetching off. The test reports both figures for each case
+     - One host reads a cold sequential stream of 256 lines (ReadShared, 16 outstanding, degree 4, distance 16, 64 KiB regions), first with prefetching off and then on, each time over new lines. At least 75% of its demand reads must be served with no memory read of their own, and it must complete at least 1.5 times the lines per cycle that it completes with prefetching off. Strides of -1, 2 and 5 lines and a 4 KiB region run the same way and are reported only. On the one-slice build the test enables every host and checks that ``PREFETCH_ENABLE`` reads zero, that no prefetch counter moves and that memory sees only the demand reads
+   * - ``prefetch_region_end``
+     - One host with two reads outstanding streams over the end of a 4 KiB and of a 64 KiB region with strides of 1, -1 and 5. No line past the region's edge may be read from memory before its own demand read is sent
+   * - ``prefetch_two_streams``
+     - One host alternates between a stream of stride 1 and one of stride -2 in two regions. Each stream must have lines read from memory ahead of their demand reads
+   * - ``prefetch_all_hosts``
+     - Sixteen hosts each stream through a region of their own at once (large and 64-host builds). A stream is 128 lines long, or shorter where the sixteen would fill more than half of the cache's ways (32 lines on the 64-host build)
    * - ``prefetch_random``
-     - Uniform random reads from every host with prefetching on. Prefetches issued must stay under 1% of demand reads, and on the large build the 70% bandwidth target must still hold
+     - Uniform random reads from every host with prefetching on. Prefetches issued must stay under 1% of demand reads. The large build runs the traffic and the 70% target of ``bandwidth``, and the other builds 2,048 new random lines shared among the hosts, at least 32 for each
    * - ``prefetch_removal_saturated``
-     - PF-1. A host streams with prefetching on while the other hosts keep every slice's demand queue busy, and the host is removed. The removal must end within the bound of the other removal tests, no prefetch of the host may enter a slice from the cycle after the fence, and the port and router drop counters must count the dropped entries
+     - PF-1. Host 0 streams with prefetching on (degree 4, distance 32) while the other hosts keep every slice's demand queue busy with hits, and host 0 is removed under that load. On the sixteen-slice build the five other hosts can keep only five slices busy, so the load goes to those. The removal must end within 8 x ``DIR_SETS`` + 40,000 cycles, ``PF_ISSUED`` and ``PF_DROP_PORT`` must not move in the 500 cycles after it, and ``PF_DROP_PORT`` and ``PF_DROP_ROUTER`` must both have counted aged or cleared entries. Written
    * - ``prefetch_hit_latency``
-     - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0
+     - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0. Eight hits of slice 0 are measured alone and then beside a stream from the last host, which stops sending from four cycles before each hit until the hit completes. The hit lines share no cache or directory set with the stream, and every hit beside the stream must take no longer than the slowest one alone
    * - ``prefetch_poison``
-     - PF-4. Prefetches over a line with stored poison, over a failed address, and into an injected ``rresp`` error. Only the last may be logged, once, as type 8 with the prefetch flag. None may install the line, each must count as an outcome drop, and a later demand read must get the poison from memory, or good data after the injected error
-   * - ``prefetch_races``
-     - Each request kind to a line whose prefetch is ordered, chained behind it, or ordered ahead of it, and a prefetch of a line that is exclusively owned, has a WriteBack in flight, sits in the victim buffer, or is in a range command. Every outcome must match the Races table, and the counters must satisfy the accounting identities
+     - PF-4. Prefetches over stored poison, behind a WriteBack around the cache whose write fails (and again once the line is in the failed-write table), and into an ``rresp`` error injected on the prefetch's own read. Each must count as an outcome drop and install nothing. Stored poison and the failed line log nothing beyond the write error (type 9). The ``rresp`` error is logged once, as type 8 with info bit 12 set and the line's address, and counted once in ``ERR_COUNT_OTHER``. A later demand read gets the poison from memory, or good data after the injected error. Written
+   * - ``prefetch_race_reads``
+     - ReadShared, ReadOwn and ReadOnce reach P2 while the prefetch's fill is outstanding (memory latency 300) and take it over, with one memory read of the line, ``PF_FILLED`` and ``PF_USEFUL`` up by one and the line cached CLEAN or DIRTY. Each read kind after the fill hits the PREFETCHED line and leaves it CLEAN. A read ordered first drops the prefetch at P2. Prefetches of one line from two hosts end as one fill and one order drop, and a prefetch of a PREFETCHED line is dropped at P3. Written
+   * - ``prefetch_race_writes``
+     - A prefetch of a line owned clean or dirty is dropped at P3 and snoops nobody. One behind a read that snoops a slow dirty owner is dropped at P2. A WriteBack sent from 6 cycles before to 12 cycles after the training drops the prefetch at P2 or P3 and the line is never read again. A WriteBack and a WriteNoSnoop written around the cache (empty mask) hold the prefetch's read until their write response, so the PREFETCHED line holds the written bytes. WriteNoSnoop of a whole and of a partial line, on a filled prefetch and behind an outstanding one, hits the PREFETCHED line once (useful) and leaves it DIRTY. A CleanEvict by a sharer, on a filled prefetch and behind an outstanding one, leaves the line PREFETCHED and counts nothing. Written
+   * - ``prefetch_race_maintenance``
+     - A prefetch of a line whose directory eviction waits on a slow owner's SnpInv is dropped at P2. Flush range and scrub over a PREFETCHED line leave it PREFETCHED, count it neither useful nor unused and write it nowhere, with a second stream running during each command. Written
+   * - ``prefetch_invalidate_range``
+     - PF-8. Lines 0x103 to 0x1FF of a 1,024-line block are invalidated with four PREFETCHED lines inside the range (degree 4, distance 16). Host 0 reads lines 0x100 to 0x102 during the command, and in a second command the command starts 6 cycles after the third of those reads. No line of the range may be cached at the end, and every prefetch issued must age out at P0 while the walk holds it, be killed by a walk operation or dropped at P3, or fill and be counted unused. In the first command none of the four may fill. Written
+   * - ``prefetch_ownership_chain``
+     - PF-6. Host 0 reads X - 3 to X - 1, and hosts 0 and 1 then send ReadOwn X with the gap after the third read swept from 0 to 20 cycles. Each pair must complete within 80 cycles, with one memory read of X. Written
+   * - ``prefetch_ownership_conflict``
+     - PF-7. Hosts 0 and 1 send ReadOwn X while host 2's stream asks for a line of X's slice and directory set. The stream's first two reads go ahead, and its third, which falls in another slice so that only the prefetch meets the ReadOwns, comes 0 to 20 cycles before the ReadOwns and then 0 to 60 cycles after them, which covers B's successor pass. Each pair must complete within 80 cycles, with one memory read of X. Written
+   * - ``prefetch_directory_victim``
+     - PF-9. X has a shared entry and no cache copy, and its prefetch waits on a 400-cycle memory read while a hit on Y needs a directory way in X's full set. The other entries of the set belong to a class with no ways, so that the prefetch's fill cannot evict Y where cache and directory sets coincide (64-host build). The read of Y must complete within 100 cycles, X's sharer must not be snooped, and the prefetch must fill. Written
+   * - ``prefetch_budget``
+     - Up to two streams per slice, one per host, read into 1,500-cycle memory with degree 4 and distance 32. ``PARAM3`` must give the build's streams and prefetch trackers, ``PF_DROP_SLICE`` must count budget drops, and a demand miss beside the full budgets must complete within the memory latency plus 100 cycles. Written
+   * - ``prefetch_masks``
+     - Prefetches of a class with an empty mask and with every allowed way pending under a slow demand fill are dropped at P3 without a memory read. Through a one-way mask the second prefetch of a set replaces the first in that way, counted unused and not written back, while another class's line stays. A class throttled by a limit of rate 1 and burst 0 trains, offers nothing, and loses its head at the port. Written
+   * - ``prefetch_ecc``
+     - A single-bit address tag and tag state in another way of the prefetch's set (type 1), a double-bit address tag (type 4) and a double-bit tag state (type 5) each drop the prefetch at P3 with one record and count. A double-bit state in the line's own directory entry drops it with nothing logged, and the next read logs type 5. Written
+   * - ``prefetch_counters``
+     - PF-10 and PF-11. ReadShared, ReadOwn, ReadOnce, CleanEvict and WriteNoSnoop (whole and partial) meet a PREFETCHED line, with and without a single-bit tag error in another way of the set. Each counts useful once (CleanEvict never) and leaves the line CLEAN, DIRTY or, for CleanEvict, PREFETCHED, and a second hit counts nothing. A PREFETCHED line whose tag state takes a double-bit error is written back by the next pass of its set and logged as type 5, and the identities hold with it counted as lost. A cancelled WriteBack on a PREFETCHED line is not reached, because the host model sends a WriteBack only for a line it holds dirty, which no prefetch fills. Written
+   * - ``prefetch_enable_change``
+     - A stream read one line at a time checks exact counts across a degree change (4 to 1) and a distance change (16 to 2), both written without byte lane 0, and then a whole-word write of the same values, which counts as a region write and clears the stream so that it must be confirmed again. Enables, region, degree and distance then change at random under mixed traffic, and with every bit clear the port, router and slice counters must stay still. Written
+   * - ``prefetch_reset``
+     - A reset during mixed traffic with prefetching on for every host. ``PREFETCH_ENABLE`` must read 0, ``PREFETCH_CONFIG`` 0x00100400, every counter 0 and no line PREFETCHED, traffic at reset values must move no counter, and one stream enabled again must fill one line. Written
+   * - ``prefetch_class_change``
+     - PF-12. Host 0's class is written at offsets of -4 to 16 cycles from the third training read of lines that hit, once alone and once with a one-cycle throttle pulse of the old class. The prefetch must be charged exactly one line to the old or the new class, and without the pulse the charge must move from the new class to the old one exactly once as the offset grows. Written
    * - ``prefetch_config``
      - Enables, region, degree and distance are written under traffic. A region write must clear every queue, counted as port drops, and a degree or distance write must clear nothing. Clamped values must read back as stored
-   * - ``bw_accuracy`` and ``wp3_wait_bound`` with prefetching
-     - PF-2. The regulation tests run again with prefetching on for every host, against the bounds as stated
+   * - ``bw_accuracy_prefetch`` and ``wp3_wait_bound_prefetch``
+     - PF-2. The regulation tests run again with prefetching on for every host from reset, against the bounds as stated. The detector must have issued prefetches in ``bw_accuracy_prefetch``
+   * - ``ownership_contention_prefetch``
+     - Hosts 0 and 1 send ReadOwn of a cold line in one cycle while the last host streams with every host prefetching, six times. Each pair must complete within the 80 cycles of ``ownership_contention``. The stream stops sending from four cycles before each pair until the pair completes, so that only its prefetches meet the pair. The same pairs beside the stream with prefetching off are reported, not checked
    * - ``random_prefetch``
-     - PF-5. The random suite with prefetching on, drawn configurations and error injection, on every build. Every read is checked, the prefetch checkers must hold, and the counters must satisfy the identities at the end
+     - PF-5. Random traffic on a pool of lines beside strided streams, one host a stream, at strides from -2 to 7 lines. Two streams in three read lines that nothing writes, and the others walk pool lines that other hosts own and write. The demand offered is held to what two hosts a slice would offer, because a prefetch enters a slice only in a cycle in which the slice's demand queue is empty. Prefetching is on for every host. Two or three segments each draw a region, degree and distance, applied in a gap in the traffic. Read errors are injected into 30% of the prefetch reads as above (``+read_error_percent=`` sets the share) and kept on some other read-only lines. Single-bit flips hit the tag, directory and data arrays, double-bit flips only clean data, and double-bit flips of the directory state or pointers lose the entries of some read-only lines. Every read is checked, the prefetch checkers must hold, and the drained counters must satisfy the identities with the modelled candidates. At least one prefetch must be issued and one read error injected
 
-The prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
+The stream tests step their own copy of the training steps on every request that a port accepts. Once the block has drained, ``PF_ISSUED`` + ``PF_DROP_PORT`` must equal the candidates that it produced, and every line read from memory must be one that it asked for or a demand line read after its request was sent. Every line of a run is new, and a run starts from a reset where the lines of the runs before it could fill half of the cache's ways. Each demand line is read from memory once, by its own read or by a prefetch's. The memory reads must then equal the demand reads less ``PF_USEFUL`` plus ``PF_FILLED``, and ``PF_FILLED`` must equal ``PF_USEFUL`` + ``PF_UNUSED`` plus the prefetched lines that no host read. The share of demand reads served with no memory read of their own is ``PF_USEFUL`` over the demand reads. ``PF_USEFUL`` must lie between the demand lines read from memory before their request was sent and the demand lines that the model asked for. The large build's ``prefetch_random``, whose traffic reads lines again, checks the candidates and the accounting identities only.
+
+The other prefetch tests run on the small and 64-host builds and ``random_prefetch`` on every build with a detector. The stream tests run on every build with a detector, except that the large build runs only ``prefetch_stream``, ``prefetch_all_hosts``, ``prefetch_random``, ``prefetch_hit_latency`` and ``ownership_contention_prefetch``, and the regulation variants run where their own tests do. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
+
+The written tests check every host read against the reference model. After each step they check how far the nine counters moved, exactly where the outcome is fixed and in the part that is fixed where timing leaves a choice, and the accounting identities with the PREFETCHED lines counted in the tag arrays. They run on the large, small, 64-host, full-map and sixteen-slice builds (``make test-one TEST=small/prefetch_race_reads``). The other prefetch tests run on the small and 64-host builds, ``random_prefetch`` on every build with a detector, and ``prefetch_stream`` and ``prefetch_random`` also on the large build. On the one-slice build, which has no detector, ``registers`` must read zero streams in ``PARAM3`` and ``PREFETCH_ENABLE`` must ignore writes.
 
 Checkers and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -326,21 +375,51 @@ A bound checker asserts on every prefetch pass that it sends no snoop, no respon
    * - a head dropped for its age at the port
      - ``prefetcher``, ``prefetch_removal_saturated``
    * - a router register entry dropped for age, fence, enable and throttle
-     - ``prefetch_removal_saturated``, ``bw_accuracy`` with prefetching
+     - ``prefetch_removal_saturated``, ``bw_accuracy_prefetch``
    * - a prefetch dropped at acceptance with the tracker budget full
      - ``prefetch_stream``
    * - a prefetch dropped at P0 for its age
      - ``prefetch_hit_latency``
    * - a prefetch dropped at P2
-     - ``prefetch_races``
+     - ``prefetch_race_reads``, ``prefetch_race_writes``
    * - each P3 drop of the Prefetch in the slice table
-     - ``prefetch_races``, ``random_prefetch``
+     - ``prefetch_race_writes``, ``prefetch_masks``, ``prefetch_ecc``, ``prefetch_poison``, ``random_prefetch``
    * - a late prefetch, with a demand read chained behind its fill
      - ``prefetch_stream``
    * - a PREFETCHED line hit (useful) and one evicted unhit (unused)
      - ``prefetch_stream``, ``prefetch_random``
    * - a poisoned fill that installs nothing
      - ``prefetch_poison``
+
+The slice's prefetch cover points are in ``dmsc_slice_prefetch_cover``, which is in the required cover list, and ``dmsc_slice_prefetch_pending_cover``, which holds the points that no passing small-build run reaches yet. We ran the small build's prefetch tests (the stream, random and race lists) with these checkers bound and the top-level prefetch tests merged in, then ``make coverage-runs`` and ``make coverage-report``. We did not run ``make coverage-units``, so the report missed the points that only the unit models reach. Ten of the 25 prefetch runs passed, and every point of the required checker was hit by them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - passing runs that reach it
+   * - ``c_age_drop``
+     - ``prefetch_invalidate_range``, ``prefetch_removal_saturated``
+   * - ``c_p3_allocate``, ``c_filled``
+     - ``prefetch_class_change``, ``prefetch_counters``, ``prefetch_directory_victim``, ``prefetch_invalidate_range``, ``prefetch_masks``, ``prefetch_ownership_chain``
+   * - ``c_p3_drop_ecc``, ``c_p3_drop_lost``
+     - ``prefetch_ecc``
+   * - ``c_p3_drop_failed``, ``c_poisoned_invalidate``
+     - ``prefetch_poison``
+   * - ``c_p3_drop_invalidate``
+     - ``prefetch_invalidate_range``
+   * - ``c_p3_drop_no_way``
+     - ``prefetch_masks``
+   * - ``c_outcome_drop``
+     - ``prefetch_ecc``, ``prefetch_invalidate_range``, ``prefetch_masks``, ``prefetch_poison``
+   * - ``c_useful``
+     - ``prefetch_counters``, ``prefetch_ownership_chain``
+   * - ``c_unused``
+     - ``prefetch_invalidate_range``, ``prefetch_masks``
+   * - ``c_late_chained``, ``c_late_takeover``
+     - ``prefetch_ownership_chain``
+
+The pending points are the budget drop at acceptance, the P2 order drop, the kills at P1, P2 and P3, and the P3 drops on a hit and on an exclusive directory entry. The runs that should reach them stop earlier on the tracker order and tracker entry checkers.
 
 Formal proofs
 -------------
@@ -356,6 +435,10 @@ The victim mask proof takes ``dmsc_tag_victim`` with free valid, pending, mask a
 The tracker proof drives ``dmsc_tracker`` through its ports only, from a model of the tag pipeline. New requests enter P1 at once or through one staging register, P2 orders each new pass from the tracker's own chain outputs and drops a pass that joins a chain, P4 decides with free snoop targets, fill, response and CompAck, and P7 reports the pass done. Snoop responses, fills, response sends and deliveries, and CompAcks come at arbitrary times, but only for what a tracker waits on. Evictions, maintenance, write and snoop data, read data, replays and host removal are held off. The latency bound counts only the cycles in which a request is the oldest busy one on its line and waits on nothing outside the trackers, and it must stay at 9 or below. The proof is bounded at 15 cycles after reset, which is what fits in about three minutes of processor time. Within that depth a bound of 8 fails at cycle 14, and a tracker copy whose chain compare never hits fails at cycle 8. Chains longer than two requests and the latency of requests that wait behind others are only reached in simulation.
 
 The error log proof reads ``dmsc_error_log`` through its ports only, from free reports on every input and free clears. The harness keeps the reports of the last three cycles and the log's own outputs of the cycle before, and checks that each count grows by exactly the reports of its class three cycles earlier and holds at 0xFFFFFFFF, that the first record changes only while the log is empty and then takes the earliest report of its cycle, that the last record takes the latest report of every cycle that has one, that the overflow flag is set by the second uncorrectable or fatal report since a clear, and that every interrupt cause follows its reports by one cycle. A clear drops the reports of the cycles before it and keeps those of its own cycle, and it drops no cause. These delays are the register timing, because the register block reads the log's outputs as they stand. The counts depend only on the last three cycles, so k-induction of length 8 proves them. Whether the log is empty is not seen at the ports, so the records, the overflow flag and the causes are proved by abc pdr. Each property group is its own task.
+
+The prefetch pass proof takes the P3 request decision, its maintenance and removed-requester overlay and the P4 commit, connected as the tag check connects them, with the opcode fixed to Prefetch and every set content, flag and host enable free. A prefetch runs on a request tracker and gets no grant, so the harness holds the eviction, maintenance, scan and forget flags low, and a later pass is the invalidate pass after a poisoned fill. The first pass must not snoop, answer, send data or ask for a CompAck, start a probe, claim or defer an eviction, reserve a way, rerun or replay. It writes a directory row only for a corrected directory entry, and that row changes one way, to its corrected entry or to I after a lost tag. It allocates only on a miss whose directory entry is neither exclusive nor lost, outside the failed-write table and while no invalidate range is busy, and writes the way PREFETCHED. The invalidate pass asks for no fill and writes no directory entry, unless it replays after a cache ECC correction like any other pass. At P4 the directory write of a prefetch pass needs a directory ECC record and changes at most one way, and the decision sent to the tracker names no host. A cover task shows an allocation (also for a removed requester), a directory correction, a drop and an invalidate pass that writes its way at P4, so the assertions are not met only by passes that do nothing. We planted seven faults, one per copy of the RTL, and each failed the proof: the prefetch unmasked from the directory row, from broadcast and from the replay, the failed-write check left out, a fill on the invalidate pass, the P4 valid taken without the kill, and a P4 keep mask that dropped ways. A prefetch pass must also never take over a line, since only a read does.
+
+The detector proof follows one pushed candidate through the port queue, as the queue proofs do. It asserts that nothing is pushed or offered while the detector is not enabled, that every candidate lies in the region of its access and that no access makes more candidates than its degree, and that no candidate appears without an access two cycles before. Its cover run, ``prefetcher_cover``, shows an access that makes the full degree of four, one that makes fewer than its degree, a tracked entry that leaves the queue with its own line and a clear with entries queued. Copies of the detector that ignored the region, ignored the degree, offered while disabled or trained without a valid access each failed the proof. At depth 4 they fail by an undecided induction, which fails the target, and at depth 8 the base case gives a trace. The times of the two prefetch proofs come from ``make formal-one`` for each run.
 
 Each property is also a concurrent assertion in the bound checkers, so the unit and top-level tests check it too. The directory checker takes the most that a legal entry allows as the holder set, which covers every smaller one. The ``directory`` unit testbench pulses a clock for it once per pass.
 
@@ -440,6 +523,27 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
      - abc bmc3
      - 15 cycles
      - 178
+   * - ``prefetcher``
+     - ``dmsc_prefetcher``
+     - 2 streams and 2 slices
+     - nothing pushed or offered while not enabled, every candidate in its access's region, at most the degree per access, no candidate without an access, tracked entry order and line, queue count, head age and drops
+     - smtbmc yices
+     - k-induction of length 4
+     - 7.9
+   * - ``prefetcher_cover``
+     - ``dmsc_prefetcher``
+     - 2 streams and 2 slices
+     - covers of the full degree, fewer than the degree, a tracked entry leaving the queue and a clear with entries queued
+     - smtbmc yices
+     - 12 cycles
+     - 1.4
+   * - ``prefetch_pass``
+     - ``dmsc_tag_decide``, ``dmsc_tag_decide_maint``, ``dmsc_tag_commit``
+     - 3 hosts and 2 pointers, 2 hosts full map, 4 cache and 4 directory ways, 2 slices
+     - no snoop, response, data, CompAck, probe, eviction, reservation, rerun, replay or takeover for a prefetch, a directory row only for a corrected entry, allocation only on an allowed miss in the PREFETCHED state, the invalidate pass, the same at P4, and a cover task for allocation, correction, drop and invalidation
+     - smtbmc yices
+     - k-induction of length 3, covers within 4 cycles
+     - 7.4, 6.7, 9.3 (cover)
 
 The times are the processor seconds that ``make formal`` printed for each run, in one run with two jobs on a shared machine. The whole target took 183 processor seconds and 212 seconds of wall time before the error log proof was added, whose times come from ``make formal-one`` for each task, and the ``fifo`` times are from a later run, which added the 5-entry case. The regulator's times come from ``make formal-one`` for each task. The tracker's figure is from ``make formal-one PROOF=tracker`` after the CompAck hand-off, which lets a successor be offered its pass in its predecessor's last cycle, and took about ten minutes of wall time on a heavily loaded machine. The tracker's latency bound is checked only by the proof, because in simulation it depends on answers that the checkers do not see. The tracker's order assertions are in ``dmsc_tracker_order_checker``, which reads the tracker's ports. The error log's properties are the assertions of ``dmsc_error_log_port_checker``, which reads the log's ports, and the error log unit test carries ``ERR_COUNT_OTHER`` past its limit in simulation.
 

@@ -56,6 +56,10 @@ module dmsc_tag_check #(
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] maint_host,
     input [                       `DMSC_LA_W-1:0] maint_start_la,
     input [                       `DMSC_LA_W-1:0] maint_end_la,
+    input                                         invalidate_busy,
+
+    // PREFETCH PASSES KILLED AT P0
+    input [2:0] kill_now,
 
     // ARRAY READ AT P2
     input [                                CACHE_WAYS-1:0] arr_cache_match,
@@ -86,13 +90,20 @@ module dmsc_tag_check #(
     input [      CACHE_WAYS-1:0] p2_cache_pending,
     input [        DIR_WAYS-1:0] p2_dir_recorded,
     input [        DIR_WAYS-1:0] p2_dir_held,
+    input                        p2_chain_takeable,
+    input [      CACHE_WAYS-1:0] p2_prefetch_pending,
 
     // P2 AND P3 STATE
     output                          p2_valid,
     output [        `DMSC_LA_W-1:0] p2_la,
     output                          p2_kind,
     output                          p2_evict_claim,
+    output                          p2_hold,
+    output                          p2_prefetch_pass,
     output                          p3_valid,
+    output                          p3_hold,
+    output                          p3_prefetch_pass,
+    output                          p3_order_dropped,
     output [$clog2(CACHE_SETS)-1:0] p3_cache_set,
     output [  $clog2(DIR_SETS)-1:0] p3_dir_set,
     output                          p3_kind,
@@ -104,6 +115,9 @@ module dmsc_tag_check #(
     output [$clog2(TRACKERS)-1:0] order_tracker,
     output                        order_join,
     output [$clog2(TRACKERS)-1:0] order_predecessor,
+    output                        order_drop,
+    output                        order_takeover,
+    output                        p2_read_first,
 
     // P3 CONTEXT
     output                               p3_live,
@@ -147,13 +161,14 @@ module dmsc_tag_check #(
     output                                                                    p3_probe_start,
     output                                                                    p3_reserve,
     output [                                            $clog2(DIR_WAYS)-1:0] p3_reserve_way,
-    output [                                                  `DMSC_LA_W-1:0] p3_evict_la,
+    output [                                         DIR_WAYS*`DMSC_LA_W-1:0] p3_dir_way_la,
     output [                                                       HOSTS-1:0] p3_evict_targets,
     output                                                                    p3_evict_owner,
     output                                                                    p3_evict_broadcast,
     output                                                                    p3_cache_write,
     output [                               CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] p3_cache_state_row,
     output [                  CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] p3_cache_tag_row,
+    output [                                                  CACHE_WAYS-1:0] p3_cache_key_ways,
     output [                                                  CACHE_WAYS-1:0] p3_cache_keep,
     output [                                     CACHE_WAYS*`DMSC_RRPV_W-1:0] p3_rrpv_row,
     output                                                                    p3_dir_row_write,
@@ -161,6 +176,9 @@ module dmsc_tag_check #(
     output [                                          DIR_WAYS*POINTER_W-1:0] p3_dir_pointers_row,
     output [                      DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] p3_dir_tag_row,
     output [                                                    DIR_WAYS-1:0] p3_dir_keep,
+    output [                                                    DIR_WAYS-1:0] p3_dir_next_ways,
+    output [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_dir_next_state,
+    output [                                          DIR_WAYS*POINTER_W-1:0] p3_dir_next_pointers,
     output [                                                    DIR_WAYS-1:0] p3_outcome_write,
     output [                                  DIR_WAYS*`DMSC_DIR_STATE_W-1:0] p3_outcome_state,
     output [                                          DIR_WAYS*POINTER_W-1:0] p3_outcome_pointers,
@@ -184,7 +202,14 @@ module dmsc_tag_check #(
     output                                                                    p3_dec_poison,
     output                                                                    p3_scan_retry,
     output [           ((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)-1:0] p3_scan_ways,
-    output [((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)*`DMSC_LA_W-1:0] p3_scan_la
+    output [((CACHE_WAYS > DIR_WAYS) ? CACHE_WAYS : DIR_WAYS)*`DMSC_LA_W-1:0] p3_scan_la,
+    output                                                                    p3_prefetch,
+    output                                                                    p3_pf_drop,
+    output                                                                    p3_pf_useful,
+    output                                                                    p3_pf_unused,
+    output                                                                    p3_takeover,
+    output                                                                    p3_fill_hold,
+    output [                                            $clog2(TRACKERS)-1:0] p3_taken_tracker
 );
 
   // WIDTHS
@@ -208,53 +233,58 @@ module dmsc_tag_check #(
   localparam [DWAY_W-1:0] LAST_DIR_WAY = DIR_WAYS[DWAY_W-1:0] - 1'b1;
 
   // STAGE REGISTERS
-  reg                 p2_valid_reg;
-  reg                 p2_kind_reg;
-  reg [TRACKER_W-1:0] p2_tracker_reg;
-  reg [     OP_W-1:0] p2_op_reg;
-  reg                 p2_evict_reg;
-  reg [   HOST_W-1:0] p2_host_reg;
-  reg [     LA_W-1:0] p2_la_reg;
-  reg                 p2_new_reg;
-  reg                 p2_record_valid_reg;
-  reg [   DWAY_W-1:0] p2_record_way_reg;
-  reg                 p2_merge_reg;
-  reg                 p2_refetch_reg;
-  reg                 p2_rewrite_reg;
-  reg                 p2_probe_reg;
-  reg [    HOSTS-1:0] p2_live_reg;
-  reg                 p2_evict_claim_reg;
-  reg                 p2_maint_reg;
-  reg                 p2_forget_reg;
-  reg                 p2_scan_reg;
-  reg                 p2_poison_reg;
-  reg                 p2_failed_reg;
-  reg                 p2_class_pass_reg;
+  reg                  p2_valid_reg;
+  reg                  p2_kind_reg;
+  reg [ TRACKER_W-1:0] p2_tracker_reg;
+  reg [      OP_W-1:0] p2_op_reg;
+  reg                  p2_evict_reg;
+  reg [    HOST_W-1:0] p2_host_reg;
+  reg [      LA_W-1:0] p2_la_reg;
+  reg                  p2_new_reg;
+  reg                  p2_record_valid_reg;
+  reg [    DWAY_W-1:0] p2_record_way_reg;
+  reg                  p2_merge_reg;
+  reg                  p2_refetch_reg;
+  reg                  p2_rewrite_reg;
+  reg                  p2_probe_reg;
+  reg [     HOSTS-1:0] p2_live_reg;
+  reg                  p2_evict_claim_reg;
+  reg                  p2_maint_reg;
+  reg                  p2_forget_reg;
+  reg                  p2_scan_reg;
+  reg                  p2_poison_reg;
+  reg                  p2_failed_reg;
+  reg                  p2_class_pass_reg;
+  reg                  p2_pf_killed_reg;
+  reg                  p3_takeover_reg;  // a read that may take its line's prefetch over
+  reg [ TRACKER_W-1:0] p3_taken_reg;  // the prefetch it would take over
+  reg [CACHE_WAYS-1:0] p3_pf_pending_reg;
+  reg                  p3_order_dropped_reg;
 
-  reg                 p3_valid_reg;
-  reg                 p3_killed_reg;
-  reg                 p3_kind_reg;
-  reg [TRACKER_W-1:0] p3_tracker_reg;
-  reg [     OP_W-1:0] p3_op_reg;
-  reg                 p3_evict_reg;
-  reg [   HOST_W-1:0] p3_host_reg;
-  reg [     LA_W-1:0] p3_la_reg;
-  reg                 p3_record_valid_reg;
-  reg [   DWAY_W-1:0] p3_record_way_reg;
-  reg                 p3_merge_reg;
-  reg                 p3_refetch_reg;
-  reg                 p3_rewrite_reg;
-  reg                 p3_probe_reg;
-  reg [    HOSTS-1:0] p3_live_reg;
-  reg                 p3_evict_claim_reg;
-  reg                 p3_maint_reg;
-  reg                 p3_forget_reg;
-  reg                 p3_scan_reg;
-  reg                 p3_poison_reg;
-  reg                 p3_failed_reg;
-  reg [  CLASS_W-1:0] p3_class_reg;
-  reg                 p3_class_pass_reg;
-  reg                 p3_no_allocate_reg;
+  reg                  p3_valid_reg;
+  reg                  p3_killed_reg;
+  reg                  p3_kind_reg;
+  reg [ TRACKER_W-1:0] p3_tracker_reg;
+  reg [      OP_W-1:0] p3_op_reg;
+  reg                  p3_evict_reg;
+  reg [    HOST_W-1:0] p3_host_reg;
+  reg [      LA_W-1:0] p3_la_reg;
+  reg                  p3_record_valid_reg;
+  reg [    DWAY_W-1:0] p3_record_way_reg;
+  reg                  p3_merge_reg;
+  reg                  p3_refetch_reg;
+  reg                  p3_rewrite_reg;
+  reg                  p3_probe_reg;
+  reg [     HOSTS-1:0] p3_live_reg;
+  reg                  p3_evict_claim_reg;
+  reg                  p3_maint_reg;
+  reg                  p3_forget_reg;
+  reg                  p3_scan_reg;
+  reg                  p3_poison_reg;
+  reg                  p3_failed_reg;
+  reg [   CLASS_W-1:0] p3_class_reg;
+  reg                  p3_class_pass_reg;
+  reg                  p3_no_allocate_reg;
 
   assign p3_cache_set = p3_la_reg[SET_LSB+:CSET_W];
   assign p3_dir_set   = p3_la_reg[SET_LSB+:DSET_W];
@@ -299,17 +329,33 @@ module dmsc_tag_check #(
       p2_poison_reg       <= p1_poison;
       p2_failed_reg       <= p1_failed;
       p2_class_pass_reg   <= p1_class_pass;
+      p2_pf_killed_reg    <= kill_now[0];
     end
   end
 
   // P2 ORDERING
   // A new request that finds another tracker ordered on its line joins that chain's tail and
   // goes on as a killed operation, which only returns its tokens at P3.
-  wire p2_join = p2_valid_reg & p2_new_reg & p2_chain_hit;
+  wire p2_join = p2_valid_reg & p2_new_reg & p2_chain_hit & ~order_takeover;
+  wire p2_prefetch = (p2_op_reg == `DMSC_REQ_PREFETCH) & (p2_kind_reg == KIND_FIRST_PASS);
 
-  assign order_valid       = p2_valid_reg & p2_new_reg;
-  assign order_tracker     = p2_tracker_reg;
-  assign order_join        = p2_chain_hit;
+  // A prefetch never chains. One that finds a tail on its line is dropped and goes on as a
+  // killed operation. A read whose line's tail is a prefetch still waiting for its fill does
+  // not chain either. It becomes the tail in the prefetch's place and decides at P3 whether
+  // it takes the prefetch's way and fill.
+  wire p2_read = (p2_op_reg == `DMSC_REQ_READ_SHARED) | (p2_op_reg == `DMSC_REQ_READ_OWN) |
+      (p2_op_reg == `DMSC_REQ_READ_ONCE);
+  wire p2_takeover = p2_read & (p2_kind_reg == KIND_FIRST_PASS) & ~p2_evict_reg &
+      ~p2_maint_reg & p2_chain_takeable;
+
+  assign order_valid       = p2_valid_reg & p2_new_reg & ~p2_pf_killed_reg &
+      ~(p2_prefetch & p2_chain_hit);
+  assign order_drop = p2_join & p2_prefetch & ~p2_pf_killed_reg;
+  assign order_takeover = p2_chain_hit & p2_takeover;
+  assign p2_read_first     = p2_valid_reg & p2_new_reg & ~p2_pf_killed_reg & p2_read &
+      (p2_kind_reg == KIND_FIRST_PASS) & ~p2_evict_reg & ~p2_maint_reg;
+  assign order_tracker = p2_tracker_reg;
+  assign order_join = p2_chain_hit & ~p2_takeover;
   assign order_predecessor = p2_chain_index;
 
   // P2 CLASS MASK
@@ -401,7 +447,11 @@ module dmsc_tag_check #(
 
   always @(posedge clk) begin
     if (p2_valid_reg) begin
-      p3_killed_reg                 <= p2_join;
+      p3_killed_reg                 <= p2_join | p2_pf_killed_reg | kill_now[1];
+      p3_order_dropped_reg          <= order_drop;
+      p3_takeover_reg               <= order_valid & order_takeover;
+      p3_taken_reg                  <= p2_chain_index;
+      p3_pf_pending_reg             <= p2_prefetch_pending;
       p3_kind_reg                   <= p2_kind_reg;
       p3_tracker_reg                <= p2_tracker_reg;
       p3_op_reg                     <= p2_op_reg;
@@ -477,6 +527,7 @@ module dmsc_tag_check #(
   wire                           base_cache_write;
   wire [CACHE_WAYS*LSTATE_W-1:0] base_cache_state_row;
   wire [  CACHE_WAYS*CTAG_W-1:0] base_cache_tag_row;
+  wire [         CACHE_WAYS-1:0] base_cache_key_ways;
   wire [         CACHE_WAYS-1:0] base_cache_keep;
   wire [  CACHE_WAYS*RRPV_W-1:0] base_rrpv_row;
   wire                           base_dir_row_write;
@@ -506,6 +557,11 @@ module dmsc_tag_check #(
   wire                           base_way_reserve;
   wire                           uses_victim;
   wire                           base_no_allocate;
+  wire                           base_prefetch_drop;
+  wire                           base_takeover;
+  wire                           base_useful;
+  wire                           hit_prefetched;
+  wire                           victim_prefetched;
   reg  [             DWAY_W-1:0] rotate_reg;
 
   assign p3_live = p3_valid_reg & ~p3_killed_reg;
@@ -534,6 +590,11 @@ module dmsc_tag_check #(
       .live                  (p3_live_reg),
       .host_enable           (host_enable),
       .rotate                (rotate_reg),
+      .failed                (p3_failed_reg),
+      .takeover              (p3_takeover_reg),
+      .prefetch_pending      (p3_pf_pending_reg),
+      .takeover_taken        (base_takeover),
+      .invalidate_busy       (invalidate_busy),
       .cache_match           (p3_cache_match_reg),
       .cache_valid           (p3_cache_valid_reg),
       .cache_state           (p3_cache_state_reg),
@@ -590,13 +651,13 @@ module dmsc_tag_check #(
       .probe_start           (base_probe_start),
       .reserve               (base_way_reserve),
       .reserve_way           (p3_reserve_way),
-      .evict_la              (p3_evict_la),
       .evict_targets         (p3_evict_targets),
       .evict_owner           (p3_evict_owner),
       .evict_broadcast       (p3_evict_broadcast),
       .cache_write           (base_cache_write),
       .cache_state_row       (base_cache_state_row),
       .cache_tag_row         (base_cache_tag_row),
+      .cache_key_ways        (base_cache_key_ways),
       .cache_keep            (base_cache_keep),
       .rrpv_row              (base_rrpv_row),
       .dir_row_write         (base_dir_row_write),
@@ -604,6 +665,7 @@ module dmsc_tag_check #(
       .dir_pointers_row      (base_dir_pointers_row),
       .dir_tag_row           (base_dir_tag_row),
       .dir_keep              (base_dir_keep),
+      .dir_way_la            (p3_dir_way_la),
       .dir_next_write        (base_next_write),
       .dir_next_state        (base_next_state),
       .dir_next_pointers     (base_next_pointers),
@@ -623,7 +685,11 @@ module dmsc_tag_check #(
       .evict_event           (base_evict_event),
       .ecc_type              (base_ecc_type),
       .ecc_directory         (base_ecc_directory),
-      .ecc_way               (base_ecc_way)
+      .ecc_way               (base_ecc_way),
+      .prefetch_drop         (base_prefetch_drop),
+      .useful                (base_useful),
+      .hit_prefetched        (hit_prefetched),
+      .victim_prefetched     (victim_prefetched)
   );
 
   dmsc_tag_decide_maint #(
@@ -684,6 +750,7 @@ module dmsc_tag_check #(
       .base_cache_write     (base_cache_write),
       .base_cache_state_row (base_cache_state_row),
       .base_cache_tag_row   (base_cache_tag_row),
+      .base_cache_key_ways  (base_cache_key_ways),
       .base_cache_keep      (base_cache_keep),
       .base_rrpv_row        (base_rrpv_row),
       .base_dir_row_write   (base_dir_row_write),
@@ -730,6 +797,7 @@ module dmsc_tag_check #(
       .cache_write          (p3_cache_write),
       .cache_state_row      (p3_cache_state_row),
       .cache_tag_row        (p3_cache_tag_row),
+      .cache_key_ways       (p3_cache_key_ways),
       .cache_keep           (p3_cache_keep),
       .rrpv_row             (p3_rrpv_row),
       .dir_row_write        (p3_dir_row_write),
@@ -737,6 +805,7 @@ module dmsc_tag_check #(
       .dir_pointers_row     (p3_dir_pointers_row),
       .dir_tag_row          (p3_dir_tag_row),
       .dir_keep             (p3_dir_keep),
+      .dir_next_ways        (p3_dir_next_ways),
       .dir_outcome_write    (p3_outcome_write),
       .dir_outcome_state    (p3_outcome_state),
       .dir_outcome_pointers (p3_outcome_pointers),
@@ -773,7 +842,7 @@ module dmsc_tag_check #(
   end
 
   // VICTIM TOKEN RELEASE
-  assign token_release = p3_valid_reg & (p3_killed_reg | ~uses_victim);
+  assign token_release = p3_valid_reg & (p3_killed_reg | kill_now[2] | ~uses_victim);
 
   // FLUSH KEEPING THE LINE
   // A flush writes a dirty line to memory and keeps it cached, so a data error it finds
@@ -786,6 +855,16 @@ module dmsc_tag_check #(
   assign p2_la = p2_la_reg;
   assign p2_kind = p2_kind_reg;
   assign p2_evict_claim = p2_evict_claim_reg;
+
+  // PREFETCH PASSES FOR THE KILL
+  // Only a prefetch's first pass can be killed. The invalidate pass after a poisoned fill
+  // holds its set like any other pass.
+  wire p3_prefetch_first = (p3_op_reg == `DMSC_REQ_PREFETCH) & (p3_kind_reg == KIND_FIRST_PASS);
+  assign p2_hold = p2_valid_reg & ~p2_pf_killed_reg;
+  assign p2_prefetch_pass = p2_hold & p2_prefetch;
+  assign p3_hold = p3_valid_reg & ~(p3_killed_reg & p3_prefetch_first);
+  assign p3_prefetch_pass = p3_valid_reg & ~p3_killed_reg & p3_prefetch_first;
+  assign p3_order_dropped = p3_valid_reg & p3_order_dropped_reg;
   assign p3_valid = p3_valid_reg;
   assign p3_kind = p3_kind_reg;
   assign p3_evict_claim = p3_evict_claim_reg;
@@ -801,5 +880,18 @@ module dmsc_tag_check #(
   assign p3_class_pass = p3_class_pass_reg;
   assign p3_no_allocate = base_no_allocate & p3_class_pass_reg;
   assign p3_way_syndromes = p3_way_syndromes_reg;
+  assign p3_dir_next_state = base_next_state;
+  assign p3_dir_next_pointers = base_next_pointers;
+
+  // PREFETCH EVENTS
+  // A maintenance pass runs the request decision underneath its own, so only its own
+  // invalidation counts. Its eviction event is the hit way's.
+  assign p3_prefetch = (p3_op_reg == `DMSC_REQ_PREFETCH);
+  assign p3_pf_drop = base_prefetch_drop;
+  assign p3_takeover = base_takeover & ~p3_replay & ~p3_rerun;
+  assign p3_fill_hold = p3_valid_reg & ~p3_killed_reg & p3_takeover_reg;
+  assign p3_taken_tracker = p3_taken_reg;
+  assign p3_pf_useful = base_useful & ~p3_maint_reg;
+  assign p3_pf_unused = p3_evict_event & (p3_maint_reg ? hit_prefetched : victim_prefetched);
 
 endmodule

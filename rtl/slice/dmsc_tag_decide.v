@@ -16,20 +16,26 @@ module dmsc_tag_decide #(
     input [`DMSC_SLICE_ID_W-1:0] slice_index,
 
     // OPERATION
-    input                                         kind,
-    input [                   `DMSC_REQ_OP_W-1:0] op,
-    input                                         evict,
+    input kind,
+    input [`DMSC_REQ_OP_W-1:0] op,
+    input evict,
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] host,
-    input [                       `DMSC_LA_W-1:0] la,
-    input                                         op_record_valid,
-    input [                 $clog2(DIR_WAYS)-1:0] op_record_way,
-    input                                         merge,
-    input                                         refetch,
-    input                                         rewrite,
-    input                                         probe,
-    input [                            HOSTS-1:0] live,
-    input [                            HOSTS-1:0] host_enable,
-    input [                 $clog2(DIR_WAYS)-1:0] rotate,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [`DMSC_LA_W-1:0] la,  // only the set bits are read
+    /* verilator lint_on UNUSEDSIGNAL */
+    input op_record_valid,
+    input [$clog2(DIR_WAYS)-1:0] op_record_way,
+    input merge,
+    input refetch,
+    input rewrite,
+    input probe,
+    input [HOSTS-1:0] live,
+    input [HOSTS-1:0] host_enable,
+    input [$clog2(DIR_WAYS)-1:0] rotate,
+    input failed,  // line in the failed-write table
+    input invalidate_busy,
+    input takeover,  // the line's prefetch may be taken
+    input [CACHE_WAYS-1:0] prefetch_pending,
 
     // CACHE SET FROM P2
     input [                                CACHE_WAYS-1:0] cache_match,
@@ -90,7 +96,6 @@ module dmsc_tag_decide #(
     // DIRECTORY EVICTION
     output reg                        evict_alloc,
     output reg                        evict_defer,
-    output     [      `DMSC_LA_W-1:0] evict_la,
     output     [$clog2(DIR_WAYS)-1:0] evict_way,
     output     [           HOSTS-1:0] evict_targets,
     output                            evict_owner,
@@ -105,6 +110,7 @@ module dmsc_tag_decide #(
     output reg                                                  cache_write,
     output reg [             CACHE_WAYS*`DMSC_LINE_STATE_W-1:0] cache_state_row,
     output reg [CACHE_WAYS*`DMSC_TAG_W(SLICES, CACHE_SETS)-1:0] cache_tag_row,
+    output     [                                CACHE_WAYS-1:0] cache_key_ways,
     output reg [                                CACHE_WAYS-1:0] cache_keep,
     output reg [                   CACHE_WAYS*`DMSC_RRPV_W-1:0] rrpv_row,
     output reg                                                  dir_row_write,
@@ -112,6 +118,7 @@ module dmsc_tag_decide #(
     output reg [                        DIR_WAYS*POINTER_W-1:0] dir_pointers_row,
     output reg [    DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_row,
     output reg [                                  DIR_WAYS-1:0] dir_keep,
+    output     [                       DIR_WAYS*`DMSC_LA_W-1:0] dir_way_la,
 
     // NEXT ENTRY BY WAY
     output [                  DIR_WAYS-1:0] dir_next_write,
@@ -137,7 +144,14 @@ module dmsc_tag_decide #(
     output reg       evict_event,
     output reg [3:0] ecc_type,
     output reg       ecc_directory,  // the logged error is in a directory entry
-    output reg [3:0] ecc_way
+    output reg [3:0] ecc_way,
+
+    // PREFETCH OUTCOMES
+    output reg prefetch_drop,
+    output reg takeover_taken,
+    output reg useful,
+    output     hit_prefetched,
+    output     victim_prefetched
 );
 
   localparam SET_LSB = `DMSC_SET_LSB(SLICES);
@@ -164,10 +178,6 @@ module dmsc_tag_decide #(
 
   wire [CSET_W-1:0] cache_set = la[SET_LSB+:CSET_W];
   wire [DSET_W-1:0] dir_set = la[SET_LSB+:DSET_W];
-  // verilator lint_off UNUSEDSIGNAL
-  wire [KEY_W-1:0] cache_key = set_major(la, CSET_W);
-  wire [KEY_W-1:0] dir_key = set_major(la, DSET_W);
-  // verilator lint_on UNUSEDSIGNAL
   wire first_pass = (kind == KIND_FIRST);
 
   // ECC
@@ -249,6 +259,7 @@ module dmsc_tag_decide #(
 
   wire [LSTATE_W-1:0] hit_state = cache_state[hit_way*LSTATE_W+:LSTATE_W];
   wire hit_dirty = (hit_state == `DMSC_LINE_DIRTY);
+  wire hit_filled = hit_found & (hit_state == `DMSC_LINE_PREFETCHED);
 
   wire victim_found;
   wire [CWAY_W-1:0] victim_way;
@@ -276,6 +287,10 @@ module dmsc_tag_decide #(
 
   wire victim_dirty = victim_line_valid &
       (cache_state[victim_way*LSTATE_W+:LSTATE_W] == `DMSC_LINE_DIRTY);
+
+  assign hit_prefetched = hit_filled;
+  assign victim_prefetched = victim_line_valid &
+      (cache_state[victim_way*LSTATE_W+:LSTATE_W] == `DMSC_LINE_PREFETCHED);
   wire [CTAG_W-1:0] victim_tag = cache_tag[victim_way*CTAG_W+:CTAG_W];
 
   // P3 DIRECTORY
@@ -416,6 +431,12 @@ module dmsc_tag_decide #(
   wire op_write_back = (op == `DMSC_REQ_WRITE_BACK);
   wire op_clean_evict = (op == `DMSC_REQ_CLEAN_EVICT);
   wire op_read = op_read_shared | op_read_own | op_read_once;
+  wire op_prefetch = (op == `DMSC_REQ_PREFETCH);
+  wire dir_exclusive = dir_match_found &
+      (dir_state[dir_match_index*DSTATE_W+:DSTATE_W] == `DMSC_DIR_EXCLUSIVE);
+  wire prefetch_allowed = ~hit_found & ~dir_exclusive & ~(|dir_lost) & ~failed &
+      ~invalidate_busy & victim_found;
+  reg keep_rrpv;  // the row is written for its state only
 
   // The loop index is given a value on every path, because a lint that models it as a
   // variable of the block reports a latch when only the replay path runs its loops.
@@ -452,7 +473,6 @@ module dmsc_tag_decide #(
     cache_write     = 1'b0;
     cache_keep      = {CACHE_WAYS{1'b0}};
     cache_state_row = cache_state;
-    cache_tag_row   = cache_tag;
     rrpv_row        = rrpv;
     dir_row_write   = 1'b0;
     cmd_valid       = 1'b0;
@@ -471,6 +491,10 @@ module dmsc_tag_decide #(
     ecc_type        = 4'd0;
     ecc_directory   = 1'b0;
     ecc_way         = 4'd0;
+    prefetch_drop   = 1'b0;
+    takeover_taken  = 1'b0;
+    useful          = 1'b0;
+    keep_rrpv       = 1'b0;
 
     if (ecc_replay) begin
       // CORRECT AND REPLAY
@@ -483,10 +507,8 @@ module dmsc_tag_decide #(
         cache_keep[way] = (cache_logged_way != way[CWAY_W-1:0]);
         if (cache_tag_double[way] || cache_state_bad[way]) begin
           cache_state_row[way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
-          cache_tag_row[way*CTAG_W+:CTAG_W] = {CTAG_W{1'b0}};
         end else begin
           cache_state_row[way*LSTATE_W+:LSTATE_W] = cache_state_corrected[way*LSTATE_W+:LSTATE_W];
-          cache_tag_row[way*CTAG_W+:CTAG_W] = cache_tag_corrected[way*CTAG_W+:CTAG_W];
         end
       end
       // A tag whose state is unknown is written back as if dirty, then dropped.
@@ -503,6 +525,29 @@ module dmsc_tag_decide #(
           ERROR_DIR_CORRECTED;
       ecc_directory = log_dir;
       ecc_way = log_dir ? log_dir_way(dir_logged_way) : log_way(cache_logged_way);
+    end else if (first_pass && op_prefetch) begin
+      // PREFETCH
+      // Allocates like a read miss, in the PREFETCHED state, and touches no directory entry.
+      // Every other outcome drops it with nothing written.
+      record_valid = dir_match_found & ~(|dir_lost);
+      record_way   = dir_match_index;
+      if (prefetch_allowed) begin
+        fill = 1'b1;
+        allocate = 1'b1;
+        cache_write = 1'b1;
+        pending_valid = 1'b1;
+        pending_way = victim_way;
+        cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_PREFETCHED;
+        evict_event = victim_line_valid;
+        if (victim_dirty) begin
+          cmd_valid   = 1'b1;
+          cmd_way     = victim_way;
+          ctx_victim  = 1'b1;
+          uses_victim = 1'b1;
+        end
+      end else begin
+        prefetch_drop = 1'b1;
+      end
     end else if (first_pass && evict) begin
       // DEFERRED EVICTION
       // The eviction tracker reached the head of the victim line's chain. It evicts the
@@ -536,6 +581,11 @@ module dmsc_tag_decide #(
     end else if (first_pass && !evict && dir_full) begin
       // Every recorded way is already held by a deferred eviction. The pass is repeated.
       replay = 1'b1;
+    end else if (first_pass && !evict && op_read && hit_found && prefetch_pending[hit_way] &&
+                 !takeover) begin
+      // A read that meets a prefetch's way still being filled, and did not take it over,
+      // waits for the prefetch to complete.
+      replay = 1'b1;
     end else if (first_pass && !evict) begin
       // FIRST PASS
       targets       = dir_targets;
@@ -558,12 +608,28 @@ module dmsc_tag_decide #(
         read_data = 1'b1;
         ack = op_read_shared | op_read_own;
         grant = op_read_own ? `DMSC_GRANT_UC : op_read_shared ? `DMSC_GRANT_SC : `DMSC_GRANT_I;
-        if (hit_found) begin
+        if (hit_found && takeover) begin
+          // PREFETCH TAKEN OVER
+          // The read takes the prefetch's way as a read miss would take a victim, and its fill
+          // is the prefetch's read.
+          miss_event = 1'b1;
+          fill = 1'b1;
+          takeover_taken = 1'b1;
+          useful = 1'b1;
+          cache_write = 1'b1;
+          pending_valid = 1'b1;
+          pending_way = hit_way;
+          cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
+        end else if (hit_found) begin
           hit_event = 1'b1;
           cmd_valid = 1'b1;
           ctx_read = 1'b1;
           bypass_ok = (dir_targets == {HOSTS{1'b0}}) | probe_start;
           cache_write = 1'b1;
+          if (hit_filled) begin
+            useful = 1'b1;
+            cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
+          end
         end else begin
           miss_event = 1'b1;
           fill = 1'b1;
@@ -573,7 +639,6 @@ module dmsc_tag_decide #(
             pending_valid = 1'b1;
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
-            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
             evict_event = victim_line_valid;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
@@ -601,7 +666,6 @@ module dmsc_tag_decide #(
             pending_valid = 1'b1;
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
-            cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
             evict_event = victim_line_valid;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
@@ -628,11 +692,26 @@ module dmsc_tag_decide #(
         rsp_op    = `DMSC_RSPO_ERROR;
       end
 
+      // A WriteNoSnoop or a cancelled WriteBack writes no row of its own, so on a PREFETCHED
+      // hit it writes the row for that way's state alone, with every RRPV as read. A granted
+      // WriteBack on such a line keeps the RRPVs too, so the RRPV select does not wait for
+      // the directory's owner check.
+      if ((op_write_no_snoop || op_write_back) && hit_filled) begin
+        useful = 1'b1;
+        keep_rrpv = 1'b1;
+        cache_write = 1'b1;
+        if (op_write_no_snoop || !dir_requester_owner) begin
+          cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
+        end
+      end
+
     end else if (!first_pass && (refetch || rewrite || probe)) begin
       // CLEAN LINE REFETCH
       // The way is invalidated and the line is read from memory into the line buffer only.
+      // A prefetch whose fill came back poisoned takes the same pass without the read.
       if (refetch) begin
-        fill = 1'b1;
+        fill = ~op_prefetch;
+        prefetch_drop = op_prefetch;
         if (hit_found) begin
           cache_write = 1'b1;
           cache_state_row[hit_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_INVALID;
@@ -678,7 +757,6 @@ module dmsc_tag_decide #(
         cmd_way = victim_way;
         ctx_update = 1'b1;
         cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
-        cache_tag_row[victim_way*CTAG_W+:CTAG_W] = cache_key[CSET_W+:CTAG_W];
         evict_event = victim_line_valid;
         if (victim_dirty) begin
           ctx_victim  = 1'b1;
@@ -689,8 +767,19 @@ module dmsc_tag_decide #(
       end
     end
 
-    if (!ecc_replay && cache_write) begin
+    if (!ecc_replay && cache_write && !keep_rrpv) begin
       rrpv_row = rrpv_next;
+    end
+
+    // An unused prefetch is the next victim of its set. A prefetch that drops writes no row.
+    if (first_pass && op_prefetch && !ecc_replay) begin
+      rrpv_row[victim_way*RRPV_W+:RRPV_W] = 2'd3;
+    end
+
+    // A prefetch never replays. A corrected entry is written and the prefetch is dropped.
+    if (first_pass && op_prefetch && ecc_replay) begin
+      replay        = 1'b0;
+      prefetch_drop = 1'b1;
     end
   end
 
@@ -700,11 +789,35 @@ module dmsc_tag_decide #(
   // cache decision, and P4 drops the flag for them.
   assign no_allocate = first_pass & ~evict & ~hit_found & mask_empty & (op_read | op_write_back);
 
+  // CACHE TAG ROW
+  // Only an allocated victim way takes the new tag. The way select is registered apart from
+  // the row and applied at P4, because the allocate decision waits on the directory.
+  localparam [CACHE_WAYS-1:0] FIRST_CACHE_WAY = 1;
+
+  assign cache_key_ways = allocate ? (FIRST_CACHE_WAY << victim_way) : {CACHE_WAYS{1'b0}};
+
+  integer tag_way;
+
+  always @* begin
+    cache_tag_row = cache_tag;
+    if (ecc_replay) begin
+      for (tag_way = 0; tag_way < CACHE_WAYS; tag_way = tag_way + 1) begin
+        if (cache_tag_double[tag_way] || cache_state_bad[tag_way]) begin
+          cache_tag_row[tag_way*CTAG_W+:CTAG_W] = {CTAG_W{1'b0}};
+        end else begin
+          cache_tag_row[tag_way*CTAG_W+:CTAG_W] = cache_tag_corrected[tag_way*CTAG_W+:CTAG_W];
+        end
+      end
+    end
+  end
+
   // DIRECTORY ROW
   // Every way takes its own entry from the directory, so the match picks only at the end.
   // A first pass writes its next entry, also after a lost state, unless it starts a probe.
   // A full set writes nothing, and the directory's row already leaves it out.
-  wire first_row = ~ecc_replay & first_pass & ~evict;
+  // The row below leaves the next entries out. P4 puts them in after its registers, where
+  // dir_next_write selects them, so the directory decision does not drive the wide row select.
+  wire first_row = ~ecc_replay & first_pass & ~evict & ~op_prefetch;
 
   assign dir_next_write = {DIR_WAYS{first_row}} & dir_row_way &
       ~({DIR_WAYS{op_read_shared}} & dir_row_probe);
@@ -741,22 +854,28 @@ module dmsc_tag_decide #(
         dir_keep[row_way] = 1'b0;
         dir_state_row[row_way*DSTATE_W+:DSTATE_W] = probe_state;
         dir_pointers_row[row_way*POINTER_W+:POINTER_W] = probe_pointers;
-      end else if (dir_next_write[row_way]) begin
-        dir_keep[row_way] = 1'b0;
-        dir_state_row[row_way*DSTATE_W+:DSTATE_W] = dir_row_state[row_way*DSTATE_W+:DSTATE_W];
-        dir_pointers_row[row_way*POINTER_W+:POINTER_W] =
-            dir_row_pointers[row_way*POINTER_W+:POINTER_W];
-        dir_tag_row[row_way*DTAG_W+:DTAG_W] = dir_key[DSET_W+:DTAG_W];
       end
     end
   end
 
-  assign broadcast = (reserve ? (held_live & held_broadcast) : dir_broadcast) & ~replay;
+  assign broadcast = (reserve ? (held_live & held_broadcast) : dir_broadcast) & ~replay &
+      ~(first_pass & op_prefetch);
   assign evict_way = evict_defer ? defer_way : dir_evict_way;
-  assign evict_la = line_of_key({dir_tag[evict_way*DTAG_W+:DTAG_W], dir_set}, DSET_W, slice_index);
   assign evict_targets = evict_defer ? {HOSTS{1'b0}} : dir_evict_targets;
   assign evict_owner = dir_evict_owner & ~evict_defer;
   assign evict_broadcast = dir_evict_broadcast & ~evict_defer;
   assign reserve_way = op_record_way;
+
+  // LINE ADDRESS OF EACH WAY
+  // The evicted way's address is picked at P4, after the register, so the eviction address
+  // does not wait on the victim search.
+  genvar la_way;
+  generate
+    for (la_way = 0; la_way < DIR_WAYS; la_way = la_way + 1) begin : g_way_la
+      assign dir_way_la[la_way*LA_W+:LA_W] = line_of_key(
+          {dir_tag[la_way*DTAG_W+:DTAG_W], dir_set}, DSET_W, slice_index
+      );
+    end
+  endgenerate
 
 endmodule

@@ -2,15 +2,16 @@
 `include "dmsc_defs.vh"
 `include "dmsc_config.vh"
 module dmsc_tracker #(
-    parameter HOSTS          = `DMSC_CFG_HOSTS,
-    parameter SLICES         = `DMSC_CFG_SLICES,
-    parameter CACHE_WAYS     = `DMSC_CFG_CACHE_WAYS,
-    parameter CACHE_SETS     = `DMSC_CFG_CACHE_SETS,
-    parameter DIR_WAYS       = `DMSC_CFG_DIR_WAYS,
-    parameter DIR_SETS       = `DMSC_CFG_DIR_SETS,
-    parameter TRACKERS       = `DMSC_CFG_TRACKERS,
-    parameter EVICT_TRACKERS = `DMSC_CFG_EVICT_TRACKERS,
-    parameter MAINT_TRACKERS = `DMSC_CFG_MAINT_TRACKERS
+    parameter HOSTS             = `DMSC_CFG_HOSTS,
+    parameter SLICES            = `DMSC_CFG_SLICES,
+    parameter CACHE_WAYS        = `DMSC_CFG_CACHE_WAYS,
+    parameter CACHE_SETS        = `DMSC_CFG_CACHE_SETS,
+    parameter DIR_WAYS          = `DMSC_CFG_DIR_WAYS,
+    parameter DIR_SETS          = `DMSC_CFG_DIR_SETS,
+    parameter TRACKERS          = `DMSC_CFG_TRACKERS,
+    parameter EVICT_TRACKERS    = `DMSC_CFG_EVICT_TRACKERS,
+    parameter MAINT_TRACKERS    = `DMSC_CFG_MAINT_TRACKERS,
+    parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
     input rst,
@@ -24,6 +25,7 @@ module dmsc_tracker #(
     input  [`DMSC_HOST_ID_W-1:0] s_req_host,
     /* verilator lint_on UNUSEDSIGNAL */
     input  [ `DMSC_REQ_OP_W-1:0] s_req_op,
+    input                        s_req_prefetch,
     input  [    `DMSC_RID_W-1:0] s_req_rid,
     input  [     `DMSC_LA_W-1:0] s_req_la,
     input  [  `DMSC_CLASS_W-1:0] s_req_class,
@@ -73,6 +75,8 @@ module dmsc_tracker #(
     input                        fill_taken,
     input [$clog2(TRACKERS)-1:0] fill_index,
     input                        fill_to_cache,
+    input                        fill_poisoned,
+    input [$clog2(TRACKERS)-1:0] fill_origin,
     input                        feed_pushed,
     input [$clog2(TRACKERS)-1:0] feed_pushed_index,
     input                        update_pushed,
@@ -107,12 +111,26 @@ module dmsc_tracker #(
     output                                         m_cont_forget,
     output [                            HOSTS-1:0] m_cont_live,
 
+    // PREFETCH SOURCE
+    output                                         m_pf_valid,
+    input                                          m_pf_ready,
+    output [                 $clog2(TRACKERS)-1:0] m_pf_tracker,
+    output [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] m_pf_host,
+    output [                       `DMSC_LA_W-1:0] m_pf_la,
+    output [                         TRACKERS-1:0] tracker_prefetch,
+    output                                         pf_budget_drop,
+    output                                         pf_age_drop,
+    output                                         pf_filled,
+
     // ADDRESS COMPARE, P1 TO P2
     input                         p1_valid,
     input  [      `DMSC_LA_W-1:0] p1_la,
     output                        p2_chain_hit,
     output [$clog2(TRACKERS)-1:0] p2_chain_index,
     output [      CACHE_WAYS-1:0] p2_cache_pending,
+    output                        p2_chain_takeable,
+    output [        TRACKERS-1:0] p2_takeable_tail,
+    output [      CACHE_WAYS-1:0] p2_prefetch_pending,
     output [        DIR_WAYS-1:0] p2_dir_recorded,
     output [        DIR_WAYS-1:0] p2_dir_held,
     input  [$clog2(TRACKERS)-1:0] p1_tracker,
@@ -120,10 +138,16 @@ module dmsc_tracker #(
     output                        p2_no_allocate,
 
     // ORDERING AT P2
-    input                        order_valid,
-    input [$clog2(TRACKERS)-1:0] order_tracker,
-    input                        order_join,
-    input [$clog2(TRACKERS)-1:0] order_predecessor,
+    input                          order_valid,
+    input [  $clog2(TRACKERS)-1:0] order_tracker,
+    input                          order_join,
+    input [  $clog2(TRACKERS)-1:0] order_predecessor,
+    input                          order_drop,
+    input                          order_takeover,
+    input                          handover_valid,
+    input [  $clog2(TRACKERS)-1:0] handover_from,
+    input [                   2:0] kill_valid,
+    input [3*$clog2(TRACKERS)-1:0] kill_tracker,
 
     // DECISION AT P4
     input                           dec_valid,
@@ -249,6 +273,7 @@ module dmsc_tracker #(
   wire [TRACKERS-1:0] in_pipe;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TRACKERS-1:0] waiting;
+  wire [TRACKERS-1:0] takeable;
   wire [TRACKERS*TRACKER_W-1:0] prev_index;
   wire [TRACKERS*OP_W-1:0] op;
   wire [TRACKERS*HOST_W-1:0] host;
@@ -269,6 +294,9 @@ module dmsc_tracker #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TRACKERS-1:0] request_pick;
   wire [TRACKERS-1:0] request_alloc = request_pick & {TRACKERS{request_accept}};
+  wire [TRACKERS-1:0] prefetch;
+  wire age_drop;
+  wire [TRACKER_W-1:0] age_drop_tracker;
   // Read by the checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire candidate_valid;
@@ -276,20 +304,26 @@ module dmsc_tracker #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   dmsc_tracker_issue #(
-      .HOSTS         (HOSTS),
-      .DIR_WAYS      (DIR_WAYS),
-      .TRACKERS      (TRACKERS),
-      .EVICT_TRACKERS(EVICT_TRACKERS),
-      .MAINT_TRACKERS(MAINT_TRACKERS)
+      .HOSTS            (HOSTS),
+      .DIR_WAYS         (DIR_WAYS),
+      .TRACKERS         (TRACKERS),
+      .EVICT_TRACKERS   (EVICT_TRACKERS),
+      .MAINT_TRACKERS   (MAINT_TRACKERS),
+      .PREFETCH_TRACKERS(PREFETCH_TRACKERS)
   ) u_issue (
       .clk                (clk),
       .rst                (rst),
       .init_done          (init_done),
       .s_req_valid        (s_req_valid),
       .s_req_ready        (s_req_ready),
+      .s_req_prefetch     (s_req_prefetch),
+      .s_req_host         (s_req_host[HOST_W-1:0]),
+      .s_req_la           (s_req_la),
       .request_accept     (request_accept),
       .request_index      (request_index),
       .request_pick       (request_pick),
+      .prefetch           (prefetch),
+      .budget_drop        (pf_budget_drop),
       .request_valid      (valid[REQUEST_POOL-1:0]),
       .ready_first        (ready_first),
       .ready_update       (ready_update),
@@ -332,8 +366,20 @@ module dmsc_tracker #(
       .m_cont_probe       (m_cont_probe),
       .m_cont_poison      (m_cont_poison),
       .m_cont_forget      (m_cont_forget),
-      .m_cont_live        (m_cont_live)
+      .m_cont_live        (m_cont_live),
+      .m_pf_valid         (m_pf_valid),
+      .m_pf_ready         (m_pf_ready),
+      .m_pf_tracker       (m_pf_tracker),
+      .m_pf_host          (m_pf_host),
+      .m_pf_la            (m_pf_la),
+      .age_expired        (pf_age_drop),
+      .age_drop           (age_drop),
+      .age_drop_tracker   (age_drop_tracker)
   );
+
+  // PREFETCH EVENTS
+  assign tracker_prefetch = prefetch;
+  assign pf_filled = fill_taken & fill_to_cache & prefetch[fill_index];
 
   // ADDRESS COMPARES
   wire settle_valid;
@@ -351,36 +397,41 @@ module dmsc_tracker #(
       .DIR_SETS  (DIR_SETS),
       .TRACKERS  (TRACKERS)
   ) u_compare (
-      .clk              (clk),
-      .rst              (rst),
-      .valid            (valid),
-      .fresh            (fresh),
-      .chained          (chained),
-      .tail             (tail),
-      .complete         (complete),
-      .pending_valid    (pending_valid),
-      .record_valid     (record_valid),
-      .hold_valid       (hold_valid),
-      .pending_way      (pending_way),
-      .record_way       (record_way),
-      .hold_way         (hold_way),
-      .la               (la),
-      .p1_valid         (p1_valid),
-      .p1_la            (p1_la),
-      .p2_chain_hit     (p2_chain_hit),
-      .p2_chain_index   (p2_chain_index),
-      .p2_cache_pending (p2_cache_pending),
-      .p2_dir_recorded  (p2_dir_recorded),
-      .p2_dir_held      (p2_dir_held),
-      .evict_alloc_valid(evict_alloc_valid),
-      .evict_alloc_defer(evict_alloc_defer),
-      .evict_alloc_index(evict_alloc_index),
-      .evict_alloc_la   (evict_alloc_la),
-      .settle_valid     (settle_valid),
-      .settle_index     (settle_index),
-      .victim_found     (victim_found),
-      .victim_tail_index(victim_tail_index),
-      .settle_wait      (settle_wait)
+      .clk                (clk),
+      .rst                (rst),
+      .valid              (valid),
+      .fresh              (fresh),
+      .chained            (chained),
+      .tail               (tail),
+      .complete           (complete),
+      .pending_valid      (pending_valid),
+      .prefetch           (prefetch),
+      .takeable           (takeable),
+      .record_valid       (record_valid),
+      .hold_valid         (hold_valid),
+      .pending_way        (pending_way),
+      .record_way         (record_way),
+      .hold_way           (hold_way),
+      .la                 (la),
+      .p1_valid           (p1_valid),
+      .p1_la              (p1_la),
+      .p2_chain_hit       (p2_chain_hit),
+      .p2_chain_index     (p2_chain_index),
+      .p2_cache_pending   (p2_cache_pending),
+      .p2_chain_takeable  (p2_chain_takeable),
+      .p2_takeable_tail   (p2_takeable_tail),
+      .p2_prefetch_pending(p2_prefetch_pending),
+      .p2_dir_recorded    (p2_dir_recorded),
+      .p2_dir_held        (p2_dir_held),
+      .evict_alloc_valid  (evict_alloc_valid),
+      .evict_alloc_defer  (evict_alloc_defer),
+      .evict_alloc_index  (evict_alloc_index),
+      .evict_alloc_la     (evict_alloc_la),
+      .settle_valid       (settle_valid),
+      .settle_index       (settle_index),
+      .victim_found       (victim_found),
+      .victim_tail_index  (victim_tail_index),
+      .settle_wait        (settle_wait)
   );
 
   // COMPLETION HAND-OFF
@@ -497,7 +548,12 @@ module dmsc_tracker #(
           .alloc_targets(evict_alloc_targets),
           .alloc_owner(evict_alloc_owner),
           .issue((m_new_ready & (m_new_tracker == ID)) | (m_cont_ready & cont_select[index]) |
-                 (maint_issue & (maint_issue_tracker == ID))),
+                 (maint_issue & (maint_issue_tracker == ID)) |
+                 (m_pf_ready & (m_pf_tracker == ID))),
+          .drop((age_drop & (age_drop_tracker == ID)) | (order_drop & (order_tracker == ID)) |
+                (kill_valid[0] & (kill_tracker[0+:TRACKER_W] == ID)) |
+                (kill_valid[1] & (kill_tracker[TRACKER_W+:TRACKER_W] == ID)) |
+                (kill_valid[2] & (kill_tracker[2*TRACKER_W+:TRACKER_W] == ID))),
           .order(order_here),
           .order_join(order_join),
           .predecessor(order_predecessor),
@@ -553,6 +609,11 @@ module dmsc_tracker #(
                       (host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
           .close_data(close_valid & (data_host[index*HOST_W+:HOST_W] == close_host[HOST_W-1:0])),
           .fill_done(fill_taken & (fill_index == ID)),
+          .unchain(order_valid & order_takeover & (order_predecessor == ID)),
+          .handover(handover_valid & (handover_from == ID)),
+          .origin_done(fill_taken & (fill_origin == ID) & (fill_index != ID)),
+          .takeable(takeable[index]),
+          .fill_poisoned(fill_poisoned),
           .bank_push         ((fill_taken & fill_to_cache & (fill_index == ID)) |
                               (update_pushed & (update_pushed_index == ID))),
           .bank_done(bank_done & (bank_done_index == ID)),

@@ -27,6 +27,7 @@ module dmsc_tracker_entry #(
 
     // PIPELINE
     input                          issue,
+    input                          drop,
     input                          order,
     input                          order_join,
     input [  $clog2(TRACKERS)-1:0] predecessor,
@@ -85,6 +86,10 @@ module dmsc_tracker_entry #(
 
     // MEMORY AND CACHE WRITES
     input fill_done,
+    input fill_poisoned,
+    input unchain,  // a read took this prefetch over at P2
+    input handover,  // the read took the prefetch's way and fill at P4
+    input origin_done,  // the handed-over fill was taken by the read
     input bank_push,
     input bank_done,
     input feed_done,
@@ -139,7 +144,8 @@ module dmsc_tracker_entry #(
     output                                         expect_ack,
     output                                         in_pipe,
     output [                            HOSTS-1:0] targets,
-    output                                         waiting
+    output                                         waiting,
+    output                                         takeable
 );
 
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
@@ -172,6 +178,7 @@ module dmsc_tracker_entry #(
 
   // PASSES
   reg in_pipe_reg;
+  reg issued_reg;  // issued in the previous cycle
   reg first_reg;
   reg update_reg;
   reg merge_reg;
@@ -211,11 +218,16 @@ module dmsc_tracker_entry #(
   reg rsp_after_reg;
   reg ack_reg;
   reg pending_valid_reg;
+  reg handed_reg;  // the fill belongs to the read that took the prefetch over
   reg [CWAY_W-1:0] pending_way_reg;
 
   // STATUS
+  wire is_prefetch = (op_reg == `DMSC_REQ_PREFETCH);
   wire snoop_done = (targets_reg == {HOSTS{1'b0}}) & ~snoop_data_reg;
-  wire quiet = valid_reg & ~new_reg & ~in_pipe_reg & ~waiting_reg;
+  // An issue is registered before it sets in_pipe_reg, and counts as in the pipeline meanwhile.
+  // The continuation's acceptance at P0 then loads one flop per entry instead of its flags.
+  wire in_pipe_now = in_pipe_reg | issued_reg;
+  wire quiet = valid_reg & ~new_reg & ~in_pipe_now & ~waiting_reg;
   wire settled = snoop_done & ~fill_reg & (bank_reg == 2'd0);
   wire snoop_bit = targets_reg[snoop_host];
   wire snoop_beat = beat & (beat_kind == `DMSC_DATI_KIND_SNOOP);
@@ -248,8 +260,8 @@ module dmsc_tracker_entry #(
   // count off the send unit's arbiter. New targets are only set by a pass, so the register
   // is stale only while that pass is in the pipeline.
   assign send_rsp_ready = valid_reg & rsp_reg & (~rsp_after_reg |
-      (snoop_done_reg & ~fill_reg & (bank_reg == 2'd0) & ~update_reg & ~in_pipe_reg));
-  assign feed_ready = valid_reg & feed_reg & ~in_pipe_reg;
+      (snoop_done_reg & ~fill_reg & (bank_reg == 2'd0) & ~update_reg & ~in_pipe_now));
+  assign feed_ready = valid_reg & feed_reg & ~in_pipe_now;
 
   // LOST DATA
   // A CompAck from a removed requester is taken as given. Write data or promised snoop data
@@ -274,6 +286,7 @@ module dmsc_tracker_entry #(
       record_valid_reg  <= 1'b0;
       wait_reserve_reg  <= 1'b0;
       in_pipe_reg       <= 1'b0;
+      issued_reg        <= 1'b0;
       first_reg         <= 1'b0;
       update_reg        <= 1'b0;
       merge_reg         <= 1'b0;
@@ -306,8 +319,10 @@ module dmsc_tracker_entry #(
       data_leaving_reg  <= 1'b0;
       rsp_leaving_reg   <= 1'b0;
       snoop_done_reg    <= 1'b0;
+      handed_reg        <= 1'b0;
     end else begin
       fresh_reg      <= alloc;
+      issued_reg     <= issue;
       snoop_done_reg <= snoop_done;
 
       if (alloc) begin
@@ -350,6 +365,18 @@ module dmsc_tracker_entry #(
         pending_valid_reg <= 1'b0;
         data_leaving_reg  <= 1'b0;
         rsp_leaving_reg   <= 1'b0;
+        handed_reg        <= 1'b0;
+      end else if (drop) begin
+        // DROPPED PREFETCH
+        // A prefetch is dropped before it is ordered, or killed with no successor behind it,
+        // so it has no chain to hand over.
+        valid_reg         <= 1'b0;
+        new_reg           <= 1'b0;
+        chained_reg       <= 1'b0;
+        tail_reg          <= 1'b0;
+        in_pipe_reg       <= 1'b0;
+        first_reg         <= 1'b0;
+        pending_valid_reg <= 1'b0;
       end else if (complete) begin
         // COMPLETE
         // The record bit stays set, because a successor that joined in this cycle takes the
@@ -364,7 +391,7 @@ module dmsc_tracker_entry #(
         forget_reg        <= 1'b0;
       end else begin
         // ORDERING
-        if (issue) in_pipe_reg <= 1'b1;
+        if (issued_reg) in_pipe_reg <= 1'b1;
         if (order) begin
           new_reg     <= 1'b0;
           chained_reg <= 1'b1;
@@ -496,6 +523,27 @@ module dmsc_tracker_entry #(
           fill_reg <= 1'b0;
           if (!dirty_reg) line_ready_reg <= 1'b1;
         end
+        // A poisoned prefetch fill is not written. An invalidate pass, which is the refetch
+        // pass without its read, takes the way back.
+        if (fill_done && fill_poisoned && is_prefetch) begin
+          refetch_reg <= 1'b1;
+          update_reg  <= 1'b1;
+        end
+
+        // PREFETCH TAKEN OVER
+        // The read is the line's tail from its P2 on and owns the way from its P4 on. The
+        // prefetch's own tracker holds the memory tag of the read, so it stays until the fill
+        // has been taken by the read.
+        if (unchain) begin
+          chained_reg <= 1'b0;
+          tail_reg    <= 1'b0;
+        end
+        if (handover) begin
+          handed_reg        <= 1'b1;
+          pending_valid_reg <= 1'b0;
+          record_valid_reg  <= 1'b0;
+        end
+        if (origin_done) fill_reg <= 1'b0;
         if (bank_up && !bank_done) bank_reg <= bank_reg + 2'd1;
         if (bank_done && !bank_up) bank_reg <= bank_reg - 2'd1;
 
@@ -641,8 +689,9 @@ module dmsc_tracker_entry #(
   assign data_host         = data_host_reg;
   assign expect_write      = write_reg;
   assign expect_ack        = ack_reg;
-  assign in_pipe           = in_pipe_reg;
+  assign in_pipe           = in_pipe_now;
   assign targets           = targets_reg;
   assign waiting           = waiting_reg;
+  assign takeable          = is_prefetch & valid_reg & fill_reg & pending_valid_reg & ~handed_reg;
 
 endmodule

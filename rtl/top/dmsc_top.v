@@ -25,7 +25,9 @@ module dmsc_top #(
     parameter DAT_CREDITS = `DMSC_CFG_DAT_CREDITS,
     parameter EGRESS_CREDIT_MAX = `DMSC_CFG_EGRESS_CREDIT_MAX,
     parameter SNOOP_TABLE = `DMSC_CFG_SNOOP_TABLE,
-    parameter CLASSES = `DMSC_CFG_CLASSES
+    parameter CLASSES = `DMSC_CFG_CLASSES,
+    parameter PREFETCH_STREAMS = `DMSC_CFG_PREFETCH_STREAMS,
+    parameter PREFETCH_TRACKERS = `DMSC_CFG_PREFETCH_TRACKERS
 ) (
     input clk,
     input rst,
@@ -139,6 +141,7 @@ module dmsc_top #(
   wire [                     SLICES-1:0] slice_req_ready;
   wire [     SLICES*`DMSC_HOST_ID_W-1:0] slice_req_host;
   wire [      SLICES*`DMSC_REQ_OP_W-1:0] slice_req_op;
+  wire [                     SLICES-1:0] slice_req_prefetch;
   wire [         SLICES*`DMSC_RID_W-1:0] slice_req_rid;
   wire [          SLICES*`DMSC_LA_W-1:0] slice_req_la;
   wire [       SLICES*`DMSC_CLASS_W-1:0] slice_req_class;
@@ -196,6 +199,7 @@ module dmsc_top #(
   wire [                     SLICES-1:0] mrd_ready;
   wire [          SLICES*`DMSC_LA_W-1:0] mrd_la;
   wire [     SLICES*`DMSC_MEM_TAG_W-1:0] mrd_tag;
+  wire [                     SLICES-1:0] mrd_prefetch;
   wire [                     SLICES-1:0] mrd_ret_valid;
   wire [                     SLICES-1:0] mrd_ret_ready;
   wire [     SLICES*`DMSC_MEM_TAG_W-1:0] mrd_ret_tag;
@@ -220,6 +224,7 @@ module dmsc_top #(
   wire [ MEM_PORTS*`DMSC_SLICE_ID_W-1:0] port_rd_slice;
   wire [  MEM_PORTS*`DMSC_MEM_TAG_W-1:0] port_rd_tag;
   wire [       MEM_PORTS*`DMSC_LA_W-1:0] port_rd_la;
+  wire [                  MEM_PORTS-1:0] port_rd_prefetch;
   wire [                  MEM_PORTS-1:0] port_ret_valid;
   wire [                  MEM_PORTS-1:0] port_ret_ready;
   wire [ MEM_PORTS*`DMSC_SLICE_ID_W-1:0] port_ret_slice;
@@ -255,6 +260,26 @@ module dmsc_top #(
   wire [       SLICES*`DMSC_CLASS_W-1:0] charge_class;
   wire [SLICES*`DMSC_CHARGE_LINES_W-1:0] charge_lines;
   reg  [                      HOSTS-1:0] host_throttle_reg;
+
+  // PREFETCH SETTINGS, OFFERS AND EVENTS
+  wire [                      HOSTS-1:0] prefetch_enable;
+  wire [          `DMSC_PF_REGION_W-1:0] pf_region;
+  wire                                   pf_region_write;
+  wire [          `DMSC_PF_DEGREE_W-1:0] pf_degree;
+  wire [        `DMSC_PF_DISTANCE_W-1:0] pf_distance;
+  wire [               HOSTS*SLICES-1:0] pf_offer_valid;
+  wire [               HOSTS*SLICES-1:0] pf_offer_ready;
+  wire [           HOSTS*`DMSC_LA_W-1:0] pf_offer_la;
+  wire [        HOSTS*`DMSC_CLASS_W-1:0] pf_offer_class;
+  wire [                      HOSTS-1:0] pf_issued;
+  wire [      HOSTS*`DMSC_PF_DROP_W-1:0] pf_drop_port;
+  wire [                     SLICES-1:0] pf_drop_router;
+  wire [                   SLICES*2-1:0] pf_drop_slice;
+  wire [                   SLICES*2-1:0] pf_drop_order;
+  wire [                     SLICES-1:0] pf_drop_outcome;
+  wire [                   SLICES*2-1:0] pf_filled;
+  wire [                     SLICES-1:0] pf_useful;
+  wire [                     SLICES-1:0] pf_unused;
 
   // MAINTENANCE
   wire                                   release_failed;
@@ -294,6 +319,7 @@ module dmsc_top #(
   wire [                  MEM_PORTS-1:0] port_error_read;
   wire [                  MEM_PORTS-1:0] port_error_write;
   wire [       MEM_PORTS*`DMSC_LA_W-1:0] port_error_la;
+  wire [                  MEM_PORTS-1:0] port_error_prefetch;
 
   // HOST PORTS
   genvar host;
@@ -339,7 +365,8 @@ module dmsc_top #(
           .RSP_CREDITS      (RSP_CREDITS),
           .DAT_CREDITS      (DAT_CREDITS),
           .EGRESS_CREDIT_MAX(EGRESS_CREDIT_MAX),
-          .SNOOP_TABLE      (SNOOP_TABLE)
+          .SNOOP_TABLE      (SNOOP_TABLE),
+          .PREFETCH_STREAMS (PREFETCH_STREAMS)
       ) u_host_port (
           .clk             (clk),
           .rst             (rst),
@@ -347,6 +374,18 @@ module dmsc_top #(
           .fence           (port_fence[host]),
           .host_class      (class_of_host),
           .throttle        (host_throttle_reg[host]),
+          .host_enable     (host_enable[host]),
+          .prefetch_enable (prefetch_enable[host]),
+          .pf_region       (pf_region),
+          .pf_region_write (pf_region_write),
+          .pf_degree       (pf_degree),
+          .pf_distance     (pf_distance),
+          .m_pf_valid      (pf_offer_valid[host*SLICES+:SLICES]),
+          .m_pf_ready      (pf_offer_ready[host*SLICES+:SLICES]),
+          .m_pf_la         (pf_offer_la[host*`DMSC_LA_W+:`DMSC_LA_W]),
+          .m_pf_class      (pf_offer_class[host*`DMSC_CLASS_W+:`DMSC_CLASS_W]),
+          .pf_issued       (pf_issued[host]),
+          .pf_dropped      (pf_drop_port[host*`DMSC_PF_DROP_W+:`DMSC_PF_DROP_W]),
           .s_req_valid     (s_req_valid[host]),
           .s_req_msg       (s_req_msg[host*`DMSC_REQ_W+:`DMSC_REQ_W]),
           .s_req_credit    (s_req_credit[host]),
@@ -426,26 +465,35 @@ module dmsc_top #(
 
   // REQUEST ROUTER
   dmsc_request_router #(
-      .HOSTS (HOSTS),
-      .SLICES(SLICES)
+      .HOSTS  (HOSTS),
+      .SLICES (SLICES),
+      .CLASSES(CLASSES)
   ) u_request_router (
-      .clk        (clk),
-      .rst        (rst),
-      .host_enable(host_enable),
-      .s_req_valid(route_valid),
-      .s_req_ready(route_ready),
-      .s_req_op   (route_op),
-      .s_req_rid  (route_rid),
-      .s_req_la   (route_la),
-      .s_req_class(route_class),
-      .host_held  (router_holds),
-      .m_req_valid(slice_req_valid),
-      .m_req_ready(slice_req_ready),
-      .m_req_host (slice_req_host),
-      .m_req_op   (slice_req_op),
-      .m_req_rid  (slice_req_rid),
-      .m_req_la   (slice_req_la),
-      .m_req_class(slice_req_class)
+      .clk            (clk),
+      .rst            (rst),
+      .host_enable    (host_enable),
+      .prefetch_enable(prefetch_enable),
+      .class_throttle (class_throttle),
+      .s_pf_valid     (pf_offer_valid),
+      .s_pf_ready     (pf_offer_ready),
+      .s_pf_la        (pf_offer_la),
+      .s_pf_class     (pf_offer_class),
+      .pf_drop        (pf_drop_router),
+      .s_req_valid    (route_valid),
+      .s_req_ready    (route_ready),
+      .s_req_op       (route_op),
+      .s_req_rid      (route_rid),
+      .s_req_la       (route_la),
+      .s_req_class    (route_class),
+      .host_held      (router_holds),
+      .m_req_valid    (slice_req_valid),
+      .m_req_ready    (slice_req_ready),
+      .m_req_host     (slice_req_host),
+      .m_req_op       (slice_req_op),
+      .m_req_prefetch (slice_req_prefetch),
+      .m_req_rid      (slice_req_rid),
+      .m_req_la       (slice_req_la),
+      .m_req_class    (slice_req_class)
   );
 
   // HOST TO SLICE CROSSBARS
@@ -608,6 +656,7 @@ module dmsc_top #(
           .s_req_ready          (slice_req_ready[slice]),
           .s_req_host           (slice_req_host[slice*`DMSC_HOST_ID_W+:`DMSC_HOST_ID_W]),
           .s_req_op             (slice_req_op[slice*`DMSC_REQ_OP_W+:`DMSC_REQ_OP_W]),
+          .s_req_prefetch       (slice_req_prefetch[slice]),
           .s_req_rid            (slice_req_rid[slice*`DMSC_RID_W+:`DMSC_RID_W]),
           .s_req_la             (slice_req_la[slice*`DMSC_LA_W+:`DMSC_LA_W]),
           .s_req_class          (slice_req_class[slice*`DMSC_CLASS_W+:`DMSC_CLASS_W]),
@@ -657,6 +706,7 @@ module dmsc_top #(
           .m_mrd_ready          (mrd_ready[slice]),
           .m_mrd_la             (mrd_la[slice*`DMSC_LA_W+:`DMSC_LA_W]),
           .m_mrd_tag            (mrd_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .m_mrd_prefetch       (mrd_prefetch[slice]),
           .s_mrd_valid          (mrd_ret_valid[slice]),
           .s_mrd_ready          (mrd_ret_ready[slice]),
           .s_mrd_tag            (mrd_ret_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
@@ -694,6 +744,12 @@ module dmsc_top #(
           .event_back_invalidate(event_back_invalidate[slice*EVENT_COUNT_W+:EVENT_COUNT_W]),
           .event_evict          (event_evict[slice]),
           .event_poison_read    (event_poison_read[slice]),
+          .pf_drop_slice        (pf_drop_slice[slice*2+:2]),
+          .pf_drop_order        (pf_drop_order[slice*2+:2]),
+          .pf_filled            (pf_filled[slice*2+:2]),
+          .pf_drop_outcome      (pf_drop_outcome[slice]),
+          .pf_useful            (pf_useful[slice]),
+          .pf_unused            (pf_unused[slice]),
           .error_valid          (slice_error_valid[slice*CHANNELS+:CHANNELS]),
           .error_type           (slice_error_type[slice*CHANNELS*4+:CHANNELS*4]),
           .error_la             (slice_error_la[slice*CHANNELS*42+:CHANNELS*42]),
@@ -720,30 +776,32 @@ module dmsc_top #(
       .SLICES   (SLICES),
       .MEM_PORTS(MEM_PORTS)
   ) u_mem_xbar_read (
-      .clk               (clk),
-      .rst               (rst),
-      .s_slice_rd_valid  (mrd_valid),
-      .s_slice_rd_ready  (mrd_ready),
-      .s_slice_rd_la     (mrd_la),
-      .s_slice_rd_tag    (mrd_tag),
-      .m_port_rd_valid   (port_rd_valid),
-      .m_port_rd_ready   (port_rd_ready),
-      .m_port_rd_slice   (port_rd_slice),
-      .m_port_rd_tag     (port_rd_tag),
-      .m_port_rd_la      (port_rd_la),
-      .s_port_ret_valid  (port_ret_valid),
-      .s_port_ret_ready  (port_ret_ready),
-      .s_port_ret_slice  (port_ret_slice),
-      .s_port_ret_tag    (port_ret_tag),
-      .s_port_ret_data   (port_ret_data),
-      .s_port_ret_poison (port_ret_poison),
-      .s_port_ret_error  (port_ret_error),
-      .m_slice_ret_valid (mrd_ret_valid),
-      .m_slice_ret_ready (mrd_ret_ready),
-      .m_slice_ret_tag   (mrd_ret_tag),
-      .m_slice_ret_data  (mrd_ret_data),
-      .m_slice_ret_poison(mrd_ret_poison),
-      .m_slice_ret_error (mrd_ret_error)
+      .clk                (clk),
+      .rst                (rst),
+      .s_slice_rd_valid   (mrd_valid),
+      .s_slice_rd_ready   (mrd_ready),
+      .s_slice_rd_la      (mrd_la),
+      .s_slice_rd_tag     (mrd_tag),
+      .s_slice_rd_prefetch(mrd_prefetch),
+      .m_port_rd_valid    (port_rd_valid),
+      .m_port_rd_ready    (port_rd_ready),
+      .m_port_rd_slice    (port_rd_slice),
+      .m_port_rd_tag      (port_rd_tag),
+      .m_port_rd_la       (port_rd_la),
+      .m_port_rd_prefetch (port_rd_prefetch),
+      .s_port_ret_valid   (port_ret_valid),
+      .s_port_ret_ready   (port_ret_ready),
+      .s_port_ret_slice   (port_ret_slice),
+      .s_port_ret_tag     (port_ret_tag),
+      .s_port_ret_data    (port_ret_data),
+      .s_port_ret_poison  (port_ret_poison),
+      .s_port_ret_error   (port_ret_error),
+      .m_slice_ret_valid  (mrd_ret_valid),
+      .m_slice_ret_ready  (mrd_ret_ready),
+      .m_slice_ret_tag    (mrd_ret_tag),
+      .m_slice_ret_data   (mrd_ret_data),
+      .m_slice_ret_poison (mrd_ret_poison),
+      .m_slice_ret_error  (mrd_ret_error)
   );
 
   dmsc_mem_xbar_write #(
@@ -786,67 +844,69 @@ module dmsc_top #(
           .AXI_READS (AXI_READS),
           .AXI_WRITES(AXI_WRITES)
       ) u_axi_master (
-          .clk          (clk),
-          .rst          (rst),
-          .s_rd_valid   (port_rd_valid[port]),
-          .s_rd_ready   (port_rd_ready[port]),
-          .s_rd_slice   (port_rd_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
-          .s_rd_tag     (port_rd_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
-          .s_rd_la      (port_rd_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
-          .m_rd_valid   (port_ret_valid[port]),
-          .m_rd_ready   (port_ret_ready[port]),
-          .m_rd_slice   (port_ret_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
-          .m_rd_tag     (port_ret_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
-          .m_rd_data    (port_ret_data[port*`DMSC_LINE_W+:`DMSC_LINE_W]),
-          .m_rd_poison  (port_ret_poison[port*`DMSC_LINE_WORDS+:`DMSC_LINE_WORDS]),
-          .m_rd_error   (port_ret_error[port]),
-          .s_wr_valid   (port_wr_valid[port]),
-          .s_wr_ready   (port_wr_ready[port]),
-          .s_wr_slice   (port_wr_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
-          .s_wr_tag     (port_wr_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
-          .s_wr_la      (port_wr_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
-          .s_wr_data    (port_wr_data[port*`DMSC_LINE_W+:`DMSC_LINE_W]),
-          .s_wr_strb    (port_wr_strb[port*`DMSC_LINE_MASK_W+:`DMSC_LINE_MASK_W]),
-          .s_wr_poison  (port_wr_poison[port*`DMSC_LINE_WORDS+:`DMSC_LINE_WORDS]),
-          .m_wresp_valid(port_resp_valid[port]),
-          .m_wresp_ready(port_resp_ready[port]),
-          .m_wresp_slice(port_resp_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
-          .m_wresp_tag  (port_resp_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
-          .m_wresp_error(port_resp_error[port]),
-          .m_axi_awvalid(m_axi_awvalid[port]),
-          .m_axi_awready(m_axi_awready[port]),
-          .m_axi_awid   (m_axi_awid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
-          .m_axi_awaddr (m_axi_awaddr[port*`DMSC_ADDR_W+:`DMSC_ADDR_W]),
-          .m_axi_awlen  (m_axi_awlen[port*8+:8]),
-          .m_axi_awsize (m_axi_awsize[port*3+:3]),
-          .m_axi_awburst(m_axi_awburst[port*2+:2]),
-          .m_axi_wvalid (m_axi_wvalid[port]),
-          .m_axi_wready (m_axi_wready[port]),
-          .m_axi_wdata  (m_axi_wdata[port*`DMSC_AXI_DATA_W+:`DMSC_AXI_DATA_W]),
-          .m_axi_wstrb  (m_axi_wstrb[port*`DMSC_AXI_STRB_W+:`DMSC_AXI_STRB_W]),
-          .m_axi_wlast  (m_axi_wlast[port]),
-          .m_axi_wuser  (m_axi_wuser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
-          .m_axi_bvalid (m_axi_bvalid[port]),
-          .m_axi_bready (m_axi_bready[port]),
-          .m_axi_bid    (m_axi_bid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
-          .m_axi_bresp  (m_axi_bresp[port*2+:2]),
-          .m_axi_arvalid(m_axi_arvalid[port]),
-          .m_axi_arready(m_axi_arready[port]),
-          .m_axi_arid   (m_axi_arid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
-          .m_axi_araddr (m_axi_araddr[port*`DMSC_ADDR_W+:`DMSC_ADDR_W]),
-          .m_axi_arlen  (m_axi_arlen[port*8+:8]),
-          .m_axi_arsize (m_axi_arsize[port*3+:3]),
-          .m_axi_arburst(m_axi_arburst[port*2+:2]),
-          .m_axi_rvalid (m_axi_rvalid[port]),
-          .m_axi_rready (m_axi_rready[port]),
-          .m_axi_rid    (m_axi_rid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
-          .m_axi_rdata  (m_axi_rdata[port*`DMSC_AXI_DATA_W+:`DMSC_AXI_DATA_W]),
-          .m_axi_rresp  (m_axi_rresp[port*2+:2]),
-          .m_axi_rlast  (m_axi_rlast[port]),
-          .m_axi_ruser  (m_axi_ruser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
-          .error_read   (port_error_read[port]),
-          .error_write  (port_error_write[port]),
-          .error_la     (port_error_la[port*`DMSC_LA_W+:`DMSC_LA_W])
+          .clk           (clk),
+          .rst           (rst),
+          .s_rd_valid    (port_rd_valid[port]),
+          .s_rd_ready    (port_rd_ready[port]),
+          .s_rd_slice    (port_rd_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
+          .s_rd_tag      (port_rd_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .s_rd_la       (port_rd_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .s_rd_prefetch (port_rd_prefetch[port]),
+          .m_rd_valid    (port_ret_valid[port]),
+          .m_rd_ready    (port_ret_ready[port]),
+          .m_rd_slice    (port_ret_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
+          .m_rd_tag      (port_ret_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .m_rd_data     (port_ret_data[port*`DMSC_LINE_W+:`DMSC_LINE_W]),
+          .m_rd_poison   (port_ret_poison[port*`DMSC_LINE_WORDS+:`DMSC_LINE_WORDS]),
+          .m_rd_error    (port_ret_error[port]),
+          .s_wr_valid    (port_wr_valid[port]),
+          .s_wr_ready    (port_wr_ready[port]),
+          .s_wr_slice    (port_wr_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
+          .s_wr_tag      (port_wr_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .s_wr_la       (port_wr_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .s_wr_data     (port_wr_data[port*`DMSC_LINE_W+:`DMSC_LINE_W]),
+          .s_wr_strb     (port_wr_strb[port*`DMSC_LINE_MASK_W+:`DMSC_LINE_MASK_W]),
+          .s_wr_poison   (port_wr_poison[port*`DMSC_LINE_WORDS+:`DMSC_LINE_WORDS]),
+          .m_wresp_valid (port_resp_valid[port]),
+          .m_wresp_ready (port_resp_ready[port]),
+          .m_wresp_slice (port_resp_slice[port*`DMSC_SLICE_ID_W+:`DMSC_SLICE_ID_W]),
+          .m_wresp_tag   (port_resp_tag[port*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
+          .m_wresp_error (port_resp_error[port]),
+          .m_axi_awvalid (m_axi_awvalid[port]),
+          .m_axi_awready (m_axi_awready[port]),
+          .m_axi_awid    (m_axi_awid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
+          .m_axi_awaddr  (m_axi_awaddr[port*`DMSC_ADDR_W+:`DMSC_ADDR_W]),
+          .m_axi_awlen   (m_axi_awlen[port*8+:8]),
+          .m_axi_awsize  (m_axi_awsize[port*3+:3]),
+          .m_axi_awburst (m_axi_awburst[port*2+:2]),
+          .m_axi_wvalid  (m_axi_wvalid[port]),
+          .m_axi_wready  (m_axi_wready[port]),
+          .m_axi_wdata   (m_axi_wdata[port*`DMSC_AXI_DATA_W+:`DMSC_AXI_DATA_W]),
+          .m_axi_wstrb   (m_axi_wstrb[port*`DMSC_AXI_STRB_W+:`DMSC_AXI_STRB_W]),
+          .m_axi_wlast   (m_axi_wlast[port]),
+          .m_axi_wuser   (m_axi_wuser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
+          .m_axi_bvalid  (m_axi_bvalid[port]),
+          .m_axi_bready  (m_axi_bready[port]),
+          .m_axi_bid     (m_axi_bid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
+          .m_axi_bresp   (m_axi_bresp[port*2+:2]),
+          .m_axi_arvalid (m_axi_arvalid[port]),
+          .m_axi_arready (m_axi_arready[port]),
+          .m_axi_arid    (m_axi_arid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
+          .m_axi_araddr  (m_axi_araddr[port*`DMSC_ADDR_W+:`DMSC_ADDR_W]),
+          .m_axi_arlen   (m_axi_arlen[port*8+:8]),
+          .m_axi_arsize  (m_axi_arsize[port*3+:3]),
+          .m_axi_arburst (m_axi_arburst[port*2+:2]),
+          .m_axi_rvalid  (m_axi_rvalid[port]),
+          .m_axi_rready  (m_axi_rready[port]),
+          .m_axi_rid     (m_axi_rid[port*`DMSC_AXI_ID_W+:`DMSC_AXI_ID_W]),
+          .m_axi_rdata   (m_axi_rdata[port*`DMSC_AXI_DATA_W+:`DMSC_AXI_DATA_W]),
+          .m_axi_rresp   (m_axi_rresp[port*2+:2]),
+          .m_axi_rlast   (m_axi_rlast[port]),
+          .m_axi_ruser   (m_axi_ruser[port*`DMSC_AXI_USER_W+:`DMSC_AXI_USER_W]),
+          .error_read    (port_error_read[port]),
+          .error_write   (port_error_write[port]),
+          .error_la      (port_error_la[port*`DMSC_LA_W+:`DMSC_LA_W]),
+          .error_prefetch(port_error_prefetch[port])
       );
     end
   endgenerate
@@ -919,18 +979,20 @@ module dmsc_top #(
 
   // REGISTERS
   dmsc_regs #(
-      .HOSTS         (HOSTS),
-      .POINTERS      (POINTERS),
-      .SLICES        (SLICES),
-      .CACHE_WAYS    (CACHE_WAYS),
-      .CACHE_SETS    (CACHE_SETS),
-      .DIR_WAYS      (DIR_WAYS),
-      .DIR_SETS      (DIR_SETS),
-      .TRACKERS      (TRACKERS),
-      .EVICT_TRACKERS(EVICT_TRACKERS),
-      .MAINT_TRACKERS(MAINT_TRACKERS),
-      .MEM_PORTS     (MEM_PORTS),
-      .CLASSES       (CLASSES)
+      .HOSTS            (HOSTS),
+      .POINTERS         (POINTERS),
+      .SLICES           (SLICES),
+      .CACHE_WAYS       (CACHE_WAYS),
+      .CACHE_SETS       (CACHE_SETS),
+      .DIR_WAYS         (DIR_WAYS),
+      .DIR_SETS         (DIR_SETS),
+      .TRACKERS         (TRACKERS),
+      .EVICT_TRACKERS   (EVICT_TRACKERS),
+      .MAINT_TRACKERS   (MAINT_TRACKERS),
+      .MEM_PORTS        (MEM_PORTS),
+      .CLASSES          (CLASSES),
+      .PREFETCH_STREAMS (PREFETCH_STREAMS),
+      .PREFETCH_TRACKERS(PREFETCH_TRACKERS)
   ) u_regs (
       .clk                  (clk),
       .rst                  (rst),
@@ -974,6 +1036,7 @@ module dmsc_top #(
       .mem_error_read       (port_error_read),
       .mem_error_write      (port_error_write),
       .mem_error_la         (port_error_la),
+      .mem_error_prefetch   (port_error_prefetch),
       .host_error_valid     (host_error_valid),
       .host_error_cause     (host_error_cause),
       .host_error_la        (host_error_la),
@@ -983,7 +1046,21 @@ module dmsc_top #(
       .bw_rate              (bw_rate),
       .bw_burst             (bw_burst),
       .class_lines          (class_lines),
-      .class_counter_clear  (class_counter_clear)
+      .class_counter_clear  (class_counter_clear),
+      .prefetch_enable      (prefetch_enable),
+      .pf_region            (pf_region),
+      .pf_region_write      (pf_region_write),
+      .pf_degree            (pf_degree),
+      .pf_distance          (pf_distance),
+      .pf_issued            (pf_issued),
+      .pf_drop_port         (pf_drop_port),
+      .pf_drop_router       (pf_drop_router),
+      .pf_drop_slice        (pf_drop_slice),
+      .pf_drop_order        (pf_drop_order),
+      .pf_drop_outcome      (pf_drop_outcome),
+      .pf_filled            (pf_filled),
+      .pf_useful            (pf_useful),
+      .pf_unused            (pf_unused)
   );
 
 endmodule
