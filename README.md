@@ -153,6 +153,17 @@ On this tree `make gate-reset` passes, with every control output known for 2,048
 
 Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit df432a1, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
 
+## Release 1.2
+
+Release 1.2 adds the stride prefetcher (register map version 0x00010200): the detector in each host port, the router's prefetch lane, the slice's prefetch request kind with the kill of prefetch passes at P0 and the takeover of an outstanding prefetch by a read, the memory side's prefetch flag and read handover, the registers and counters, the top-level and unit tests, two proofs and twenty planted faults. With every PREFETCH_ENABLE bit clear the release 1.1 figures hold: hit latency 12, two-host ownership 78 of 80 and 70.1% bandwidth on seed 1. The stream target is missed on the builds with two slices, and the whole large build misses 360 MHz (Measured results and the known issues).
+
+| Check | Result | Tree |
+| --- | --- | --- |
+| `.ci/run` | passed lint, elaboration, 448 tests (0 failed, the known issues aside), coverage above its goals with all 79 cover points hit and 42 of 42 planted faults in CI, in 28.2 minutes and 127.9 processor minutes on eight cores. Three proofs failed on that tree and were mended after it. The two-core time was not measured | df432a1 |
+| `make synth` | the whole large build misses by 205.4 ps. One slice meets with +113.4 ps | df432a1 |
+| `make pnr` | not run as one command. All 22 units routed, timed and proved equal when laid out two at a time, `make gate-reset` and `make gate-test` pass (see Layout) | bd6f538 and df432a1 |
+| `make model` | the eight protocol and pipeline models pass, the two prefetch runs among them | 83e90c4 (its models are those of this tree) |
+
 ## Release 1.1
 
 Release 1.1 adds host classes with way partitioning and bandwidth regulation (register map version 0x00010100), registers the host port's fence, splits the tracker, picks its next free request tracker a cycle ahead, reduces the directory match at P2 and places the memory request unit's macros in a row. Its RTL and tests are those of commit 26f7cf2, on which `.ci/run` passed. Its RTL differs from 23a7ab4, where synthesis and most layout ran, only in the directory checker's reset hold, and its tests in the slice test's check of idle tracker holds. Later commits change documents only.
