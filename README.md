@@ -149,7 +149,7 @@ On this tree `make gate-reset` passes, with every control output known for 2,048
 | Hit latency and the two-host ownership bound with prefetching on and a stream beside them | 12 cycles, 80 cycles | 12 cycles and 78 cycles on every build with a detector | `make test` (`prefetch_hit_latency`, `ownership_contention_prefetch`) |
 | Regulation with prefetching on for every host | the regulation bounds above | 1.053 times rate x W / 1,024 at rate 96 and 1.003 at rate 300 on the small build, and a held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy_prefetch`, `wp3_wait_bound_prefetch`) |
 | Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.7% of lines (3516 of 3561) and 97.1% of branches (1496 of 1540) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 79 cover points hit, the slice's prefetch points among them (commit df432a1) | `make coverage` |
-| Planted faults killed | 30, at most 2 waived | 42 of the 42 rows in CI killed on commit df432a1. Twenty rows (m57 to m76) were then drawn from the lines the stride prefetcher added or changed: thirteen are killed by unit tests and now run in CI, six are killed by small-build top-level prefetch tests and run in `make mutants` only, and m75 survives (see the known issues). Of the 76 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 and m75 survive, and the others left the table when their lines were gone | `make mutants-ci`, `dv/mutants/run.sh ids` |
+| Planted faults killed | 30, at most 2 waived | 55 of the 55 rows in CI killed on commit ddfc4b4. Twenty rows (m57 to m76) were drawn from the lines the stride prefetcher added or changed: thirteen are killed by unit tests and run in CI, six are killed by small-build top-level prefetch tests and run in `make mutants` only, and m75 survives (see the known issues). Of the 76 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 and m75 survive, and the others left the table when their lines were gone | `make mutants-ci`, `dv/mutants/run.sh ids` |
 
 Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit df432a1, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
 
@@ -159,7 +159,7 @@ Release 1.2 adds the stride prefetcher (register map version 0x00010200): the de
 
 | Check | Result | Tree |
 | --- | --- | --- |
-| `.ci/run` | passed lint, elaboration, 448 tests (0 failed, the known issues aside), coverage above its goals with all 79 cover points hit and 42 of 42 planted faults in CI, in 28.2 minutes and 127.9 processor minutes on eight cores. Three proofs failed on that tree and were mended after it. The two-core time was not measured | df432a1 |
+| `.ci/run` | passed: lint and elaboration clean, 499 tests passed and 0 failed with 9 known issues, 32 proofs, coverage above its goals with all 79 cover points hit, 55 of 55 planted faults in CI killed, in 25.0 minutes and 126.1 processor minutes on eight cores. The two-core time was not measured | ddfc4b4 |
 | `make synth` | the whole large build misses by 205.4 ps. One slice meets with +113.4 ps | df432a1 |
 | `make pnr` | not run as one command. All 22 units routed, timed and proved equal when laid out two at a time, `make gate-reset` and `make gate-test` pass (see Layout) | bd6f538 and df432a1 |
 | `make model` | the eight protocol and pipeline models pass, the two prefetch runs among them | 83e90c4 (its models are those of this tree) |
