@@ -16,7 +16,7 @@ Unit tests
      - what it checks
    * - ``common``
      - FIFO, arbiter, priority encoder, one-hot encoder, SECDED, RAM wrappers, skid, credit counters
-     - data order, fairness, every single and double bit flip, RAM contents, credit counts, reset in traffic
+     - data order, fairness, every single and double bit flip, RAM contents, credit counts, reset in traffic, and no credit pulse in a reset that rises with one due
    * - ``datapath/data_array`` and variants
      - data array
      - contents, SECDED correction and detection, bank write queue order and completion, fixed read latency, and a way count that is not a power of two
@@ -43,7 +43,7 @@ Unit tests
      - prefetches on the request input as the router sends them, beside demand: the fill, a hit on a PREFETCHED line by every request kind, each P3 drop that the bench can reach, poisoned fills, P2 drops, the takeover of an outstanding prefetch by each read kind, a hit beside a prefetch of its set at gaps of 1 to 8 cycles, the P0 age drop, the tracker budget, unused evictions, random traffic with prefetches under fixed class masks and hit latency beside a stream of prefetches, with the accounting identities after each phase (see the slice notes, Unit test)
    * - ``host``
      - host port, router, crossbars
-     - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, line data one cycle after its crossbar handshake (noise in every other cycle), and a host response at the slices one cycle after it is sent, with one response taken per cycle for at least 100 cycles in a row where the port has three or more response credits, the port's class taken with the first offer and carried through the router, no new offer under the throttle, and offers held with their payload and class until taken while the throttle rises under them or the host's class changes
+     - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, line data one cycle after its crossbar handshake (noise in every other cycle), and a host response at the slices one cycle after it is sent, with one response taken per cycle for at least 100 cycles in a row where the port has three or more response credits, the port's class taken with the first offer and carried through the router, no new offer under the throttle, and offers held with their payload and class until taken while the throttle rises under them or the host's class changes. In the first cycle of each reset in traffic the host sends on every channel where it still holds a credit, and the port must take nothing and return no credit in any cycle of the reset
    * - ``mem/*``
      - AXI master, memory crossbars
      - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash, and the prefetch flag of each read through the read crossbar and with its read error report
@@ -462,10 +462,10 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
    * - ``credit_return``
      - ``dmsc_credit_return``
      - ``CREDITS`` 3, 4
-     - no credit beyond those owed, a credit in every cycle one is owed, none while disabled
+     - no credit beyond those owed, a credit in every cycle one is owed, none while disabled or in reset
      - abc pdr
      - unbounded
-     - 1.1, 1.3
+     - 0.7, 0.5
    * - ``fifo``
      - ``dmsc_fifo``
      - 4 bits by 3, 4, 5 and 8 entries on flops, 1025 bits by 4 on the RAM

@@ -64,6 +64,9 @@ module credit_return_proof #(
       a_prompt : assert (!(was_enabled && owed != 0) || credit);
       a_quiet_disabled : assert (was_enabled || !credit);
     end
+    if (rst) begin
+      a_quiet_in_reset : assert (!credit);
+    end
   end
 
 endmodule

@@ -26,7 +26,7 @@ module dmsc_credit_return_checker #(
 
   // PROTOCOL
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |=> !credit);
+  assert property (@(posedge clk) rst |-> !credit ##1 !credit);
 
   a_quiet_disabled :
   assert property (@(posedge clk) disable iff (rst) !enable |=> !credit);

@@ -25,7 +25,7 @@ module dmsc_ingress_credit_checker #(
 
   // RETURN
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |=> !credit);
+  assert property (@(posedge clk) rst |-> !credit ##1 !credit);
 
   a_credit_after_init :
   assert property (@(posedge clk) disable iff (rst) credit |-> $past(init_done));

@@ -36,6 +36,8 @@ module dmsc_credit_return #(
     end
   end
 
-  assign credit = credit_reg;
+  // The register clears only at the edge that samples rst, so the output is masked while
+  // rst is high.
+  assign credit = credit_reg & ~rst;
 
 endmodule

@@ -199,7 +199,8 @@ module dmsc_host_port #(
 
   // CREDITS HELD BY THE HOST
   // A message that arrives while the host holds no credit is logged and dropped, so the
-  // queues can never overflow.
+  // queues can never overflow. Nothing is taken while rst is high, because a host may still
+  // send in the first cycle of a reset that reaches it at the same edge.
   reg [REQ_HELD_W-1:0] req_held_reg;
   reg [RSP_HELD_W-1:0] rsp_held_reg;
   reg [DAT_HELD_W-1:0] dat_held_reg;
@@ -207,9 +208,9 @@ module dmsc_host_port #(
   wire rsp_queue_ready;
   wire dat_queue_ready;
 
-  wire req_accept = s_req_valid & (req_held_reg != {REQ_HELD_W{1'b0}}) & req_queue_ready;
-  wire rsp_accept = s_rsp_valid & (rsp_held_reg != {RSP_HELD_W{1'b0}}) & rsp_queue_ready;
-  wire dat_accept = s_dat_valid & (dat_held_reg != {DAT_HELD_W{1'b0}}) & dat_queue_ready;
+  wire req_accept = s_req_valid & (req_held_reg != {REQ_HELD_W{1'b0}}) & req_queue_ready & ~rst;
+  wire rsp_accept = s_rsp_valid & (rsp_held_reg != {RSP_HELD_W{1'b0}}) & rsp_queue_ready & ~rst;
+  wire dat_accept = s_dat_valid & (dat_held_reg != {DAT_HELD_W{1'b0}}) & dat_queue_ready & ~rst;
   // A removed host may keep sending, and its messages are dropped without a report.
   wire no_credit = ~fence_reg & ((s_req_valid & ~req_accept) | (s_rsp_valid & ~rsp_accept) |
       (s_dat_valid & ~dat_accept));

@@ -176,11 +176,22 @@ module tb_credit #(
       end
 
       // RESET IN TRAFFIC
+      // The reset rises in a cycle with a credit pulse due, which must not leave.
       if (cycle % 5000 == 4999) begin
+        spend_percent = 100;
+        free_percent  = 100;
+        for (int settle = 0; !credit && settle < 4 * CREDITS + 8; settle++) begin
+          check_cycle();
+          drive(1'b1, 1'b1);
+          @(negedge clk);
+        end
+        if (!credit) $fatal(1, "tb_credit %0d: no credit due before the reset", CREDITS);
         rst = 1'b1;
         count_rst = 1'b1;
         spend = 1'b0;
         free = 1'b0;
+        #1;
+        if (credit) $fatal(1, "tb_credit %0d: credit in the first cycle of reset", CREDITS);
         @(negedge clk);
         if (credit || available) $fatal(1, "tb_credit %0d: active in reset", CREDITS);
         @(negedge clk);

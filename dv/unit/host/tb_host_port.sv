@@ -991,6 +991,46 @@ module tb_host_port #(
   int dat_seen;
   int snoops_before;
 
+  // RESET IN TRAFFIC
+  // The host's own reset acts at the same edge as the port's, so in the first cycle of the
+  // reset the host keeps this cycle's sends and sends on every channel where it still holds
+  // a credit. The port takes none of them and returns no credit in any cycle of the reset.
+  int reset_sends;  // first cycles of a reset in which the host sent
+
+  task automatic host_into_reset();
+    if (!s_req_valid && req_credits > 0) begin
+      s_req_msg = '0;
+      s_req_msg[`DMSC_REQ_OP_LSB+:3] = 3'(random_below(6));
+      s_req_msg[`DMSC_REQ_RID_LSB+:8] = 8'(random_word());
+      s_req_msg[`DMSC_REQ_LA_LSB+:42] = random_la();
+      s_req_valid = 1'b1;
+    end
+    if (!s_rsp_valid && rsp_credits > 0) begin
+      s_rsp_msg = '0;
+      s_rsp_msg[`DMSC_RSPI_OP_LSB+:2] = `DMSC_RSPI_COMP_ACK;
+      s_rsp_msg[`DMSC_RSPI_HOME_LSB+:12] = {4'(random_below(SLICES)), 8'(random_word())};
+      s_rsp_valid = 1'b1;
+    end
+    if (!s_dat_valid && dat_credits > 0) begin
+      s_dat_msg = '0;
+      s_dat_msg[`DMSC_DATI_HOME_LSB+:12] = {4'(random_below(SLICES)), 8'(random_word())};
+      s_dat_msg[`DMSC_DATI_DATA_LSB+:256] = random_beat();
+      s_dat_valid = 1'b1;
+    end
+    reset_sends += int'(s_req_valid || s_rsp_valid || s_dat_valid);
+  endtask
+
+  task automatic check_reset_cycle();
+    #1;
+    if (u_dut.req_accept || u_dut.rsp_accept || u_dut.dat_accept) begin
+      $fatal(1, "tb_host_port: message taken during reset (%0b %0b %0b)", u_dut.req_accept,
+             u_dut.rsp_accept, u_dut.dat_accept);
+    end
+    if (s_req_credit || s_rsp_credit || s_dat_credit) begin
+      $fatal(1, "tb_host_port: ingress credit during reset");
+    end
+  endtask
+
   task automatic add_segment(segment_kind_t kind, int cycles, int style);
     segment_t segment;
     segment.kind   = kind;
@@ -1050,10 +1090,8 @@ module tb_host_port #(
       SEGMENT_RESET: begin
         rst = 1'b1;
         init_done = 1'b0;
+        host_into_reset();
         clear_model();
-        s_req_valid   = 1'b0;
-        s_rsp_valid   = 1'b0;
-        s_dat_valid   = 1'b0;
         s_snoop_valid = 1'b0;
         s_comp_valid  = 1'b0;
         s_line_valid  = 1'b0;
@@ -1181,6 +1219,7 @@ module tb_host_port #(
     draining_now = 1'b0;
     rst = 1'b1;
     init_done = 1'b0;
+    reset_sends = 0;
     s_req_msg = '0;
     prefetch_enable = 1'b1;
     pf_region_write = 1'b0;
@@ -1231,7 +1270,11 @@ module tb_host_port #(
       begin_segment(plan[number]);
       for (int index = 0; index < plan[number].cycles; index++) begin
         if (plan[number].kind == SEGMENT_RESET) begin
+          check_reset_cycle();
           @(negedge clk);
+          s_req_valid = 1'b0;
+          s_rsp_valid = 1'b0;
+          s_dat_valid = 1'b0;
         end else begin
           step();
         end
@@ -1240,6 +1283,9 @@ module tb_host_port #(
       end_segment(plan[number]);
     end
 
+    if (CYCLES >= 7000 && reset_sends == 0) begin
+      $fatal(1, "tb_host_port: the host never sent in the first cycle of a reset");
+    end
     if (SLICES > 1 && requests_passed == 0) begin
       $fatal(1, "tb_host_port: no request passed an older one for another slice");
     end
@@ -1296,6 +1342,8 @@ module tb_host_port #(
         worst_snoop_latency, longest_response_run, held_rises);
     $display("tb_host_port %0d slices: %0d prefetch offers, %0d issued, %0d dropped at the port",
              SLICES, pf_offers, pf_issued_count, pf_dropped_count);
+    $display("tb_host_port %0d slices: host sent in %0d first cycles of a reset", SLICES,
+             reset_sends);
     done = 1'b1;
   end
 
