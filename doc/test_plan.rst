@@ -46,7 +46,7 @@ Unit tests
      - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, line data one cycle after its crossbar handshake (noise in every other cycle), and a host response at the slices one cycle after it is sent, with one response taken per cycle for at least 100 cycles in a row where the port has three or more response credits, the port's class taken with the first offer and carried through the router, no new offer under the throttle, and offers held with their payload and class until taken while the throttle rises under them or the host's class changes. In the first cycle of each reset in traffic the host sends on every channel where it still holds a credit, and the port must take nothing and return no credit in any cycle of the reset
    * - ``mem/*``
      - AXI master, memory crossbars
-     - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash, and the prefetch flag of each read through the read crossbar and with its read error report
+     - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash, and the prefetch flag of each read through the read crossbar and with its read error report. Before each reset in traffic the memory takes no address or beat for 300 cycles, so the reset finds a read address, a write address and write data waiting, and ``ARVALID``, ``AWVALID`` and ``WVALID`` must be low in every cycle of it
    * - ``maint``
      - maintenance engine and walkers
      - command phases and their order (directory walk, drain, cache walk, drain), every set scanned once per walk plus a second scan after an error, one action per wanted way on a maintenance tracker, drains against a snapshot of busy trackers and writes, the removal fence waits, background scrubs with commands held behind them, and write errors in ``MAINT_STATUS``, against a model of the slices at three sizes

@@ -103,8 +103,11 @@ module dmsc_axi_master_checker #(
   a_rlast :
   assert property (@(posedge clk) disable iff (rst) m_axi_rvalid |-> m_axi_rlast);
 
+  // Idle in every cycle of a reset and in the first cycle after it
+  wire axi_idle = !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid;
+
   a_idle_in_reset :
-  assert property (@(posedge clk) rst |=> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
+  assert property (@(posedge clk) rst |-> axi_idle ##1 axi_idle);
 
   a_no_return_ready_in_reset :
   assert property (@(posedge clk) rst |-> !m_axi_rready && !m_axi_bready);

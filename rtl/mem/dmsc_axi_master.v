@@ -163,6 +163,9 @@ module dmsc_axi_master #(
   );
 
   // AR CHANNEL
+  // The AXI valids are masked while rst is high, because the registers behind them clear
+  // only at the edge that samples it.
+  wire                    ar_valid;
   wire [READ_INDEX_W-1:0] ar_id;
   wire [  `DMSC_LA_W-1:0] ar_la;
 
@@ -174,11 +177,12 @@ module dmsc_axi_master #(
       .s_valid(read_accept),
       .s_ready(ar_space),
       .s_data ({read_id, s_rd_la}),
-      .m_valid(m_axi_arvalid),
+      .m_valid(ar_valid),
       .m_ready(m_axi_arready),
       .m_data ({ar_id, ar_la})
   );
 
+  assign m_axi_arvalid = ar_valid & ~rst;
   assign m_axi_arid = {{(`DMSC_AXI_ID_W - READ_INDEX_W) {1'b0}}, ar_id};
   assign m_axi_araddr = {ar_la, {`DMSC_OFFSET_W{1'b0}}};
   assign m_axi_arlen = 8'd0;
@@ -331,6 +335,7 @@ module dmsc_axi_master #(
   );
 
   // AW CHANNEL
+  wire                     aw_valid;
   wire [WRITE_INDEX_W-1:0] aw_id;
   wire [   `DMSC_LA_W-1:0] aw_la;
 
@@ -342,11 +347,12 @@ module dmsc_axi_master #(
       .s_valid(write_accept),
       .s_ready(aw_space),
       .s_data ({write_id, s_wr_la}),
-      .m_valid(m_axi_awvalid),
+      .m_valid(aw_valid),
       .m_ready(m_axi_awready),
       .m_data ({aw_id, aw_la})
   );
 
+  assign m_axi_awvalid = aw_valid & ~rst;
   assign m_axi_awid = {{(`DMSC_AXI_ID_W - WRITE_INDEX_W) {1'b0}}, aw_id};
   assign m_axi_awaddr = {aw_la, {`DMSC_OFFSET_W{1'b0}}};
   assign m_axi_awlen = 8'd0;
@@ -377,7 +383,7 @@ module dmsc_axi_master #(
       .level  (w_level)
   );
 
-  assign m_axi_wvalid = w_head_valid;
+  assign m_axi_wvalid = w_head_valid & ~rst;
   assign m_axi_wlast  = 1'b1;
 
   // ===========================================================================================

@@ -302,9 +302,9 @@ module tb_axi_master #(
     end
     m_rd_ready    = random_chance(ready_percent);
     m_wresp_ready = random_chance(ready_percent);
-    arready       = random_chance(axi_ready_percent);
-    aw_offer      = random_chance(axi_ready_percent);
-    w_offer       = random_chance(axi_ready_percent);
+    arready       = !memory_hold && random_chance(axi_ready_percent);
+    aw_offer      = !memory_hold && random_chance(axi_ready_percent);
+    w_offer       = !memory_hold && random_chance(axi_ready_percent);
 
     // memory model answers in any order once a request is due
     if (!rvalid || rready) begin
@@ -480,6 +480,9 @@ module tb_axi_master #(
   int phase_cycles;
   int reset_cycles;  // cycles of reset still to run
   bit first_after_reset;
+  bit memory_hold;  // AR, AW and W are held back so that the reset finds them waiting
+  bit reset_check;  // the next reset cycle is the first of a reset in traffic
+  int resets_waiting;  // resets in traffic that found a read, an address and a beat waiting
   int read_accepts;
   int write_accepts;
 
@@ -492,6 +495,7 @@ module tb_axi_master #(
       return;
     end
     rst = 1'b0;
+    memory_hold = 1'b0;
     case (phase)
       PHASE_RANDOM: begin
         if (cycle % 1000 == 0) begin
@@ -502,7 +506,12 @@ module tb_axi_master #(
           error_percent = random_chance(20) ? 50 : 5;
           slave_mode = random_below(SLAVE_MODES);
         end
-        if (cycle % 13000 == 12999) reset_cycles = 1 + random_below(3);
+        // The memory takes no address or beat for 300 cycles before a reset in traffic.
+        memory_hold = (cycle % 13000 >= 12700);
+        if (cycle % 13000 == 12999) begin
+          reset_cycles = 1 + random_below(3);
+          reset_check  = 1'b1;
+        end
         if (cycle >= CYCLES) begin
           // With every ready high and a short memory latency, a read and a write are
           // taken on every cycle as long as the IDs cover the round trip.
@@ -608,6 +617,9 @@ module tb_axi_master #(
     phase_cycles = 0;
     reset_cycles = 3;
     first_after_reset = 1'b0;
+    memory_hold = 1'b0;
+    reset_check = 1'b0;
+    resets_waiting = 0;
     read_accepts = 0;
     write_accepts = 0;
 
@@ -638,6 +650,19 @@ module tb_axi_master #(
       if (rst) begin
         if (rready || bready || s_rd_ready || s_wr_ready) begin
           $fatal(1, "tb_axi_master: ready during reset");
+        end
+        if (arvalid || awvalid || wvalid) begin
+          $fatal(1, "tb_axi_master: AXI valid during reset, AR %0b AW %0b W %0b", arvalid, awvalid,
+                 wvalid);
+        end
+        if (reset_check) begin
+          if (reads_accepted.size() == 0 || writes_for_aw.size() == 0 ||
+              writes_for_w.size() == 0) begin
+            $fatal(1, "tb_axi_master: %0d reads, %0d addresses and %0d beats waiting at reset",
+                   reads_accepted.size(), writes_for_aw.size(), writes_for_w.size());
+          end
+          resets_waiting++;
+          reset_check = 1'b0;
         end
         clear_models();
         ar_idle = 0;
@@ -686,14 +711,15 @@ module tb_axi_master #(
     end
     if (read_faults == 0 || write_faults == 0 || read_stalls == 0 || write_stalls == 0 ||
         aw_waited == 0 || w_waited == 0 || w_first == 0 || prefetch_faults == 0 ||
-        prefetch_faults == read_faults) begin
-      $fatal(1, "tb_axi_master: a case was never reached, %0d %0d %0d %0d %0d %0d %0d %0d",
+        prefetch_faults == read_faults || resets_waiting == 0) begin
+      $fatal(1, "tb_axi_master: a case was never reached, %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              read_faults, write_faults, read_stalls, write_stalls, aw_waited, w_waited, w_first,
-             prefetch_faults);
+             prefetch_faults, resets_waiting);
     end
     $display(
-        "PASS axi_master READS=%0d WRITES=%0d (%0d reads, %0d writes, %0d/%0d errors, %0d W before AW)",
-        AXI_READS, AXI_WRITES, reads_done, writes_done, read_faults, write_faults, w_first);
+        "PASS axi_master READS=%0d WRITES=%0d (%0d reads, %0d writes, %0d/%0d errors, %0d W before AW, %0d resets with AR, AW and W waiting)",
+        AXI_READS, AXI_WRITES, reads_done, writes_done, read_faults, write_faults, w_first,
+        resets_waiting);
     done = 1'b1;
   endtask
 
