@@ -43,7 +43,7 @@ Unit tests
      - prefetches on the request input as the router sends them, beside demand: the fill, a hit on a PREFETCHED line by every request kind, each P3 drop that the bench can reach, poisoned fills, P2 drops, the takeover of an outstanding prefetch by each read kind, a hit beside a prefetch of its set at gaps of 1 to 8 cycles, the P0 age drop, the tracker budget, unused evictions, random traffic with prefetches under fixed class masks and hit latency beside a stream of prefetches, with the accounting identities after each phase (see the slice notes, Unit test)
    * - ``host``
      - host port, router, crossbars
-     - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, line data one cycle after its crossbar handshake (noise in every other cycle), and a host response at the slices one cycle after it is sent, with one response taken per cycle for at least 100 cycles in a row where the port has three or more response credits, the port's class taken with the first offer and carried through the router, no new offer under the throttle, and offers held with their payload and class until taken while the throttle rises under them or the host's class changes. In the first cycle of each reset in traffic the host sends on every channel where it still holds a credit, and the port must take nothing and return no credit in any cycle of the reset
+     - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, line data one cycle after its crossbar handshake (noise in every other cycle), and a host response at the slices one cycle after it is sent, with one response taken per cycle for at least 100 cycles in a row where the port has three or more response credits, the port's class taken with the first offer and carried through the router, no new offer under the throttle, and offers held with their payload and class until taken while the throttle rises under them or the host's class changes. In the first cycle of each reset in traffic the host sends on every channel where it still holds a credit, and the port must take nothing and return no credit in any cycle of the reset. Last, the port is fenced while its host holds 32 egress credits per channel, with a snoop taken in the cycle the fence rises, which must still leave and be answered by the port. Ten cycles after the fence falls the next host returns one credit per channel, and the port must then send exactly one snoop, one response and beat 0 of a line while the slices offer more
    * - ``mem/*``
      - AXI master, memory crossbars
      - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash, and the prefetch flag of each read through the read crossbar and with its read error report. Before each reset in traffic the memory takes no address or beat for 300 cycles, so the reset finds a read address, a write address and write data waiting, and ``ARVALID``, ``AWVALID`` and ``WVALID`` must be low in every cycle of it

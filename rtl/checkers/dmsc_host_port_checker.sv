@@ -133,6 +133,7 @@ module dmsc_host_port_checker #(
   ) u_snp (
       .clk   (clk),
       .rst   (rst),
+      .fence (fence),
       .valid (m_snp_valid),
       .credit(m_snp_credit)
   );
@@ -142,6 +143,7 @@ module dmsc_host_port_checker #(
   ) u_rsp_out (
       .clk   (clk),
       .rst   (rst),
+      .fence (fence),
       .valid (m_rsp_valid),
       .credit(m_rsp_credit)
   );
@@ -151,6 +153,7 @@ module dmsc_host_port_checker #(
   ) u_dat_out (
       .clk   (clk),
       .rst   (rst),
+      .fence (fence),
       .valid (m_dat_valid),
       .credit(m_dat_credit)
   );

@@ -28,6 +28,8 @@ module tb_host_port #(
   // DUT SIGNALS
   logic                    rst;
   logic                    init_done;
+  logic                    fence;
+  logic                    host_enable;
   logic [             3:0] host_class;
   logic                    throttle;
   logic                    s_req_valid;
@@ -64,7 +66,7 @@ module tb_host_port #(
   wire  [             7:0] m_snprsp_tracker;
   wire                     m_snprsp_shared;
   wire                     m_snprsp_data;
-  // The port is never fenced here, so it never answers for its host.
+  // Only the removal case fences the port, so only there does it answer for its host.
   wire                     m_snprsp_removed;
   wire                     ingress_drained;
   wire                     m_wdat_valid;
@@ -114,10 +116,10 @@ module tb_host_port #(
       .clk             (clk),
       .rst             (rst),
       .init_done       (init_done),
-      .fence           (1'b0),
+      .fence           (fence),
       .host_class      (host_class),
       .throttle        (throttle),
-      .host_enable     (1'b1),
+      .host_enable     (host_enable),
       .prefetch_enable (prefetch_enable),
       .pf_region       (4'd0),
       .pf_region_write (pf_region_write),
@@ -384,7 +386,7 @@ module tb_host_port #(
 
   // OUTPUT CHECKS AT THE NEGATIVE EDGE
   task automatic check_host_side();
-    if (m_snprsp_removed) $fatal(1, "tb_host_port: removed answer from a port never fenced");
+    if (m_snprsp_removed) $fatal(1, "tb_host_port: removed answer from a port not fenced");
     if (m_snp_valid) begin
       logic [11:0] home;
       owed_t answer;
@@ -968,6 +970,174 @@ module tb_host_port #(
     end
   endtask
 
+  // HOST REMOVAL WITH CREDITS HELD
+  // The host holds the most egress credits a channel allows when its port is fenced. A snoop
+  // taken in the cycle the fence rises still leaves, and the fenced port answers it for its
+  // host. Ten cycles after the fence falls the next host returns one credit per channel, and
+  // the port then sends exactly one message on each while the slices offer more.
+  localparam FENCE_CYCLES = 16;
+  localparam logic [11:0] FENCE_HOME = 12'h005;
+
+  int removal_snoops;
+  int removal_responses;
+  int removal_beats;
+  int removal_answers;
+
+  function automatic logic [`DMSC_SNP_W-1:0] removal_snoop(logic [11:0] home);
+    logic [`DMSC_SNP_W-1:0] message;
+    message = '0;
+    message[`DMSC_SNP_HOME_LSB+:12] = home;
+    message[`DMSC_SNP_LA_LSB+:42] = random_la();
+    return message;
+  endfunction
+
+  task automatic removal_cycle();
+    @(negedge clk);
+    cycle++;
+    m_snp_credit = 1'b0;
+    m_rsp_credit = 1'b0;
+    m_dat_credit = 1'b0;
+    removal_snoops += int'(m_snp_valid);
+    removal_responses += int'(m_rsp_valid);
+    removal_beats += int'(m_dat_valid);
+    #1;
+    if (m_snprsp_valid) begin
+      if (!m_snprsp_removed || {m_snprsp_slice, m_snprsp_tracker} != FENCE_HOME) begin
+        $fatal(1, "tb_host_port: answer %h/%h from the removed port", m_snprsp_slice,
+               m_snprsp_tracker);
+      end
+      removal_answers++;
+    end
+  endtask
+
+  task automatic removal_case();
+    bit snoop_taken;
+    bit comp_taken;
+    bit line_taken;
+    logic [`DMSC_SNP_W-1:0] fence_snoop;
+    logic [`DMSC_SNP_W-1:0] next_snoop;
+    logic [`DMSC_RSPO_W-1:0] next_comp;
+
+    hold_host = 1'b1;
+    s_req_valid = 1'b0;
+    s_rsp_valid = 1'b0;
+    s_dat_valid = 1'b0;
+    s_snoop_valid = 1'b0;
+    s_comp_valid = 1'b0;
+    s_line_valid = 1'b0;
+    m_route_ready = '1;
+    m_ack_ready = 1'b1;
+    m_snprsp_ready = 1'b1;
+    m_wdat_ready = 1'b1;
+    removal_snoops = 0;
+    removal_responses = 0;
+    removal_beats = 0;
+    removal_answers = 0;
+
+    // Credits up to the limit on every channel
+    for (int pulse = 0; pulse < EGRESS_CREDIT_MAX; pulse++) begin
+      removal_cycle();
+      m_snp_credit = (snp_given < EGRESS_CREDIT_MAX);
+      m_rsp_credit = (rsp_given < EGRESS_CREDIT_MAX);
+      m_dat_credit = (dat_given < EGRESS_CREDIT_MAX);
+      snp_given += int'(m_snp_credit);
+      rsp_given += int'(m_rsp_credit);
+      dat_given += int'(m_dat_credit);
+    end
+    removal_cycle();
+    removal_cycle();
+    if (snp_given != EGRESS_CREDIT_MAX || rsp_given != EGRESS_CREDIT_MAX ||
+        dat_given != EGRESS_CREDIT_MAX || removal_snoops + removal_responses + removal_beats != 0)
+    begin
+      $fatal(1, "tb_host_port: egress credits %0d/%0d/%0d before the removal", snp_given,
+             rsp_given, dat_given);
+    end
+
+    // Fence with a snoop taken as it rises
+    fence = 1'b1;
+    host_enable = 1'b0;
+    fence_snoop = removal_snoop(FENCE_HOME);
+    s_snoop_msg = fence_snoop;
+    s_snoop_valid = 1'b1;
+    #1;
+    if (!s_snoop_ready) $fatal(1, "tb_host_port: snoop not taken as the fence rose");
+    removal_cycle();
+    s_snoop_valid = 1'b0;
+    if (removal_snoops != 1 || m_snp_msg != fence_snoop) begin
+      $fatal(1, "tb_host_port: snoop taken as the fence rose did not leave");
+    end
+    for (int wait_cycle = 1; wait_cycle < FENCE_CYCLES; wait_cycle++) removal_cycle();
+    if (removal_snoops + removal_responses + removal_beats != 1 || removal_answers != 1) begin
+      $fatal(1, "tb_host_port: %0d messages sent and %0d snoops answered while fenced",
+             removal_snoops + removal_responses + removal_beats, removal_answers);
+    end
+
+    // Next host with one credit per channel
+    fence = 1'b0;
+    host_enable = 1'b1;
+    for (int wait_cycle = 0; wait_cycle < 10; wait_cycle++) removal_cycle();
+    if (removal_snoops + removal_responses + removal_beats != 1) begin
+      $fatal(1, "tb_host_port: message sent before the next host returned a credit");
+    end
+    removal_snoops = 0;
+    m_snp_credit = 1'b1;
+    m_rsp_credit = 1'b1;
+    m_dat_credit = 1'b1;
+
+    // Slices offer two snoops, two responses and a line
+    next_snoop = removal_snoop(FENCE_HOME + 12'd1);
+    next_comp = '0;
+    next_comp[`DMSC_RSPO_OP_LSB+:2] = 2'(random_below(3));
+    next_comp[`DMSC_RSPO_RID_LSB+:8] = 8'(random_word());
+    s_snoop_msg = next_snoop;
+    s_snoop_valid = 1'b1;
+    s_comp_msg = next_comp;
+    s_comp_valid = 1'b1;
+    offered_line.rid = 8'(random_word());
+    offered_line.home = {4'd0, 8'(random_word())};
+    offered_line.state = 2'(random_below(3));
+    offered_line.poison = 8'(random_word());
+    offered_line.data = {random_beat(), random_beat()};
+    s_line_rid = offered_line.rid;
+    s_line_home = offered_line.home;
+    s_line_state = offered_line.state;
+    s_line_poison = offered_line.poison;
+    s_line_data = offered_line.data;
+    s_line_valid = 1'b1;
+    for (int offer = 0; offer < 40; offer++) begin
+      #1;
+      snoop_taken = s_snoop_valid && s_snoop_ready;
+      comp_taken  = s_comp_valid && s_comp_ready;
+      line_taken  = s_line_valid && s_line_ready;
+      removal_cycle();
+      if (snoop_taken) begin
+        s_snoop_valid = (s_snoop_msg == next_snoop);
+        s_snoop_msg   = removal_snoop(FENCE_HOME + 12'd2);
+      end
+      if (comp_taken) begin
+        s_comp_valid = (s_comp_msg == next_comp);
+        s_comp_msg[`DMSC_RSPO_RID_LSB+:8] = s_comp_msg[`DMSC_RSPO_RID_LSB+:8] + 8'd1;
+      end
+      if (line_taken) s_line_valid = 1'b0;
+      if (m_dat_valid && (m_dat_msg[`DMSC_DATO_BEAT_BIT] ||
+          m_dat_msg[`DMSC_DATO_RID_LSB+:8] != offered_line.rid)) begin
+        $fatal(1, "tb_host_port: first beat after the removal is not beat 0 of the line");
+      end
+      if (m_snp_valid && m_snp_msg != next_snoop) begin
+        $fatal(1, "tb_host_port: snoop after the removal differs");
+      end
+      if (m_rsp_valid && m_rsp_msg != next_comp) begin
+        $fatal(1, "tb_host_port: response after the removal differs");
+      end
+    end
+    if (removal_snoops != 1 || removal_responses != 1 || removal_beats != 1) begin
+      $fatal(1, "tb_host_port: %0d snoops, %0d responses and %0d beats sent on one credit each",
+             removal_snoops, removal_responses, removal_beats);
+    end
+    s_snoop_valid = 1'b0;
+    s_comp_valid  = 1'b0;
+  endtask
+
   // TEST PLAN
   // The plan is a list of segments run by one loop, so the cycle task is expanded once.
   typedef enum {
@@ -1219,6 +1389,8 @@ module tb_host_port #(
     draining_now = 1'b0;
     rst = 1'b1;
     init_done = 1'b0;
+    fence = 1'b0;
+    host_enable = 1'b1;
     reset_sends = 0;
     s_req_msg = '0;
     prefetch_enable = 1'b1;
@@ -1282,6 +1454,7 @@ module tb_host_port #(
       end
       end_segment(plan[number]);
     end
+    removal_case();
 
     if (CYCLES >= 7000 && reset_sends == 0) begin
       $fatal(1, "tb_host_port: the host never sent in the first cycle of a reset");
