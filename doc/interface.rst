@@ -37,6 +37,10 @@ The block is one parameterized design. The shipped configuration holds these bui
      - 4 to 16 ways
      - 8 x 4096 (32K entries)
      - 8 x 1024 (8K entries)
+   * - ``TAG_BANKS`` per slice
+     - a power of two, at most ``CACHE_SETS`` and ``DIR_SETS``
+     - 8
+     - 4
    * - ``TRACKERS`` per slice
      - 16 to 256
      - 128
@@ -61,14 +65,15 @@ Clock and reset
 
 One clock ``clk`` runs the whole block, APB included. One synchronous reset ``rst``, active high, resets every control register. RAM contents are not reset.
 
-While ``rst`` is high and during the RAM initialization that follows it, the block accepts nothing.
+While ``rst`` is high, from its first cycle, and during the RAM initialization that follows it, the block accepts nothing.
 
 * No credit pulse leaves on ``s_req_credit``, ``s_rsp_credit`` or ``s_dat_credit``. A host therefore has no credit and sends nothing. A message that arrives anyway is dropped.
 * Egress credit pulses on ``m_*_credit`` are ignored while ``rst`` is high. After reset the home holds zero egress credits.
 * ``s_apb_pready`` is low while ``rst`` is high. APB is served from the first cycle after reset, during RAM initialization too.
 * AXI outputs are idle, with ``m_axi_bready`` and ``m_axi_rready`` low. The memory controllers share the block's reset, as AXI requires of both ends of a link, so no read data or write response for a request issued before the reset is returned after it. A write whose data was accepted before the reset may or may not have reached memory.
+* A message on ``m_snp``, ``m_rsp`` or ``m_dat`` can still leave in the first cycle of ``rst``. The host, reset with the block, drops it. From the second cycle of ``rst`` these channels are idle.
 
-After ``rst`` falls, every slice writes each tag and directory set invalid, one set per cycle. The ``STATUS`` register shows ``init done`` when every slice has finished. From the next cycle each host port returns its initial ingress credits, one pulse per cycle per channel (``REQ_CREDITS``, ``RSP_CREDITS`` and ``DAT_CREDITS``, 8 each). A request sent in the cycle after its first credit pulse is accepted normally.
+After ``rst`` falls, every slice writes each tag and directory set invalid, one set of each of its ``TAG_BANKS`` tag banks per cycle. Initialization therefore takes I = max(``CACHE_SETS``, ``DIR_SETS``) / ``TAG_BANKS`` cycles: 512 on the large and small builds, 32 on the layout build, 64 on ``WIDE``, 128 on ``FULLMAP``, ``ONESLICE`` and ``ODDWAYS``, and 32 on ``MANYSLICE``. Counting the first cycle with ``rst`` low as cycle 0, the ``STATUS`` register shows ``init done`` from cycle I. From cycle I + 1 each host port returns its initial ingress credits, one pulse per cycle per channel (``REQ_CREDITS``, ``RSP_CREDITS`` and ``DAT_CREDITS``, 8 each). A request sent in the cycle after its first credit pulse is accepted normally.
 
 The host returns its initial egress credits after reset, one pulse per cycle per channel, and the home may send from the cycle after the first pulse. A host holds at most ``EGRESS_CREDIT_MAX`` (32) egress credits per channel.
 
@@ -496,7 +501,7 @@ Directory
 
 A directory entry is I, shared (up to ``POINTERS`` host pointers, or a sharer bit per host when ``POINTERS`` is at or above ``HOSTS``), broadcast, or exclusive (one owner). Entries are allocated by ReadShared and ReadOwn. When a directory set is full, the slice chooses a victim entry and back-invalidates its hosts with SnpInv (every enabled host for a broadcast entry). Dirty data returned by a back-invalidation is written into the cache, or written around to memory when the eviction tracker's class has an empty way mask.
 
-Adding a sharer to an entry whose pointers are all used starts an overflow probe. The read is answered at once. SnpData goes to the named hosts. Hosts that answer I are removed, and the entry goes to broadcast mode only if every named host still holds the line. In broadcast mode ReadShared and CleanEvict do not change the entry, and every invalidation snoops every enabled host. An entry leaves broadcast mode only when an invalidation empties the line (ReadOwn, WriteNoSnoop, eviction or maintenance).
+Adding a sharer to an entry whose pointers are all used starts an overflow probe. The read is answered at once. SnpData goes to the named hosts. Hosts that answer I are removed, and the entry goes to broadcast mode only if every named host still holds the line. In broadcast mode ReadShared and CleanEvict do not change the entry. A ReadOwn snoops every enabled host but the requester, and every other invalidation (WriteNoSnoop, eviction or maintenance) snoops every enabled host. An entry leaves broadcast mode only when an invalidation empties the line (ReadOwn, WriteNoSnoop, eviction or maintenance).
 
 A ReadShared that finds another host as exclusive owner sends it SnpData and names both hosts. When the two do not fit in the pointers (one pointer per entry), the owner gets SnpInv instead, any dirty data it returns is forwarded to the reader and written into the cache (or around it, when the reader's class has an empty way mask), and the reader becomes the only sharer. This handoff never moves the entry to broadcast.
 
@@ -516,7 +521,7 @@ The testbench checks these on every cycle.
 Errors and poison
 -----------------
 
-Each 64-bit word carries a poison bit from the host data channel through the cache and memory (``wuser`` and ``ruser`` bit ``i`` for word ``i``) to the read data. Poison is never cleared by a read. It is cleared only by a write that covers all eight bytes of that word.
+Each 64-bit word carries a poison bit from the host data channel through the cache and memory (``wuser`` and ``ruser`` bit ``i`` for word ``i``) to the read data. Poison is never cleared by a read. It is cleared only by a write that covers all eight bytes of that word. A write that covers part of a word merges its bytes and ORs its poison bit into the word's poison. This holds in the cache and, for a WriteNoSnoop written around it, in memory, which must merge ``wuser`` under ``wstrb`` in the same way.
 
 The data of a poisoned word is not defined for the host, which must not use it. The block still stores and returns a known value in every such word. A word poisoned because its data never arrived (see Host removal) holds zero, and any other poisoned word holds the data that came with its poison.
 
@@ -630,7 +635,7 @@ Directory scrub
   Every directory entry is read, and an entry with a corrected error is written back. A scrub also runs every ``SCRUB_INTERVAL`` x 1024 cycles when the interval is not zero.
 
 Release failed writes
-  The failed-write tables and their overflow flags are cleared, so later reads of those lines return memory data again. The command ends in the cycle after it starts.
+  The failed-write tables and their overflow flags are cleared. Later reads of those lines that miss the cache return memory data again. A copy that a read cached while the write had failed, or while the overflow flag was set, keeps that poison until a write covers its words or the line leaves the cache. The command ends in the cycle after it starts.
 
 When a range command ends, memory holds every write whose WriteGrant, or whose snoop data, reached the block before the command was written. This covers a WriteNoSnoop written around the cache as well as dirty lines in the cache. To keep that promise the engine finishes its directory walk first, then waits until every tracker that was busy at that point has completed, and only then walks the cache. ``MAINT_STATUS`` reports a memory write error met during the command: the bit is set by any memory write error (log type 9) reported between the write that starts the command and its end, whatever line it hit.
 
@@ -682,7 +687,7 @@ The background scrub is started by a counter of cycles. The counter restarts whe
 Host removal
 ------------
 
-Software removes a host with the remove host command. The block fences the host's port at once, and the host's ``HOST_ENABLE`` bit is cleared in the same cycle.
+Software removes a host with the remove host command. The block raises the fence of the host's port in the second cycle after the access phase of the command, or in the second cycle after the last cycle of a background scrub that the command waited for. ``HOST_ENABLE`` reads the host's bit clear from the cycle after the fence is raised.
 
 * The port accepts nothing more from the host and returns no credits. It drops the requests in its ingress queue, and drops without logging every message that the host sends after the fence.
 * The port answers every snoop it holds, owes, or later receives for the host with a SnpResp that the slice treats as removed.
