@@ -463,7 +463,7 @@ Errors that a directory scrub finds are reported by the slice like errors found 
 
 Bit 12 of the info word is the prefetch flag. The memory port sets it in a type 8 record whose read was issued for a prefetch, and it reads as zero in every other record. Bits 15:13 read as zero. The line address is split over ``ADDR_LO`` (bits 31 to 0) and ``ADDR_HI`` (bits 41 to 32 in bits 9:0). The syndrome is in bits 7:0.
 
-Several errors can arrive in one cycle. They are ordered by source:
+Several errors can arrive in one cycle (see Timing of the log and counters for the cycle of each source). They are ordered by source:
 
 - slices in index order, and within one slice the data error, then the tag or directory error, then the protocol error;
 - then memory ports in index order, with the read error of a port before its write error;
@@ -494,11 +494,11 @@ Seven 48-bit counters add up events from all slices. Several slices can report i
    * - 0x100
      - 0x104
      - ``HITS``
-     - requests that hit the cache
+     - ReadShared, ReadOwn and ReadOnce that hit the cache
    * - 0x108
      - 0x10C
      - ``MISSES``
-     - requests that missed the cache
+     - ReadShared, ReadOwn and ReadOnce that missed the cache, a read that takes a prefetch over included
    * - 0x110
      - 0x114
      - ``BROADCAST_SNOOPS``
@@ -510,7 +510,7 @@ Seven 48-bit counters add up events from all slices. Several slices can report i
    * - 0x120
      - 0x124
      - ``SNOOPS``
-     - every snoop sent
+     - every snoop that a slice sends, also one that a fenced port answers itself
    * - 0x128
      - 0x12C
      - ``EVICTIONS``
@@ -518,7 +518,7 @@ Seven 48-bit counters add up events from all slices. Several slices can report i
    * - 0x130
      - 0x134
      - ``POISONED_READS``
-     - reads answered with poisoned data
+     - lines of read data with any word poisoned, as the slices send them, also those that a fenced port drops
 
 A low word holds counter bits 31 to 0. Reading it also copies bits 47 to 32 of the same sample into a shadow register of that counter, and a read of the high word returns the shadow in bits 15:0. Software reads the low word first and then the high word to get a consistent 48-bit value. A high word read without a low word read before it returns the shadow of the last low word read, or zero after reset. The counters wrap at 2^48. Writing one to ``COUNTER_CONTROL`` bit 0 (with byte lane 0 strobed) clears all seven counters, the ``CLASS_LINES`` counts and the nine prefetch counters.
 
@@ -701,7 +701,32 @@ The prefetch counters are read like the event counters, and ``COUNTER_CONTROL`` 
 Timing of the log and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The log and the counters are pipelined, so a pulse shows in the registers a few cycles after it arrives. A slice's error reports leave the slice through a register, so they arrive one cycle after the slice finds the error, and a slice's protocol error arrives two cycles after the message that caused it. Memory port and host port errors arrive in the cycle they are found. A clear discards from the log every pulse that arrived before the access phase of the clearing write and keeps every pulse from that cycle on. The interrupt causes of the discarded pulses still reach ``IRQ_STATUS``. For ``CLASS_LINES`` a charge arrives in the cycle in which it leaves its slice.
+The log and the counters are pipelined, so a pulse shows in the registers a few cycles after it arrives. The table gives the cycle in which each source's error arrives at the log, counted from the event at the block's ports where there is one. These cycles decide which errors meet in one cycle and are ordered as under Error log, and which errors a clear drops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - error
+     - arrives at the log
+   * - slice, data, tag or directory error
+     - one cycle after the pass that finds it
+   * - slice, protocol error (a CompAck, SnpResp or data beat that its tracker does not expect)
+     - two cycles after the message reaches the slice. That is four cycles after the message is valid at its host port when it waits nowhere on the way: the port's queue for its channel is empty, the crossbar takes it at once, and a data beat finds the line buffer's write port free
+   * - memory port, read or write error
+     - two cycles after the R or B handshake that carried it. When a port takes a failing R and a failing B in the same cycle, one of the two errors arrives a cycle later, and the port alternates which goes first
+   * - host port, cause 6, a message sent without a credit
+     - one cycle after the message
+   * - host port, cause 2, 3, 4 or 5, a response whose home ID names no slice or whose opcode is illegal, a SnpResp for which the port owes no snoop, or a data beat whose home ID names no slice
+     - two cycles after the message when the port's queue for its channel is empty, and otherwise one cycle after the message reaches the head of that queue
+   * - host port, cause 1, an illegal request opcode
+     - one cycle after its Error response enters the port's response queue, so two cycles after the request at the earliest
+   * - register interface, a refused command
+     - one cycle after the access phase of the write
+
+A host port reports one error per cycle, the lowest cause first. An error that meets a lower cause waits for it, and an error of a cause that is already waiting is merged into that report.
+
+A clear discards from the log every pulse that arrived before the access phase of the clearing write and keeps every pulse from that cycle on. The interrupt causes of the discarded pulses still reach ``IRQ_STATUS``. For ``CLASS_LINES`` a charge arrives in the cycle in which it leaves its slice.
 
 .. list-table::
    :header-rows: 1
