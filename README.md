@@ -45,7 +45,7 @@ The tool flow, the tools' versions and the step each runs are described in [tool
 
 ## Layout
 
-The layout build (`DMSC_BUILD_PNR`) is the small build with 64 KiB of cache per slice, laid out on ASAP7 at 360 MHz with its arrays on the platform's SRAM macros. Synthesized whole (`make gate-reset` on this tree), it has 654,914 cells, 130,975 registers and 540 macros, far more than the 40,000 cells up to which a block is laid out whole. We therefore lay it out unit by unit. Each unit is synthesized with the layout build's defines as its own top, then placed and routed from the one set of flow settings and constraints in `syn/`.
+The layout build (`DMSC_BUILD_PNR`) is the small build with 64 KiB of cache per slice, laid out on ASAP7 at 360 MHz with its arrays on the platform's SRAM macros. Synthesized whole (see the gate-level figures below), it is far larger than the 40,000 cells up to which a block is laid out whole. We therefore lay it out unit by unit. Each unit is synthesized with the layout build's defines as its own top, then placed and routed from the one set of flow settings and constraints in `syn/`.
 
 A unit is a module of the slice or the top. The top uses its crossbars with different counts and widths, so each crossbar instance is a unit of its own, named after the instance without its `u_` prefix. Where an instance passes parameters that differ from its module's defaults, the unit is synthesized with those values (`PNR_PARAMS_` in the Makefile). Together the units hold every module below the slice and the top. The slice and the top themselves are wiring, apart from the slice's feed select over the trackers (a decoder and a priority encoder), so they are not laid out on their own. The units of one slice add up to more than 200,000 cells after synthesis, so the slice as a whole is past the size that the flow takes even with fewer trackers, and it has not been laid out.
 
@@ -123,17 +123,23 @@ The AXI master left 311 and 296 router faults on M4 beside its register-file mac
 
 The line buffer's first layout, with the ports timed against the clock pin, stopped at clock tree synthesis. There hold repair inserted 15,894 buffers, reached its buffer limit and failed (RSZ-0060). Its 3,935 failing endpoints were the registers and macro pins that take inputs directly: the host data skid, the fill and update queues, and the write ports of the two halves. The inputs arrive 50 ps after the ideal edge, while the timing-driven tree reached the macros after 166 ps and the registers after up to 377 ps at the slow corner, so the worst input needed 300 ps of padding. With the ports on the virtual clock the tree has 11 ps of skew (216 to 228 ps), and the layout passes with 5,774 hold buffers. The worst of them sit before the write data pins of the update queue's register-file macros, whose hold time is 50 ps.
 
-Synthesis of the whole layout build in `make gate-reset` on this tree (652,469 cells) has no failing endpoint at the slow corner before any repair, with a worst slack of 23.9 ps. On the tree before, it failed by 233 ps from each slice's P4 write row into the read registers of the flip-flop RRPV arrays, whose bank address select took a compare of the P4 write set. The tag arrays now register that select one-hot from P3 (design notes, Timing). The paths between units that failed on older trees, from the data array into the line buffer and from the tracker into the send unit, no longer fail. The slice and the top are not laid out, so the whole design's wires are only estimated there.
-
 `make gate-test` runs one top-level test of the C++ harness (`random_mix` by default, `GATE_TEST`) on the netlist that `make gate-reset` wrote. It takes the layout build rather than the small build, because the two differ only in the size of the arrays, which sit in macros, and the small build would need a second synthesis of the whole design. The simulator builds the harness through its Verilator-compatible front end, from the platform's cell models with their sequential tables and the project's macro models, and every register starts from a random value. Verilator itself did not finish verilating this netlist (see the tool notes in `tools/README.rst`). The netlist has no monitors, so the directory view check is turned off (`+no_directory_view`), and `dv/gate/tb_gate_dpi.sv` stands in for the DPI functions of the monitors and the RAM models so that the harness links. The reference model still checks every read.
 
-On this tree `make gate-reset` passes, with every control output known for 2,048 cycles after reset, and `make gate-test` passes `random_mix` on seed 1 in 15,128 cycles with 5,079 reads checked and no error. The harness build took 177 processor seconds at a peak of 4.1 GB with two compile jobs, and the run 22 processor seconds in 35 MB. With one data output bit of the netlist inverted by hand, the same run fails at cycle 195 on a wrong read. An RTL harness of the layout build, built by hand with the small build's Verilator options and the checkers and monitors in, ran `random_mix` on seeds 1 to 3 and eight other tests on seed 1 in exactly the cycle counts and read counts of the netlist, which passed all of them too (see the gate-level-test line of the known issues).
+The gate-level figures of this tree come from commit df432a1, whose RTL is this tree's. The slice and the top are not laid out, so the synthesis in `make gate-reset` only estimates the wires between units.
+
+| Check | Result |
+| --- | --- |
+| Synthesis of the whole layout build (`make gate-reset`) | 697,856 cells, no failing endpoint at the slow corner before repair, worst setup slack +111.3 ps |
+| Reset of the netlist (`make gate-reset`) | passes, with every control output known for 2,048 cycles after reset |
+| `random_mix` on the netlist (`make gate-test`, seed 1, prefetching on) | passes in 15,389 cycles with 5,090 reads checked |
+
+Two checks of the gate-level harness itself were made on the older tree ac4ba69. With one data output bit of its netlist inverted by hand, `random_mix` failed at cycle 195 on a wrong read. An RTL harness of the layout build, built by hand with the small build's Verilator options and the checkers and monitors in, ran `random_mix` on seeds 1 to 3 and eight other tests on seed 1 in exactly the cycle counts and read counts of that netlist, which passed all of them too (see the gate-level-test line of the known issues).
 
 ## Measured results
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Read hit latency, unloaded, first data beat | 16 cycles or fewer | 12 cycles on every build | `make test` (`hit_latency`) |
+| Read hit latency, unloaded, from the cycle in which the request is valid at the host port to the cycle in which read data beat 0 is valid there | 16 cycles or fewer | 12 cycles on every build | `make test` (`hit_latency`) |
 | Sustained bandwidth, large build, uniform random reads, 90% hits | 70% of host-port bandwidth | 70.1% with silent drops (seed 1), and 70.6%, 70.8% and 71.1% on seeds 2 to 4. 41.4% with a CleanEvict on every drop. The margin is small (see the known issues) | `make test` (`large/bandwidth`) |
 | Sequential reads, large build, 32768 consecutive cached lines, every host taking the next line | none given; the test requires 70% of host-port bandwidth | 78.4% of host-port bandwidth (seed 1) | `make test` (`large/sequential_read`) |
 | Broadcast snoops with no line shared past the pointer count | 0 | 0 on the large, 64-host one-pointer and sixteen-slice builds, owner-to-reader migrations included | `make test` (`zero_broadcast`) |
@@ -141,17 +147,17 @@ On this tree `make gate-reset` passes, with every control output known for 2,048
 | Way partitioning keeps a class's working set | a class whose working set fits its ways keeps hitting beside a streaming class | 0% hits with shared masks, 100% with disjoint masks, on the small and 64-host builds | `make test` (`wp_isolation`) |
 | An unregulated class beside a throttled one | loses no more than a tenth of its bandwidth | 273.1 lines per 1,024 cycles alone, 271.7 beside (0.5% less), small and 64-host builds | `make test` (`bw_neighbour`) |
 | Regulated class over a long window | at most rate x W / 1,024 + burst + lines in flight | 1.053 times rate x W / 1,024 at rate 96 and 1.003 (small) or 1.015 (64 hosts) at rate 300, inside the bound. A held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy`, `wp3_wait_bound`) |
-| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | missed by the whole large build on commit df432a1, whose RTL is this tree's: -205.4 ps before repair, from the maintenance walker's queue and HOST_ENABLE into the request tracker entries, the P3 host into the P4 outcome and the stride detector's update stage (see the known issues). Met by one slice with +113.4 ps and by the whole layout build with +111.3 ps (697,856 cells), both on df432a1 with no failing endpoint. The best large-build figure with the prefetcher was +9.4 ps on commit 0f08505 | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
+| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | missed by the whole large build on commit df432a1, whose RTL is this tree's: -205.4 ps before repair, from the maintenance walker's queue and HOST_ENABLE into the request tracker entries, the P3 host into the P4 outcome and the stride detector's update stage (see the known issues). Met by one slice with +113.4 ps on df432a1 with no failing endpoint, and by the whole layout build (see Layout). The best large-build figure with the prefetcher was +9.4 ps on commit 0f08505 | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units with this tree's RTL: no DRC violation, every net routed, worst setup slack 525.3 ps (tag pipeline) and worst hold slack 4.7 ps (maintenance walker) over both corners, each routed netlist proved equal to the RTL, the tracker at 32 trackers. The units were laid out two at a time (see Layout). The slice and the top as a whole are not laid out | `make pnr-<unit>` |
-| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met on commit df432a1: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (seed 1, with prefetching on, 15,389 cycles, 5,090 reads checked) | `make gate-reset`, `make gate-test` |
-| Cold sequential stream, one host, ReadShared, 16 outstanding, degree 4, distance 16, 64 KiB regions | 75% of demand reads served with no memory read of their own, and 1.5 times the lines per cycle of prefetching off | met on the large build (91.8%, 1.73 times) and the sixteen-slice build (84.8%, 1.64 times). Missed on the small and 64-host builds (62.1%, 1.39 times) and the full-map build (35.5%, 1.20 times), whose two slices have 8 or 4 prefetch trackers each (see the known issues). The 4 KiB region gave 66.8% and 1.40 times on the large build | `make test` (`prefetch_stream`) |
+| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met on commit df432a1: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (figures in Layout) | `make gate-reset`, `make gate-test` |
+| Cold sequential stream of 256 lines, one host, ReadShared, 16 outstanding, degree 4, distance 16, 64 KiB regions | 75% of demand reads served with no memory read of their own, and 1.5 times the lines per cycle of prefetching off | met on the large build (91.8%, 1.73 times) and the sixteen-slice build (84.8%, 1.64 times). Missed on the small and 64-host builds (62.1%, 1.39 times) and the full-map build (35.5%, 1.20 times), whose two slices have 8 or 4 prefetch trackers each (see the known issues). The 4 KiB region gave 66.8% and 1.40 times on the large build | `make test` (`prefetch_stream`) |
 | Uniform random reads with prefetching on for every host, large build | prefetches issued under 1% of demand reads, 70% of host-port bandwidth | 0.000% of demand reads prefetched, and 70.1% of host-port bandwidth on seed 1. Seeds 2 to 4 not run | `make test` (`large/prefetch_random`) |
-| Hit latency and the two-host ownership bound with prefetching on and a stream beside them | 12 cycles, 80 cycles | 12 cycles and 78 cycles on every build with a detector | `make test` (`prefetch_hit_latency`, `ownership_contention_prefetch`) |
+| Hit latency, counted as above, and the two-host ownership bound with prefetching on for every host and a stream beside them (see below) | 12 cycles, 80 cycles | 12 cycles and 78 cycles on every build with a detector | `make test` (`prefetch_hit_latency`, `ownership_contention_prefetch`) |
 | Regulation with prefetching on for every host | the regulation bounds above | 1.053 times rate x W / 1,024 at rate 96 and 1.003 at rate 300 on the small build, and a held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy_prefetch`, `wp3_wait_bound_prefetch`) |
 | Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.7% of lines (3516 of 3561) and 97.1% of branches (1496 of 1540) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 79 cover points hit, the slice's prefetch points among them (commit df432a1) | `make coverage` |
 | Planted faults killed | 30, at most 2 waived | 55 of the 55 rows in CI killed on commit ddfc4b4. Twenty rows (m57 to m76) were drawn from the lines the stride prefetcher added or changed: thirteen are killed by unit tests and run in CI, six are killed by small-build top-level prefetch tests and run in `make mutants` only, and m75 survives (see the known issues). Of the 76 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 and m75 survive, and the others left the table when their lines were gone | `make mutants-ci`, `dv/mutants/run.sh ids` |
 
-Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit df432a1, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
+The ownership rows and the cold stream row hold for the testbench's unloaded memory, which takes every AXI address and write data beat at once, returns read data from 40 cycles after the read's address handshake and a write response from 40 cycles after it has taken both the write's address and its data. The stream beside the hit and the ownership pair is a stride-1 ReadShared stream of another host (16 outstanding, degree 4, distance 16, 64 KiB regions). Its host sends no request from four cycles before the hit or the pair until it completes, and the hit's line shares no cache or directory set with the stream's nearby lines. Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit df432a1, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
 
 ## Release 1.2
 
