@@ -132,6 +132,7 @@ void Environment::DriveHosts() {
   for (int index = 0; index < Hosts(); ++index) {
     HostDrive drive;
     hosts_[index]->Drive(cycle_, &drive);
+    if (on_drive) on_drive(index, &drive);
     SetBit(top.s_req_valid, index, drive.req_valid);
     SetBit(top.s_rsp_valid, index, drive.rsp_valid);
     SetBit(top.s_dat_valid, index, drive.dat_valid);
@@ -171,8 +172,11 @@ void Environment::ObserveHosts() {
     bool response = GetBit(top.m_rsp_valid, index);
     bool data = GetBit(top.m_dat_valid, index);
     if (in_reset_) {
-      if (options.check_reset_outputs && cycle_ > reset_start_ && (request_credit || response_credit || data_credit || snoop || response || data)) {
-        TB_ERROR("host port %d: credit or egress message during reset", index);
+      bool first = cycle_ == reset_start_;
+      bool egress = snoop || response || data;
+      if (ResetCycleChecked() && (request_credit || response_credit || data_credit || (!first && egress))) {
+        TB_ERROR("host port %d: %s during reset%s", index, first ? "credit pulse" : "credit or egress message",
+                 first ? ", in the cycle in which rst rose" : "");
       }
       continue;
     }
@@ -254,7 +258,13 @@ void Environment::ObservePorts() {
       pins.arsize = static_cast<uint32_t>(GetBits(top.m_axi_arsize, index * 3, 3));
       pins.arburst = static_cast<uint32_t>(GetBits(top.m_axi_arburst, index * 2, 2));
     }
-    bool check = !in_reset_ || (options.check_reset_outputs && cycle_ > reset_start_);
+    bool check = !in_reset_ || ResetCycleChecked();
+
+    // The first cycle of a reset in mid-run is checked for the request valids alone.
+    if (in_reset_ && cycle_ == reset_start_) {
+      pins.bready = false;
+      pins.rready = false;
+    }
     if (options.verbose && !in_reset_) {
       if (pins.arvalid) TB_INFO("port %d AR%s id %u line %" PRIx64, index, GetBit(top.m_axi_arready, index) ? "" : " (stall)", pins.arid, pins.araddr >> 6);
       if (pins.awvalid) TB_INFO("port %d AW%s id %u line %" PRIx64, index, GetBit(top.m_axi_awready, index) ? "" : " (stall)", pins.awid, pins.awaddr >> 6);
@@ -266,6 +276,15 @@ void Environment::ObservePorts() {
 }
 
 // CLOCKING
+// Outputs are defined only after the first edge of the reset at power-up, so that edge is
+// never checked. A reset in mid-run starts from defined state, and its first cycle is checked
+// when a test asks for it. Tests that check the ports during reset turn the checks on.
+bool Environment::ResetCycleChecked() const {
+  if (!in_reset_ || !options.check_reset_outputs) return false;
+  if (cycle_ > reset_start_) return true;
+  return options.check_first_reset_cycle && reset_start_ > 0;
+}
+
 void Environment::Step() {
   Report::Get().SetCycle(cycle_);
   for (auto& host : hosts_) host->SetCycle(cycle_);
@@ -286,9 +305,7 @@ void Environment::Step() {
   top_->clk = 0;
   top_->eval();
 
-  // Outputs are defined only after the first edge of a synchronous reset, so that edge
-  // is never checked. Tests that check the ports during reset turn the checks on.
-  context_->assertOn(!(in_reset_ && (!options.check_reset_outputs || cycle_ == reset_start_)));
+  context_->assertOn(!in_reset_ || ResetCycleChecked());
 
   ObserveHosts();
   ObservePorts();

@@ -26,6 +26,7 @@ struct Options {
   uint64_t seed = 1;
   bool verbose = false;
   bool check_reset_outputs = false;
+  bool check_first_reset_cycle = false;  // of a reset in mid-run, with check_reset_outputs
   bool directory_view = true;  // off for a netlist, which has no monitors
   int credit_start_delay = 0;
   std::vector<std::string> simulator_arguments;
@@ -46,6 +47,7 @@ class Environment {
   bool AllIdle() const;
   uint64_t Cycle() const { return cycle_; }
   bool InReset() const { return in_reset_; }
+  uint64_t ResetStart() const { return reset_start_; }
   bool Irq() const;
 
   // REGISTERS
@@ -83,9 +85,12 @@ class Environment {
   std::function<void()> before_cycle;
   std::function<void()> after_reset;
   std::function<void(int host, const ReqMsg& msg)> on_request;
+  // Sees and may change what each host drives, in reset cycles too
+  std::function<void(int host, HostDrive* drive)> on_drive;
 
  private:
   void Trace(int index, const HostDrive& drive) const;
+  bool ResetCycleChecked() const;
   void DriveHosts();
   void ObserveHosts();
   void DrivePorts();

@@ -200,7 +200,10 @@ void MemoryPort::Observe(uint64_t cycle, const AxiMasterPins& pins, bool in_rese
   cycle_ = cycle;
   if (in_reset) {
     if (pins.bready || pins.rready) TB_ERROR("memory port %d: bready or rready high during reset", index_);
-    if (pins.awvalid || pins.wvalid || pins.arvalid) TB_ERROR("memory port %d: AXI request during reset", index_);
+    if (pins.awvalid || pins.wvalid || pins.arvalid) {
+      TB_ERROR("memory port %d: AXI request during reset (arvalid %d, awvalid %d, wvalid %d)", index_, pins.arvalid,
+               pins.awvalid, pins.wvalid);
+    }
     last_aw_stalled_ = last_w_stalled_ = last_ar_stalled_ = false;
     return;
   }

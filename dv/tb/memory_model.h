@@ -116,6 +116,10 @@ class MemoryPort {
   bool Idle() const;
   size_t InFlight() const { return reads_.size() + writes_.size(); }
   size_t ReadsInFlight() const { return reads_.size() + (read_presented_ ? 1 : 0); }
+  // Valid without ready on a channel in the last cycle observed
+  bool ReadAddressWaiting() const { return last_ar_stalled_; }
+  bool WriteAddressWaiting() const { return last_aw_stalled_; }
+  bool WriteDataWaiting() const { return last_w_stalled_; }
 
   MemorySettings settings;
   MemoryStats stats;
