@@ -230,6 +230,14 @@ void HostModel::SendStrayResponse(const RspInMsg& msg) {
   responses_.push_back(stray);
 }
 
+void HostModel::SendStrayData(const DatInMsg& msg) {
+  PendingData stray{};
+  stray.msg = msg;
+  stray.ready = cycle_;
+  stray.rid = -1;
+  data_.push_back(stray);
+}
+
 bool HostModel::Store(uint64_t la, const uint8_t* bytes) {
   auto line = lines_.find(la);
   if (line == lines_.end()) return false;

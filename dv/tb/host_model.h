@@ -85,6 +85,8 @@ class HostModel {
   int IssueIllegal(uint32_t opcode, uint64_t la);
   // A response that no request of this host asked for, sent when a credit allows.
   void SendStrayResponse(const RspInMsg& msg);
+  // A data beat that no request of this host owes, sent when a credit allows.
+  void SendStrayData(const DatInMsg& msg);
   bool Store(uint64_t la, const uint8_t* bytes);
   bool Drop(uint64_t la);
   LineState State(uint64_t la) const;
