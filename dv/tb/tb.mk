@@ -73,6 +73,10 @@ TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_
 TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
 TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) $(TB_INTERLEAVE)
 
+# Reset, protocol error and maintenance status rules at the ports.
+TB_PORT_RULES := reset_first_cycle_accept
+TB_TESTS_small += $(TB_PORT_RULES)
+
 # Class, way mask and bandwidth regulation tests. The directed ones run on the small
 # and 64-host builds, and the random one on every build, kept short on the large build.
 TB_CLASSES := wp5_class_out_of_range wp_empty_mask wp_one_way_mask wp_all_pending wp_mask_change wp_class_change \
