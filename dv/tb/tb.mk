@@ -74,7 +74,7 @@ TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
 TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) $(TB_INTERLEAVE)
 
 # Reset, protocol error and maintenance status rules at the ports.
-TB_PORT_RULES := reset_first_cycle_accept protocol_errors_same_cycle
+TB_PORT_RULES := reset_first_cycle_accept protocol_errors_same_cycle maint_status_end
 TB_TESTS_small += $(TB_PORT_RULES)
 
 # Class, way mask and bandwidth regulation tests. The directed ones run on the small
