@@ -104,11 +104,12 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 
   Stored words are read back from the RAM models and decoded with the SECDED code that the register specification gives.
 * Slice interleave, on the small, wide, full-map and sixteen-slice builds: ``slice_spread`` has one host take every line of a sequential stream and of streams with strides of 2, 64 and 8192 lines, and another host read them. The slice of each line is taken from the home ID of the snoop and must be the one that the testbench computes from the address hash of the interface specification. Every stream must reach every slice, and an aligned sequential stream must give each slice the same number of lines when the slice count is a power of two.
-* Reset, protocol errors and maintenance status, on the small build:
+* Reset, protocol errors, maintenance status and removal credits, on the small build:
 
   * ``reset_first_cycle_accept`` runs traffic on every host, stops memory so that a read address, a write address and write data wait on the ports, and raises ``rst``. In the cycle in which ``rst`` rises, before the edge that samples it, every host that still holds an ingress credit sends a request, a CompAck and a snoop data beat on the channels it holds credits for. The harness checks that cycle of a reset in mid-run as well, with the assertions on. No message may be taken, no credit pulse may leave and no ``m_axi_arvalid``, ``awvalid`` or ``wvalid`` may be high in any cycle while ``rst`` is high. After the reset nothing may be logged, an APB read in the first cycle must return the ID, a request sent in the cycle after the first credit must complete, and traffic must run again.
   * ``protocol_errors_same_cycle`` has host 0 send, in one cycle and with slice 0 idle, a CompAck to tracker 0 and a snoop data beat to tracker 1 of slice 0. A second run adds a SnpResp from host 1 to tracker 2 in the same cycle. ``ERR_COUNT_OTHER`` must grow by 2 and then by 3, and both records must hold a protocol error of slice 0.
   * ``maint_status_end`` reads ``MAINT_STATUS`` back to back from the write of each command that ends within a walk (flush range, directory scrub, release failed writes, and a flush whose write fails), once from the transfer after the command and once from a cycle later, so that every cycle around the end is read. Every read must show busy or done and never both, and done must carry the write error bit exactly where a write failed.
+  * ``removal_reenable_credits`` has the highest host return 32 egress credits per channel, removes it while the home holds them all and sets its ``HOST_ENABLE`` bit again. The host returns one credit per channel ten cycles later, then takes read data, grants and snoops. No assertion may fire, and the host model fails any message sent beyond the credits returned. It also runs on the 64-host build, where the highest host's bit is in ``HOST_ENABLE_HI``.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
 
 A ReadOnce carries no acknowledgement, so the next request to its line can be answered before its data arrives. The host model checks it against every value the line takes from the end of the cycle in which the ReadOnce is accepted to the arrival of its last beat, and both beats must come from one of those values. The window is opened per line, so it holds when a host's requests to different lines reach their slices out of order.
