@@ -634,6 +634,7 @@ void HostModel::CompleteRead(Request& request) {
   ++scoreboard_.reads_checked;
   uint64_t la = request.la;
   uint32_t rid = static_cast<uint32_t>(&request - requests_.data());
+  if (on_read) on_read(index_, request.op, la, request.received);
   if (request.op == dmsc::kReadOnce) {
     std::string difference;
     bool injected = request.received.poison == 0xff && ServedByInjectedRead(request, request.received.bytes, "ReadOnce");

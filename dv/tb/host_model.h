@@ -138,6 +138,8 @@ class HostModel {
   HostStats stats;
   std::function<void(int host, uint32_t rid)> on_complete;
   std::function<void(int host, const SnpMsg& msg)> on_snoop;
+  // Both beats of a read as they arrived, poisoned words included
+  std::function<void(int host, uint32_t op, uint64_t la, const LineValue& received)> on_read;
 
  private:
   struct Line {
