@@ -65,7 +65,7 @@ TB_REMOVAL_DIRECTED := removal_owed_compack removal_deferred_eviction removal_lo
 TB_INTERLEAVE := slice_spread
 
 TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE) fault_inject_smoke \
-  maint_refused
+  maint_refused busy_set_deadlock
 TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth \
   sequential_read
 TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE)
@@ -122,7 +122,7 @@ $(foreach case,$(TB_CASES),$(foreach build,$(call tb_case_builds,$(call tb_case_
 # and runs take longest, comes first and the longest tests lead each build.
 TB_LONG_TESTS := random_maint flush_range errors_same_cycle invalidate_range random_removal rewrite_clean_double \
   scrub host_removal maint_reset sequential_read bandwidth dr13_miss_bandwidth random_mix random_reset random_hot \
-  random_classes wp2_starved_host bw_accuracy
+  random_classes wp2_starved_host bw_accuracy busy_set_deadlock
 tb_long_first = $(foreach test,$(TB_LONG_TESTS),$(filter $(test),$(1))) $(filter-out $(TB_LONG_TESTS),$(1))
 
 TB_ALL_RUNS := tb_unit $(foreach build,$(TB_BUILDS),$(addprefix $(build)/,$(call tb_long_first,$(TB_TESTS_$(build))) \
