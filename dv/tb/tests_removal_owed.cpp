@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cinttypes>
+#include <cstring>
 #include <vector>
 
 #include "directory_view.h"
@@ -44,6 +45,23 @@ std::vector<int> Others(const Environment& env, int removed) {
     if (host != removed) others.push_back(host);
   }
   return others;
+}
+
+uint64_t WordOf(const LineValue& value, int word) {
+  uint64_t bits = 0;
+  std::memcpy(&bits, value.bytes + 8 * word, 8);
+  return bits;
+}
+
+// Every word poisoned and zero, as a read of a line whose data never arrived must return
+bool ExpectPoisonedZero(const LineValue& seen, const char* what) {
+  int word = 0;
+  while (word < 8 && WordOf(seen, word) == 0) ++word;
+  if (word == 8) {
+    return Expect(seen.poison == 0xff, "%s: poison %02x, expected ff with every word zero", what, seen.poison);
+  }
+  return Expect(false, "%s: poison %02x, word %d holds %016" PRIx64 ", expected poison ff with every word zero", what,
+                seen.poison, word, WordOf(seen, word));
 }
 
 }  // namespace
@@ -292,6 +310,88 @@ TB_TEST(removal_lost_entry) {
   ok = ok && ReadOnceBy(env, others, 1, line) && Do(env, reader, dmsc::kReadShared, line);
   ok = ok && Rejoin(env, removed) && Do(env, removed, dmsc::kReadOwn, line);
   return ok && env.Quiesce(20000);
+}
+
+// POISON OF DIRTY DATA THAT NEVER ARRIVED
+// Another host's ReadShared snoops the dirty owner, which either never answers or answers
+// that data follows and never sends it. Removing the owner poisons the line, and the read
+// completes with every word poisoned and zero and counts in POISONED_READS. A ReadOnce after
+// it finds the same.
+TB_TEST(removal_poison_zero) {
+  env.watchdog_bound = 30000;
+  if (!BringUp(env)) return false;
+  MaintenanceDriver maint(env);
+  const int removed = std::min(3, env.Hosts() - 1);
+  std::vector<int> others = Others(env, removed);
+  const int reader = others[0];
+  const int checker = others[others.size() > 1 ? 1 : 0];
+  HostModel& gone = env.Host(removed);
+  bool passed = true;
+
+  // Both variants run even when the first one reads the wrong line
+  for (int variant = 0; variant < 2; ++variant) {
+    const bool answered = variant == 1;
+    const char* how = answered ? "SnpResp with data follows, no data" : "no SnpResp";
+    const uint64_t line = FreshLine(env);
+    bool ok = Do(env, removed, dmsc::kReadOwn, line) && StoreRandom(env, removed, line) && env.Quiesce(5000);
+    uint64_t before = 0;
+    ok = ok && env.ReadCounter(DMSC_POISONED_READS_LO, &before);
+    if (!ok) return false;
+
+    // The owner stops before the snoop arrives
+    if (answered) {
+      gone.settings.snoop_data_delay_min = gone.settings.snoop_data_delay_max = kForever;
+    } else {
+      gone.settings.snoop_delay_min = gone.settings.snoop_delay_max = kForever;
+    }
+    bool snooped = false;
+    gone.on_snoop = [&](int, const SnpMsg& msg) { snooped = snooped || (msg.la == line && msg.op == dmsc::kSnpData); };
+    LineValue seen{};
+    int reads_seen = 0;
+    auto watch = [&](int, uint32_t, uint64_t la, const LineValue& received) {
+      if (la != line) return;
+      seen = received;
+      ++reads_seen;
+    };
+    env.Host(reader).on_read = watch;
+    env.Host(checker).on_read = watch;
+    int read = Request(env, reader, dmsc::kReadShared, line);
+    ok = env.RunUntil([&]() { return snooped; }, 5000, "SnpData to the dirty owner");
+    gone.on_snoop = nullptr;
+    env.Run(200);
+    ok = ok && Expect(env.Host(reader).ResponseCycle(read) == 0,
+                      "%s: ReadShared of line %" PRIx64 " answered while its snoop owed the dirty data", how, line);
+    Departure departure = gone.Depart();
+    ok = ok && Expect(Contains(departure.owned, line), "host model does not count line %" PRIx64 " as owned", line);
+    ApplyDeparture(env, removed, departure);
+    ok = ok && Remove(env, maint, removed) && WaitDone(env, reader, read, 30000) && env.Quiesce(30000);
+    if (!ok) return false;
+
+    // The read, its count, and a later read of the stored line
+    char what[160];
+    std::snprintf(what, sizeof what, "%s: ReadShared of line %" PRIx64 " by host %d after removing host %d", how, line,
+                  reader, removed);
+    env.Run(8);
+    uint64_t after = 0;
+    ok = Expect(reads_seen == 1, "%s completed with %d reads seen", what, reads_seen) && ExpectPoisonedZero(seen, what);
+    ok = env.ReadCounter(DMSC_POISONED_READS_LO, &after) &&
+         Expect(after == before + 1, "%s: POISONED_READS moved from %" PRIu64 " to %" PRIu64 ", expected one higher",
+                what, before, after) &&
+         ok;
+    std::snprintf(what, sizeof what, "%s: ReadOnce of line %" PRIx64 " by host %d after the poisoned read", how, line,
+                  checker);
+    ok = Do(env, checker, dmsc::kReadOnce, line) && ExpectPoisonedZero(seen, what) && ok;
+    env.Run(8);
+    ok = env.ReadCounter(DMSC_POISONED_READS_LO, &after) &&
+         Expect(after == before + 2, "%s: POISONED_READS moved from %" PRIu64 " to %" PRIu64 ", expected two higher",
+                what, before, after) &&
+         ok;
+    env.Host(reader).on_read = nullptr;
+    env.Host(checker).on_read = nullptr;
+    if (!(Rejoin(env, removed) && NoErrorsLogged(env))) return false;
+    passed = passed && ok;
+  }
+  return passed && env.Quiesce(20000);
 }
 
 }  // namespace tb
