@@ -415,6 +415,84 @@ TB_TEST(prefetch_poison) {
   return ok && env.Quiesce(5000);
 }
 
+// FAILED-WRITE TABLE OVERFLOW
+// One more write of a slice fails than its failed-write table holds. A stream through that
+// slice and another then finds the table overflowed at every prefetch of the first slice's
+// lines, so none of them reads memory, while demand reads that the slice serves from memory
+// return every word poisoned. The other slice prefetches as usual.
+TB_TEST(prefetch_failed_overflow) {
+  if (!PrefetchBringUp(env, {kStreamer})) return false;
+  PrefetchBench bench(env);
+  const int slice = 0;
+  const int writer = 1 % env.Hosts();
+  const size_t failures = static_cast<size_t>(env.config.failed_table) + 1;
+
+  // Full-line writes around the cache, each answered SLVERR
+  std::vector<uint64_t> failing;
+  while (failing.size() < failures) {
+    uint64_t la = FreshLine(env);
+    if (env.SliceOf(la) == slice) failing.push_back(la);
+  }
+  size_t failed = 0;
+  for (int port = 0; port < env.Ports(); ++port) {
+    env.Port(port).on_write_error = [&](uint64_t la, uint32_t) {
+      if (std::find(failing.begin(), failing.end(), la) == failing.end()) return;
+      ++failed;
+      env.scoreboard.model.PoisonAll(la);
+    };
+  }
+  bool ok = true;
+  for (size_t i = 0; i < failing.size() && ok; ++i) {
+    uint8_t bytes[64];
+    env.random.Fill(bytes, 64);
+    env.Port(env.PortOf(failing[i])).write_errors[failing[i]] = dmsc::kAxiSlvErr;
+    ok = WaitDone(env, writer, env.Host(writer).IssueWrite(failing[i], bytes, ~uint64_t{0}));
+  }
+  ok = ok && env.RunUntil([&]() { return failed == failures; }, 5000, "write errors of the failing writes");
+  for (int port = 0; port < env.Ports(); ++port) {
+    env.Port(port).on_write_error = nullptr;
+    env.Port(port).write_errors.clear();
+  }
+  ok = ok && Settle(env);
+  if (!ok) return false;
+
+  // A stride-1 stream, one read at a time. Each confirmed read asks for the next line, which
+  // must not be read from memory before its own demand read if it lies in the failing slice.
+  const char* step = "stream beside an overflowed failed-write table";
+  const uint64_t first = StreamTarget(env);
+  const int reads = 8;
+  const uint64_t last = first + reads - 1;
+  PrefetchCounts expected;
+  int early_reads = 0;
+  ok = bench.Begin();
+  for (uint64_t la = first; la <= last + 1 && ok; ++la) {
+    bool candidate = la >= first + 3;
+    if (candidate) {
+      ++expected[kPfIssued];
+      if (env.SliceOf(la) == slice) {
+        ++expected[kPfDropOutcome];
+      } else {
+        ++expected[kPfFilled];
+        if (la <= last) ++expected[kPfUseful];
+      }
+    }
+    if (env.SliceOf(la) == slice) {
+      early_reads += bench.axi.Reads(la);
+      Expect(bench.axi.Reads(la) == 0,
+             "%s: %d memory reads of line %" PRIx64 " in slice %d before any demand read of it, expected none "
+             "once the slice's failed-write table overflowed (%zu writes failed, table of %d)",
+             step, bench.axi.Reads(la), la, slice, failures, env.config.failed_table);
+      env.scoreboard.model.PoisonAll(la);
+    }
+    if (la > last) break;
+    ok = Do(env, kStreamer, dmsc::kReadOnce, la) && env.Quiesce(5000);
+    env.Run(100);
+  }
+  ok = ok && bench.End(step, expected);
+  return Expect(early_reads == 0, "%s: %d prefetch reads of slice %d lines", step, early_reads, slice) && ok &&
+         env.Quiesce(5000);
+}
+
 TB_TEST(prefetch_ecc) {
   if (!PrefetchBringUp(env, {kStreamer})) return false;
   PrefetchBench bench(env);
