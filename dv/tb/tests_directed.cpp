@@ -1,4 +1,5 @@
 #include <cinttypes>
+#include <cstring>
 #include <vector>
 
 #include "tests.h"
@@ -406,6 +407,93 @@ TB_TEST(dr6_bresp_poison) {
        Expect(other == 1, "ERR_COUNT_OTHER %u, expected the write error counted once", other);
   ok = ok && Expect(env.Irq(), "irq low with the memory cause enabled and set");
   return ok;
+}
+
+// FULL-LINE WRITE OF A FAILED LINE
+// A half-line WriteNoSnoop written around the cache fails in memory, and reads of the line
+// return every word poisoned. A full-line write by a host then ends the poisoning as a
+// successful memory write would: a WriteNoSnoop with every byte that hits the cache, or a
+// WriteBack of a line that its owner wrote whole. The next read returns that data unpoisoned.
+TB_TEST(full_write_clears_failed) {
+  if (!BringUp(env)) return false;
+  const int first = 0;
+  const int second = 1 % env.config.hosts;
+  bool ok = true;
+  bool passed = true;
+  for (int variant = 0; variant < 2 && ok; ++variant) {
+    const bool write_back = variant == 1;
+    const char* kind = write_back ? "WriteBack" : "WriteNoSnoop";
+    const uint64_t la = FreshLine(env);
+    MemoryPort& port = env.Port(env.PortOf(la));
+    bool failed = false;
+    port.write_errors[la] = dmsc::kAxiSlvErr;
+    port.on_write_error = [&](uint64_t line, uint32_t) {
+      if (line != la) return;
+      failed = true;
+      env.scoreboard.model.PoisonAll(la);
+    };
+    LineValue seen{};
+    auto watch = [&](int, uint32_t, uint64_t line, const LineValue& received) {
+      if (line == la) seen = received;
+    };
+    env.Host(first).on_read = watch;
+    env.Host(second).on_read = watch;
+
+    // Half the line written around the cache, and memory answers SLVERR
+    uint8_t bytes[64];
+    env.random.Fill(bytes, 64);
+    ok = WaitDone(env, first, env.Host(first).IssueWrite(la, bytes, 0x00000000ffffffffull));
+    ok = ok && env.RunUntil([&]() { return failed; }, 5000, "write response of the half-line write");
+    port.write_errors.erase(la);
+    port.on_write_error = nullptr;
+    ok = ok && env.Quiesce(5000);
+
+    // Both hosts read the poison, and the ReadShared's copy leaves by CleanEvict
+    ok = ok && Do(env, first, dmsc::kReadOnce, la) &&
+         Expect(seen.poison == 0xff, "%s variant: ReadOnce of failed line %" PRIx64 " poison %02x, expected ff", kind,
+                la, seen.poison);
+    ok = ok && Do(env, second, dmsc::kReadShared, la) &&
+         Expect(seen.poison == 0xff, "%s variant: ReadShared of failed line %" PRIx64 " poison %02x, expected ff",
+                kind, la, seen.poison);
+    ok = ok && Do(env, second, dmsc::kCleanEvict, la) && env.Quiesce(5000);
+    if (!ok) break;
+
+    // The full-line write, from a cached line, with no poison
+    uint8_t fresh[64];
+    env.random.Fill(fresh, 64);
+    int writes = 0;
+    port.on_accept = [&](uint64_t line, bool write) { writes += line == la && write; };
+    int reader = first;
+    if (write_back) {
+      ok = Do(env, first, dmsc::kReadOwn, la) &&
+           Expect(env.Host(first).Store(la, fresh), "host %d could not write line %" PRIx64, first, la);
+      ok = ok && Do(env, first, dmsc::kWriteBack, la);
+      reader = second;
+    } else {
+      ok = WaitDone(env, second, env.Host(second).IssueWrite(la, fresh, ~uint64_t{0}));
+    }
+    ok = ok && env.Quiesce(5000);
+    port.on_accept = nullptr;
+    ok = ok && Expect(writes == 0, "%s variant: %d memory writes of line %" PRIx64
+                      " for a full-line write of a line that a read brought into the cache", kind, writes, la);
+    ok = ok && Expect(env.scoreboard.model.Value(la).poison == 0,
+                      "reference model keeps poison %02x on line %" PRIx64 " after a full-line %s",
+                      env.scoreboard.model.Value(la).poison, la, kind);
+
+    // The next read returns the written line unpoisoned
+    seen = LineValue{};
+    ok = ok && Do(env, reader, dmsc::kReadOnce, la);
+    passed = passed && ok;
+    passed = Expect(seen.poison == 0 && std::memcmp(seen.bytes, fresh, 64) == 0,
+                    "%s variant: ReadOnce by host %d of line %" PRIx64 " after a full-line write of the failed line "
+                    "returned poison %02x data %s..., expected poison 00 data %s...",
+                    kind, reader, la, seen.poison, HexBytes(seen.bytes, 16).c_str(), HexBytes(fresh, 16).c_str()) &&
+             passed;
+    env.Host(first).on_read = nullptr;
+    env.Host(second).on_read = nullptr;
+    ok = ok && env.Quiesce(5000);
+  }
+  return ok && passed;
 }
 
 }  // namespace tb
