@@ -75,9 +75,10 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 
 * Flows: ``read_shared``, ``read_own``, ``read_once``, ``read_once_by_owner``, ``write_no_snoop``, ``write_back``, ``write_back_cancel``, ``clean_evict``, ``snoop_inv``, ``snoop_data``, ``comp_ack``, ``illegal_opcode``.
 * Review findings: ``dr1_dirty_owner_drop``, ``dr2_sharer_write``, ``dr2_owner_write``, ``dr3_evict_then_write_around``, ``dr5_same_line_ack_sweep``, ``dr6_bresp_poison``, ``dr13_miss_bandwidth``.
-* Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``. On the small build ``fault_inject_smoke`` also flips data, tag and directory bits in the RAM models and checks the correction, refetch or poison and the log record of each.
+* Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``. On the small build ``fault_inject_smoke`` also flips data, tag and directory bits in the RAM models and checks the correction, refetch or poison and the log record of each. ``full_write_clears_failed``, on the small build, has memory answer a half-line WriteNoSnoop written around the cache with SLVERR, and two hosts must then read the line with every word poisoned. A full-line write must end the poisoning: a WriteNoSnoop with every byte that hits the line cached by one of those reads, and in a second round a WriteBack of the line after its owner wrote it whole. Neither may write memory, and the next ReadOnce must return the written data with no poison.
 * Random: ``random_mix``, ``random_hot`` and ``random_reset``, with backpressure on every channel, late snoop answers and reset in mid-traffic.
 * Corner cases: ``dir_evict_writeback_race``, ``broadcast_then_silent_drop`` (only where the pointers are fewer than the hosts), ``dirty_double_bit_read``, ``dirty_single_bit_read``, ``tag_bit_errors``, ``trackers_full_writebacks`` and ``first_cycle_after_reset``.
+* Directory set under load: ``busy_set_deadlock``, on the small build, takes 24 lines of one cache set and one directory set of slice 0, and memory answers every read and write 200 cycles after its address. Hosts 0 and 1 then keep up to 24 ReadShared, ReadOwn and ReadOnce each outstanding, one per line wherever the host may send one, keep every line they get and answer snoops at once, until each has sent 400. Every directory way is then held by an active request most of the time. Three more rounds have four hosts keep 8 requests each of every kind, with stores and evictions, on the same lines, 120 per host. Every request must complete, and the run fails when none completes for 10,000 cycles.
 * Targets: ``hit_latency``, ``ownership_contention``, ``bandwidth``, ``zero_broadcast``, ``broadcast_counter``. On the large build ``sequential_read`` reads a run of 32768 consecutive cached lines, every host taking the next line in turn, and must reach the 70% of host-port bandwidth that ``bandwidth`` must reach with random lines.
 * Maintenance, on every build:
 
@@ -92,6 +93,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
   * ``removal_owed_compack``, on the small, wide and full-map builds, removes a host that owes the CompAck of four ReadOwns, whose data came from another owner, from memory and from the cache, two of them written by the host and one with another host's ReadShared chained behind it, and of one ReadShared. Every line of the ReadOwns must read poisoned, the chained read included, and its entry must name no host but the chained reader. The ReadShared's line must keep its last write. The host is then enabled again and writes a poisoned line whole.
   * ``removal_deferred_eviction``, on the same builds, makes the host the named owner of every line of one directory set, which it has dropped silently, and has it hold every way with a ReadShared whose CompAck it never sends. A read of one more line of the set must wait, because its directory eviction is deferred into the chain of a recorded way. The host is removed while the eviction waits, and in a second round the read arrives just after the remove command. The owned lines must read poisoned, the new line must get an entry that names its reader, and every request must complete.
   * ``removal_lost_entry``, on the same builds, holds another host's ReadOwn of a line open by its late CompAck while the removed host's ReadShared of the line waits behind it, and flips both bits of the state code of the line's directory entry. The host is removed while the ReadOwn is open, so the ReadShared's first pass comes after the fence and finds the entry's state lost. Every enabled host must get exactly one SnpInv for the line, the error must be counted once and logged as type 5 with the line, directory set and way, and the removal must end within the bound of the other removal tests. The entry must then name no host, and the owner's written data must read back unpoisoned.
+  * ``removal_poison_zero``, on the small build, has host 3 (the last host of a smaller build) write a line it owns, and host 0's ReadShared of the line sends it SnpData. The owner never answers, and in a second round it answers that data follows and never sends the data. After the owner is removed the read must complete with every word poisoned and zero, and ``POISONED_READS`` must count it. A ReadOnce by host 1 must then find the same and be counted too.
 
 * Error log, on the small, wide and full-map builds:
 
@@ -315,6 +317,8 @@ Top-level tests
      - PF-3. A hit on a slice that also serves a stream of prefetches must take the hit latency of ``hit_latency`` whenever no prefetch pass is in P1 to P3 on its set, and the bound checker must show that no prefetch issued while another source offered to P0. Eight hits of slice 0 are measured alone and then beside a stream from the last host, which stops sending from four cycles before each hit until the hit completes. The hit lines share no cache or directory set with the stream, and every hit beside the stream must take no longer than the slowest one alone
    * - ``prefetch_poison``
      - PF-4. Prefetches over stored poison, behind a WriteBack around the cache whose write fails (and again once the line is in the failed-write table), and into an ``rresp`` error injected on the prefetch's own read. Each must count as an outcome drop and install nothing. Stored poison and the failed line log nothing beyond the write error (type 9). The ``rresp`` error is logged once, as type 8 with info bit 12 set and the line's address, and counted once in ``ERR_COUNT_OTHER``. A later demand read gets the poison from memory, or good data after the injected error. Written
+   * - ``prefetch_failed_overflow``
+     - Small build only. One more full-line write of slice 0 around the cache fails (SLVERR) than ``FAILED_TABLE`` holds. Host 0 then reads a stride-1 stream one line at a time with degree 1 and distance 1, whose lines the hash spreads over both slices. No line of slice 0 may be read from memory before its demand read, every demand read that slice 0 serves from memory must return every word poisoned, and the counters must show slice 0's prefetches as outcome drops and slice 1's as fills. Written
    * - ``prefetch_race_reads``
      - ReadShared, ReadOwn and ReadOnce reach P2 while the prefetch's fill is outstanding (memory latency 300) and take it over, with one memory read of the line, ``PF_FILLED`` and ``PF_USEFUL`` up by one and the line cached CLEAN or DIRTY. Each read kind after the fill hits the PREFETCHED line and leaves it CLEAN. A read ordered first drops the prefetch at P2. Prefetches of one line from two hosts end as one fill and one order drop, and a prefetch of a PREFETCHED line is dropped at P3. Written
    * - ``prefetch_race_writes``
