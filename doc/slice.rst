@@ -248,6 +248,8 @@ The slice closes the waits on a removed host while the engine holds ``close_vali
 
 A line flushed to memory stays cached, so a failed write would leave a good copy in the cache. The failed-write table is therefore also looked up at P1 with the pass's line, and a read that hits a line whose write failed returns every word poisoned.
 
+The send unit reads the tracker's poison flag at the head of its output queue. A line whose dirty data was lost to a removed host leaves with every word poisoned and zero, as the update pass writes it into the cache, and counts as a poisoned read.
+
 Classes
 -------
 

@@ -37,7 +37,7 @@ Unit tests
      - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. Then the way partitioning cases of the slice chapter: an empty mask, a dirty line that no way can take, one allowed way, disjoint masks and a directory eviction's data under the evicting class, each with its charges. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
    * - ``slice/directed/removal``, ``slice/directed/removal_oddways``
      - whole slice
-     - a remove-host walk whose scan marks a line the host shares and a line it owns in the last directory way of the same set, while every maintenance tracker waits behind an open reader of a line scanned earlier. A read of a new line of the set then evicts the shared line's entry before its action pass. No entry may name the host after the walk, the set's other entries must be unchanged, and the owned line must read poisoned. ``slice/directed/removal`` runs on the small build with 8 directory ways and ``slice/directed/removal_oddways`` with 6
+     - a remove-host walk whose scan marks a line the host shares and a line it owns in the last directory way of the same set, while every maintenance tracker waits behind an open reader of a line scanned earlier. A read of a new line of the set then evicts the shared line's entry before its action pass. No entry may name the host after the walk, the set's other entries must be unchanged, and the owned line must read poisoned and zero. Then the last host owns a line dirty and its port answers the SnpData of another host's ReadShared as removed. The reader must get every word poisoned and zero, and the read must count as poisoned. Every run checks that the poisoned-read count equals the reads taken with a poisoned word. ``slice/directed/removal`` runs on the small build with 8 directory ways and ``slice/directed/removal_oddways`` with 6
    * - ``slice/prefetch``, ``slice/prefetch/wide``, ``slice/prefetch/oddways``, ``slice/prefetch/manyslice``
      - whole slice
      - prefetches on the request input as the router sends them, beside demand: the fill, a hit on a PREFETCHED line by every request kind, each P3 drop that the bench can reach, poisoned fills, P2 drops, the takeover of an outstanding prefetch by each read kind, a hit beside a prefetch of its set at gaps of 1 to 8 cycles, the P0 age drop, the tracker budget, unused evictions, random traffic with prefetches under fixed class masks and hit latency beside a stream of prefetches, with the accounting identities after each phase (see the slice notes, Unit test)

@@ -8,34 +8,39 @@ module dmsc_send_checker #(
     parameter LEVEL_W   = 3,
     parameter TRACKER_W = 6
 ) (
-    input                       clk,
-    input                       rst,
-    input                       data_push,
-    input                       data_queue_ready,
-    input                       read_pending_reg,
-    input                       bypass_go,
-    input                       fill_go,
-    input                       m_dat_valid,
-    input                       m_dat_ready,
-    input [`DMSC_HOST_ID_W-1:0] m_dat_host,
-    input [    `DMSC_RID_W-1:0] m_dat_rid,
-    input                       m_rsp_valid,
-    input                       m_rsp_ready,
-    input [`DMSC_HOST_ID_W-1:0] m_rsp_host,
-    input [`DMSC_RSPO_OP_W-1:0] m_rsp_op,
-    input [  HOSTS*COUNT_W-1:0] host_lines_reg,
-    input [        LEVEL_W-1:0] data_level,
-    input                       data_delivered,
-    input [         HOST_W-1:0] data_host,
-    input                       lb_grant,
-    input [      TRACKER_W-1:0] lb_index,
-    input [       TRACKERS-1:0] tracker_open_reg,
-    input [         HOST_W-1:0] read_host,
-    input                       rsp_push,
-    input                       rsp_queue_ready,
-    input                       rsp_pick_valid_reg,
-    input [      TRACKER_W-1:0] rsp_pick_reg,
-    input [       TRACKERS-1:0] rsp_pick_onehot_reg
+    input                        clk,
+    input                        rst,
+    input                        data_push,
+    input                        data_queue_ready,
+    input                        read_pending_reg,
+    input                        bypass_go,
+    input                        fill_go,
+    input                        m_dat_valid,
+    input                        m_dat_ready,
+    input [ `DMSC_HOST_ID_W-1:0] m_dat_host,
+    input [     `DMSC_RID_W-1:0] m_dat_rid,
+    input                        m_rsp_valid,
+    input                        m_rsp_ready,
+    input [ `DMSC_HOST_ID_W-1:0] m_rsp_host,
+    input [ `DMSC_RSPO_OP_W-1:0] m_rsp_op,
+    input [   HOSTS*COUNT_W-1:0] host_lines_reg,
+    input [         LEVEL_W-1:0] data_level,
+    input                        data_delivered,
+    input [          HOST_W-1:0] data_host,
+    input                        lb_grant,
+    input [       TRACKER_W-1:0] lb_index,
+    input [        TRACKERS-1:0] tracker_open_reg,
+    input [          HOST_W-1:0] read_host,
+    input                        rsp_push,
+    input                        rsp_queue_ready,
+    input                        rsp_pick_valid_reg,
+    input [       TRACKER_W-1:0] rsp_pick_reg,
+    input [        TRACKERS-1:0] rsp_pick_onehot_reg,
+    input [        TRACKERS-1:0] tracker_poison,
+    input [       TRACKER_W-1:0] data_tracker,
+    input [`DMSC_LINE_WORDS-1:0] m_dat_poison,
+    input [    `DMSC_LINE_W-1:0] m_dat_data,
+    input                        event_poison_read
 );
 
   // QUEUES
@@ -78,6 +83,17 @@ module dmsc_send_checker #(
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (rst) rsp_pick_onehot_reg ==
       (rsp_pick_valid_reg ? TRACKERS'(1) << rsp_pick_reg : '0));
+
+  // LOST LINES
+  // A line whose dirty data never arrived is sent zero and poisoned in every word, and counts
+  // as a poisoned read.
+  a_lost_line_zero :
+  assert property (@(posedge clk) disable iff (rst) m_dat_valid && tracker_poison[data_tracker] |->
+      m_dat_poison == '1 && m_dat_data == '0);
+
+  a_lost_line_counted :
+  assert property (@(posedge clk) disable iff (rst) m_dat_valid && m_dat_ready &&
+      tracker_poison[data_tracker] |-> event_poison_read);
 
   // HANDSHAKES
   a_data_held :

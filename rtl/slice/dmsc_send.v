@@ -18,6 +18,7 @@ module dmsc_send #(
     input  [                      TRACKERS*`DMSC_RID_W-1:0] tracker_rid,
     input  [                    TRACKERS*`DMSC_STATE_W-1:0] tracker_grant,
     input  [                  TRACKERS*`DMSC_RSPO_OP_W-1:0] tracker_rsp_op,
+    input  [                                  TRACKERS-1:0] tracker_poison,
     output                                                  data_sent,
     output [                          $clog2(TRACKERS)-1:0] data_sent_index,
     output                                                  data_delivered,
@@ -197,12 +198,16 @@ module dmsc_send #(
   wire [HOST_W-1:0] data_host = data_head[DATA_ENTRY_W-1-:HOST_W];
   wire [TRACKER_W-1:0] data_tracker = data_head[LINE_W+WORDS+STATE_W+:TRACKER_W];
 
+  // A line whose dirty data was lost to a removed host leaves as zero with every word
+  // poisoned. The flag is read at the head, where the line's tracker is still busy.
+  wire data_lost = tracker_poison[data_tracker];
+
   assign m_dat_host           = {{(`DMSC_HOST_ID_W - HOST_W) {1'b0}}, data_host};
   assign m_dat_rid            = data_head[LINE_W+WORDS+STATE_W+TRACKER_W+:RID_W];
   assign m_dat_tracker        = {{(`DMSC_TRACKER_ID_W - TRACKER_W) {1'b0}}, data_tracker};
   assign m_dat_state          = data_head[LINE_W+WORDS+:STATE_W];
-  assign m_dat_poison         = data_head[LINE_W+:WORDS];
-  assign m_dat_data           = data_head[LINE_W-1:0];
+  assign m_dat_poison         = data_head[LINE_W+:WORDS] | {WORDS{data_lost}};
+  assign m_dat_data           = data_head[LINE_W-1:0] & {LINE_W{~data_lost}};
 
   assign event_poison_read    = m_dat_valid & m_dat_ready & (|m_dat_poison);
   assign data_delivered       = m_dat_valid & m_dat_ready;

@@ -228,7 +228,6 @@ module dmsc_slice #(
   wire [LA_W-1:0] maint_alloc_la;
   wire [TRACKERS-1:0] tracker_busy;
   wire [TRACKERS-1:0] tracker_poison;
-  wire [WORDS-1:0] send_poison;
   wire [WRITE_TABLE-1:0] write_busy;
   wire p1_failed;
 
@@ -1072,6 +1071,7 @@ module dmsc_slice #(
       .tracker_rid         (tracker_rid),
       .tracker_grant       (tracker_grant),
       .tracker_rsp_op      (tracker_rsp_op),
+      .tracker_poison      (tracker_poison),
       .data_sent           (data_sent),
       .data_sent_index     (data_sent_index),
       .data_delivered      (data_delivered),
@@ -1103,7 +1103,7 @@ module dmsc_slice #(
       .m_dat_rid           (m_dat_rid),
       .m_dat_tracker       (m_dat_tracker),
       .m_dat_state         (m_dat_state),
-      .m_dat_poison        (send_poison),
+      .m_dat_poison        (m_dat_poison),
       .m_dat_data          (m_dat_data),
       .m_rsp_valid         (m_rsp_valid),
       .m_rsp_ready         (m_rsp_ready),
@@ -1281,8 +1281,5 @@ module dmsc_slice #(
   assign error_syndrome = report_syndrome_reg;
   assign error_set = report_set_reg;
   assign error_way = report_way_reg;
-
-  // A read whose owner was removed before sending its data leaves with every word poisoned.
-  assign m_dat_poison = send_poison | {WORDS{tracker_poison[m_dat_tracker[TRACKER_W-1:0]]}};
 
 endmodule

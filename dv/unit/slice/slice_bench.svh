@@ -93,6 +93,7 @@
   logic [7:0] s_snprsp_tracker = 0;
   logic s_snprsp_shared = 0;
   logic s_snprsp_data = 0;
+  logic s_snprsp_removed = 0;
   logic s_dat_valid = 0;
   wire s_dat_ready;
   logic [5:0] s_dat_host = 0;
@@ -202,7 +203,7 @@
       .s_snprsp_tracker     (s_snprsp_tracker),
       .s_snprsp_shared      (s_snprsp_shared),
       .s_snprsp_data        (s_snprsp_data),
-      .s_snprsp_removed     (1'b0),
+      .s_snprsp_removed     (s_snprsp_removed),
       .s_dat_valid          (s_dat_valid),
       .s_dat_ready          (s_dat_ready),
       .s_dat_host           (s_dat_host),

@@ -187,6 +187,8 @@ module tb;
   int ack_delay = 4;
   int ack_hold = 0;  // extra CompAck delay that keeps read trackers open
   bit keep_on_snoop_data = 0;  // sharers always answer SnpData as still shared
+  int removed_host = -1;  // its port answers every snoop as removed
+  bit lost_line[LINES];  // poisoned because its dirty data never arrived, so it reads as zero
   int ready_percent = 100;
   bit allow_silent_drop = 1;
   bit store_on_own = 0;
@@ -216,6 +218,8 @@ module tb;
   int count_evicts = 0;
   int count_memory_writes = 0;
   int count_memory_reads = 0;
+  int count_poisoned_reads = 0;  // read data taken with a poisoned word
+  int count_poison_events = 0;
   int charged_lines[16];  // memory lines the slice charged to each class
   int reads_before = 0;
   int count_joins = 0;
@@ -320,11 +324,23 @@ module tb;
     shared = 0;
     data   = 0;
     count_snoops++;
+    if (host == removed_host) begin
+      // The port answers for the removed host, and a line it owned is lost.
+      if (host_state[host][line] == ST_UC || host_state[host][line] == ST_UD) begin
+        model_poison[line] = 8'hff;
+        lost_line[line] = 1;
+      end
+      host_state[host][line] = ST_I;
+      trace(line, $sformatf("removed host %0d answers snoop %0d", host, snoop.op));
+      snprsp_queue.push_back('{6'(host), snoop.tracker, 1'b0, 1'b0, cycle + longint'(pick(3))});
+      return;
+    end
     if (writeback_held[host][line]) begin
       data = 1;
       writeback_held[host][line] = 0;
       model_data[line] = writeback_data[host][line];
       model_poison[line] = writeback_poison[host][line];
+      lost_line[line] = 0;
       send_line(host, snoop.tracker, `DMSC_DATI_KIND_SNOOP, writeback_data[host][line], {64{1'b1}},
                 writeback_poison[host][line], 1 + pick(4));
     end else begin
@@ -344,6 +360,7 @@ module tb;
           data = 1;
           model_data[line] = host_data[host][line];
           model_poison[line] = host_poison[host][line];
+          lost_line[line] = 0;
           if (snoop.op == `DMSC_SNP_DATA && pick(2) == 0) begin
             shared = 1;
             host_state[host][line] = ST_SC;
@@ -384,10 +401,14 @@ module tb;
     end
     count_reads_checked++;
     trace(line, $sformatf("host %0d gets data op %0d %h", host, request.op, data[511:448]));
-    // The value of a poisoned word is not defined, so only its poison bit is compared.
+    // The value of a poisoned word is not defined for the host, so only its poison bit is
+    // compared, except on a lost line, whose words hold zero.
     wrong = '0;
     for (int word = 0; word < 8; word++)
     wrong[word] = !model_poison[line][word] && data[word*64+:64] !== model_data[line][word*64+:64];
+    if (lost_line[line]) begin
+      for (int word = 0; word < 8; word++) wrong[word] = data[word*64+:64] !== 64'd0;
+    end
     if (wrong != '0 || poison !== model_poison[line]) begin
       fail($sformatf(
            "host %0d line %0d op %0d read %h/%h expected %h/%h, words wrong %b",
@@ -396,7 +417,7 @@ module tb;
            request.op,
            data[63:0],
            poison,
-           model_data[line][63:0],
+           lost_line[line] ? 64'd0 : model_data[line][63:0],
            model_poison[line],
            wrong
            ));
@@ -456,6 +477,7 @@ module tb;
                  "WriteGrant for host %0d line %0d after its data went to a snoop", host, line));
           model_data[line]   = writeback_data[host][line];
           model_poison[line] = writeback_poison[host][line];
+          lost_line[line] = 0;
           send_line(host, tracker, `DMSC_DATI_KIND_WRITE, writeback_data[host][line], {64{1'b1}},
                     writeback_poison[host][line], write_delay + int'(pick(4)));
           writeback_held[host][line] = 0;
@@ -465,6 +487,7 @@ module tb;
                 merged_data, merged_poison);
           model_data[line]   = merged_data;
           model_poison[line] = merged_poison;
+          lost_line[line] = 0;
           send_line(host, tracker, `DMSC_DATI_KIND_WRITE, request.data, request.mask,
                     request.poison, pick(4));
           if (host_state[host][line] != ST_I)
@@ -558,6 +581,10 @@ module tb;
         end
         take_data(int'(m_dat_host), int'(m_dat_rid), m_dat_tracker, m_dat_state, m_dat_poison,
                   m_dat_data);
+        if (m_dat_poison != '0) count_poisoned_reads++;
+      end
+      if (event_poison_read) begin
+        count_poison_events++;
       end
 
       // MEMORY
@@ -705,6 +732,7 @@ module tb;
       s_snprsp_tracker <= snprsp_queue[0].tracker;
       s_snprsp_shared  <= snprsp_queue[0].shared;
       s_snprsp_data    <= snprsp_queue[0].data;
+      s_snprsp_removed <= removed_host >= 0 && int'(snprsp_queue[0].host) == removed_host;
     end
     s_dat_valid <= !rst && dat_queue.size() > 0 && dat_queue[0].due <= cycle;
     if (dat_queue.size() > 0) begin
@@ -1242,6 +1270,7 @@ module tb;
     host_enable[removed] <= 1'b0;
     for (int line = 0; line < LINES; line++) host_state[removed][line] = ST_I;
     model_poison[owned] = 8'hff;
+    lost_line[owned] = 1;
     directory_walk(`DMSC_MAINT_REMOVE);
     waited = 0;
     while (dut.maint_free != '0 && waited < 5000) begin
@@ -1290,6 +1319,34 @@ module tb;
     wait_cycles(2);
     $display("removal after an eviction: owned line %0d in way %0d, shared line %0d evicted",
              owned, DIR_WAYS - 1, shared);
+  endtask
+
+  // READ FROM A REMOVED OWNER
+  // The last host owns a line dirty and is removed, so its port answers the SnpData of
+  // another host's ReadShared as removed. The reader gets the line zero with every word
+  // poisoned and counts a poisoned read, and a later ReadOnce finds it so in the cache.
+  task automatic removed_owner_read();
+    int owner;
+    int reader;
+    int line;
+    int poisoned_before;
+    owner  = HOSTS - 1;
+    reader = 0;
+    line   = LINES - 1;
+    single(owner, line, OP_RO);
+    host_state[owner][line] = ST_UD;
+    host_data[owner][line]  = random_line();
+    removed_host = owner;
+    poisoned_before = count_poison_events;
+    single(reader, line, OP_RS);
+    if (!lost_line[line]) fail("the removed owner was not snooped");
+    if (count_poison_events != poisoned_before + 1)
+      fail($sformatf("the lost line's read counted %0d poisoned reads",
+                     count_poison_events - poisoned_before));
+    single(owner == 1 ? 2 : 1, line, OP_ONCE);
+    removed_host = -1;
+    $display("read from a removed owner: line %0d, %0d poisoned reads counted", line,
+             count_poison_events - poisoned_before);
   endtask
 
 
@@ -1534,6 +1591,7 @@ module tb;
       memory_poison[line] = 8'd0;
       model_data[line] = memory_data[line];
       model_poison[line] = 8'd0;
+      lost_line[line] = 0;
       for (int host = 0; host < HOSTS; host++) begin
         host_state[host][line] = ST_I;
         busy[host][line] = 0;
@@ -1551,6 +1609,7 @@ module tb;
 
 `ifdef DMSC_DIRECTED_REMOVAL
     removal_after_eviction();
+    removed_owner_read();
 `else
     owner_to_reader();
     if (POINTERS < HOSTS) begin
@@ -1567,6 +1626,9 @@ module tb;
     if (count_snoop_events != count_snoops_sent) fail("snoop event count differs from snoops sent");
     if (count_back_invalidates != count_evict_snoops_sent)
       fail("back-invalidation count differs from eviction snoops sent");
+    if (count_poison_events != count_poisoned_reads)
+      fail($sformatf("%0d poisoned reads counted for %0d taken", count_poison_events,
+                     count_poisoned_reads));
     if (errors == 0 && s_req_ready) begin
       $display("PASS slice directed");
       $finish;
