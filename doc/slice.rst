@@ -362,7 +362,7 @@ A prefetch arrives on the request input with opcode 6 and the prefetch bit set, 
    * - P2
      - ordering. A prefetch that finds a chained tail on its line does not join. Its tracker is freed at the end of P2 and an order drop is counted, and the pass goes on as a killed operation that returns its token at P3. Otherwise it takes the tail mark, so later requests chain behind it. The class's mask and the allowed ways are registered as for any pass
    * - P3
-     - ``dmsc_tag_decide`` has a prefetch branch after the ECC replay branch. It drops on a hit, an exclusive directory entry, a lost directory state, no allowed way, a line in the failed-write table or a busy invalidate range command. A prefetch that finds an ECC error takes the replay branch's writes and log record and is dropped instead of replaying. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It records the directory way of its line's entry when the lookup finds a live one, so victim choice passes over that way while the prefetch heads the line's chain and a waiter inherits it. It sets no snoop targets, no directory write, no read data and no response, and its directory outputs are masked from the row and from a removed requester's outcome
+     - ``dmsc_tag_decide`` has a prefetch branch after the ECC replay branch. It drops on a hit, an exclusive directory entry, a lost directory state, no allowed way, a line in the failed-write table, an overflowed failed-write table or a busy invalidate range command. The overflow flag comes from the memory request unit through a register in the tag check, so a prefetch that passes P3 in the cycle the flag rises gets a poisoned fill and installs nothing. A prefetch that finds an ECC error takes the replay branch's writes and log record and is dropped instead of replaying. Otherwise it takes the read miss's victim choice and aging, writes the tag in the PREFETCHED state with RRPV 3, and asks for the fill. It records the directory way of its line's entry when the lookup finds a live one, so victim choice passes over that way while the prefetch heads the line's chain and a waiter inherits it. It sets no snoop targets, no directory write, no read data and no response, and its directory outputs are masked from the row and from a removed requester's outcome
    * - P4
      - the tag write, the dirty victim's data array command and the miss start are those of a read miss, and the charge is formed as for one. A dropped prefetch counts an outcome drop here, and its tracker completes when the pass leaves P7, since nothing else is left for it to wait on. A demand first pass that hit a PREFETCHED way writes it CLEAN in the same row write that sets its RRPV, and counts useful. The first passes of a WriteNoSnoop and of a WriteBack that gets WbCancel write no cache row otherwise, so on a PREFETCHED hit they write the row with that way CLEAN and every RRPV as read. A granted WriteBack that hits a PREFETCHED way also leaves every RRPV as read, so the RRPV select does not wait for the directory's owner check. An ECC replay writes only its corrected entry and counts nothing. A pass that evicts a PREFETCHED victim, and an invalidate action pass on a PREFETCHED line, count unused
    * - P5 to P7

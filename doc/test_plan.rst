@@ -25,7 +25,7 @@ Unit tests
      - every snoop sent once, per-host order, offers held until taken, one-cycle broadcast, event counts
    * - ``datapath/mem_req`` and variants
      - memory request unit
-     - read after write per line, one write per line, failed-write poison and overflow, release, out-of-order memory, the prefetch bit of every read (through the side list of blocked reads too), and read handovers, at random and in three directed cases: before the read returns, in the cycle its fill is first offered and taken, and in the third cycle of an offer held off for four cycles. Every fill's target is checked in every cycle it is offered, and the random runs must hand over a read at memory, in the fill stage, in the output stage, behind another fill there and in the cycle its fill is taken
+     - read after write per line, one write per line, failed-write poison and overflow, the overflow flag at the unit's output, release, out-of-order memory, the prefetch bit of every read (through the side list of blocked reads too), and read handovers, at random and in three directed cases: before the read returns, in the cycle its fill is first offered and taken, and in the third cycle of an offer held off for four cycles. Every fill's target is checked in every cycle it is offered, and the random runs must hand over a read at memory, in the fill stage, in the output stage, behind another fill there and in the cycle its fill is taken
    * - ``directory`` and variants
      - directory decision
      - next entry, snoop targets, the record a head keeps until it completes, and victim choice in every entry state against a model of the documented rules
@@ -34,7 +34,7 @@ Unit tests
      - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, data and tag errors reported in one cycle and CompAcks that no tracker expects beside a data error (every one counted), two failing entries in one set (way and syndrome of each record), a flush of a dirty line with a corrected word, and a second upset of a word before its rewrite on a dirty and on a clean line, the full directory set, the overflow probe, random traffic under drawn class way masks with every memory line charged, a WriteBack and a CleanEvict that meet a broadcast entry (see Coverage), and in four states no unknown in the tracker entries' host, chain link, record way and live mask or the send admission after reset, nor in the pipeline's record way and live mask or the bank write queue head while valid. ``slice/oddways`` has 12 cache ways and 6 directory ways
    * - ``slice/directed``, ``slice/directed/small``, ``slice/directed/oddways``
      - whole slice
-     - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. Then the way partitioning cases of the slice chapter: an empty mask, a dirty line that no way can take, one allowed way, disjoint masks and a directory eviction's data under the evicting class, each with its charges. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
+     - the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. Then the way partitioning cases of the slice chapter: an empty mask, a dirty line that no way can take, one allowed way, disjoint masks and a directory eviction's data under the evicting class, each with its charges. Then one whole-line write around the cache more than the failed-write table holds fails, and a prefetch of another uncached line must then be dropped at P3 with no memory read. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
    * - ``slice/directed/removal``, ``slice/directed/removal_oddways``
      - whole slice
      - a remove-host walk whose scan marks a line the host shares and a line it owns in the last directory way of the same set, while every maintenance tracker waits behind an open reader of a line scanned earlier. A read of a new line of the set then evicts the shared line's entry before its action pass. No entry may name the host after the walk, the set's other entries must be unchanged, and the owned line must read poisoned and zero. Then the last host owns a line dirty and its port answers the SnpData of another host's ReadShared as removed. The reader must get every word poisoned and zero, and the read must count as poisoned. Every run checks that the poisoned-read count equals the reads taken with a poisoned word. ``slice/directed/removal`` runs on the small build with 8 directory ways and ``slice/directed/removal_oddways`` with 6
@@ -436,7 +436,7 @@ The tracker proof drives ``dmsc_tracker`` through its ports only, from a model o
 
 The error log proof reads ``dmsc_error_log`` through its ports only, from free reports on every input and free clears. The harness keeps the reports of the last three cycles and the log's own outputs of the cycle before, and checks that each count grows by exactly the reports of its class three cycles earlier and holds at 0xFFFFFFFF, that the first record changes only while the log is empty and then takes the earliest report of its cycle, that the last record takes the latest report of every cycle that has one, that the overflow flag is set by the second uncorrectable or fatal report since a clear, and that every interrupt cause follows its reports by one cycle. A clear drops the reports of the cycles before it and keeps those of its own cycle, and it drops no cause. These delays are the register timing, because the register block reads the log's outputs as they stand. The counts depend only on the last three cycles, so k-induction of length 8 proves them. Whether the log is empty is not seen at the ports, so the records, the overflow flag and the causes are proved by abc pdr. Each property group is its own task.
 
-The prefetch pass proof takes the P3 request decision, its maintenance and removed-requester overlay and the P4 commit, connected as the tag check connects them, with the opcode fixed to Prefetch and every set content, flag and host enable free. A prefetch runs on a request tracker and gets no grant, so the harness holds the eviction, maintenance, scan and forget flags low, and a later pass is the invalidate pass after a poisoned fill. The first pass must not snoop, answer, send data or ask for a CompAck, start a probe, claim or defer an eviction, reserve a way, rerun or replay. It writes a directory row only for a corrected directory entry, and that row changes one way, to its corrected entry or to I after a lost tag. It allocates only on a miss whose directory entry is neither exclusive nor lost, outside the failed-write table and while no invalidate range is busy, and writes the way PREFETCHED. The invalidate pass asks for no fill and writes no directory entry, unless it replays after a cache ECC correction like any other pass. At P4 the directory write of a prefetch pass needs a directory ECC record and changes at most one way, and the decision sent to the tracker names no host. A cover task shows an allocation (also for a removed requester), a directory correction, a drop and an invalidate pass that writes its way at P4, so the assertions are not met only by passes that do nothing. We planted seven faults, one per copy of the RTL, and each failed the proof: the prefetch unmasked from the directory row, from broadcast and from the replay, the failed-write check left out, a fill on the invalidate pass, the P4 valid taken without the kill, and a P4 keep mask that dropped ways. A prefetch pass must also never take over a line, since only a read does.
+The prefetch pass proof takes the P3 request decision, its maintenance and removed-requester overlay and the P4 commit, connected as the tag check connects them, with the opcode fixed to Prefetch and every set content, flag and host enable free. A prefetch runs on a request tracker and gets no grant, so the harness holds the eviction, maintenance, scan and forget flags low, and a later pass is the invalidate pass after a poisoned fill. The first pass must not snoop, answer, send data or ask for a CompAck, start a probe, claim or defer an eviction, reserve a way, rerun or replay. It writes a directory row only for a corrected directory entry, and that row changes one way, to its corrected entry or to I after a lost tag. It allocates only on a miss whose directory entry is neither exclusive nor lost, outside the failed-write table, while that table has not overflowed and while no invalidate range is busy, and writes the way PREFETCHED. The invalidate pass asks for no fill and writes no directory entry, unless it replays after a cache ECC correction like any other pass. At P4 the directory write of a prefetch pass needs a directory ECC record and changes at most one way, and the decision sent to the tracker names no host. A cover task shows an allocation (also for a removed requester), a directory correction, a drop and an invalidate pass that writes its way at P4, so the assertions are not met only by passes that do nothing. We planted seven faults, one per copy of the RTL, and each failed the proof: the prefetch unmasked from the directory row, from broadcast and from the replay, the failed-write check left out, a fill on the invalidate pass, the P4 valid taken without the kill, and a P4 keep mask that dropped ways. A prefetch pass must also never take over a line, since only a read does.
 
 The detector proof follows one pushed candidate through the port queue, as the queue proofs do. It asserts that nothing is pushed or offered while the detector is not enabled, that every candidate lies in the region of its access and that no access makes more candidates than its degree, and that no candidate appears without an access two cycles before. Its cover run, ``prefetcher_cover``, shows an access that makes the full degree of four, one that makes fewer than its degree, a tracked entry that leaves the queue with its own line and a clear with entries queued. Copies of the detector that ignored the region, ignored the degree, offered while disabled or trained without a valid access each failed the proof. At depth 4 they fail by an undecided induction, which fails the target, and at depth 8 the base case gives a trace. The times of the two prefetch proofs come from ``make formal-one`` for each run.
 

@@ -40,6 +40,7 @@ module prefetch_pass_proof #(
     input [           HOSTS-1:0] host_enable,
     input [          DWAY_W-1:0] rotate,
     input                        failed,
+    input                        failed_overflow,
     input                        invalidate_busy,
     input                        takeover,
     input [      CACHE_WAYS-1:0] prefetch_pending,
@@ -362,6 +363,7 @@ module prefetch_pass_proof #(
       .host_enable           (host_enable),
       .rotate                (rotate),
       .failed                (failed),
+      .failed_overflow       (failed_overflow),
       .invalidate_busy       (invalidate_busy),
       .takeover              (takeover),
       .prefetch_pending      (prefetch_pending),
@@ -701,7 +703,8 @@ module prefetch_pass_proof #(
       assert (!p3_dir_row_write || (row_corrected && (p3_written & (p3_written - 1'b1)) == 0));
       a_allocates_prefetched : assert (!p3_fill || (first_pass && allocated));
       a_allocates_on_miss :
-      assert (!p3_fill || (!hit && !exclusive && !lost && !failed && !invalidate_busy));
+      assert (!p3_fill || (!hit && !exclusive && !lost && !failed && !failed_overflow &&
+              !invalidate_busy));
       a_invalidate_pass :
       assert (first_pass || p3_replay || (p3_pf_drop && !p3_fill && !p3_dir_row_write));
     end

@@ -29,7 +29,8 @@ module dmsc_tag_prefetch_checker #(
     input                          m_miss_valid,
     input                          handover_valid,
     input [  $clog2(TRACKERS)-1:0] handover_from,
-    input [  $clog2(TRACKERS)-1:0] handover_to
+    input [  $clog2(TRACKERS)-1:0] handover_to,
+    input                          failed_overflow
 );
 
   wire prefetch_pass = p4_valid && p4_prefetch;
@@ -65,6 +66,13 @@ module dmsc_tag_prefetch_checker #(
   a_prefetch_in_mask :
   assert property (@(posedge clk) disable iff (rst) prefetch_pass && dec_pending_valid |->
       mask_at_p2[int'(p4_class)*CACHE_WAYS+int'(dec_pending_way)]);
+
+  // The P3 decision reads a registered copy of the failed-write overflow flag, so a prefetch
+  // decided at P4 saw the flag of two cycles before.
+  a_prefetch_no_fill_after_overflow :
+  assert property (@(posedge clk) disable iff (rst) prefetch_pass && dec_fill |-> !$past(
+      failed_overflow, 2
+  ));
 
   // TAKEOVER
   // A read that takes a prefetch over allocates the prefetch's way, waits for its fill and

@@ -75,7 +75,8 @@ module dmsc_mem_req #(
     input                       s_mwr_error,
 
     // FAILED-WRITE RELEASE
-    input release_all,
+    input  release_all,
+    output failed_overflow,
 
     // WRITES OUTSTANDING, FOR MAINTENANCE DRAINS
     output [WRITE_TABLE-1:0] write_busy,
@@ -343,9 +344,6 @@ module dmsc_mem_req #(
 
   // FAILED-WRITE TABLE
   wire fill_failed;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire failed_overflow;  // read by the checker only
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dmsc_mem_req_failed_table #(
       .FAILED_TABLE(FAILED_TABLE)

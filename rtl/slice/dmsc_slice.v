@@ -230,6 +230,7 @@ module dmsc_slice #(
   wire [TRACKERS-1:0] tracker_poison;
   wire [WRITE_TABLE-1:0] write_busy;
   wire p1_failed;
+  wire failed_overflow;
 
   // COMPARE AND ORDERING
   wire p1_valid;
@@ -791,6 +792,7 @@ module dmsc_slice #(
       .s_cont_poison        (cont_poison),
       .s_cont_forget        (cont_forget),
       .p1_failed            (p1_failed),
+      .failed_overflow      (failed_overflow),
       .s_cont_live          (cont_live),
       .s_maint_valid        (maint_valid),
       .s_maint_ready        (maint_ready),
@@ -1225,6 +1227,7 @@ module dmsc_slice #(
       .s_mwr_tag       (s_mwr_tag),
       .s_mwr_error     (s_mwr_error),
       .release_all     (release_failed),
+      .failed_overflow (failed_overflow),
       .write_busy      (write_busy),
       .hit_la          (p1_la),
       .hit_failed      (p1_failed)

@@ -44,6 +44,7 @@ module dmsc_tag_check #(
     input                                         p1_scan,
     input                                         p1_poison,
     input                                         p1_failed,
+    input                                         failed_overflow,
 
     // CLASSES
     input [     `DMSC_CLASS_W-1:0] p2_class,
@@ -288,6 +289,19 @@ module dmsc_tag_check #(
 
   assign p3_cache_set = p3_la_reg[SET_LSB+:CSET_W];
   assign p3_dir_set   = p3_la_reg[SET_LSB+:DSET_W];
+
+  // FAILED-WRITE OVERFLOW
+  // The flag comes from the memory request unit and is taken through a register of its own. A
+  // prefetch that passes P3 in the cycle it rises meets it again as a poisoned fill.
+  reg failed_overflow_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      failed_overflow_reg <= 1'b0;
+    end else begin
+      failed_overflow_reg <= failed_overflow;
+    end
+  end
 
   // P1 CLASS
   // The tracker array reads the class and the no-allocate flag by the pass's tracker index at
@@ -591,6 +605,7 @@ module dmsc_tag_check #(
       .host_enable           (host_enable),
       .rotate                (rotate_reg),
       .failed                (p3_failed_reg),
+      .failed_overflow       (failed_overflow_reg),
       .takeover              (p3_takeover_reg),
       .prefetch_pending      (p3_pf_pending_reg),
       .takeover_taken        (base_takeover),

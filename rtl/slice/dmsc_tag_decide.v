@@ -33,6 +33,7 @@ module dmsc_tag_decide #(
     input [HOSTS-1:0] host_enable,
     input [$clog2(DIR_WAYS)-1:0] rotate,
     input failed,  // line in the failed-write table
+    input failed_overflow,  // the failed-write table has overflowed
     input invalidate_busy,
     input takeover,  // the line's prefetch may be taken
     input [CACHE_WAYS-1:0] prefetch_pending,
@@ -435,7 +436,7 @@ module dmsc_tag_decide #(
   wire dir_exclusive = dir_match_found &
       (dir_state[dir_match_index*DSTATE_W+:DSTATE_W] == `DMSC_DIR_EXCLUSIVE);
   wire prefetch_allowed = ~hit_found & ~dir_exclusive & ~(|dir_lost) & ~failed &
-      ~invalidate_busy & victim_found;
+      ~failed_overflow & ~invalidate_busy & victim_found;
   reg keep_rrpv;  // the row is written for its state only
 
   // The loop index is given a value on every path, because a lint that models it as a

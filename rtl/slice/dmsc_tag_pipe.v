@@ -43,6 +43,7 @@ module dmsc_tag_pipe #(
     input s_cont_forget,
     input [HOSTS-1:0] s_cont_live,
     input p1_failed,  // the line's last write failed
+    input failed_overflow,  // the failed-write table has overflowed
 
     // MAINTENANCE SHARE
     input                                          s_maint_valid,
@@ -679,6 +680,7 @@ module dmsc_tag_pipe #(
       .p1_scan                   (p1_scan),
       .p1_poison                 (p1_poison),
       .p1_failed                 (p1_failed),
+      .failed_overflow           (failed_overflow),
       .p2_class                  (p2_class),
       .p2_no_allocate            (p2_no_allocate),
       .class_way_mask            (class_way_mask),

@@ -63,6 +63,7 @@ module tb;
   logic                 s_mwr_error;
   logic                 release_all;
   logic [WRITE_TABLE-1:0] write_busy;
+  logic                   failed_overflow_out;
   // Hits are not part of this test, so the hit lookup is left idle.
   logic hit_failed;
 
@@ -117,6 +118,7 @@ module tb;
       .s_mwr_tag       (s_mwr_tag),
       .s_mwr_error     (s_mwr_error),
       .release_all     (release_all),
+      .failed_overflow (failed_overflow_out),
       .write_busy      (write_busy),
       .hit_la          (42'd0),
       .hit_failed      (hit_failed)
@@ -161,6 +163,7 @@ module tb;
   bit response_valid;
   bit response_error;
   bit response_full;
+  bit overflow_history[3];  // the model's flag now and in the two cycles before
 
   // TRACKERS
   bit tracker_busy[TRACKERS];
@@ -188,6 +191,7 @@ module tb;
   int parked_reads;
   int chained_writes;
   int overflows;
+  int overflow_checks;
   int miss_percent;
   int victim_percent;
   int ready_percent;
@@ -346,6 +350,16 @@ module tb;
       tracker_overflow[tracker] = failed_overflow;
       if (s_mrd_error) read_errors++;
       r_active = 1'b0;
+    end
+
+    // overflow flag, shown from the second cycle after the model sets it and gone in the
+    // cycle after a release
+    if (overflow_history[0] && overflow_history[1] && overflow_history[2]) begin
+      if (!failed_overflow_out) $fatal(1, "cycle %0d: overflow flag not shown", cycle);
+      overflow_checks++;
+    end
+    if (!overflow_history[0] && !overflow_history[1] && failed_overflow_out) begin
+      $fatal(1, "cycle %0d: overflow flag shown with no overflow", cycle);
     end
 
     // fill
@@ -654,6 +668,9 @@ module tb;
     end
     // The slice holds a fill back in the cycle of its own handover.
     if (s_handover_valid && m_fill_valid && m_fill_origin == s_handover_from) m_fill_ready = 1'b0;
+    overflow_history[2] = overflow_history[1];
+    overflow_history[1] = overflow_history[0];
+    overflow_history[0] = failed_overflow;
     #1;
     if (step_watch && m_fill_valid && int'(m_fill_origin) == step_handover_from) begin
       if (int'(m_fill_tracker) == step_handover_from) watch_own++;
@@ -870,6 +887,8 @@ module tb;
     parked_reads = 0;
     chained_writes = 0;
     overflows = 0;
+    overflow_checks = 0;
+    overflow_history = '{default: 1'b0};
     failed_overflow = 1'b0;
     response_valid = 1'b0;
     r_active = 1'b0;
@@ -981,12 +1000,13 @@ module tb;
     for (int mode = 0; mode < 3; mode++) handover_test(mode);
 
     if (write_errors == 0 || read_errors == 0 || poisoned_fills == 0 || parked_reads == 0 ||
-        chained_writes == 0 || overflows == 0 || reads_done < CYCLES / 20) begin
+        chained_writes == 0 || overflows == 0 || overflow_checks == 0 ||
+        reads_done < CYCLES / 20) begin
       $fatal(
           1,
-          "weak coverage: %0d write errors, %0d read errors, %0d poisoned, %0d parked, %0d chained, %0d overflows, %0d reads",
+          "weak coverage: %0d write errors, %0d read errors, %0d poisoned, %0d parked, %0d chained, %0d overflows, %0d overflow checks, %0d reads",
           write_errors, read_errors, poisoned_fills, parked_reads, chained_writes, overflows,
-          reads_done);
+          overflow_checks, reads_done);
     end
     if (prefetch_reads == 0 || parked_prefetches == 0 || handovers_early == 0 ||
         handovers_staged == 0 || handovers_held == 0 || handovers_spare == 0 ||

@@ -220,6 +220,7 @@ module tb;
   int count_memory_reads = 0;
   int count_poisoned_reads = 0;  // read data taken with a poisoned word
   int count_poison_events = 0;
+  int count_pf_outcome_drops = 0;  // prefetches dropped at P3
   int charged_lines[16];  // memory lines the slice charged to each class
   int reads_before = 0;
   int count_joins = 0;
@@ -586,6 +587,7 @@ module tb;
       if (event_poison_read) begin
         count_poison_events++;
       end
+      if (pf_drop_outcome) count_pf_outcome_drops++;
 
       // MEMORY
       if (m_mrd_valid && m_mrd_ready) begin
@@ -1321,6 +1323,62 @@ module tb;
              owned, DIR_WAYS - 1, shared);
   endtask
 
+  // WRITE WITH CHOSEN STROBES
+  // A WriteNoSnoop with the given byte mask and no poison.
+  function automatic void issue_write(int host, int line, logic [63:0] mask);
+    int rid;
+    issue(host, line, OP_WNS);
+    rid = (next_rid[host] + 255) % 256;
+    requests[host][rid].mask = mask;
+    requests[host][rid].poison = 8'd0;
+  endfunction
+
+  // PREFETCH BESIDE AN OVERFLOWED FAILED-WRITE TABLE
+  // One whole-line write around the cache more than the table holds fails at memory. A
+  // prefetch of another uncached line is then dropped at P3 and reads nothing, because every
+  // read from memory would come back poisoned. A release ends the poisoning.
+  function automatic bit uncached(int line);
+    return cache_way_of(line) < 0 && holders_of(line) == 0 && model_poison[line] == 8'd0;
+  endfunction
+
+  task automatic overflow_prefetch();
+    int failed_lines[$];
+    int line;
+    int reads_before;
+    int drops_before;
+    for (line = 0; line < LINES && failed_lines.size() <= `DMSC_CFG_FAILED_TABLE; line++) begin
+      if (!uncached(line)) continue;
+      fail_write_line = line;
+      issue_write(0, line, {64{1'b1}});
+      drain(2000);
+      wait_cycles(60);
+      model_poison[line] = 8'hff;
+      failed_lines.push_back(line);
+    end
+    fail_write_line = -1;
+    if (failed_lines.size() <= `DMSC_CFG_FAILED_TABLE) fail("too few uncached lines to overflow");
+    if (!dut.u_mem_req.failed_overflow) fail("failed-write table did not overflow");
+    line = 0;
+    while (line < LINES - 1 && !uncached(line)) line++;
+    reads_before = count_memory_reads;
+    drops_before = count_pf_outcome_drops;
+    req_queue.push_back('{6'(1 % HOSTS), `DMSC_REQ_PREFETCH, 8'd0, la_of(line)});
+    wait_cycles(200);
+    if (count_memory_reads != reads_before)
+      fail($sformatf("prefetch of line %0d read memory beside an overflowed table", line));
+    if (count_pf_outcome_drops != drops_before + 1)
+      fail($sformatf("prefetch of line %0d counted %0d drops at P3", line,
+                     count_pf_outcome_drops - drops_before));
+    if (cache_way_of(line) >= 0) fail($sformatf("prefetch of line %0d installed it", line));
+    release_failed <= 1'b1;
+    wait_cycles(1);
+    release_failed <= 1'b0;
+    foreach (failed_lines[index]) model_poison[failed_lines[index]] = 8'd0;
+    single(2 % HOSTS, failed_lines[0], OP_ONCE);
+    $display("prefetch beside an overflowed table: %0d failed writes, line %0d dropped",
+             failed_lines.size(), line);
+  endtask
+
   // READ FROM A REMOVED OWNER
   // The last host owns a line dirty and is removed, so its port answers the SnpData of
   // another host's ReadShared as removed. The reader gets the line zero with every word
@@ -1618,6 +1676,7 @@ module tb;
     end
     writeback_hit();
     way_partitioning();
+    overflow_prefetch();
 `endif
     wait_cycles(50);
 
