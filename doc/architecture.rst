@@ -175,7 +175,7 @@ A snoop that crosses a WriteBack is answered from the host's writeback buffer. T
 Memory side
 -----------
 
-``dmsc_mem_req`` keeps a miss queue with one entry per tracker, a victim buffer of ``VICTIM_LINES`` lines with byte strobes, a pending-write table of ``WRITE_TABLE`` addresses, and a failed-write table of ``FAILED_TABLE`` addresses. A write's data leaves the victim buffer when the AXI master accepts it, and its address stays in the pending-write table until the write response. At most one write per line is outstanding, and a read or write to a pending line waits for that response. A failed write moves its address to the failed-write table, and reads of that line return poison until a full-line write succeeds or software releases the table.
+``dmsc_mem_req`` keeps a miss queue with one entry per tracker, a victim buffer of ``VICTIM_LINES`` lines with byte strobes, a pending-write table of ``WRITE_TABLE`` addresses, and a failed-write table of ``FAILED_TABLE`` addresses. A write's data leaves the victim buffer when the AXI master accepts it, and its address stays in the pending-write table until the write response. At most one write per line is outstanding, and a read or write to a pending line waits for that response. A failed write moves its address to the failed-write table, and reads of that line return poison until a full-line write succeeds, a host writes the whole line into the cache, or software releases the table.
 
 The pending-write table picks the next write to issue round-robin over its entries. The grant is registered as a one-hot vector and becomes the issued entry one cycle later, and the round-robin pointer follows the registered grant. A write therefore leaves the table two cycles after it becomes ready, at one write per cycle.
 

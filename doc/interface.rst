@@ -548,7 +548,7 @@ The data of a poisoned word is not defined for the host, which must not use it. 
      - every word of the line is returned poisoned
      - 8
    * - ``bresp`` error
-     - logged with the address, error interrupt. Later reads of the line return every word poisoned until a full-line write of it succeeds or software releases the failed addresses
+     - logged with the address, error interrupt. Later reads of the line return every word poisoned until a full-line write of it succeeds or software releases the failed addresses. A full-line write by a host (a WriteNoSnoop with every byte strobed, or a granted WriteBack) ends the poisoning as a successful memory write does, whether it goes into the cache or around it. A memory write of the line that was issued before the host's write and fails after it does not poison the line again. The failure of a later memory write of the line, that of the host's own data included, does
      - 9
    * - host protocol error
      - as in the obligations table
@@ -568,7 +568,7 @@ A record of an error in a directory entry carries the entry's directory set and 
 
 Every detected error is counted in its class, also when errors of several classes, slices or ports arrive in the same cycle. The order in which such errors enter the log records is given under Error log in the register description.
 
-A slice keeps up to ``FAILED_TABLE`` (16) failed write addresses. When more writes fail, the slice sets a sticky flag and every later read it serves from memory returns every word poisoned, until software releases the failed addresses.
+A slice keeps up to ``FAILED_TABLE`` (16) failed write addresses. When more writes fail, the slice sets a sticky flag and every later read it serves from memory returns every word poisoned, until software releases the failed addresses. A full-line write, by a host or to memory, does not clear the flag, because the slice no longer knows which lines failed.
 
 Address hashes
 --------------
@@ -630,7 +630,7 @@ Directory scrub
   Every directory entry is read, and an entry with a corrected error is written back. A scrub also runs every ``SCRUB_INTERVAL`` x 1024 cycles when the interval is not zero.
 
 Release failed writes
-  The failed-write tables and their overflow flags are cleared, so later reads of those lines return memory data again. The command ends in the cycle after it starts.
+  The failed-write tables and their overflow flags are cleared, so later reads of those lines return memory data again. A single line leaves the table earlier when a full-line write of it succeeds or a host writes it in full (see Errors and poison), but only this command clears an overflow flag. The command ends in the cycle after it starts.
 
 When a range command ends, memory holds every write whose WriteGrant, or whose snoop data, reached the block before the command was written. This covers a WriteNoSnoop written around the cache as well as dirty lines in the cache. To keep that promise the engine finishes its directory walk first, then waits until every tracker that was busy at that point has completed, and only then walks the cache. ``MAINT_STATUS`` reports a memory write error met during the command: the bit is set by any memory write error (log type 9) reported between the write that starts the command and its end, whatever line it hit.
 

@@ -329,6 +329,7 @@ module prefetch_pass_proof #(
   wire p4_scan;
   wire p4_poison;
   wire p4_failed;
+  wire p4_full_wb;
   wire [`DMSC_CLASS_W-1:0] p4_class;
   wire p4_class_pass;
   wire p4_prefetch;
@@ -614,6 +615,7 @@ module prefetch_pass_proof #(
   wire p3_merge = merge;
   wire p3_rewrite = rewrite;
   wire p3_failed = failed;
+  wire p3_full_wb = 1'b0;  // set by a WriteBack alone
   wire p3_class_pass = class_pass;
   wire p3_prefetch = 1'b1;
   wire p3_pf_drop = base_prefetch_drop;

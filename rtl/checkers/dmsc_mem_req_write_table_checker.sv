@@ -20,7 +20,10 @@ module dmsc_mem_req_write_table_checker #(
     input [                                  WRITE_TABLE-1:0] issued_reg,
     input [                                  WRITE_TABLE-1:0] waiting_reg,
     input [                                  WRITE_TABLE-1:0] tail_reg,
-    input [                                             41:0] la_reg          [WRITE_TABLE]
+    input [                                             41:0] la_reg          [WRITE_TABLE],
+    input                                                     supersede_valid,
+    input [                                             41:0] supersede_la,
+    input [                                  WRITE_TABLE-1:0] superseded_reg
 );
 
   // ONE WRITE PER ADDRESS
@@ -90,6 +93,24 @@ module dmsc_mem_req_write_table_checker #(
   a_free_select :
   assert property (@(posedge clk) disable iff (rst) free_select ==
       (free_valid ? WRITE_TABLE'(1) << free_index : '0));
+
+  // SUPERSEDED WRITES
+  // A host's whole-line write marks every write of its line that stays in the table.
+  logic [WRITE_TABLE-1:0] older_writes;
+
+  always_comb begin
+    for (int entry = 0; entry < WRITE_TABLE; entry++) begin
+      older_writes[entry] = supersede_valid && valid_reg[entry] && !free_select[entry] &&
+          la_reg[entry] == supersede_la;
+    end
+  end
+
+  a_supersede_marks :
+  assert property (@(posedge clk) disable iff (rst) 1'b1 |=> (superseded_reg & $past(
+      older_writes
+  )) == $past(
+      older_writes
+  ));
 
   a_waiting_not_issued :
   assert property (@(posedge clk) disable iff (rst) (valid_reg & waiting_reg & issued_reg) == '0);

@@ -78,6 +78,10 @@ module dmsc_mem_req #(
     input  release_all,
     output failed_overflow,
 
+    // WHOLE-LINE HOST WRITES INTO THE CACHE
+    input                  s_whole_valid,
+    input [`DMSC_LA_W-1:0] s_whole_la,
+
     // WRITES OUTSTANDING, FOR MAINTENANCE DRAINS
     output [WRITE_TABLE-1:0] write_busy,
 
@@ -201,6 +205,7 @@ module dmsc_mem_req #(
   wire [   LA_W-1:0] issue_la;
   wire [   LA_W-1:0] free_la;
   wire               free_full;
+  wire               free_stale;
 
   dmsc_mem_req_write_table #(
       .WRITE_TABLE (WRITE_TABLE),
@@ -226,6 +231,9 @@ module dmsc_mem_req #(
       .free_select      (b_select_reg),
       .free_la          (free_la),
       .free_full        (free_full),
+      .free_stale       (free_stale),
+      .supersede_valid  (s_whole_valid),
+      .supersede_la     (s_whole_la),
       .busy             (write_busy)
   );
 
@@ -343,6 +351,8 @@ module dmsc_mem_req #(
   );
 
   // FAILED-WRITE TABLE
+  // A whole-line write by a host ends the poisoning of its line as a successful write of the
+  // whole line does, and an older write of the line that fails afterwards is not entered.
   wire fill_failed;
 
   dmsc_mem_req_failed_table #(
@@ -350,10 +360,12 @@ module dmsc_mem_req #(
   ) u_failed_table (
       .clk          (clk),
       .rst          (rst),
-      .add_valid    (write_failed),
+      .add_valid    (write_failed & ~free_stale),
       .clear_valid  (b_valid_reg & ~b_error_reg & free_full),
       .update_la    (free_la),
       .release_all  (release_all),
+      .whole_valid  (s_whole_valid),
+      .whole_la     (s_whole_la),
       .lookup_la    (fill_la),
       .lookup_poison(fill_failed),
       .overflow     (failed_overflow),

@@ -14,6 +14,10 @@ module dmsc_mem_req_failed_table #(
     input [`DMSC_LA_W-1:0] update_la,
     input                  release_all,
 
+    // WHOLE-LINE HOST WRITE
+    input                  whole_valid,
+    input [`DMSC_LA_W-1:0] whole_la,
+
     // LOOKUP
     input  [`DMSC_LA_W-1:0] lookup_la,
     output                  lookup_poison,
@@ -39,14 +43,18 @@ module dmsc_mem_req_failed_table #(
   reg               stage_add_reg;
   reg               stage_clear_reg;
   reg [   LA_W-1:0] stage_la_reg;
+  reg               stage_whole_reg;
+  reg [   LA_W-1:0] whole_la_reg;
 
   always @(posedge clk) begin
     if (rst || release_all) begin
       stage_add_reg   <= 1'b0;
       stage_clear_reg <= 1'b0;
+      stage_whole_reg <= 1'b0;
     end else begin
       stage_add_reg   <= add_valid;
       stage_clear_reg <= clear_valid;
+      stage_whole_reg <= whole_valid;
     end
   end
 
@@ -54,11 +62,21 @@ module dmsc_mem_req_failed_table #(
     if (add_valid || clear_valid) begin
       stage_la_reg <= update_la;
     end
+    if (whole_valid) begin
+      whole_la_reg <= whole_la;
+    end
   end
+
+  // A failure staged beside a host's whole-line write of its line belongs to an older write,
+  // because the host's write is in the cache before any later write of the line leaves it.
+  wire add_overtaken = stage_whole_reg & (whole_la_reg == stage_la_reg);
+  wire stage_add = stage_add_reg & ~add_overtaken;
 
   // COMPARE
   wire [ENTRIES-1:0] update_match;
-  wire [ENTRIES-1:0] clear_select = stage_clear_reg ? update_match : {ENTRIES{1'b0}};
+  wire [ENTRIES-1:0] whole_match;
+  wire [ENTRIES-1:0] clear_select = (stage_clear_reg ? update_match : {ENTRIES{1'b0}}) |
+      (stage_whole_reg ? whole_match : {ENTRIES{1'b0}});
   wire [ENTRIES-1:0] lookup_match;
   wire [ENTRIES-1:0] hit_match;
 
@@ -66,6 +84,7 @@ module dmsc_mem_req_failed_table #(
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_compare
       assign update_match[entry] = valid_reg[entry] & (la_reg[entry] == stage_la_reg);
+      assign whole_match[entry] = valid_reg[entry] & (la_reg[entry] == whole_la_reg);
       assign lookup_match[entry] = valid_reg[entry] & ~clear_select[entry] &
           (la_reg[entry] == lookup_la);
       assign hit_match[entry] = valid_reg[entry] & ~clear_select[entry] & (la_reg[entry] == hit_la);
@@ -84,8 +103,8 @@ module dmsc_mem_req_failed_table #(
   );
 
   // An address already present is not entered twice.
-  wire insert = stage_add_reg & ~(|update_match) & free_found;
-  wire spill = stage_add_reg & ~(|update_match) & ~free_found;
+  wire insert = stage_add & ~(|update_match) & free_found;
+  wire spill = stage_add & ~(|update_match) & ~free_found;
   wire [ENTRIES-1:0] insert_select;
 
   dmsc_decode #(
@@ -115,8 +134,8 @@ module dmsc_mem_req_failed_table #(
     end
   end
 
-  wire stage_lookup = stage_add_reg & (stage_la_reg == lookup_la);
-  wire stage_hit = stage_add_reg & (stage_la_reg == hit_la);
+  wire stage_lookup = stage_add & (stage_la_reg == lookup_la);
+  wire stage_hit = stage_add & (stage_la_reg == hit_la);
 
   assign lookup_poison = overflow_reg | spill | (|lookup_match) | stage_lookup;
   assign overflow = overflow_reg;

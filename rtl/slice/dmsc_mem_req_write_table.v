@@ -34,6 +34,11 @@ module dmsc_mem_req_write_table #(
     input  [                                  WRITE_TABLE-1:0] free_select,  // free_index one-hot
     output [                                   `DMSC_LA_W-1:0] free_la,
     output                                                     free_full,
+    output                                                     free_stale,
+
+    // WHOLE-LINE HOST WRITE
+    input                  supersede_valid,
+    input [`DMSC_LA_W-1:0] supersede_la,
 
     // OCCUPANCY FOR MAINTENANCE DRAINS
     output [WRITE_TABLE-1:0] busy
@@ -90,22 +95,27 @@ module dmsc_mem_req_write_table #(
   reg  [ENTRIES-1:0] waiting_reg;
   reg  [ENTRIES-1:0] tail_reg;
   reg  [ENTRIES-1:0] full_reg;
-  reg  [   LA_W-1:0] la_reg         [0:ENTRIES-1];
-  reg  [ SLOT_W-1:0] slot_reg       [0:ENTRIES-1];
-  reg  [INDEX_W-1:0] predecessor_reg[0:ENTRIES-1];
+  reg  [ENTRIES-1:0] superseded_reg;
+  reg  [   LA_W-1:0] la_reg          [0:ENTRIES-1];
+  reg  [ SLOT_W-1:0] slot_reg        [0:ENTRIES-1];
+  reg  [INDEX_W-1:0] predecessor_reg [0:ENTRIES-1];
 
   // ADDRESS COMPARE
   // A tail freed in this cycle no longer counts, since nothing older for its address is
   // left behind it.
   wire [ENTRIES-1:0] alloc_match;
   wire [ENTRIES-1:0] lookup_match;
+  wire [ENTRIES-1:0] supersede_match;
 
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_compare
       wire live_tail = valid_reg[entry] & tail_reg[entry] & ~free_select[entry];
-      assign alloc_match[entry]  = live_tail & (la_reg[entry] == alloc_la);
+      assign alloc_match[entry] = live_tail & (la_reg[entry] == alloc_la);
       assign lookup_match[entry] = live_tail & (la_reg[entry] == lookup_la);
+
+      assign supersede_match[entry] = supersede_valid & valid_reg[entry] &
+          (la_reg[entry] == supersede_la);
     end
   endgenerate
 
@@ -208,15 +218,21 @@ module dmsc_mem_req_write_table #(
   assign free_la    = la_reg[free_index];
   assign free_full  = full_reg[free_index];
 
+  // SUPERSEDED WRITES
+  // Every write of the line still in the table is older than a host's whole-line write, so
+  // its failure no longer poisons the line. A write allocated in the same cycle is newer.
+  assign free_stale = superseded_reg[free_index];
+
   // CONTROL
   integer index;
 
   always @(posedge clk) begin
     if (rst) begin
-      valid_reg   <= {ENTRIES{1'b0}};
-      issued_reg  <= {ENTRIES{1'b0}};
-      waiting_reg <= {ENTRIES{1'b0}};
-      tail_reg    <= {ENTRIES{1'b0}};
+      valid_reg      <= {ENTRIES{1'b0}};
+      issued_reg     <= {ENTRIES{1'b0}};
+      waiting_reg    <= {ENTRIES{1'b0}};
+      tail_reg       <= {ENTRIES{1'b0}};
+      superseded_reg <= {ENTRIES{1'b0}};
     end else begin
       for (index = 0; index < ENTRIES; index = index + 1) begin
         if (free_select[index]) begin
@@ -233,13 +249,18 @@ module dmsc_mem_req_write_table #(
         if (issue_fire && issue_index == index[INDEX_W-1:0]) begin
           issued_reg[index] <= 1'b1;
         end
+
+        if (supersede_match[index]) begin
+          superseded_reg[index] <= 1'b1;
+        end
       end
 
       if (alloc_valid) begin
-        valid_reg[free_entry]   <= 1'b1;
-        issued_reg[free_entry]  <= 1'b0;
-        waiting_reg[free_entry] <= alloc_waits;
-        tail_reg[free_entry]    <= 1'b1;
+        valid_reg[free_entry]      <= 1'b1;
+        issued_reg[free_entry]     <= 1'b0;
+        waiting_reg[free_entry]    <= alloc_waits;
+        tail_reg[free_entry]       <= 1'b1;
+        superseded_reg[free_entry] <= 1'b0;
       end
     end
   end

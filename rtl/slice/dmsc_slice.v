@@ -231,6 +231,8 @@ module dmsc_slice #(
   wire [WRITE_TABLE-1:0] write_busy;
   wire p1_failed;
   wire failed_overflow;
+  wire whole_valid;
+  wire [LA_W-1:0] whole_la;
 
   // COMPARE AND ORDERING
   wire p1_valid;
@@ -938,6 +940,8 @@ module dmsc_slice #(
       .m_bwq_tag            (p7_bwq_tag),
       .m_bwq_data           (p7_bwq_data),
       .m_bwq_poison         (p7_bwq_poison),
+      .m_whole_valid        (whole_valid),
+      .m_whole_la           (whole_la),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_evict          (event_evict),
@@ -1228,6 +1232,8 @@ module dmsc_slice #(
       .s_mwr_error     (s_mwr_error),
       .release_all     (release_failed),
       .failed_overflow (failed_overflow),
+      .s_whole_valid   (whole_valid),
+      .s_whole_la      (whole_la),
       .write_busy      (write_busy),
       .hit_la          (p1_la),
       .hit_failed      (p1_failed)

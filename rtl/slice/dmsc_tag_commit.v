@@ -33,6 +33,7 @@ module dmsc_tag_commit #(
     input                               p3_scan,
     input                               p3_poison,
     input                               p3_failed,
+    input                               p3_full_wb,
     input [          `DMSC_CLASS_W-1:0] p3_class,
     input                               p3_class_pass,
     input [(CACHE_WAYS+DIR_WAYS)*8-1:0] p3_way_syndromes,
@@ -204,6 +205,7 @@ module dmsc_tag_commit #(
     output                          p4_scan,
     output                          p4_poison,
     output                          p4_failed,
+    output                          p4_full_wb,
     output [     `DMSC_CLASS_W-1:0] p4_class,
     output                          p4_class_pass,
     output                          p4_prefetch,
@@ -299,6 +301,7 @@ module dmsc_tag_commit #(
   reg                           p4_no_allocate_reg;
   reg                           p4_poison_reg;
   reg                           p4_failed_reg;
+  reg                           p4_full_wb_reg;
   reg [      `DMSC_CLASS_W-1:0] p4_class_reg;
   reg                           p4_class_pass_reg;
   reg                           p4_write_cache_reg;
@@ -401,6 +404,7 @@ module dmsc_tag_commit #(
       p4_class_reg           <= p3_class;
       p4_class_pass_reg      <= p3_class_pass;
       p4_failed_reg          <= p3_failed;
+      p4_full_wb_reg         <= p3_full_wb;
       p4_write_cache_reg     <= p3_cache_write;
       p4_write_dir_reg       <= p3_dir_row_write;
       p4_cache_set_reg       <= p3_cache_set;
@@ -578,6 +582,7 @@ module dmsc_tag_commit #(
   assign p4_class = p4_class_reg;
   assign p4_class_pass = p4_class_pass_reg;
   assign p4_failed = p4_failed_reg;
+  assign p4_full_wb = p4_full_wb_reg;
   assign p4_prefetch = p4_prefetch_reg;
   assign p4_pf_drop = p4_pf_drop_reg;
   assign p4_pf_useful = p4_pf_useful_reg;

@@ -59,6 +59,7 @@ module dmsc_tag_data #(
     input                          p4_scan,
     input                          p4_poison,
     input                          p4_failed,
+    input                          p4_full_wb,
 
     // P5 TO P7 STATE
     output p5_valid,
@@ -133,6 +134,10 @@ module dmsc_tag_data #(
     output [              $clog2(TRACKERS)-1:0] m_bwq_tag,
     output [                  `DMSC_LINE_W-1:0] m_bwq_data,
     output [              `DMSC_LINE_WORDS-1:0] m_bwq_poison,
+
+    // WHOLE-LINE HOST WRITE, A CYCLE AFTER P7
+    output                  m_whole_valid,
+    output [`DMSC_LA_W-1:0] m_whole_la,
 
     // EVENTS AND ERRORS
     output        event_hit,
@@ -286,6 +291,7 @@ module dmsc_tag_data #(
   reg                 p5_scan_reg;
   reg                 p5_poison_reg;
   reg                 p5_failed_reg;
+  reg                 p5_full_wb_reg;
   reg [TRACKER_W-1:0] p6_tracker_reg;
   reg [     LA_W-1:0] p6_la_reg;
   reg [   CWAY_W-1:0] p6_way_reg;
@@ -301,6 +307,7 @@ module dmsc_tag_data #(
   reg                 p6_scan_reg;
   reg                 p6_poison_reg;
   reg                 p6_failed_reg;
+  reg                 p6_full_wb_reg;
 
   reg                 p7_valid_reg;
   reg                 p7_update_reg;
@@ -319,6 +326,7 @@ module dmsc_tag_data #(
   reg                 p7_scan_reg;
   reg                 p7_poison_reg;
   reg                 p7_failed_reg;
+  reg                 p7_full_wb_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -355,6 +363,7 @@ module dmsc_tag_data #(
       p5_scan_reg      <= p4_scan;
       p5_poison_reg    <= p4_poison;
       p5_failed_reg    <= p4_failed;
+      p5_full_wb_reg   <= p4_full_wb;
     end
     if (p5_valid_reg) begin
       p6_tracker_reg   <= p5_tracker_reg;
@@ -372,6 +381,7 @@ module dmsc_tag_data #(
       p6_scan_reg      <= p5_scan_reg;
       p6_poison_reg    <= p5_poison_reg;
       p6_failed_reg    <= p5_failed_reg;
+      p6_full_wb_reg   <= p5_full_wb_reg;
     end
     if (p6_valid_reg) begin
       p7_tracker_reg   <= p6_tracker_reg;
@@ -389,6 +399,7 @@ module dmsc_tag_data #(
       p7_scan_reg      <= p6_scan_reg;
       p7_poison_reg    <= p6_poison_reg;
       p7_failed_reg    <= p6_failed_reg;
+      p7_full_wb_reg   <= p6_full_wb_reg;
     end
   end
 
@@ -546,6 +557,31 @@ module dmsc_tag_data #(
   assign m_bwq_tag = p7_tracker_reg;
   assign m_bwq_data = p7_poison_reg ? lost_data : merged_data;
   assign m_bwq_poison = p7_poison_reg ? lost_poison : merged_poison;
+
+  // WHOLE-LINE HOST WRITES
+  // A WriteNoSnoop merged into the cache that leaves no byte of the old line, or a WriteBack
+  // into the cache, ends the poisoning of its line by a failed memory write. A line whose
+  // data was lost to a removed host is poisoned anyway. The result is registered because it
+  // crosses to the memory request unit.
+  wire full_merge = m_bwq_valid & p7_merge_reg & ~p7_rewrite_reg & ~p7_poison_reg & (&lb_read_mask);
+  wire whole = (p7_valid_reg & p7_full_wb_reg) | full_merge;
+  reg whole_valid_reg;
+  reg [LA_W-1:0] whole_la_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      whole_valid_reg <= 1'b0;
+    end else begin
+      whole_valid_reg <= whole;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (whole) whole_la_reg <= p7_la_reg;
+  end
+
+  assign m_whole_valid = whole_valid_reg;
+  assign m_whole_la = whole_la_reg;
 
   // EVENTS
   assign event_hit = p4_valid & p4_hit_event;

@@ -221,6 +221,10 @@ module dmsc_tag_pipe #(
     output [                  `DMSC_LINE_W-1:0] m_bwq_data,
     output [              `DMSC_LINE_WORDS-1:0] m_bwq_poison,
 
+    // WHOLE-LINE HOST WRITE
+    output                  m_whole_valid,
+    output [`DMSC_LA_W-1:0] m_whole_la,
+
     // EVENTS AND ERRORS
     output        event_hit,
     output        event_miss,
@@ -279,6 +283,7 @@ module dmsc_tag_pipe #(
   wire                           p4_scan;
   wire                           p4_poison;
   wire                           p4_failed;
+  wire                           p4_full_wb;
   wire [      `DMSC_CLASS_W-1:0] p4_class;
   wire                           p4_class_pass;
 
@@ -354,6 +359,7 @@ module dmsc_tag_pipe #(
   wire                           p3_scan;
   wire                           p3_poison;
   wire                           p3_failed;
+  wire                           p3_full_wb;
   wire [      `DMSC_CLASS_W-1:0] p3_class;
   wire                           p3_class_pass;
   wire [        SYNDROMES_W-1:0] p3_way_syndromes;
@@ -750,6 +756,7 @@ module dmsc_tag_pipe #(
       .p3_scan                   (p3_scan),
       .p3_poison                 (p3_poison),
       .p3_failed                 (p3_failed),
+      .p3_full_wb                (p3_full_wb),
       .p3_class                  (p3_class),
       .p3_class_pass             (p3_class_pass),
       .p3_way_syndromes          (p3_way_syndromes),
@@ -859,6 +866,7 @@ module dmsc_tag_pipe #(
       .p3_scan            (p3_scan),
       .p3_poison          (p3_poison),
       .p3_failed          (p3_failed),
+      .p3_full_wb         (p3_full_wb),
       .p3_class           (p3_class),
       .p3_class_pass      (p3_class_pass),
       .p3_way_syndromes   (p3_way_syndromes),
@@ -1020,6 +1028,7 @@ module dmsc_tag_pipe #(
       .p4_scan            (p4_scan),
       .p4_poison          (p4_poison),
       .p4_failed          (p4_failed),
+      .p4_full_wb         (p4_full_wb),
       .p4_class           (p4_class),
       .p4_class_pass      (p4_class_pass),
       .p4_prefetch        (p4_prefetch),
@@ -1086,6 +1095,7 @@ module dmsc_tag_pipe #(
       .p4_scan              (p4_scan),
       .p4_poison            (p4_poison),
       .p4_failed            (p4_failed),
+      .p4_full_wb           (p4_full_wb),
       .p5_valid             (p5_valid),
       .p5_update            (p5_update),
       .p6_valid             (p6_valid),
@@ -1146,6 +1156,8 @@ module dmsc_tag_pipe #(
       .m_bwq_tag            (m_bwq_tag),
       .m_bwq_data           (m_bwq_data),
       .m_bwq_poison         (m_bwq_poison),
+      .m_whole_valid        (m_whole_valid),
+      .m_whole_la           (m_whole_la),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_evict          (event_evict),

@@ -1,4 +1,4 @@
-// Memory request unit test: random misses, victims and handovers against a reordering memory model.
+// Memory request unit test: random misses, victims, handovers and whole-line host writes against a reordering memory model.
 // Integer indices below use only their low bits.
 /* verilator lint_off UNUSEDSIGNAL */
 module tb;
@@ -64,8 +64,10 @@ module tb;
   logic                 release_all;
   logic [WRITE_TABLE-1:0] write_busy;
   logic                   failed_overflow_out;
-  // Hits are not part of this test, so the hit lookup is left idle.
-  logic hit_failed;
+  logic                   s_whole_valid;
+  logic [           41:0] s_whole_la;
+  logic [           41:0] hit_la;
+  logic                   hit_failed;
 
   dmsc_mem_req #(
       .TRACKERS     (TRACKERS),
@@ -119,8 +121,10 @@ module tb;
       .s_mwr_error     (s_mwr_error),
       .release_all     (release_all),
       .failed_overflow (failed_overflow_out),
+      .s_whole_valid   (s_whole_valid),
+      .s_whole_la      (s_whole_la),
       .write_busy      (write_busy),
-      .hit_la          (42'd0),
+      .hit_la          (hit_la),
       .hit_failed      (hit_failed)
   );
 
@@ -129,6 +133,7 @@ module tb;
     bit [511:0] data;
     bit [63:0]  strb;
     bit [7:0]   poison;
+    bit         stale;  // a whole-line host write came after it
   } line_write_t;
 
   typedef struct {
@@ -163,7 +168,12 @@ module tb;
   bit response_valid;
   bit response_error;
   bit response_full;
+  bit response_stale;
   bit overflow_history[3];  // the model's flag now and in the two cycles before
+  // A hit lookup is compared only once the line's entry has settled, two cycles after the
+  // model last changed it.
+  int last_change[bit [41:0]];
+  int last_release;
 
   // TRACKERS
   bit tracker_busy[TRACKERS];
@@ -191,6 +201,12 @@ module tb;
   int parked_reads;
   int chained_writes;
   int overflows;
+  int whole_percent;
+  int whole_writes;
+  int whole_clears;  // whole-line writes of a line in the table
+  int stale_failures;  // failures of writes older than a whole-line write
+  int hits_checked;
+  int hits_failed;
   int overflow_checks;
   int miss_percent;
   int victim_percent;
@@ -251,7 +267,10 @@ module tb;
   task automatic apply_response();
     if (!response_valid) return;
     response_valid = 1'b0;
-    if (response_error) begin
+    if (response_error && response_stale) begin
+      stale_failures++;
+    end else if (response_error) begin
+      last_change[response_la] = cycle;
       if (!is_failed(response_la)) begin
         if (failed.size() < FAILED_TABLE) failed.push_back(response_la);
         else begin
@@ -260,11 +279,45 @@ module tb;
         end
       end
     end else if (response_full) begin
+      last_change[response_la] = cycle;
       foreach (failed[entry]) begin
         if (failed[entry] == response_la) begin
           failed.delete(entry);
           break;
         end
+      end
+    end
+  endtask
+
+  // WHOLE-LINE HOST WRITE
+  // The write takes its line out of the table, and every write of the line already handed
+  // over, the one whose response was sent in the last cycle among them, no longer poisons it
+  // when it fails. It is modelled before that response is applied.
+  task automatic drive_whole(input bit traffic);
+    bit [41:0] la;
+    s_whole_valid = 1'b0;
+    hit_la = address_pool[random_below(ADDRESSES)];
+    if (!traffic || !random_chance(whole_percent)) return;
+    la = address_pool[random_below(ADDRESSES)];
+    if (la_read_busy(la)) return;
+    s_whole_valid = 1'b1;
+    s_whole_la = la;
+    whole_writes++;
+    last_change[la] = cycle;
+    if (response_valid && response_la == la) response_stale = 1'b1;
+    foreach (memory_writes[entry]) begin
+      if (memory_writes[entry].la == la) memory_writes[entry].payload.stale = 1'b1;
+    end
+    if (victim_queue.exists(la)) begin
+      for (int entry = 0; entry < victim_queue[la].size(); entry++) begin
+        victim_queue[la][entry].stale = 1'b1;
+      end
+    end
+    foreach (failed[entry]) begin
+      if (failed[entry] == la) begin
+        failed.delete(entry);
+        whole_clears++;
+        break;
       end
     end
   endtask
@@ -279,6 +332,7 @@ module tb;
     failed.delete();
     failed_overflow = 1'b0;
     response_valid  = 1'b0;
+    last_release    = cycle;
     for (int tracker = 0; tracker < TRACKERS; tracker++) begin
       tracker_busy[tracker] = 1'b0;
       tracker_handed[tracker] = 1'b0;
@@ -360,6 +414,17 @@ module tb;
     end
     if (!overflow_history[0] && !overflow_history[1] && failed_overflow_out) begin
       $fatal(1, "cycle %0d: overflow flag shown with no overflow", cycle);
+    end
+
+    // hit lookup
+    if (cycle - last_release >= 2 && (!last_change.exists(hit_la) ||
+                                      cycle - last_change[hit_la] >= 2)) begin
+      if (hit_failed != is_failed(hit_la)) begin
+        $fatal(1, "cycle %0d: hit lookup of %h gives %0b, expected %0b", cycle, hit_la, hit_failed,
+               is_failed(hit_la));
+      end
+      hits_checked++;
+      if (hit_failed) hits_failed++;
     end
 
     // fill
@@ -451,6 +516,7 @@ module tb;
       response_la = write.la;
       response_error = write.error;
       response_full = (write.payload.strb == '1);
+      response_stale = write.payload.stale;
     end
 
     // read data, held until taken
@@ -552,6 +618,7 @@ module tb;
         release_all = 1'b1;
         failed.delete();
         failed_overflow = 1'b0;
+        last_release = cycle;
       end
     end
   endtask
@@ -590,6 +657,7 @@ module tb;
     write.data = random_line();
     write.strb = random_chance(60) ? '1 : {random_word(), random_word()};
     write.poison = random_chance(10) ? 8'(random_word()) : '0;
+    write.stale = 1'b0;
     s_victim_valid = 1'b1;
     s_victim_la = la;
     s_victim_data = write.data;
@@ -637,6 +705,7 @@ module tb;
       rst = 1'b0;
       clear_for_reset();
       s_mwr_valid  = 1'b0;
+      s_whole_valid = 1'b0;
       miss_percent = 100;
       drive_slice(1'b1);
       if (!victim_available) $fatal(1, "no victim entry after reset");
@@ -646,6 +715,7 @@ module tb;
       end
       if (!s_miss_valid) $fatal(1, "no miss after reset");
     end else begin
+      drive_whole(step_traffic);
       apply_response();
       if (step_release_hold) begin
         hold_la_valid = 1'b0;
@@ -875,6 +945,9 @@ module tb;
     s_mwr_tag = '0;
     s_mwr_error = 1'b0;
     release_all = 1'b0;
+    s_whole_valid = 1'b0;
+    s_whole_la = '0;
+    hit_la = '0;
     hold_la_valid = 1'b0;
     spend_tokens = 1'b1;
     cycle = 0;
@@ -887,10 +960,18 @@ module tb;
     parked_reads = 0;
     chained_writes = 0;
     overflows = 0;
+    whole_percent = 2;
+    whole_writes = 0;
+    whole_clears = 0;
+    stale_failures = 0;
+    hits_checked = 0;
+    hits_failed = 0;
     overflow_checks = 0;
+    last_release = 0;
     overflow_history = '{default: 1'b0};
     failed_overflow = 1'b0;
     response_valid = 1'b0;
+    response_stale = 1'b0;
     r_active = 1'b0;
     miss_percent = 40;
     victim_percent = 30;
@@ -1008,6 +1089,12 @@ module tb;
           write_errors, read_errors, poisoned_fills, parked_reads, chained_writes, overflows,
           overflow_checks, reads_done);
     end
+    if (whole_writes == 0 || whole_clears == 0 || stale_failures == 0 || hits_failed == 0) begin
+      $fatal(
+          1,
+          "weak whole-line write coverage: %0d writes, %0d clears, %0d stale failures, %0d of %0d hits failed",
+          whole_writes, whole_clears, stale_failures, hits_failed, hits_checked);
+    end
     if (prefetch_reads == 0 || parked_prefetches == 0 || handovers_early == 0 ||
         handovers_staged == 0 || handovers_held == 0 || handovers_spare == 0 ||
         handovers_taken == 0) begin
@@ -1018,10 +1105,11 @@ module tb;
           handovers_spare, handovers_taken);
     end
     $display(
-        "PASS mem_req TRACKERS=%0d VICTIM_LINES=%0d WRITE_TABLE=%0d FAILED_TABLE=%0d SEED=%0d (%0d reads, %0d writes, %0d parked, %0d chained, %0d write errors, %0d overflows, %0d prefetch reads, %0d handovers)",
+        "PASS mem_req TRACKERS=%0d VICTIM_LINES=%0d WRITE_TABLE=%0d FAILED_TABLE=%0d SEED=%0d (%0d reads, %0d writes, %0d parked, %0d chained, %0d write errors, %0d overflows, %0d prefetch reads, %0d handovers, %0d whole-line writes, %0d clears, %0d stale failures, %0d hits checked)",
         TRACKERS, VICTIM_LINES, WRITE_TABLE, FAILED_TABLE, SEED, reads_done, writes_done,
         parked_reads, chained_writes, write_errors, overflows, prefetch_reads,
-        handovers_early + handovers_staged + handovers_held + handovers_spare);
+        handovers_early + handovers_staged + handovers_held + handovers_spare, whole_writes,
+        whole_clears, stale_failures, hits_checked);
     $finish;
   end
 

@@ -1379,6 +1379,35 @@ module tb;
              failed_lines.size(), line);
   endtask
 
+  // WHOLE-LINE WRITE AFTER A FAILED WRITE
+  // A WriteNoSnoop of half a line misses, goes around the cache and fails at memory, so the
+  // line reads poisoned. A ReadShared brings it into the cache and is dropped again. Another
+  // host's WriteNoSnoop of the whole line then hits, and the next read returns that write
+  // with no poison, since no byte of the failed data is left in the line.
+  task automatic full_write_after_failure();
+    int line;
+    line = LINES - 2;
+    if (cache_way_of(line) >= 0) fail($sformatf("line %0d cached before its failed write", line));
+    fail_write_line = line;
+    issue_write(0, line, {32'd0, {32{1'b1}}});
+    drain(2000);
+    wait_cycles(100);
+    fail_write_line = -1;
+    model_poison[line] = 8'hff;
+    single(0, line, OP_ONCE);
+    single(1, line, OP_RS);
+    if (cache_way_of(line) < 0) fail($sformatf("line %0d not cached by its ReadShared", line));
+    host_state[1][line] = ST_I;
+    single(1, line, OP_CE);
+    issue_write(1, line, {64{1'b1}});
+    drain(2000);
+    if (model_poison[line] != 8'd0) fail("whole-line write left the model poisoned");
+    single(0, line, OP_ONCE);
+    single(2 % HOSTS, line, OP_ONCE);
+    $display("whole-line write after a failed write: line %0d in way %0d", line,
+             cache_way_of(line));
+  endtask
+
   // READ FROM A REMOVED OWNER
   // The last host owns a line dirty and is removed, so its port answers the SnpData of
   // another host's ReadShared as removed. The reader gets the line zero with every word
@@ -1676,6 +1705,7 @@ module tb;
     end
     writeback_hit();
     way_partitioning();
+    full_write_after_failure();
     overflow_prefetch();
 `endif
     wait_cycles(50);
