@@ -40,6 +40,7 @@ module prefetch_pass_proof #(
     input [           HOSTS-1:0] host_enable,
     input [          DWAY_W-1:0] rotate,
     input                        failed,
+    input                        failed_overflow,
     input                        invalidate_busy,
     input                        takeover,
     input [      CACHE_WAYS-1:0] prefetch_pending,
@@ -328,6 +329,7 @@ module prefetch_pass_proof #(
   wire p4_scan;
   wire p4_poison;
   wire p4_failed;
+  wire p4_full_wb;
   wire [`DMSC_CLASS_W-1:0] p4_class;
   wire p4_class_pass;
   wire p4_prefetch;
@@ -362,6 +364,7 @@ module prefetch_pass_proof #(
       .host_enable           (host_enable),
       .rotate                (rotate),
       .failed                (failed),
+      .failed_overflow       (failed_overflow),
       .invalidate_busy       (invalidate_busy),
       .takeover              (takeover),
       .prefetch_pending      (prefetch_pending),
@@ -612,6 +615,7 @@ module prefetch_pass_proof #(
   wire p3_merge = merge;
   wire p3_rewrite = rewrite;
   wire p3_failed = failed;
+  wire p3_full_wb = 1'b0;  // set by a WriteBack alone
   wire p3_class_pass = class_pass;
   wire p3_prefetch = 1'b1;
   wire p3_pf_drop = base_prefetch_drop;
@@ -701,7 +705,8 @@ module prefetch_pass_proof #(
       assert (!p3_dir_row_write || (row_corrected && (p3_written & (p3_written - 1'b1)) == 0));
       a_allocates_prefetched : assert (!p3_fill || (first_pass && allocated));
       a_allocates_on_miss :
-      assert (!p3_fill || (!hit && !exclusive && !lost && !failed && !invalidate_busy));
+      assert (!p3_fill || (!hit && !exclusive && !lost && !failed && !failed_overflow &&
+              !invalidate_busy));
       a_invalidate_pass :
       assert (first_pass || p3_replay || (p3_pf_drop && !p3_fill && !p3_dir_row_write));
     end

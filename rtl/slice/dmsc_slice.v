@@ -228,9 +228,11 @@ module dmsc_slice #(
   wire [LA_W-1:0] maint_alloc_la;
   wire [TRACKERS-1:0] tracker_busy;
   wire [TRACKERS-1:0] tracker_poison;
-  wire [WORDS-1:0] send_poison;
   wire [WRITE_TABLE-1:0] write_busy;
   wire p1_failed;
+  wire failed_overflow;
+  wire whole_valid;
+  wire [LA_W-1:0] whole_la;
 
   // COMPARE AND ORDERING
   wire p1_valid;
@@ -792,6 +794,7 @@ module dmsc_slice #(
       .s_cont_poison        (cont_poison),
       .s_cont_forget        (cont_forget),
       .p1_failed            (p1_failed),
+      .failed_overflow      (failed_overflow),
       .s_cont_live          (cont_live),
       .s_maint_valid        (maint_valid),
       .s_maint_ready        (maint_ready),
@@ -937,6 +940,8 @@ module dmsc_slice #(
       .m_bwq_tag            (p7_bwq_tag),
       .m_bwq_data           (p7_bwq_data),
       .m_bwq_poison         (p7_bwq_poison),
+      .m_whole_valid        (whole_valid),
+      .m_whole_la           (whole_la),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_evict          (event_evict),
@@ -1072,6 +1077,7 @@ module dmsc_slice #(
       .tracker_rid         (tracker_rid),
       .tracker_grant       (tracker_grant),
       .tracker_rsp_op      (tracker_rsp_op),
+      .tracker_poison      (tracker_poison),
       .data_sent           (data_sent),
       .data_sent_index     (data_sent_index),
       .data_delivered      (data_delivered),
@@ -1103,7 +1109,7 @@ module dmsc_slice #(
       .m_dat_rid           (m_dat_rid),
       .m_dat_tracker       (m_dat_tracker),
       .m_dat_state         (m_dat_state),
-      .m_dat_poison        (send_poison),
+      .m_dat_poison        (m_dat_poison),
       .m_dat_data          (m_dat_data),
       .m_rsp_valid         (m_rsp_valid),
       .m_rsp_ready         (m_rsp_ready),
@@ -1225,6 +1231,9 @@ module dmsc_slice #(
       .s_mwr_tag       (s_mwr_tag),
       .s_mwr_error     (s_mwr_error),
       .release_all     (release_failed),
+      .failed_overflow (failed_overflow),
+      .s_whole_valid   (whole_valid),
+      .s_whole_la      (whole_la),
       .write_busy      (write_busy),
       .hit_la          (p1_la),
       .hit_failed      (p1_failed)
@@ -1281,8 +1290,5 @@ module dmsc_slice #(
   assign error_syndrome = report_syndrome_reg;
   assign error_set = report_set_reg;
   assign error_way = report_way_reg;
-
-  // A read whose owner was removed before sending its data leaves with every word poisoned.
-  assign m_dat_poison = send_poison | {WORDS{tracker_poison[m_dat_tracker[TRACKER_W-1:0]]}};
 
 endmodule

@@ -43,6 +43,7 @@ module dmsc_tag_pipe #(
     input s_cont_forget,
     input [HOSTS-1:0] s_cont_live,
     input p1_failed,  // the line's last write failed
+    input failed_overflow,  // the failed-write table has overflowed
 
     // MAINTENANCE SHARE
     input                                          s_maint_valid,
@@ -220,6 +221,10 @@ module dmsc_tag_pipe #(
     output [                  `DMSC_LINE_W-1:0] m_bwq_data,
     output [              `DMSC_LINE_WORDS-1:0] m_bwq_poison,
 
+    // WHOLE-LINE HOST WRITE
+    output                  m_whole_valid,
+    output [`DMSC_LA_W-1:0] m_whole_la,
+
     // EVENTS AND ERRORS
     output        event_hit,
     output        event_miss,
@@ -278,6 +283,7 @@ module dmsc_tag_pipe #(
   wire                           p4_scan;
   wire                           p4_poison;
   wire                           p4_failed;
+  wire                           p4_full_wb;
   wire [      `DMSC_CLASS_W-1:0] p4_class;
   wire                           p4_class_pass;
 
@@ -353,6 +359,7 @@ module dmsc_tag_pipe #(
   wire                           p3_scan;
   wire                           p3_poison;
   wire                           p3_failed;
+  wire                           p3_full_wb;
   wire [      `DMSC_CLASS_W-1:0] p3_class;
   wire                           p3_class_pass;
   wire [        SYNDROMES_W-1:0] p3_way_syndromes;
@@ -679,6 +686,7 @@ module dmsc_tag_pipe #(
       .p1_scan                   (p1_scan),
       .p1_poison                 (p1_poison),
       .p1_failed                 (p1_failed),
+      .failed_overflow           (failed_overflow),
       .p2_class                  (p2_class),
       .p2_no_allocate            (p2_no_allocate),
       .class_way_mask            (class_way_mask),
@@ -748,6 +756,7 @@ module dmsc_tag_pipe #(
       .p3_scan                   (p3_scan),
       .p3_poison                 (p3_poison),
       .p3_failed                 (p3_failed),
+      .p3_full_wb                (p3_full_wb),
       .p3_class                  (p3_class),
       .p3_class_pass             (p3_class_pass),
       .p3_way_syndromes          (p3_way_syndromes),
@@ -857,6 +866,7 @@ module dmsc_tag_pipe #(
       .p3_scan            (p3_scan),
       .p3_poison          (p3_poison),
       .p3_failed          (p3_failed),
+      .p3_full_wb         (p3_full_wb),
       .p3_class           (p3_class),
       .p3_class_pass      (p3_class_pass),
       .p3_way_syndromes   (p3_way_syndromes),
@@ -1018,6 +1028,7 @@ module dmsc_tag_pipe #(
       .p4_scan            (p4_scan),
       .p4_poison          (p4_poison),
       .p4_failed          (p4_failed),
+      .p4_full_wb         (p4_full_wb),
       .p4_class           (p4_class),
       .p4_class_pass      (p4_class_pass),
       .p4_prefetch        (p4_prefetch),
@@ -1084,6 +1095,7 @@ module dmsc_tag_pipe #(
       .p4_scan              (p4_scan),
       .p4_poison            (p4_poison),
       .p4_failed            (p4_failed),
+      .p4_full_wb           (p4_full_wb),
       .p5_valid             (p5_valid),
       .p5_update            (p5_update),
       .p6_valid             (p6_valid),
@@ -1144,6 +1156,8 @@ module dmsc_tag_pipe #(
       .m_bwq_tag            (m_bwq_tag),
       .m_bwq_data           (m_bwq_data),
       .m_bwq_poison         (m_bwq_poison),
+      .m_whole_valid        (m_whole_valid),
+      .m_whole_la           (m_whole_la),
       .event_hit            (event_hit),
       .event_miss           (event_miss),
       .event_evict          (event_evict),
