@@ -82,6 +82,7 @@ module prefetch_pass_proof #(
     input [   DIR_WAYS*DTAG_W-1:0] dir_tag_corrected,
     input [          DIR_WAYS-1:0] dir_recorded,
     input [          DIR_WAYS-1:0] dir_held,
+    input                          defer_room,
 
     // P3 CONTEXT OUTSIDE THE DECISION
     input                               p3_evict_claim,
@@ -394,6 +395,7 @@ module prefetch_pass_proof #(
       .dir_tag_corrected     (dir_tag_corrected),
       .dir_recorded          (dir_recorded),
       .dir_held              (dir_held),
+      .defer_room            (defer_room),
       .replay                (base_replay),
       .rerun                 (base_rerun),
       .targets               (base_targets),

@@ -95,6 +95,7 @@ module tracker_proof #(
   wire [DIR_WAYS-1:0] p2_dir_recorded;
   wire [DIR_WAYS-1:0] p2_dir_held;
   wire [EVICT_TRACKERS-1:0] evict_free;
+  wire [EVICT_TRACKERS-1:0] evict_held;
   wire [TRACKERS-1:0] send_data_ready;
   wire [TRACKERS-1:0] send_fill_ready;
   wire [TRACKERS-1:0] send_rsp_ready;
@@ -283,6 +284,7 @@ module tracker_proof #(
       .evict_alloc_way     ({$clog2(DIR_WAYS) {1'b0}}),
       .evict_alloc_class   (4'd0),
       .evict_free          (evict_free),
+      .evict_held          (evict_held),
       .p6_done_valid       (p6_done_valid),
       .p6_done_tracker     (p6_done_tracker),
       .p6_data_group       ('0),

@@ -295,6 +295,7 @@ module dmsc_slice #(
   wire evict_alloc_defer;
   wire [DWAY_W-1:0] evict_alloc_way;
   wire [EVICT_TRACKERS-1:0] evict_free;
+  wire [EVICT_TRACKERS-1:0] evict_held;
 
   // RESOURCES
   wire victim_available;
@@ -722,6 +723,7 @@ module dmsc_slice #(
       .evict_alloc_way     (evict_alloc_way),
       .evict_alloc_class   (evict_alloc_class),
       .evict_free          (evict_free),
+      .evict_held          (evict_held),
       .p6_done_valid       (p7_done_valid),
       .p6_done_tracker     (p7_done_tracker),
       .p6_data_group       (p7_data_group),
@@ -824,6 +826,7 @@ module dmsc_slice #(
       .victim_available     (victim_available),
       .victim_reserve       (victim_reserve),
       .evict_free           (evict_free),
+      .evict_held           (evict_held),
       .bwq_free             (bwq_free),
       .p1_valid             (p1_valid),
       .p1_la                (p1_la),

@@ -61,6 +61,9 @@ module dmsc_tag_check #(
     // PREFETCH PASSES KILLED AT P0
     input [2:0] kill_now,
 
+    // DEFERRED EVICTIONS
+    input defer_room,  // a deferral leaves an eviction tracker that is not held
+
     // ARRAY READ AT P2
     input [                                CACHE_WAYS-1:0] arr_cache_match,
     input [                                CACHE_WAYS-1:0] arr_cache_valid,
@@ -624,6 +627,7 @@ module dmsc_tag_check #(
       .dir_tag_corrected     (p3_dir_tag_corrected_reg),
       .dir_recorded          (p3_dir_recorded_reg),
       .dir_held              (p3_dir_held_reg),
+      .defer_room            (defer_room),
       .replay                (base_replay),
       .rerun                 (base_rerun),
       .targets               (base_targets),

@@ -69,6 +69,7 @@ module dmsc_tag_decide #(
     input [DIR_WAYS*`DMSC_TAG_W(SLICES, DIR_SETS)-1:0] dir_tag_corrected,
     input [                              DIR_WAYS-1:0] dir_recorded,
     input [                              DIR_WAYS-1:0] dir_held,
+    input                                              defer_room,
 
     // TRACKER DECISION
     output reg                          replay,
@@ -571,7 +572,7 @@ module dmsc_tag_decide #(
       ecc_type      = ERROR_STATE;
       ecc_directory = 1'b1;
       ecc_way       = log_dir_way(dir_lost_way);
-    end else if (first_pass && !evict && dir_full && defer_found) begin
+    end else if (first_pass && !evict && dir_full && defer_found && defer_room) begin
       // Every directory way is recorded. An eviction tracker joins the chosen way's chain,
       // and the request waits for it to reserve the way.
       rerun       = 1'b1;
@@ -579,7 +580,9 @@ module dmsc_tag_decide #(
       evict_alloc = 1'b1;
       evict_defer = 1'b1;
     end else if (first_pass && !evict && dir_full) begin
-      // Every recorded way is already held by a deferred eviction. The pass is repeated.
+      // Every recorded way is already held by a deferred eviction, or a deferral would leave
+      // every eviction tracker held. The pass is repeated. The last eviction tracker is kept
+      // from deferring because the heads of the held chains need one to issue.
       replay = 1'b1;
     end else if (first_pass && !evict && op_read && hit_found && prefetch_pending[hit_way] &&
                  !takeover) begin

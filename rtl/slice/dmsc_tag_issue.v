@@ -63,6 +63,7 @@ module dmsc_tag_issue #(
     input                            victim_available,
     output                           victim_reserve,
     input  [     EVICT_TRACKERS-1:0] evict_free,
+    input  [     EVICT_TRACKERS-1:0] evict_held,
     input  [$clog2(BWQ_SLOTS+1)-1:0] bwq_free,
 
     // LATER STAGES
@@ -85,6 +86,7 @@ module dmsc_tag_issue #(
     input                          token_release,
     input                          p4_valid,
     input                          p4_evict_claim,
+    input                          p4_evict_defer,
     input                          p4_update,
     input                          p5_valid,
     input                          p5_update,
@@ -118,7 +120,10 @@ module dmsc_tag_issue #(
     // PREFETCH PASSES KILLED AT P0
     output [                   2:0] kill_now,
     output [                   2:0] kill_valid,
-    output [3*$clog2(TRACKERS)-1:0] kill_tracker
+    output [3*$clog2(TRACKERS)-1:0] kill_tracker,
+
+    // DEFERRAL ROOM AT P3
+    output defer_room
 );
 
   // WIDTHS
@@ -267,6 +272,44 @@ module dmsc_tag_issue #(
   wire bwq_ok = (bwq_free > update_claims);
 
   wire victim_ok = (victim_tokens_reg != {TOKEN_W{1'b0}}) | token_release_reg;
+
+  // DEFERRAL ROOM
+  // A first pass may defer only while the eviction trackers held in chains, its own
+  // included, stay below EVICT_TRACKERS. The heads of those chains then always find an
+  // eviction tracker that is free or busy with an eviction that ends on its own. The count is
+  // registered a cycle ahead with the deferral then at P4, and the deferral now at P4 picks
+  // between the two registered compares, so P3 reads only registers.
+  localparam [EVICT_COUNT_W+1:0] EVICT_LIMIT = EVICT_TRACKERS;
+  localparam [EVICT_COUNT_W+1:0] ONE_MORE = 1;
+  localparam [EVICT_COUNT_W+1:0] TWO_MORE = 2;
+
+  reg [EVICT_COUNT_W-1:0] held_sum;
+  integer held_bit;
+
+  always @* begin
+    held_sum = {EVICT_COUNT_W{1'b0}};
+    for (held_bit = 0; held_bit < EVICT_TRACKERS; held_bit = held_bit + 1) begin
+      held_sum = held_sum + {{(EVICT_COUNT_W - 1) {1'b0}}, evict_held[held_bit]};
+    end
+  end
+
+  wire p4_deferral = p4_valid & p4_evict_defer;
+  wire [EVICT_COUNT_W+1:0] held_next = {2'b00, held_sum} +
+      {{(EVICT_COUNT_W + 1) {1'b0}}, p4_deferral};
+  reg room_one_reg;  // room for one more deferral
+  reg room_two_reg;  // room for two more
+
+  always @(posedge clk) begin
+    if (rst) begin
+      room_one_reg <= 1'b0;
+      room_two_reg <= 1'b0;
+    end else begin
+      room_one_reg <= (held_next + ONE_MORE < EVICT_LIMIT);
+      room_two_reg <= (held_next + TWO_MORE < EVICT_LIMIT);
+    end
+  end
+
+  assign defer_room = p4_deferral ? room_two_reg : room_one_reg;
 
   // P0 NEW REQUEST STAGE
   // New requests are registered ahead of P0, so the set compare starts from a register and

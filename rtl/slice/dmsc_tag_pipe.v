@@ -86,6 +86,7 @@ module dmsc_tag_pipe #(
     input                            victim_available,
     output                           victim_reserve,
     input  [     EVICT_TRACKERS-1:0] evict_free,
+    input  [     EVICT_TRACKERS-1:0] evict_held,
     input  [$clog2(BWQ_SLOTS+1)-1:0] bwq_free,
 
     // TRACKER COMPARE, STARTED AT P1 AND USED AT P2
@@ -472,6 +473,8 @@ module dmsc_tag_pipe #(
   wire [        SYNDROMES_W-1:0] arr_way_syndromes;
 
   // P0 ISSUE
+  wire                           defer_room;
+
   dmsc_tag_issue #(
       .SLICES        (SLICES),
       .HOSTS         (HOSTS),
@@ -524,6 +527,7 @@ module dmsc_tag_pipe #(
       .victim_available   (victim_available),
       .victim_reserve     (victim_reserve),
       .evict_free         (evict_free),
+      .evict_held         (evict_held),
       .bwq_free           (bwq_free),
       .p2_valid           (p2_valid),
       .p2_hold            (p2_hold),
@@ -544,6 +548,7 @@ module dmsc_tag_pipe #(
       .token_release      (token_release),
       .p4_valid           (p4_valid),
       .p4_evict_claim     (p4_evict_claim),
+      .p4_evict_defer     (p4_evict_defer),
       .p4_update          (p4_ctx_update),
       .p5_valid           (p5_valid),
       .p5_update          (p5_update),
@@ -573,7 +578,8 @@ module dmsc_tag_pipe #(
       .p1_poison          (p1_poison),
       .kill_now           (kill_now),
       .kill_valid         (kill_valid),
-      .kill_tracker       (kill_tracker)
+      .kill_tracker       (kill_tracker),
+      .defer_room         (defer_room)
   );
 
   // TAG ARRAYS
@@ -689,6 +695,7 @@ module dmsc_tag_pipe #(
       .maint_end_la              (maint_end_la),
       .invalidate_busy           (invalidate_busy),
       .kill_now                  (kill_now),
+      .defer_room                (defer_room),
       .arr_cache_match           (arr_cache_match),
       .arr_cache_valid           (arr_cache_valid),
       .arr_cache_state           (arr_cache_state),

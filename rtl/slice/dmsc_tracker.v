@@ -186,6 +186,7 @@ module dmsc_tracker #(
     input  [  $clog2(DIR_WAYS)-1:0] evict_alloc_way,
     input  [     `DMSC_CLASS_W-1:0] evict_alloc_class,
     output [    EVICT_TRACKERS-1:0] evict_free,
+    output [    EVICT_TRACKERS-1:0] evict_held,
 
     // P6
     input                                      p6_done_valid,
@@ -690,6 +691,7 @@ module dmsc_tracker #(
   endgenerate
 
   assign evict_free = ~valid[REQUEST_POOL+:EVICT_TRACKERS];
+  assign evict_held = hold_valid[REQUEST_POOL+:EVICT_TRACKERS];
   assign maint_free = ~valid[MAINT_BASE+:MAINT_TRACKERS];
   assign tracker_busy = valid;
   assign tracker_poison = poison;

@@ -123,6 +123,7 @@ module tb;
       .victim_available     (1'b1),
       .victim_reserve       (),
       .evict_free           ({EVICT_TRACKERS{1'b1}}),
+      .evict_held           ({EVICT_TRACKERS{1'b0}}),
       .bwq_free             (bwq_free),
       .p1_valid             (),
       .p1_la                (),
