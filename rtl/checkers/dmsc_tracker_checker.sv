@@ -225,6 +225,10 @@ module dmsc_tracker_checker #(
   c_reserve :
   cover property (@(posedge clk) disable iff (rst) dec_valid && dec_reserve);
 
+  // The heads of held chains need an eviction tracker to issue, so one is never held.
+  a_evict_not_all_held :
+  assert property (@(posedge clk) disable iff (rst) !(&hold_valid[REQUEST_POOL+:EVICT_TRACKERS]));
+
   a_join_at_tail :
   assert property (@(posedge clk) disable iff (rst) order_valid && order_join |->
       valid[order_predecessor] && chained[order_predecessor] && tail[order_predecessor]);
