@@ -485,7 +485,7 @@ Requests from one host to lines of different slices have no order. Each slice ta
    * - request of a class whose way mask is empty
      - a read is served from memory without allocating. A WriteBack's data, and dirty snoop data for a read, are written around to memory (see Way partitioning)
    * - request to a line whose directory set has every way held by an active request
-     - the directory eviction waits behind the chain of the chosen way, then the request proceeds. No request waits forever
+     - the directory eviction waits behind the chain of the chosen way, then the request proceeds. Evictions that wait in this way never hold every eviction tracker of the slice. A request that would take the last one repeats its lookup instead, so the chains they wait behind can always take an eviction tracker and move. No request waits forever
    * - read of a line with a memory write outstanding
      - the read waits for the write response, then reads memory
    * - two writes of one line to memory

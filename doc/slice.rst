@@ -165,7 +165,7 @@ New requests pass through a two-entry register stage in front of P0, so the set 
      - corrected line and its word classes, line buffer data
      - line buffer write or bypass send, victim buffer push, merged line into the bank write queue
 
-Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. The return comes from the P3 decision and is registered before the pool takes it, and P0 counts the registered return as a free token, so no issue or reservation waits for it. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4. P4 chooses among the free eviction trackers of the cycle before, less the one it allocated in that cycle, so the choice starts from registers. A tracker freed in that cycle is seen a cycle late, which the claims allow for, since they count only trackers that were free at P0. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P7.
+Nothing stalls after P0. Each pass holds a victim buffer token from P0 to P3. We keep up to five entries reserved from the memory request unit as tokens, so a pass that does not need one returns it to our pool and the memory request unit never has to release a reservation. The return comes from the P3 decision and is registered before the pool takes it, and P0 counts the registered return as a free token, so no issue or reservation waits for it. Each first pass of a request holds a claim on a free eviction tracker from P0 to P4, and P0 issues it only while a free eviction tracker is left beyond the claims of the passes in P1 to P4. P4 chooses among the free eviction trackers of the cycle before, less the one it allocated in that cycle, so the choice starts from registers. A tracker freed in that cycle is seen a cycle late, which the claims allow for, since they count only trackers that were free at P0. Each update pass holds a slot of the update bank write queue from P0 until it pushes at P7.
 
 Pass kinds
 ----------
@@ -187,6 +187,8 @@ An entry holds a state (I, shared, broadcast, exclusive) and a pointer field, wi
 The entry is written in the first pass. A ReadShared that finds an exclusive owner sends SnpData and writes the owner and the requester as sharers at once, so the owner keeps a pointer even if it answers I. Adding a sharer to a shared entry whose pointers are all used starts an overflow probe. The first pass leaves the entry as it is, sends SnpData to the named hosts and answers the read at once, because the probe only decides how the entry records the sharers. The requester's tracker stays open and marks each probed host that answers shared. Its result pass, an update pass on its recorded way, writes the live named hosts back in their slots and the requester into the first free slot, or moves the entry to broadcast when every named host is still live. We find the start condition and the result in ``dmsc_directory_probe``, beside the directory, and the decision overrides the directory's next entry in both passes. When the owner and the requester do not both fit in the pointers, as with one pointer per entry, the owner gets SnpInv instead and the entry names the requester alone. The owner's dirty data is written into the cache as dirty before the tracker completes, or written around when the reader's class has an empty mask, like any dirty snoop data, and the read is answered with it.
 
 Victim choice skips ways recorded by a tracker and takes invalid ways first, then shared, then exclusive, then broadcast or unreadable entries, with a rotating start. A victim that still names holders gets an eviction tracker, which is chained on the victim line in the same cycle, snoops the holders with SnpInv (every enabled host for broadcast or an unreadable entry) and writes any dirty data into the cache with an update pass, or around it when its class's mask is empty. When every way is recorded, the pass chooses among the recorded ways that hold a live entry and that no deferred eviction holds yet, with the same preference. A recorded way in I is left out, because it may be reserved for a request of another line while it still carries the evicted line's tag. The eviction tracker is allocated at P4 with the way as its held way, still waiting, and the tracker array registers the compare of the victim line with every tracker's line. At P5 it qualifies the compare with the current tails, or with a tail that completed at P4, and the eviction tracker settles. It joins behind a live tail, takes the record of a tail that completed at P4 and wakes, or wakes with no record when the line has no chain. The set conflict check keeps P2 ordering on the directory set out of both cycles, so the tail cannot move in between. The request keeps its first pass and waits on the eviction tracker instead of a predecessor. While the way is held, the P2 masks show it as recorded to every line but the victim line, so only a request for the victim line may allocate it. When the eviction tracker reaches the head, it takes a first pass that evicts whatever entry the victim line holds in the held way, writes the way as I and snoops the holders with SnpInv. It keeps a record only when the victim line's entry is in another way, so the line's later requests never inherit the reserved way. The decision of that pass wakes the waiting request with the way as its record, and the request allocates it in its next first pass while the snoops are still out. When every recorded way is already held, the request replays its first pass.
+
+The heads of the chains that deferred evictions wait behind are first passes, and they need an eviction tracker claim to issue. A pass therefore defers only while the eviction trackers that hold a way, its own included, stay fewer than ``EVICT_TRACKERS``, and otherwise it replays its first pass as above. At least one eviction tracker is then free or busy with an eviction that ends after its snoops, so the chain heads get their claims in turn from the round-robin continuation arbiter, the held evictions proceed and a replayed request can defer on a later pass. The tracker array reports its holding eviction trackers, and P0 registers their count together with the deferral at P4 in that cycle. At P3 the deferral at P4 then selects one of two registered compares, so the decision reads only registers. The limit needs at least two eviction trackers, and every build has four or more.
 
 Hosts covered by a tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,6 +444,8 @@ Unit test
 The unit test in ``dv/unit/slice`` drives one slice with a host cache model per host, a memory model with out-of-order returns and an independent coherence model. Every read is checked against the last write in the line's coherence order, the single-writer invariant is checked every cycle and a watchdog bounds every request. The test runs directed flows first, then random traffic on 96 lines that share four cache sets and four directory sets, then writes back and reads every line. It also measures the read hit latency from acceptance to ``m_dat_valid``, which is 9 cycles.
 
 The directed test in ``dv/unit/slice/directed`` uses the same host and memory models with fixed cases and checks the directory and cache contents after each one: the owner-to-reader handoff, broadcast victims with and without a recorded broadcast way, the deferred eviction of an all-recorded set, a WriteBack granted on a hit while misses take the other ways of its set, and the way partitioning cases below.
+
+The busy-set test in ``dv/unit/slice/busy_set`` keeps the directory set full with hosts that never give a line back and a memory that answers after 200 cycles, so most first passes defer an eviction and the deferral limit above is reached again and again.
 
 The random test ends its random traffic with a phase under drawn masks. One host moves to a drawn class every 250 cycles, and every 1,000 cycles each class gets an empty mask, a one-way mask, a random mask or every way. Every read is still checked against the model, and the lines charged over the phase must equal the memory reads and writes that the memory model saw.
 

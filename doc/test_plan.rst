@@ -38,6 +38,9 @@ Unit tests
    * - ``slice/directed/removal``, ``slice/directed/removal_oddways``
      - whole slice
      - a remove-host walk whose scan marks a line the host shares and a line it owns in the last directory way of the same set, while every maintenance tracker waits behind an open reader of a line scanned earlier. A read of a new line of the set then evicts the shared line's entry before its action pass. No entry may name the host after the walk, the set's other entries must be unchanged, and the owned line must read poisoned. ``slice/directed/removal`` runs on the small build with 8 directory ways and ``slice/directed/removal_oddways`` with 6
+   * - ``slice/busy_set``, ``slice/busy_set/oddways``
+     - whole slice
+     - two hosts keep up to 24 reads outstanding each on 24 lines of one cache set and one directory set. They send ReadShared and ReadOwn at most once per line at a time and ReadOnce alongside, keep every line they get and answer snoops at once, while memory answers 200 cycles after each address handshake. The traffic runs in four rounds of 12,000 cycles, each with its own random stream. Every read is checked, a read must be answered at least every 5,000 cycles, and the eviction trackers that hold a way for a deferred eviction must reach ``EVICT_TRACKERS`` - 1 and never ``EVICT_TRACKERS``. ``slice/busy_set`` runs on the small build with 8 eviction trackers and ``slice/busy_set/oddways`` with 4 eviction trackers and 6 directory ways
    * - ``slice/prefetch``, ``slice/prefetch/wide``, ``slice/prefetch/oddways``, ``slice/prefetch/manyslice``
      - whole slice
      - prefetches on the request input as the router sends them, beside demand: the fill, a hit on a PREFETCHED line by every request kind, each P3 drop that the bench can reach, poisoned fills, P2 drops, the takeover of an outstanding prefetch by each read kind, a hit beside a prefetch of its set at gaps of 1 to 8 cycles, the P0 age drop, the tracker budget, unused evictions, random traffic with prefetches under fixed class masks and hit latency beside a stream of prefetches, with the accounting identities after each phase (see the slice notes, Unit test)
