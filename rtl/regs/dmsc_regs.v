@@ -298,7 +298,11 @@ module dmsc_regs #(
   reg maint_error_seen_reg;
   reg command_error_reg;
 
-  wire maint_busy_now = maint_busy | command_pending_reg;
+  // Busy falls and done and write error rise in the cycle of the done pulse. A short command
+  // can end while it is still pending.
+  wire maint_busy_now = maint_busy | (command_pending_reg & ~maint_done);
+  wire maint_done_now = maint_done | maint_done_seen_reg;
+  wire maint_error_now = (maint_done & maint_error) | maint_error_seen_reg;
   wire [2:0] command_op = write_word[2:0];
   wire [`DMSC_HOST_ID_W-1:0] command_host = write_word[8+:`DMSC_HOST_ID_W];
   wire command_write = write_hit(write_access, address, ADDR_MAINT_CMD);
@@ -1033,7 +1037,7 @@ module dmsc_regs #(
         ADDR_MAINT_END_LO: read_value = maint_end_lo_reg;
         ADDR_MAINT_END_HI: read_value = {22'd0, maint_end_hi_reg};
         ADDR_MAINT_STATUS:
-        read_value = {29'd0, maint_error_seen_reg, maint_done_seen_reg, maint_busy_now};
+        read_value = {29'd0, maint_error_now, maint_done_now, maint_busy_now};
         ADDR_IRQ_STATUS: read_value = {{(32 - IRQ_BITS) {1'b0}}, irq_status_reg};
         ADDR_IRQ_ENABLE: read_value = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_reg};
         ADDR_ERR_FIRST_INFO: read_value = first_info;

@@ -325,7 +325,7 @@ module tb_regs #(
   endfunction
 
   function automatic bit model_busy();
-    return maint_busy || model_pending;
+    return maint_busy || (model_pending && !maint_done);
   endfunction
 
   // Read value and mapping of an address at the setup phase.
@@ -397,7 +397,13 @@ module tb_regs #(
       12'h038: value = {22'd0, model_start_la[41:32]};
       12'h03C: value = model_end_la[31:0];
       12'h040: value = {22'd0, model_end_la[41:32]};
-      12'h044: value = {29'd0, model_error_seen, model_done_seen, model_busy()};
+      12'h044:
+      value = {
+        29'd0,
+        model_error_seen | (maint_done & maint_error),
+        model_done_seen | maint_done,
+        model_busy()
+      };
       12'h050: value = {25'd0, model_irq_status};
       12'h054: value = {25'd0, model_irq_enable};
       12'h060: value = model_first.info;
@@ -1127,6 +1133,38 @@ module tb_regs #(
     return value;
   endfunction
 
+  // MAINT_STATUS AT THE END OF A COMMAND
+  // Commands are written and MAINT_STATUS is read back to back until two reads show done, from
+  // the first free cycle and from one cycle later, so that the setup phase of some read meets
+  // the done pulse. Every read shows busy or done and never both.
+  task automatic directed_maint_status();
+    logic [31:0] value;
+    int done_reads;
+    int reads;
+    int end_reads;
+    reset_dut(2);
+    end_reads = 0;
+    for (int command = 0; command < 32; command++) begin
+      write_register(12'h030, 32'd1, 4'hF);  // flush range
+      if (command % 2 == 1) step(0);
+      done_reads = 0;
+      reads = 0;
+      while (done_reads < 2) begin
+        read_register(12'h044, value);
+        if (value[0] == value[1]) begin
+          $fatal(1, "tb_regs: MAINT_STATUS %h in read %0d after command %0d (cycle %0d)", value,
+                 reads, command, cycle);
+        end
+        if (value[1]) done_reads++;
+        if (value[1] && done_reads == 1 && reads > 0) end_reads++;
+        reads++;
+        if (reads > 100) $fatal(1, "tb_regs: maintenance command %0d did not end", command);
+      end
+    end
+    if (end_reads == 0) $fatal(1, "tb_regs: no read met the end of a command");
+    $display("tb_regs: MAINT_STATUS shows busy or done in every read around the end");
+  endtask
+
   // CLASS REGISTERS
   // Reset values, every class value the build does not have in every host field, byte lanes,
   // stored rates, classes the build does not have, and the line counts with their shadows.
@@ -1333,6 +1371,7 @@ module tb_regs #(
     directed_channels();
     directed_classes();
     directed_prefetch();
+    directed_maint_status();
 
     while (cycle < CYCLES) begin
       if (cycle % 1000 == 0) begin
