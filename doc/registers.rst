@@ -400,7 +400,7 @@ The log keeps a record of the first error since it was last cleared, a record of
      - protocol
      - ``ERR_COUNT_OTHER``
 
-Memory errors are reported by the memory ports only, so each is logged and counted once. A slice reports on three channels, each with its own record in every cycle: the data error that one pass finds as it reads the data array, the tag or directory error that another pass finds in its tag and directory rows, and a protocol error. A slice reporting type 0, 8, 9 or 11 to 15 is logged as it is and counted as other. An empty record reads as zero.
+Memory errors are reported by the memory ports only, so each is logged and counted once. A slice reports on three channels, each with its own record in every cycle: the data error that one pass finds as it reads the data array, the tag or directory error that another pass finds in its tag and directory rows, and a protocol error. A slice reporting type 0, 8, 9 or 11 to 15 is logged as it is and counted as other. The protocol errors that one slice finds in one cycle (a CompAck, a snoop response and a data beat) share the protocol channel's record. It holds the line of the first of them in that order and their number, 1 to 3, in its syndrome, and each of them is counted. An empty record reads as zero.
 
 Each record holds an info word, a line address and a syndrome. What the fields hold depends on the source.
 

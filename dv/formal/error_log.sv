@@ -30,7 +30,7 @@ module error_log_proof #(
   localparam LA_W = `DMSC_LA_W;
   localparam RECORD_W = 32 + LA_W + 8;
   localparam REPORTS = SLICES * CHANNELS + 2 * MEM_PORTS + HOSTS + 1;
-  localparam SUM_W = $clog2(REPORTS + 1);
+  localparam SUM_W = $clog2(REPORTS + 2 * SLICES + 1);
   localparam CAUSES = 6;
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
 
@@ -145,7 +145,13 @@ module error_log_proof #(
               seen_in[4] = 1'b1;
             end
             4'd10: begin
-              other_in   = other_in + 1'b1;
+              // a protocol channel report counts its syndrome's 1 to 3 errors
+              if (channel == CHANNELS - 1 &&
+                  slice_error_syndrome[(slice*CHANNELS+channel)*8+:2] > 2'd1) begin
+                other_in = other_in + SUM_W'(slice_error_syndrome[(slice*CHANNELS+channel)*8+:2]);
+              end else begin
+                other_in = other_in + 1'b1;
+              end
               seen_in[1] = 1'b1;
             end
             default: other_in = other_in + 1'b1;

@@ -108,6 +108,7 @@ module tracker_proof #(
   wire [TRACKERS*$clog2(CACHE_WAYS)-1:0] tracker_way;
   wire [TRACKERS*$clog2(CACHE_SETS)-1:0] tracker_set;
   wire protocol_error;
+  wire [1:0] protocol_error_count;
   wire [LA_W-1:0] protocol_error_la;
 
   // Kept by the pipeline model below
@@ -311,6 +312,7 @@ module tracker_proof #(
       .tracker_way         (tracker_way),
       .tracker_set         (tracker_set),
       .protocol_error      (protocol_error),
+      .protocol_error_count(protocol_error_count),
       .protocol_error_la   (protocol_error_la)
   );
 

@@ -45,7 +45,7 @@ module dmsc_error_log_port_checker #(
   localparam LA_W = `DMSC_LA_W;
   localparam RECORD_W = 32 + LA_W + 8;
   localparam REPORTS = SLICES * CHANNELS + 2 * MEM_PORTS + HOSTS + 1;
-  localparam SUM_W = $clog2(REPORTS + 1);
+  localparam SUM_W = $clog2(REPORTS + 2 * SLICES + 1);
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
 
   // The register block reads these outputs as they stand, so they keep the register timing:
@@ -106,6 +106,11 @@ module dmsc_error_log_port_checker #(
             uncorrected_in = uncorrected_in + 1'b1;
             if (kind == 4'd4) fatal_seen = 1'b1;
             else uncorrectable_seen = 1'b1;
+          end else if (kind == 4'd10 && channel == CHANNELS - 1 &&
+                       slice_error_syndrome[source*8+:2] > 2'd1) begin
+            // a protocol channel report of 2 or 3 errors
+            other_in = other_in + SUM_W'(slice_error_syndrome[source*8+:2]);
+            protocol_seen = 1'b1;
           end else begin
             other_in = other_in + 1'b1;
             if (kind == 4'd10) protocol_seen = 1'b1;

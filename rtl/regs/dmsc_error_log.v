@@ -314,6 +314,21 @@ module dmsc_error_log #(
     end
   end
 
+  // A protocol channel report counts as the number of errors in its syndrome, 1 to 3. What
+  // it adds beyond one comes here.
+  reg [SLICES*2-1:0] slice_protocol_extra;
+
+  always @* begin
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      slice_protocol_extra[slice*2+:2] = 2'd0;
+      if (slice_protocol[slice*CHANNELS+CHANNELS-1] &&
+          slice_error_syndrome[(slice*CHANNELS+CHANNELS-1)*8+:2] > 2'd1) begin
+        slice_protocol_extra[slice*2+:2] =
+            slice_error_syndrome[(slice*CHANNELS+CHANNELS-1)*8+:2] - 2'd1;
+      end
+    end
+  end
+
   // STAGE 1 REGISTERS
   reg [RECORD_W-1:0] slice_first_reg;
   reg [RECORD_W-1:0] slice_last_reg;
@@ -328,6 +343,7 @@ module dmsc_error_log #(
   reg [SLICE_SOURCES-1:0] corrected_reg;
   reg [SLICE_SOURCES-1:0] severe_reg;  // fatal or uncorrectable
   reg [SLICE_SOURCES-1:0] slice_other_reg;
+  reg [SLICES*2-1:0] protocol_extra_reg;
   reg [MEM_SOURCES-1:0] mem_sources_reg;
   reg [HOSTS-1:0] host_sources_reg;
   reg fatal_reg;
@@ -344,6 +360,7 @@ module dmsc_error_log #(
       corrected_reg      <= {SLICE_SOURCES{1'b0}};
       severe_reg         <= {SLICE_SOURCES{1'b0}};
       slice_other_reg    <= {SLICE_SOURCES{1'b0}};
+      protocol_extra_reg <= {(SLICES * 2) {1'b0}};
       mem_sources_reg    <= {MEM_SOURCES{1'b0}};
       host_sources_reg   <= {HOSTS{1'b0}};
       fatal_reg          <= 1'b0;
@@ -358,6 +375,7 @@ module dmsc_error_log #(
       corrected_reg <= slice_corrected;
       severe_reg <= slice_fatal | slice_uncorrectable;
       slice_other_reg <= slice_error_valid & ~slice_corrected & ~slice_fatal & ~slice_uncorrectable;
+      protocol_extra_reg <= slice_protocol_extra;
       mem_sources_reg <= mem_sources;
       host_sources_reg <= host_error_valid;
       fatal_reg <= |slice_fatal;
@@ -434,11 +452,13 @@ module dmsc_error_log #(
 
   // STAGE 2 COUNT SUMS
   localparam SLICE_COUNT_W = $clog2(SLICE_SOURCES + 1);
-  localparam OTHER_COUNT_W = $clog2(SLICE_SOURCES + MEM_SOURCES + HOSTS + 2);
+  localparam EXTRA_COUNT_W = $clog2(2 * SLICES + 1);
+  localparam OTHER_COUNT_W = $clog2(SLICE_SOURCES + 2 * SLICES + MEM_SOURCES + HOSTS + 2);
 
   wire [SLICE_COUNT_W-1:0] corrected_sum;
   wire [SLICE_COUNT_W-1:0] severe_sum;
   wire [OTHER_COUNT_W-1:0] other_sum;
+  wire [EXTRA_COUNT_W-1:0] extra_sum;
 
   dmsc_sum_tree #(
       .COUNT  (SLICE_SOURCES),
@@ -467,6 +487,15 @@ module dmsc_error_log #(
       .sum   (other_sum)
   );
 
+  dmsc_sum_tree #(
+      .COUNT  (SLICES),
+      .INPUT_W(2),
+      .SUM_W  (EXTRA_COUNT_W)
+  ) u_extra_sum (
+      .values(protocol_extra_reg),
+      .sum   (extra_sum)
+  );
+
   reg [SLICE_COUNT_W-1:0] corrected_sum_reg;
   reg [SLICE_COUNT_W-1:0] severe_sum_reg;
   reg [OTHER_COUNT_W-1:0] other_sum_reg;
@@ -479,7 +508,7 @@ module dmsc_error_log #(
     end else begin
       corrected_sum_reg <= corrected_sum;
       severe_sum_reg    <= severe_sum;
-      other_sum_reg     <= other_sum;
+      other_sum_reg     <= other_sum + {{(OTHER_COUNT_W - EXTRA_COUNT_W) {1'b0}}, extra_sum};
     end
   end
 

@@ -427,6 +427,7 @@ module dmsc_slice #(
   wire [31:0] pipe_error_set;
   wire [7:0] pipe_error_way;
   wire protocol_error;
+  wire [1:0] protocol_error_count;
   wire [LA_W-1:0] protocol_error_la;
 
   // MAINTENANCE WALKER
@@ -750,6 +751,7 @@ module dmsc_slice #(
       .tracker_way         (tracker_way),
       .tracker_set         (tracker_set),
       .protocol_error      (protocol_error),
+      .protocol_error_count(protocol_error_count),
       .protocol_error_la   (protocol_error_la)
   );
 
@@ -1239,7 +1241,8 @@ module dmsc_slice #(
   wire [CHANNELS-1:0] report_valid = {protocol_error, pipe_error_valid};
   wire [CHANNELS*4-1:0] report_type = {ERROR_PROTOCOL, pipe_error_type};
   wire [CHANNELS*LA_W-1:0] report_la = {protocol_error_la, pipe_error_la};
-  wire [CHANNELS*8-1:0] report_syndrome = {8'd0, pipe_error_syndrome};
+  // The protocol report's syndrome holds its error count.
+  wire [CHANNELS*8-1:0] report_syndrome = {6'd0, protocol_error_count, pipe_error_syndrome};
   wire [CHANNELS*16-1:0] report_set = {16'd0, pipe_error_set};
   wire [CHANNELS*4-1:0] report_way = {4'd0, pipe_error_way};
 

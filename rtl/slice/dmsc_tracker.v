@@ -222,6 +222,7 @@ module dmsc_tracker #(
 
     // ERRORS
     output                  protocol_error,
+    output [           1:0] protocol_error_count,  // errors in the report, 1 to 3
     output [`DMSC_LA_W-1:0] protocol_error_la
 );
 
@@ -478,18 +479,23 @@ module dmsc_tracker #(
   // PROTOCOL ERROR
   // The failing message's index is registered and its line address is read in the next
   // cycle, which keeps the entry checks off the address select. An entry allocated in
-  // between reports its new line.
+  // between reports its new line. Errors of one cycle share one report, which carries how
+  // many there were and the line of the first in the order CompAck, snoop response, beat.
   wire ack_error = s_ack_valid & ~ack_ok;
   wire snoop_error = s_snprsp_valid & ~snoop_ok;
   wire message_error = ack_error | snoop_error | beat_dropped;
+  wire [1:0] message_error_count = {1'b0, ack_error} + {1'b0, snoop_error} + {1'b0, beat_dropped};
   reg error_valid_reg;
+  reg [1:0] error_count_reg;
   reg [TRACKER_W-1:0] error_index_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       error_valid_reg <= 1'b0;
+      error_count_reg <= 2'd0;
     end else begin
       error_valid_reg <= message_error;
+      error_count_reg <= message_error_count;
     end
   end
 
@@ -500,6 +506,7 @@ module dmsc_tracker #(
   end
 
   assign protocol_error = error_valid_reg;
+  assign protocol_error_count = error_count_reg;
   assign protocol_error_la = la[error_index_reg*LA_W+:LA_W];
 
   // ENTRIES

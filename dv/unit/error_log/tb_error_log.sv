@@ -191,6 +191,11 @@ module tb_error_log #(
             reports.uncorrected++;
             if (kind == 4) reports.causes[2] = 1;
             else reports.causes[3] = 1;
+          end else if (kind == 10 && channel == CHANNELS - 1 &&
+                       slice_error_syndrome[source*8+:2] > 2'd1) begin
+            // a protocol channel report of 2 or 3 errors
+            reports.other += longint'(slice_error_syndrome[source*8+:2]);
+            reports.causes[0] = 1;
           end else begin
             reports.other++;
             if (kind == 10) reports.causes[0] = 1;
@@ -567,6 +572,31 @@ module tb_error_log #(
           first_info[15:13] !== 3'd0) begin
         $fatal(1, "tb_error_log %0d: %s error of a prefetch logged with info %h", SEED,
                kind == 0 ? "read" : "write", first_info);
+      end
+    end
+
+    // A protocol channel report of 1, 2 and 3 errors from the last slice, alone, and beside a
+    // host error. ERR_COUNT_OTHER grows by the report's count, and the record keeps it.
+    for (int errors = 1; errors <= 3; errors++) begin
+      for (int with_host = 0; with_host < 2; with_host++) begin
+        int source = SOURCES - 1;
+        drive_idle();
+        clear = 1'b1;
+        step("protocol count");
+        drive_idle();
+        slice_error_valid[source] = 1'b1;
+        slice_error_type[source*4+:4] = 4'd10;
+        slice_error_syndrome[source*8+:8] = 8'(errors);
+        host_error_valid[0] = with_host == 1;
+        step("protocol count");
+        drive_idle();
+        repeat (4) step("protocol count");
+        if (count_other !== 32'(errors + with_host) || first_info[3:0] !== 4'd10 ||
+            first_syndrome !== 8'(errors)) begin
+          $fatal(1, "tb_error_log %0d: %0d protocol errors of one slice report%s counted %0d, record %h %h",
+                 SEED, errors, with_host == 1 ? " and a host error" : "", count_other, first_info,
+                 first_syndrome);
+        end
       end
     end
 

@@ -647,6 +647,11 @@ module tb_regs #(
             driven.severe++;
             if (kind == 4) driven.causes[2] = 1;
             else driven.causes[1] = 1;
+          end else if (kind == 10 && channel == CHANNELS - 1 &&
+                       error_syndrome[source*8+:2] > 2'd1) begin
+            // a protocol channel report of 2 or 3 errors
+            driven.other += int'(error_syndrome[source*8+:2]);
+            driven.causes[4] = 1;
           end else begin
             driven.other++;
             if (kind == 10) driven.causes[4] = 1;
@@ -1079,9 +1084,11 @@ module tb_regs #(
   // Slice 0 reports a corrected data word, a dropped tag and a protocol error in one cycle,
   // and the last slice an uncorrectable dirty word in the same cycle. Slice 0 then reports a
   // clean data error and a lost tag state together. Every one is counted, the records are
-  // the first and the last in slice and channel order, and overflow is set.
+  // the first and the last in slice and channel order, and overflow is set. The protocol
+  // report counts as the 1 to 3 errors in its syndrome.
   task automatic directed_channels();
     int severe;
+    int other_expected;
     reset_dut(2);
     error_percent = 0;
     event_percent = 0;
@@ -1092,6 +1099,7 @@ module tb_regs #(
     if (SLICES > 1) directed_sources.push_back('{SLICES - 1, 0, 4'd7});
     step(0);
     first_expected = driven.records[0];
+    other_expected = driven.other;
     directed_sources.push_back('{0, 0, 4'd6});
     directed_sources.push_back('{0, 1, 4'd5});
     step(0);
@@ -1100,7 +1108,8 @@ module tb_regs #(
     severe = (SLICES > 1) ? 4 : 3;
     check_register(12'h080, 32'd1);
     check_register(12'h084, 32'(severe));
-    check_register(12'h088, 32'd1);
+    if (other_expected < 1 || other_expected > 3) $fatal(1, "tb_regs: protocol report count");
+    check_register(12'h088, 32'(other_expected));
     check_register(12'h060, first_expected.info);
     check_register(12'h064, first_expected.la[31:0]);
     check_register(12'h06C, {24'd0, first_expected.syndrome});
