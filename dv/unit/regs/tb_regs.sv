@@ -325,7 +325,7 @@ module tb_regs #(
   endfunction
 
   function automatic bit model_busy();
-    return maint_busy || model_pending;
+    return maint_busy || (model_pending && !maint_done);
   endfunction
 
   // Read value and mapping of an address at the setup phase.
@@ -397,7 +397,13 @@ module tb_regs #(
       12'h038: value = {22'd0, model_start_la[41:32]};
       12'h03C: value = model_end_la[31:0];
       12'h040: value = {22'd0, model_end_la[41:32]};
-      12'h044: value = {29'd0, model_error_seen, model_done_seen, model_busy()};
+      12'h044:
+      value = {
+        29'd0,
+        model_error_seen | (maint_done & maint_error),
+        model_done_seen | maint_done,
+        model_busy()
+      };
       12'h050: value = {25'd0, model_irq_status};
       12'h054: value = {25'd0, model_irq_enable};
       12'h060: value = model_first.info;
@@ -641,6 +647,11 @@ module tb_regs #(
             driven.severe++;
             if (kind == 4) driven.causes[2] = 1;
             else driven.causes[1] = 1;
+          end else if (kind == 10 && channel == CHANNELS - 1 &&
+                       error_syndrome[source*8+:2] > 2'd1) begin
+            // a protocol channel report of 2 or 3 errors
+            driven.other += int'(error_syndrome[source*8+:2]);
+            driven.causes[4] = 1;
           end else begin
             driven.other++;
             if (kind == 10) driven.causes[4] = 1;
@@ -1073,9 +1084,11 @@ module tb_regs #(
   // Slice 0 reports a corrected data word, a dropped tag and a protocol error in one cycle,
   // and the last slice an uncorrectable dirty word in the same cycle. Slice 0 then reports a
   // clean data error and a lost tag state together. Every one is counted, the records are
-  // the first and the last in slice and channel order, and overflow is set.
+  // the first and the last in slice and channel order, and overflow is set. The protocol
+  // report counts as the 1 to 3 errors in its syndrome.
   task automatic directed_channels();
     int severe;
+    int other_expected;
     reset_dut(2);
     error_percent = 0;
     event_percent = 0;
@@ -1086,6 +1099,7 @@ module tb_regs #(
     if (SLICES > 1) directed_sources.push_back('{SLICES - 1, 0, 4'd7});
     step(0);
     first_expected = driven.records[0];
+    other_expected = driven.other;
     directed_sources.push_back('{0, 0, 4'd6});
     directed_sources.push_back('{0, 1, 4'd5});
     step(0);
@@ -1094,7 +1108,8 @@ module tb_regs #(
     severe = (SLICES > 1) ? 4 : 3;
     check_register(12'h080, 32'd1);
     check_register(12'h084, 32'(severe));
-    check_register(12'h088, 32'd1);
+    if (other_expected < 1 || other_expected > 3) $fatal(1, "tb_regs: protocol report count");
+    check_register(12'h088, 32'(other_expected));
     check_register(12'h060, first_expected.info);
     check_register(12'h064, first_expected.la[31:0]);
     check_register(12'h06C, {24'd0, first_expected.syndrome});
@@ -1126,6 +1141,38 @@ module tb_regs #(
     end
     return value;
   endfunction
+
+  // MAINT_STATUS AT THE END OF A COMMAND
+  // Commands are written and MAINT_STATUS is read back to back until two reads show done, from
+  // the first free cycle and from one cycle later, so that the setup phase of some read meets
+  // the done pulse. Every read shows busy or done and never both.
+  task automatic directed_maint_status();
+    logic [31:0] value;
+    int done_reads;
+    int reads;
+    int end_reads;
+    reset_dut(2);
+    end_reads = 0;
+    for (int command = 0; command < 32; command++) begin
+      write_register(12'h030, 32'd1, 4'hF);  // flush range
+      if (command % 2 == 1) step(0);
+      done_reads = 0;
+      reads = 0;
+      while (done_reads < 2) begin
+        read_register(12'h044, value);
+        if (value[0] == value[1]) begin
+          $fatal(1, "tb_regs: MAINT_STATUS %h in read %0d after command %0d (cycle %0d)", value,
+                 reads, command, cycle);
+        end
+        if (value[1]) done_reads++;
+        if (value[1] && done_reads == 1 && reads > 0) end_reads++;
+        reads++;
+        if (reads > 100) $fatal(1, "tb_regs: maintenance command %0d did not end", command);
+      end
+    end
+    if (end_reads == 0) $fatal(1, "tb_regs: no read met the end of a command");
+    $display("tb_regs: MAINT_STATUS shows busy or done in every read around the end");
+  endtask
 
   // CLASS REGISTERS
   // Reset values, every class value the build does not have in every host field, byte lanes,
@@ -1333,6 +1380,7 @@ module tb_regs #(
     directed_channels();
     directed_classes();
     directed_prefetch();
+    directed_maint_status();
 
     while (cycle < CYCLES) begin
       if (cycle % 1000 == 0) begin
