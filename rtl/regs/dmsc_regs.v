@@ -1036,8 +1036,7 @@ module dmsc_regs #(
         ADDR_MAINT_START_HI: read_value = {22'd0, maint_start_hi_reg};
         ADDR_MAINT_END_LO: read_value = maint_end_lo_reg;
         ADDR_MAINT_END_HI: read_value = {22'd0, maint_end_hi_reg};
-        ADDR_MAINT_STATUS:
-        read_value = {29'd0, maint_error_now, maint_done_now, maint_busy_now};
+        ADDR_MAINT_STATUS: read_value = {29'd0, maint_error_now, maint_done_now, maint_busy_now};
         ADDR_IRQ_STATUS: read_value = {{(32 - IRQ_BITS) {1'b0}}, irq_status_reg};
         ADDR_IRQ_ENABLE: read_value = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_reg};
         ADDR_ERR_FIRST_INFO: read_value = first_info;
