@@ -724,7 +724,7 @@ The log and the counters are pipelined, so a pulse shows in the registers a few 
    * - register interface, a refused command
      - one cycle after the access phase of the write
 
-A host port reports one error per cycle, the lowest cause first. An error that meets a lower cause waits for it, and an error of a cause that is already waiting is merged into that report.
+A host port reports one error per cycle, the lowest cause first. An error that meets a lower cause waits for it, and an error of a cause that is already waiting is merged into that report and counted once with it.
 
 A clear discards from the log every pulse that arrived before the access phase of the clearing write and keeps every pulse from that cycle on. The interrupt causes of the discarded pulses still reach ``IRQ_STATUS``. For ``CLASS_LINES`` a charge arrives in the cycle in which it leaves its slice.
 
