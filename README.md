@@ -53,14 +53,14 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 
 | Unit | Contents | Cells after synthesis | Macros |
 | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 41,383 | 140 |
-| `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 23,381 | 0 |
-| `dmsc_data_array` | data array of one slice with its write queue | 18,816 | 92 |
-| `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 33,306 | 0 |
-| `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 58,970 | 14 |
+| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 42,720 | 140 |
+| `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 27,831 | 0 |
+| `dmsc_data_array` | data array of one slice with its write queue, with the layout build's four tracker groups | 18,940 | 92 |
+| `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 36,681 | 0 |
+| `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 65,693 | 14 |
 | `dmsc_snoop_engine` | snoop engine of one slice | 12,870 | 0 |
 | `dmsc_maint_walker` | maintenance walker of one slice | 5,758 | 0 |
-| `dmsc_send` | send unit of one slice | 11,765 | 0 |
+| `dmsc_send` | send unit of one slice | 11,813 | 0 |
 | `dmsc_line_buffer` | line buffer of one slice | 12,052 | 22 |
 | `dmsc_request_router` | request router from the host ports to the slices | 1,088 | 0 |
 | `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 188 | 0 |
@@ -71,8 +71,8 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 | `line_xbar` | line data crossbar, slices to hosts (`dmsc_routed_xbar`, 542 bits) | 5,568 | 0 |
 | `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 8,279 | 0 |
 | `dmsc_mem_xbar_write` | write crossbar between the slices and the memory ports | 9,089 | 0 |
-| `dmsc_axi_master` | one of the two AXI memory ports | 26,171 | 2 |
-| `dmsc_regs` | APB registers with the error log, event counters and class registers | 6,227 | 0 |
+| `dmsc_axi_master` | one of the two AXI memory ports | 26,089 | 2 |
+| `dmsc_regs` | APB registers with the error log, event counters and class registers, at the layout build's 8 prefetch trackers | 9,222 | 0 |
 | `dmsc_maint` | maintenance engine | 918 | 0 |
 | `dmsc_bandwidth_regulator` | bandwidth regulator of the top, at 2 slices and 4 classes | 1,829 | 0 |
 
@@ -86,11 +86,11 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 
 | Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Router DRC | Flow time (s) | Proof |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | 70,159 | 7,737 / 9,792 | 497.2 / 1,051.1 | 41.0 / 11.2 | 68,225 | 0 | 140 | equal |
-| `dmsc_host_port` | 32,555 | 4,077 / 0 | 1,316.1 / 1,459.1 | 32.2 / 17.3 | 32,025 | 0 | 44 | equal |
-| `dmsc_data_array` | 52,949 | 4,715 / 30,118 | 896.0 / 1,527.2 | 44.9 / 18.1 | 48,255 | 0 | 314 | equal, 16 s |
-| `dmsc_tracker` | 41,039 | 4,812 / 0 | 1,008.2 / 1,297.2 | 31.2 / 14.8 | 39,682 | 0 | 68 | equal from reset |
-| `dmsc_mem_req` | 81,692 | 10,004 / 1,430 | 927.5 / 1,262.2 | 45.6 / 12.5 | 78,012 | 0 | 130 | equal, 19 s |
+| `dmsc_tag_pipe` | 71,050 | 7,925 / 9,792 | 567.0 / 1,169.4 | 38.4 / 8.1 | 68,864 | 0 | 139 | equal, 15 s |
+| `dmsc_host_port` | 37,430 | 4,775 / 0 | 890.4 / 1,247.5 | 31.5 / 18.4 | 36,902 | 0 | 127 | equal, 27 s |
+| `dmsc_data_array` | 53,208 | 4,891 / 30,118 | 941.9 / 1,549.6 | 53.5 / 12.6 | 49,387 | 0 | 340 | equal, 13 s |
+| `dmsc_tracker` | 46,103 | 5,380 / 0 | 1,013.4 / 1,292.2 | 33.1 / 12.6 | 44,490 | 0 | 143 | equal from reset, 16 s |
+| `dmsc_mem_req` | 91,428 | 11,102 / 1,430 | 953.2 / 1,249.5 | 39.9 / 15.8 | 87,650 | 0 | 182 | equal, 31 s |
 | `dmsc_snoop_engine` | 14,994 | 2,041 / 0 | 1,601.2 / 1,847.9 | 37.2 / 11.0 | 14,027 | 0 | 62 | equal, 4 s |
 | `dmsc_maint_walker` | 7,325 | 951 / 0 | 1,235.8 / 1,431.6 | 4.7 / 5.3 | 7,231 | 0 | 53 | equal, 3 s |
 | `dmsc_request_router` | 1,898 | 208 / 0 | 1,313.4 / 1,471.1 | 47.9 / 16.3 | 2,206 | 0 | 12 | equal |
@@ -102,18 +102,18 @@ After the flow, `syn/layout_check.py` reads its reports and fails on a missing r
 | `line_xbar` | 13,648 | 1,429 / 0 | 1,209.5 / 1,411.2 | 8.2 / 15.0 | 13,680 | 0 | 51 | equal, 2 s |
 | `dmsc_mem_xbar_read` | 14,078 | 1,687 / 0 | 1,270.5 / 1,442.0 | 23.0 / 13.2 | 14,539 | 0 | 67 | equal, 6 s |
 | `dmsc_mem_xbar_write` | 18,046 | 2,053 / 0 | 1,255.3 / 1,424.7 | 27.5 / 15.8 | 18,600 | 0 | 78 | equal, 5 s |
-| `dmsc_axi_master` | 38,183 | 4,680 / 562 | 1,347.2 / 1,456.4 | 34.7 / 16.6 | 37,574 | 0 | 183 | equal, 7 s |
-| `dmsc_regs` | 9,110 | 1,108 / 0 | 908.0 / 1,348.2 | 22.1 / 6.7 | 9,553 | 0 | 19 | equal from reset |
+| `dmsc_axi_master` | 38,745 | 4,718 / 562 | 1,326.2 / 1,445.9 | 35.2 / 18.6 | 37,856 | 0 | 122 | equal, 23 s |
+| `dmsc_regs` | 12,364 | 1,523 / 0 | 1,016.5 / 1,349.6 | 22.4 / 10.6 | 12,756 | 0 | 50 | equal from reset, 6 s |
 | `dmsc_maint` | 1,355 | 158 / 0 | 1,234.8 / 1,801.5 | 24.2 / 11.3 | 1,345 | 0 | 36 | equal, 2 s |
-| `dmsc_send` | 17,197 | 2,042 / 0 | 967.9 / 1,291.1 | 24.0 / 7.8 | 18,693 | 0 | 61 | equal, 3 s |
+| `dmsc_send` | 17,152 | 2,046 / 0 | 868.3 / 1,247.1 | 23.1 / 4.2 | 18,709 | 0 | 56 | equal, 5 s |
 | `dmsc_line_buffer` | 28,963 | 2,852 / 3,567 | 748.6 / 1,172.0 | 21.2 / 13.3 | 27,836 | 0 | 82 | equal, 4 s |
 | `dmsc_bandwidth_regulator` | 2,429 | 256 / 0 | 542.2 / 1,366.5 | 30.0 / 11.0 | 2,405 | 0 | 11 | equal |
 
 The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-Every row but those named below comes from `make pnr` on commit e08d757, run as `make -k -j3 pnr NPROC=2`, so three units were laid out at a time on a machine shared with other jobs and the flow times are only a guide. The memory request unit's row comes from `make pnr-dmsc_mem_req NPROC=2` on commit 8ee59d9, whose memory request unit is that of this tree. The rows of the units that this tree changed come from this tree's RTL, laid out two at a time beside other jobs with `make -k -j2 pnr-<unit> NPROC=2`: the host port, request router, register block, tracker and bandwidth regulator on commit 20c3e98, whose RTL of those units is that of 23a7ab4, and the tag pipeline on 23a7ab4. Their proof times were not recorded. The regulator was also laid out at the largest size, 16 slices and 16 classes (`PNR_PARAMS_dmsc_bandwidth_regulator="SLICES=16 CLASSES=16"` on the command line), with the regulator of commit e644c07, which is this tree's regulator. It had 8,715 cells after synthesis and 11,582 placed, met the clock with 481.1 ps of setup slack at the slow corner and 1,332.5 ps at the fast one, held 29.6 and 11.2 ps of hold slack, routed all 12,387 nets with no DRC violation and was proved equal to its RTL.
+The rows of the eight units named in the next paragraph come from this tree. Each of the other rows comes from `make pnr` on commit e08d757, run as `make -k -j3 pnr NPROC=2`, so three units were laid out at a time on a machine shared with other jobs and the flow times are only a guide. The request router and the bandwidth regulator rows come from `make -k -j2 pnr-<unit> NPROC=2` on commit 20c3e98, and their proof times were not recorded. The regulator was also laid out at the largest size, 16 slices and 16 classes (`PNR_PARAMS_dmsc_bandwidth_regulator="SLICES=16 CLASSES=16"` on the command line), with the regulator of commit e644c07, which is this tree's regulator. It had 8,715 cells after synthesis and 11,582 placed, met the clock with 481.1 ps of setup slack at the slow corner and 1,332.5 ps at the fast one, held 29.6 and 11.2 ps of hold slack, routed all 12,387 nets with no DRC violation and was proved equal to its RTL.
 
-With the stride prefetcher the units were laid out again with `make -k -j2 pnr-<unit> NPROC=2`, two at a time: the eighteen units whose RTL did not change after commit bd6f538 on that commit, and the request router, the tracker, the memory request unit and the tag pipeline on commit df432a1, whose RTL is this tree's. All 22 route every net with no DRC violation, meet setup and hold at both corners and are proved equal to their RTL. The worst setup slack is 525.3 ps at the slow corner, in the tag pipeline (72,811 placed cells and 140 macros), and the worst hold slack 4.7 ps, in the maintenance walker. The table above keeps the figures of the earlier trees. `make gate-reset` and `make gate-test` pass on df432a1. `make pnr` was not run as one command.
+The data array, host port, AXI master, memory request unit, send unit, tag pipeline, tracker and register block were laid out on this tree's RTL with `make -k -j3 pnr-<unit>`, two or three at a time beside other jobs with NPROC of 2 or 3: the first three on commit 83df767, the memory request unit and the send unit on 2bb1e4f, the tag pipeline on 94c0d08, and the tracker and the register block on 40194aa. Each of those commits holds this tree's RTL of its units. The other fourteen units have not changed since commit bd6f538, where they were last laid out. All 22 route every net with no DRC violation, meet setup and hold at both corners and are proved equal to their RTL. Over the eight units of this tree the worst setup slack is 567.0 ps at the slow corner, in the tag pipeline, and the worst hold slack 4.2 ps, in the send unit at the fast corner. On bd6f538 none of the fourteen others had less than 525.3 ps of setup slack, and their worst hold slack was 4.7 ps, in the maintenance walker. Their rows above keep the figures of the earlier trees named before. `make pnr` was not run as one command.
 
 The memory request unit needs a macro placement of its own. Left to the macro placer on commit e08d757, the victim buffer's 14 register-file macros were stacked two deep along the left edge of the die, a few microns from it. About 1,200 pins, most of them the victim data and the memory write data, were then placed on that edge, and global routing ended with congestion in the channel between the edge and the macros, which 2,556 to 3,260 nets had to cross. It failed at the common 30% utilization (GRT-0116) and at 22% (GRT-0232). The RTL changes since the older tree 7d6caaa did not cause this. We reran the flow's floorplan steps by hand on both netlists, up to macro placement. With the ports on the virtual clock and its latency aligned from the floorplan on, the older tree's netlist got the same stack along the left edge. Without that alignment, this tree's netlist got a row along the top edge, as the older tree had got along the bottom one. The macro placer also weighs the timing of its arrangements, and the aligned latency was enough to change its choice.
 
@@ -148,7 +148,7 @@ Two checks of the gate-level harness itself were made on the older tree ac4ba69.
 | An unregulated class beside a throttled one | loses no more than a tenth of its bandwidth | 273.1 lines per 1,024 cycles alone, 271.7 beside (0.5% less), small and 64-host builds | `make test` (`bw_neighbour`) |
 | Regulated class over a long window | at most rate x W / 1,024 + burst + lines in flight | 1.053 times rate x W / 1,024 at rate 96 and 1.003 (small) or 1.015 (64 hosts) at rate 300, inside the bound. A held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy`, `wp3_wait_bound`) |
 | Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | missed by the whole large build on commit df432a1, whose RTL is this tree's: -205.4 ps before repair, from the maintenance walker's queue and HOST_ENABLE into the request tracker entries, the P3 host into the P4 outcome and the stride detector's update stage (see the known issues). Met by one slice with +113.4 ps on df432a1 with no failing endpoint, and by the whole layout build (see Layout). The best large-build figure with the prefetcher was +9.4 ps on commit 0f08505 | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
-| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units with this tree's RTL: no DRC violation, every net routed, worst setup slack 525.3 ps (tag pipeline) and worst hold slack 4.7 ps (maintenance walker) over both corners, each routed netlist proved equal to the RTL, the tracker at 32 trackers. The units were laid out two at a time (see Layout). The slice and the top as a whole are not laid out | `make pnr-<unit>` |
+| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units with this tree's RTL: no DRC violation, every net routed and each routed netlist proved equal to the RTL, the tracker at 32 trackers. Worst setup slack 567.0 ps (tag pipeline) and worst hold slack 4.2 ps (send unit) over both corners on the eight units laid out on this tree, and no setup slack below 525.3 ps and a worst hold slack of 4.7 ps (maintenance walker) on the fourteen others, last laid out on bd6f538. The units were laid out two or three at a time (see Layout). The slice and the top as a whole are not laid out | `make pnr-<unit>` |
 | Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met on commit df432a1: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (figures in Layout) | `make gate-reset`, `make gate-test` |
 | Cold sequential stream of 256 lines, one host, ReadShared, 16 outstanding, degree 4, distance 16, 64 KiB regions | 75% of demand reads served with no memory read of their own, and 1.5 times the lines per cycle of prefetching off | met on the large build (91.8%, 1.73 times) and the sixteen-slice build (84.8%, 1.64 times). Missed on the small and 64-host builds (62.1%, 1.39 times) and the full-map build (35.5%, 1.20 times), whose two slices have 8 or 4 prefetch trackers each (see the known issues). The 4 KiB region gave 66.8% and 1.40 times on the large build | `make test` (`prefetch_stream`) |
 | Uniform random reads with prefetching on for every host, large build | prefetches issued under 1% of demand reads, 70% of host-port bandwidth | 0.000% of demand reads prefetched, and 70.1% of host-port bandwidth on seed 1. Seeds 2 to 4 not run | `make test` (`large/prefetch_random`) |
