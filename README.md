@@ -125,11 +125,11 @@ The line buffer's first layout, with the ports timed against the clock pin, stop
 
 `make gate-test` runs one top-level test of the C++ harness (`random_mix` by default, `GATE_TEST`) on the netlist that `make gate-reset` wrote. It takes the layout build rather than the small build, because the two differ only in the size of the arrays, which sit in macros, and the small build would need a second synthesis of the whole design. The simulator builds the harness through its Verilator-compatible front end, from the platform's cell models with their sequential tables and the project's macro models, and every register starts from a random value. Verilator itself did not finish verilating this netlist (see the tool notes in `tools/README.rst`). The netlist has no monitors, so the directory view check is turned off (`+no_directory_view`), and `dv/gate/tb_gate_dpi.sv` stands in for the DPI functions of the monitors and the RAM models so that the harness links. The reference model still checks every read.
 
-The gate-level figures of this tree come from commit df432a1, whose RTL is this tree's. The slice and the top are not laid out, so the synthesis in `make gate-reset` only estimates the wires between units.
+The gate-level figures come from commit 40194aa, whose RTL is this tree's. The slice and the top are not laid out, so the synthesis in `make gate-reset` only estimates the wires between units.
 
 | Check | Result |
 | --- | --- |
-| Synthesis of the whole layout build (`make gate-reset`) | 697,856 cells, no failing endpoint at the slow corner before repair, worst setup slack +111.3 ps |
+| Synthesis of the whole layout build (`make gate-reset`) | 706,711 cells, no failing endpoint at the slow corner before repair, worst setup slack +115.5 ps |
 | Reset of the netlist (`make gate-reset`) | passes, with every control output known for 2,048 cycles after reset |
 | `random_mix` on the netlist (`make gate-test`, seed 1, prefetching on) | passes in 15,389 cycles with 5,090 reads checked |
 
@@ -147,9 +147,9 @@ Two checks of the gate-level harness itself were made on the older tree ac4ba69.
 | Way partitioning keeps a class's working set | a class whose working set fits its ways keeps hitting beside a streaming class | 0% hits with shared masks, 100% with disjoint masks, on the small and 64-host builds | `make test` (`wp_isolation`) |
 | An unregulated class beside a throttled one | loses no more than a tenth of its bandwidth | 273.1 lines per 1,024 cycles alone, 271.7 beside (0.5% less), small and 64-host builds | `make test` (`bw_neighbour`) |
 | Regulated class over a long window | at most rate x W / 1,024 + burst + lines in flight | 1.053 times rate x W / 1,024 at rate 96 and 1.003 (small) or 1.015 (64 hosts) at rate 300, inside the bound. A held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy`, `wp3_wait_bound`) |
-| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | missed by the whole large build on commit df432a1, whose RTL is this tree's: -205.4 ps before repair, from the maintenance walker's queue and HOST_ENABLE into the request tracker entries, the P3 host into the P4 outcome and the stride detector's update stage (see the known issues). Met by one slice with +113.4 ps on df432a1 with no failing endpoint, and by the whole layout build (see Layout). The best large-build figure with the prefetcher was +9.4 ps on commit 0f08505 | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
+| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | missed by one slice on this tree: -154.6 ps before repair on commit 40194aa, one endpoint from the P3 directory state into the P4 recorded way (43 levels), against +113.4 ps on df432a1. Missed by the whole large build on df432a1, whose RTL differs from this tree's in the eight units laid out again: -205.4 ps before repair, from the maintenance walker's queue and HOST_ENABLE into the request tracker entries, the P3 host into the P4 outcome and the stride detector's update stage. `make synth` of the large build was not run on this tree (see the known issues). Met by the whole layout build with +115.5 ps on 40194aa (see Layout). The best large-build figure with the prefetcher was +9.4 ps on commit 0f08505 | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units with this tree's RTL: no DRC violation, every net routed and each routed netlist proved equal to the RTL, the tracker at 32 trackers. Worst setup slack 567.0 ps (tag pipeline) and worst hold slack 4.2 ps (send unit) over both corners on the eight units laid out on this tree, and no setup slack below 525.3 ps and a worst hold slack of 4.7 ps (maintenance walker) on the fourteen others, last laid out on bd6f538. The units were laid out two or three at a time (see Layout). The slice and the top as a whole are not laid out | `make pnr-<unit>` |
-| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met on commit df432a1: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (figures in Layout) | `make gate-reset`, `make gate-test` |
+| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met on commit 40194aa, whose RTL is this tree's: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (figures in Layout) | `make gate-reset`, `make gate-test` |
 | Cold sequential stream of 256 lines, one host, ReadShared, 16 outstanding, degree 4, distance 16, 64 KiB regions | 75% of demand reads served with no memory read of their own, and 1.5 times the lines per cycle of prefetching off | met on the large build (91.8%, 1.73 times) and the sixteen-slice build (84.8%, 1.64 times). Missed on the small and 64-host builds (62.1%, 1.39 times) and the full-map build (35.5%, 1.20 times), whose two slices have 8 or 4 prefetch trackers each (see the known issues). The 4 KiB region gave 66.8% and 1.40 times on the large build | `make test` (`prefetch_stream`) |
 | Uniform random reads with prefetching on for every host, large build | prefetches issued under 1% of demand reads, 70% of host-port bandwidth | 0.000% of demand reads prefetched, and 70.1% of host-port bandwidth on seed 1. Seeds 2 to 4 not run | `make test` (`large/prefetch_random`) |
 | Hit latency, counted as above, and the two-host ownership bound with prefetching on for every host and a stream beside them (see below) | 12 cycles, 80 cycles | 12 cycles and 78 cycles on every build with a detector | `make test` (`prefetch_hit_latency`, `ownership_contention_prefetch`) |
