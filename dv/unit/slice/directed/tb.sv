@@ -1344,7 +1344,7 @@ module tb;
   task automatic overflow_prefetch();
     int failed_lines[$];
     int line;
-    int reads_before;
+    int memory_reads_before;
     int drops_before;
     for (line = 0; line < LINES && failed_lines.size() <= `DMSC_CFG_FAILED_TABLE; line++) begin
       if (!uncached(line)) continue;
@@ -1360,11 +1360,11 @@ module tb;
     if (!dut.u_mem_req.failed_overflow) fail("failed-write table did not overflow");
     line = 0;
     while (line < LINES - 1 && !uncached(line)) line++;
-    reads_before = count_memory_reads;
+    memory_reads_before = count_memory_reads;
     drops_before = count_pf_outcome_drops;
     req_queue.push_back('{6'(1 % HOSTS), `DMSC_REQ_PREFETCH, 8'd0, la_of(line)});
     wait_cycles(200);
-    if (count_memory_reads != reads_before)
+    if (count_memory_reads != memory_reads_before)
       fail($sformatf("prefetch of line %0d read memory beside an overflowed table", line));
     if (count_pf_outcome_drops != drops_before + 1)
       fail($sformatf("prefetch of line %0d counted %0d drops at P3", line,
