@@ -579,7 +579,8 @@ module tb_error_log #(
     // host error. ERR_COUNT_OTHER grows by the report's count, and the record keeps it.
     for (int errors = 1; errors <= 3; errors++) begin
       for (int with_host = 0; with_host < 2; with_host++) begin
-        int source = SOURCES - 1;
+        int source;
+        source = SOURCES - 1;
         drive_idle();
         clear = 1'b1;
         step("protocol count");
