@@ -159,6 +159,19 @@ Two checks of the gate-level harness itself were made on the older tree ac4ba69.
 
 The ownership rows and the cold stream row hold for the testbench's unloaded memory, which takes every AXI address and write data beat at once, returns read data from 40 cycles after the read's address handshake and a write response from 40 cycles after it has taken both the write's address and its data. The stream beside the hit and the ownership pair is a stride-1 ReadShared stream of another host (16 outstanding, degree 4, distance 16, 64 KiB regions). Its host sends no request from four cycles before the hit or the pair until it completes, and the hit's line shares no cache or directory set with the stream's nearby lines. Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit df432a1, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
 
+## Since release 1.2
+
+This tree mends faults of release 1.2 and adds no feature.
+
+- A slice no longer stops when every way of a directory set is held by active requests. A pass defers a directory eviction only while that leaves an eviction tracker for the heads of the held chains.
+- In the first cycle of a reset the host ports accept nothing and return no ingress credit, and the AXI masters drive no address or write data valid.
+- Protocol errors that one slice finds in one cycle are each counted in `ERR_COUNT_OTHER`.
+- `MAINT_STATUS` shows done, and the write error, in the cycle in which busy falls.
+- A read answered with the poison of a removed host's lost data carries zero in every word and is counted in `POISONED_READS`.
+- A prefetch is dropped at P3 while the failed-write table has overflowed.
+- A host's full-line write (a WriteNoSnoop with every byte, or a WriteBack) ends the poisoning of a line whose memory write failed.
+- The egress credit checker follows the port fence, and the data array and register block are laid out with the layout build's parameters.
+
 ## Release 1.2
 
 Release 1.2 adds the stride prefetcher (register map version 0x00010200): the detector in each host port, the router's prefetch lane, the slice's prefetch request kind with the kill of prefetch passes at P0 and the takeover of an outstanding prefetch by a read, the memory side's prefetch flag and read handover, the registers and counters, the top-level and unit tests, two proofs and twenty planted faults. With every PREFETCH_ENABLE bit clear the release 1.1 figures hold: hit latency 12, two-host ownership 78 of 80 and 70.1% bandwidth on seed 1. The stream target is missed on the builds with two slices, and the whole large build misses 360 MHz (Measured results and the known issues).
