@@ -154,10 +154,10 @@ Two checks of the gate-level harness itself were made on the older tree ac4ba69.
 | Uniform random reads with prefetching on for every host, large build | prefetches issued under 1% of demand reads, 70% of host-port bandwidth | 0.000% of demand reads prefetched, and 70.1% of host-port bandwidth on seed 1. Seeds 2 to 4 not run | `make test` (`large/prefetch_random`) |
 | Hit latency, counted as above, and the two-host ownership bound with prefetching on for every host and a stream beside them (see below) | 12 cycles, 80 cycles | 12 cycles and 78 cycles on every build with a detector | `make test` (`prefetch_hit_latency`, `ownership_contention_prefetch`) |
 | Regulation with prefetching on for every host | the regulation bounds above | 1.053 times rate x W / 1,024 at rate 96 and 1.003 at rate 300 on the small build, and a held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy_prefetch`, `wp3_wait_bound_prefetch`) |
-| Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.7% of lines (3516 of 3561) and 97.1% of branches (1496 of 1540) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 79 cover points hit, the slice's prefetch points among them (commit df432a1) | `make coverage` |
-| Planted faults killed | 30, at most 2 waived | 55 of the 55 rows in CI killed on commit ddfc4b4. Twenty rows (m57 to m76) were drawn from the lines the stride prefetcher added or changed: thirteen are killed by unit tests and run in CI, six are killed by small-build top-level prefetch tests and run in `make mutants` only, and m75 survives (see the known issues). Of the 76 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 and m75 survive, and the others left the table when their lines were gone | `make mutants-ci`, `dv/mutants/run.sh ids` |
+| Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.8% of lines (3565 of 3608) and 97.2% of branches (1513 of 1556) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 79 cover points hit, the slice's prefetch points among them (commit 02b105c) | `make coverage` |
+| Planted faults killed | 30, at most 2 waived | 55 of the 55 rows in CI killed on commit 02b105c. Twenty rows (m57 to m76) were drawn from the lines the stride prefetcher added or changed: thirteen are killed by unit tests and run in CI, six are killed by small-build top-level prefetch tests and run in `make mutants` only, and m75 survives (see the known issues). Of the 76 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 and m75 survive, and the others left the table when their lines were gone | `make mutants-ci`, `dv/mutants/run.sh ids` |
 
-The ownership rows and the cold stream row hold for the testbench's unloaded memory, which takes every AXI address and write data beat at once, returns read data from 40 cycles after the read's address handshake and a write response from 40 cycles after it has taken both the write's address and its data. The stream beside the hit and the ownership pair is a stride-1 ReadShared stream of another host (16 outstanding, degree 4, distance 16, 64 KiB regions). Its host sends no request from four cycles before the hit or the pair until it completes, and the hit's line shares no cache or directory set with the stream's nearby lines. Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit df432a1, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
+The ownership rows and the cold stream row hold for the testbench's unloaded memory, which takes every AXI address and write data beat at once, returns read data from 40 cycles after the read's address handshake and a write response from 40 cycles after it has taken both the write's address and its data. The stream beside the hit and the ownership pair is a stride-1 ReadShared stream of another host (16 outstanding, degree 4, distance 16, 64 KiB regions). Its host sends no request from four cycles before the hit or the pair until it completes, and the hit's line shares no cache or directory set with the stream's nearby lines. Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit 02b105c, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
 
 ## Since release 1.2
 
@@ -171,6 +171,12 @@ This tree mends faults of release 1.2 and adds no feature.
 - A prefetch is dropped at P3 while the failed-write table has overflowed.
 - A host's full-line write (a WriteNoSnoop with every byte, or a WriteBack) ends the poisoning of a line whose memory write failed.
 - The egress credit checker follows the port fence, and the data array and register block are laid out with the layout build's parameters.
+
+| Check | Result | Tree |
+| --- | --- | --- |
+| `.ci/run` | passed: lint and elaboration clean, 510 tests passed and 0 failed with 9 known issues, 32 proofs, coverage above its goals with all 79 cover points hit, 55 of 55 planted faults in CI killed, in 48.5 minutes and 245.3 processor minutes on eight cores | 02b105c |
+| `make synth TOP=dmsc_slice` | misses by 154.6 ps at one endpoint (see Measured results). The whole large build was not synthesized on this tree | 40194aa |
+| `make pnr` | not run as one command. The eight units that this tree changed routed, timed and proved equal, and `make gate-reset` and `make gate-test` pass (see Layout) | 83df767 to 40194aa |
 
 ## Release 1.2
 
