@@ -42,6 +42,8 @@ module tb;
   );
   localparam BANK_W = $clog2(TAG_BANKS);
   logic [3:0] expected_errors[$];
+  int count_protocol_errors = 0;  // protocol errors reported, by the count of each report
+  int largest_protocol_report = 0;
 
   // Flips bits of the cache way that holds a line; returns 0 when the line is not cached.
   function automatic bit flip_cache(int line, int first_bit, int second_bit);
@@ -639,6 +641,13 @@ module tb;
             report_type == expected_errors[0]) begin
           $display("error report type %0d la %h set %0d way %0d, as expected", report_type,
                    report_la, error_set[channel*16+:16], error_way[channel*4+:4]);
+          // a protocol report counts as the 1 to 3 errors in its syndrome
+          if (channel == ERROR_CHANNELS - 1 && report_type == 4'd10) begin
+            int reported;
+            reported = (error_syndrome[channel*8+:2] > 2'd1) ? int'(error_syndrome[channel*8+:2]) : 1;
+            count_protocol_errors += reported;
+            if (reported > largest_protocol_report) largest_protocol_report = reported;
+          end
           void'(expected_errors.pop_front());
         end else if (error_valid[channel]) begin
           fail($sformatf(
@@ -1667,6 +1676,42 @@ module tb;
              charged_lines[other]);
   endtask
 
+  // PROTOCOL ERRORS OF ONE CYCLE
+  // With every tracker idle, a CompAck to tracker 0 from host 0, a snoop data beat to tracker
+  // 1 from host 0 and, in the second half, a SnpResp to tracker 2 from host 1 arrive, the beat
+  // some cycles ahead of the others so that its drop meets their checks in one of the runs.
+  // Each message must be counted once, and some run must report them in one record.
+  task automatic stray_messages();
+    for (int messages = 2; messages <= 3; messages++) begin
+      int largest;
+      largest = 0;
+      for (int lead = 0; lead < 4; lead++) begin
+        longint due;
+        drain(2000);
+        wait_cycles(4);
+        count_protocol_errors = 0;
+        largest_protocol_report = 0;
+        repeat (messages) expected_errors.push_back(4'd10);
+        due = cycle + 2;
+        dat_queue.push_back('{6'd0, 8'd1, 1'b0, `DMSC_DATI_KIND_SNOOP, 4'd0, '1, '0, due});
+        ack_queue.push_back('{6'd0, 8'd0, 0, due + lead});
+        if (messages == 3) snprsp_queue.push_back('{6'(HOSTS - 1), 8'd2, 1'b0, 1'b0, due + lead});
+        wait_cycles(lead + 12);
+        if (count_protocol_errors != messages) begin
+          fail($sformatf("%0d stray messages, beat %0d cycles ahead, counted as %0d protocol errors",
+                         messages, lead, count_protocol_errors));
+        end
+        if (largest_protocol_report > largest) largest = largest_protocol_report;
+        expected_errors.delete();
+      end
+      if (largest != messages) begin
+        fail($sformatf("%0d stray messages never shared one protocol report (largest %0d)",
+                       messages, largest));
+      end
+    end
+    $display("stray messages: each counted, up to three in one protocol report");
+  endtask
+
   // CASES
   initial begin
     int seed;
@@ -1698,6 +1743,7 @@ module tb;
     removal_after_eviction();
     removed_owner_read();
 `else
+    stray_messages();
     owner_to_reader();
     if (POINTERS < HOSTS) begin
       broadcast_victims();
