@@ -1694,8 +1694,10 @@ module tb;
         repeat (messages) expected_errors.push_back(4'd10);
         due = cycle + 2;
         dat_queue.push_back('{6'd0, 8'd1, 1'b0, `DMSC_DATI_KIND_SNOOP, 4'd0, '1, '0, due});
-        ack_queue.push_back('{6'd0, 8'd0, 0, due + lead});
-        if (messages == 3) snprsp_queue.push_back('{6'(HOSTS - 1), 8'd2, 1'b0, 1'b0, due + lead});
+        ack_queue.push_back('{6'd0, 8'd0, 0, due + longint'(lead)});
+        if (messages == 3) begin
+          snprsp_queue.push_back('{6'(HOSTS - 1), 8'd2, 1'b0, 1'b0, due + longint'(lead)});
+        end
         wait_cycles(lead + 12);
         if (count_protocol_errors != messages) begin
           fail($sformatf("%0d stray messages, beat %0d cycles ahead, counted as %0d protocol errors",
