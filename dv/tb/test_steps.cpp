@@ -33,6 +33,21 @@ bool WaitDone(Environment& env, int host, int rid, uint64_t limit) {
   return env.RunUntil([&model, rid]() { return !model.Active(rid); }, limit, "request completion");
 }
 
+bool ExpectSentOnFirstCredit(Environment& env, int host, int rid) {
+  if (rid < 0) return false;
+  HostModel& model = env.Host(host);
+  uint64_t first_credit = 0;
+  bool ok = env.RunUntil(
+      [&]() {
+        if (model.SendCycle(rid) == 0 && model.IngressCredits(0) > 0) first_credit = env.Cycle() - 1;
+        return model.SendCycle(rid) != 0;
+      },
+      InitBound(env.config) + 100, "first request after reset");
+  return ok && Expect(first_credit != 0 && model.SendCycle(rid) == first_credit + 1,
+                      "request sent in cycle %" PRIu64 ", first request credit in cycle %" PRIu64, model.SendCycle(rid),
+                      first_credit);
+}
+
 bool Do(Environment& env, int host, uint32_t op, uint64_t la, uint64_t limit) {
   return WaitDone(env, host, Request(env, host, op, la), limit);
 }

@@ -27,6 +27,8 @@ uint64_t InitBound(const BuildConfig& config);
 bool BringUp(Environment& env);
 int Request(Environment& env, int host, uint32_t op, uint64_t la);
 bool WaitDone(Environment& env, int host, int rid, uint64_t limit = 20000);
+// Runs until the request is sent and checks that it left in the cycle after the first request credit.
+bool ExpectSentOnFirstCredit(Environment& env, int host, int rid);
 bool Do(Environment& env, int host, uint32_t op, uint64_t la, uint64_t limit = 20000);
 bool StoreRandom(Environment& env, int host, uint64_t la);
 bool Expect(bool condition, const char* format, ...) __attribute__((format(printf, 2, 3)));

@@ -444,16 +444,7 @@ TB_TEST(maint_reset) {
   HostModel& host = env.Host(0);
   host.settings = HostSettings();
   int rid = Request(env, 0, dmsc::kReadOwn, lines.dirty_in_host);
-  uint64_t first_credit = 0;
-  ok = ok && env.RunUntil(
-                 [&]() {
-                   if (host.SendCycle(rid) == 0 && host.IngressCredits(0) > 0) first_credit = env.Cycle() - 1;
-                   return host.SendCycle(rid) != 0;
-                 },
-                 InitBound(env.config) + 100, "first request after reset");
-  ok = ok && Expect(first_credit != 0 && host.SendCycle(rid) == first_credit + 1,
-                    "request sent in cycle %" PRIu64 ", first request credit in cycle %" PRIu64, host.SendCycle(rid),
-                    first_credit);
+  ok = ok && ExpectSentOnFirstCredit(env, 0, rid);
   ok = ok && env.RunUntil([&]() { return first_read->done; }, 100, "MAINT_STATUS read after reset");
   ok = ok && Expect(first_read->data == 0 && !first_read->error, "MAINT_STATUS read 0x%08x in the first cycle after reset",
                     first_read->data);

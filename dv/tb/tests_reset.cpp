@@ -133,18 +133,8 @@ TB_TEST(reset_first_cycle_accept) {
   env.SetUnloaded();
 
   // A request waiting for the first credit goes out in the cycle after it
-  HostModel& host = env.Host(0);
   int rid = Request(env, 0, dmsc::kReadOwn, settings.pool[0]);
-  uint64_t first_credit = 0;
-  ok = ok && env.RunUntil(
-      [&]() {
-        if (host.SendCycle(rid) == 0 && host.IngressCredits(0) > 0) first_credit = env.Cycle() - 1;
-        return host.SendCycle(rid) != 0;
-      },
-      InitBound(env.config) + 100, "first request after reset");
-  ok = ok && Expect(first_credit != 0 && host.SendCycle(rid) == first_credit + 1,
-                    "request sent in cycle %" PRIu64 ", first request credit in cycle %" PRIu64, host.SendCycle(rid),
-                    first_credit);
+  ok = ok && ExpectSentOnFirstCredit(env, 0, rid);
   ok = ok && env.RunUntil([&]() { return first_read->done; }, 100, "APB read after reset");
   ok = ok && Expect(first_read->data == DMSC_ID_VALUE && !first_read->error,
                     "ID read in the first cycle after reset returned 0x%08x, expected 0x%08x", first_read->data,
