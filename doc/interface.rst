@@ -553,7 +553,7 @@ The data of a poisoned word is not defined for the host, which must not use it. 
      - every word of the line is returned poisoned
      - 8
    * - ``bresp`` error
-     - logged with the address, error interrupt. Later reads of the line return every word poisoned until a full-line write of it succeeds or software releases the failed addresses. A full-line write by a host (a WriteNoSnoop with every byte strobed, or a granted WriteBack) ends the poisoning as a successful memory write does, whether it goes into the cache or around it. A memory write of the line that was issued before the host's write and fails after it does not poison the line again. The failure of a later memory write of the line, that of the host's own data included, does
+     - logged with the address, error interrupt. Later reads of the line return every word poisoned until a full-line write of it succeeds or software releases the failed addresses. A full-line write by a host ends the poisoning as a successful memory write does, whether it goes into the cache or around it. Such writes are a WriteNoSnoop with every byte strobed, a granted WriteBack, and the dirty data that a host returns to a snoop, which includes the dirty data of a back-invalidation. A memory write of the line that was issued before the host's write and fails after it does not poison the line again. The failure of a later memory write of the line, that of the host's own data included, does
      - 9
    * - host protocol error
      - as in the obligations table

@@ -250,7 +250,7 @@ The slice closes the waits on a removed host while the engine holds ``close_vali
 
 A line flushed to memory stays cached, so a failed write would leave a good copy in the cache. The failed-write table is therefore also looked up at P1 with the pass's line, and a read that hits a line whose write failed returns every word poisoned.
 
-A full-line write by a host into the cache takes its line out of the failed-write table. The P7 stage raises ``m_whole_valid`` for a granted WriteBack into the cache, at its first pass when the feed will write its data and at its update pass otherwise, and for a WriteNoSnoop update pass whose line buffer mask covers every byte. A line poisoned for a removed host raises nothing. The result is registered and reaches the memory request unit in the cycle after P7. The table applies the clear a cycle later, and its lookups ignore the entry from that cycle on. A later pass of the line is ordered behind the writing tracker, which completes only after its bank write, so its P1 lookup sees the clear. The pending-write table marks every write of the line it holds at that point, and the failure of a marked write is not entered, since the cache holds newer data. A failure that reaches the table in the same cycle as the clear is dropped for the same reason. A write around the cache needs none of this, because its own memory write clears or sets the entry when its response arrives.
+A host's whole line written into the cache takes its line out of the failed-write table. The P7 stage raises ``m_whole_valid`` for every update pass that writes the tracker's line buffer into the cache, which holds dirty snoop data (from a request's snoop, a back-invalidation or a maintenance snoop) or a WriteBack's data. A WriteNoSnoop merge raises it only when its line buffer mask covers every byte. A granted WriteBack whose feed writes its data raises it at its first pass, from a flag set at P3. A rewrite pass keeps the old line and a line poisoned for a removed host stays poisoned, so neither raises it. The condition is taken from the registered P7 flags and the merge mask. The result is registered and reaches the memory request unit in the cycle after P7. The table applies the clear a cycle later, and its lookups ignore the entry from that cycle on. A later pass of the line is ordered behind the writing tracker, which completes only after its bank write, so its P1 lookup sees the clear. The pending-write table marks every write of the line it holds at that point, and the failure of a marked write is not entered, since the cache holds newer data. A failure that reaches the table in the same cycle as the clear is dropped for the same reason. A write around the cache needs none of this, because its own memory write clears or sets the entry when its response arrives.
 
 The send unit reads the tracker's poison flag at the head of its output queue. A line whose dirty data was lost to a removed host leaves with every word poisoned and zero, as the update pass writes it into the cache, and counts as a poisoned read.
 

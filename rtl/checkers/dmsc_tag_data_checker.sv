@@ -19,6 +19,8 @@ module dmsc_tag_data_checker #(
     input                                                           p7_read_reg,
     input                                                           p7_flush_reg,
     input                                                           p7_dirty_reg,
+    input                                                           p7_update_reg,
+    input                                                           p7_full_wb_reg,
     input                                                           rewrite_now,
     input                                                           rewrite_check,
     input                                                           rewrite_drop,
@@ -81,6 +83,13 @@ module dmsc_tag_data_checker #(
   a_clean_double_logged :
   assert property (@(posedge clk) disable iff (rst) rewrite_drop |=> data_error_valid &&
       data_error_type == 4'd6);
+
+  // WHOLE-LINE REPORTS
+  // A WriteBack flagged for the feed is a first pass, and a first pass never updates the cache
+  // at P7.
+  a_whole_feed_first_pass :
+  assert property (@(posedge clk) disable iff (rst) p7_valid_reg && p7_full_wb_reg |->
+      !p7_update_reg);
 
   // GROUP RESULTS
   // The drop taken from the group copy matches the result's own flags, and each group's

@@ -870,15 +870,14 @@ module dmsc_tag_check #(
   assign p3_ctx_flush = p3_maint_reg & maint_cache & (maint_op == `DMSC_MAINT_FLUSH) &
       p3_ctx_victim & ~p3_replay;
 
-  // WHOLE-LINE WRITEBACK
-  // A granted WriteBack whose data goes into the cache, by the feed after its first pass or by
-  // its update pass. Its data covers the whole line, unless its host is removed first, and
-  // then the line is poisoned in full anyway.
+  // WHOLE-LINE WRITEBACK BY THE FEED
+  // A WriteBack fed into a way found at its first pass takes no later pass, so its whole-line
+  // write is flagged here. A host removed before its data arrives leaves the line poisoned in
+  // full anyway.
   wire p3_write_back = (p3_op_reg == `DMSC_REQ_WRITE_BACK) & ~p3_maint_reg & ~p3_evict_reg;
-  wire p3_write_back_into_cache = (p3_kind_reg == KIND_FIRST_PASS) ? p3_write_feed :
-      (p3_ctx_update & ~p3_refetch_reg & ~p3_rewrite_reg & ~p3_probe_reg);
 
-  assign p3_full_wb = p3_write_back & p3_write_back_into_cache & ~p3_replay & ~p3_poison_reg;
+  assign p3_full_wb = p3_write_back & (p3_kind_reg == KIND_FIRST_PASS) & p3_write_feed &
+      ~p3_replay & ~p3_poison_reg;
 
   // STAGE OUTPUTS
   assign p2_valid = p2_valid_reg;

@@ -559,12 +559,14 @@ module dmsc_tag_data #(
   assign m_bwq_poison = p7_poison_reg ? lost_poison : merged_poison;
 
   // WHOLE-LINE HOST WRITES
-  // A WriteNoSnoop merged into the cache that leaves no byte of the old line, or a WriteBack
-  // into the cache, ends the poisoning of its line by a failed memory write. A line whose
-  // data was lost to a removed host is poisoned anyway. The result is registered because it
-  // crosses to the memory request unit.
-  wire full_merge = m_bwq_valid & p7_merge_reg & ~p7_rewrite_reg & ~p7_poison_reg & (&lb_read_mask);
-  wire whole = (p7_valid_reg & p7_full_wb_reg) | full_merge;
+  // An update pass that takes its line from the line buffer writes a host's whole line (snoop
+  // data, a back-invalidation's data or a WriteBack), unless it is a WriteNoSnoop merge that
+  // leaves a byte of the old line. A rewrite keeps the old line, and a line lost to a removed
+  // host stays poisoned. The result is registered because it crosses to the memory request
+  // unit.
+  wire update_whole = p7_valid_reg & p7_update_reg & ~p7_rewrite_reg & ~p7_poison_reg &
+      (~p7_merge_reg | (&lb_read_mask));
+  wire whole = (p7_valid_reg & p7_full_wb_reg) | update_whole;
   reg whole_valid_reg;
   reg [LA_W-1:0] whole_la_reg;
 
