@@ -34,7 +34,7 @@ Unit tests
      - every flow, chains and the completion handoff, set-packed random traffic with late snoops and acknowledgements, error injection into the tag, directory and data RAMs with the logged syndrome of corrected tags and a second read after each data error, data and tag errors reported in one cycle and CompAcks that no tracker expects beside a data error (every one counted), two failing entries in one set (way and syndrome of each record), a flush of a dirty line with a corrected word, and a second upset of a word before its rewrite on a dirty and on a clean line, the full directory set, the overflow probe, random traffic under drawn class way masks with every memory line charged, a WriteBack and a CleanEvict that meet a broadcast entry (see Coverage), and in four states no unknown in the tracker entries' host, chain link, record way and live mask or the send admission after reset, nor in the pipeline's record way and live mask or the bank write queue head while valid. ``slice/oddways`` has 12 cache ways and 6 directory ways
    * - ``slice/directed``, ``slice/directed/small``, ``slice/directed/oddways``
      - whole slice
-     - first, a CompAck and a snoop data beat that no idle tracker expects, and then a SnpResp beside them, with the beat up to three cycles ahead. Each message must be counted once by the protocol reports, and some run must carry two and then three of them in one report. Then the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. Then the way partitioning cases of the slice chapter: an empty mask, a dirty line that no way can take, one allowed way, disjoint masks and a directory eviction's data under the evicting class, each with its charges. Then a WriteNoSnoop of half a line that misses and fails at memory, reads of the line that must be poisoned, and a WriteNoSnoop of the whole line by another host that hits the cache, after which the line must read as that write with no poison. After it, one whole-line write around the cache more than the failed-write table holds fails, and a prefetch of another uncached line must then be dropped at P3 with no memory read. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
+     - first, a CompAck and a snoop data beat that no idle tracker expects, and then a SnpResp beside them, with the beat up to three cycles ahead. Each message must be counted once by the protocol reports, and some run must carry two and then three of them in one report. Then the owner-to-reader handoff on the one-pointer build: SnpInv to the dirty owner, no broadcast, the dirty data in the cache and at the reader, an entry that names the reader alone, and a third reader served from the cache. Then broadcast victims with and without a recorded broadcast way, and the deferred eviction's preference of an exclusive way over a broadcast one when every way is recorded. Last, a WriteBack granted on a hit in a full cache set, whose data is held back while misses take the set's other ways, must land in its own way and read back. Then the way partitioning cases of the slice chapter: an empty mask, a dirty line that no way can take, one allowed way, disjoint masks and a directory eviction's data under the evicting class, each with its charges. Then a WriteNoSnoop of half a line that misses and fails at memory, reads of the line that must be poisoned, a WriteNoSnoop of the other half by another host that hits the cache, after which every word must still read poisoned, and a WriteNoSnoop of the whole line by that host, after which the line must read as that write with no poison. After it, one whole-line write around the cache more than the failed-write table holds fails, and a prefetch of another uncached line must then be dropped at P3 with no memory read. Then lines whose half-line write failed are taken by ReadOwn, written in full and given back into the cache: as snoop data to a ReadShared (SnpData, or SnpInv on the one-pointer build) and to a ReadOwn (SnpInv), to a directory eviction's back-invalidation, to a flush walk, and by a WriteBack that the feed writes or that waits for a pending way and is written by an update pass. The next read must return the owner's data with no poison. Given back around the cache under an empty mask, the line must read clean after its memory write succeeds and poisoned when that write fails. ``slice/directed/small`` runs them with a sharer vector, where the victim cases do not apply, and ``slice/directed/oddways`` with 12 cache ways and 6 directory ways
    * - ``slice/directed/removal``, ``slice/directed/removal_oddways``
      - whole slice
      - a remove-host walk whose scan marks a line the host shares and a line it owns in the last directory way of the same set, while every maintenance tracker waits behind an open reader of a line scanned earlier. A read of a new line of the set then evicts the shared line's entry before its action pass. No entry may name the host after the walk, the set's other entries must be unchanged, and the owned line must read poisoned and zero. Then the last host owns a line dirty and its port answers the SnpData of another host's ReadShared as removed. The reader must get every word poisoned and zero, and the read must count as poisoned. Every run checks that the poisoned-read count equals the reads taken with a poisoned word. ``slice/directed/removal`` runs on the small build with 8 directory ways and ``slice/directed/removal_oddways`` with 6

@@ -1391,8 +1391,9 @@ module tb;
   // WHOLE-LINE WRITE AFTER A FAILED WRITE
   // A WriteNoSnoop of half a line misses, goes around the cache and fails at memory, so the
   // line reads poisoned. A ReadShared brings it into the cache and is dropped again. Another
-  // host's WriteNoSnoop of the whole line then hits, and the next read returns that write
-  // with no poison, since no byte of the failed data is left in the line.
+  // host's WriteNoSnoop of the other half hits and leaves every word poisoned. Its
+  // WriteNoSnoop of the whole line then hits, and the next read returns that write with no
+  // poison, since no byte of the failed data is left in the line.
   task automatic full_write_after_failure();
     int line;
     line = LINES - 2;
@@ -1408,6 +1409,10 @@ module tb;
     if (cache_way_of(line) < 0) fail($sformatf("line %0d not cached by its ReadShared", line));
     host_state[1][line] = ST_I;
     single(1, line, OP_CE);
+    issue_write(1, line, {{32{1'b1}}, 32'd0});
+    drain(2000);
+    model_poison[line] = 8'hff;
+    single(2 % HOSTS, line, OP_ONCE);
     issue_write(1, line, {64{1'b1}});
     drain(2000);
     if (model_poison[line] != 8'd0) fail("whole-line write left the model poisoned");
@@ -1443,6 +1448,207 @@ module tb;
     removed_host = -1;
     $display("read from a removed owner: line %0d, %0d poisoned reads counted", line,
              count_poison_events - poisoned_before);
+  endtask
+
+  // FAILED LINE GIVEN BACK BY ITS OWNER
+  // A WriteNoSnoop of half a line misses and fails at memory, so the line reads poisoned. Host
+  // 1 takes it with ReadOwn, writes all of it with no poison and gives it back as dirty data,
+  // to a snoop of another request, to a directory eviction's back-invalidation or to a flush
+  // walk. Its data is the whole line, so the next read must find it with no poison.
+  localparam OWNER = 1;
+  localparam THIRD = 2 % HOSTS;
+
+  // A line of the set group that nobody holds, caches, records or reads poisoned
+  function automatic int unused_line(int group);
+    for (int line = group; line < LINES; line += SET_GROUPS) begin
+      bit unheld;
+      unheld = holders_of(line) == 0 && model_poison[line] == 8'd0;
+      if (unheld && cache_way_of(line) < 0 && dir_way_of(line) < 0) return line;
+    end
+    fail($sformatf("no unused line left in set group %0d", group));
+    return group;
+  endfunction
+
+  task automatic fail_half_write(int line);
+    if (cache_way_of(line) >= 0) fail($sformatf("line %0d cached before its failed write", line));
+    fail_write_line = line;
+    issue_write(0, line, {32'd0, {32{1'b1}}});
+    drain(2000);
+    wait_cycles(100);
+    fail_write_line = -1;
+    model_poison[line] = 8'hff;
+  endtask
+
+  task automatic own_whole(int line);
+    own_dirty(OWNER, line);
+    host_poison[OWNER][line] = 8'd0;
+  endtask
+
+  task automatic expect_given_back(string step, int line, bit cached);
+    if (host_state[OWNER][line] == ST_UD) fail($sformatf("%s left the owner's line dirty", step));
+    if (model_poison[line] != 8'd0) fail($sformatf("%s left the model poisoned", step));
+    if (cached && cache_state_of(line) != `DMSC_LINE_DIRTY)
+      fail($sformatf("%s did not leave the owner's data dirty in the cache", step));
+    single(THIRD, line, OP_ONCE);
+  endtask
+
+  // A ReadShared (SnpData, or SnpInv with one pointer) or a ReadOwn (SnpInv) of host 0
+  task automatic snoop_after_failure(logic [2:0] op);
+    int line;
+    line = unused_line(1);
+    fail_half_write(line);
+    own_whole(line);
+    snoop_log.delete();
+    single(0, line, op);
+    if (snoop_log.size() != 1 || snoop_log[0].host != OWNER || snoop_log[0].line != line)
+      fail($sformatf("read op %0d of a failed line sent %0d snoops", op, snoop_log.size()));
+    expect_given_back("snoop data", line, 1);
+    $display("failed line given back as snoop data: line %0d, read op %0d, snoop op %0d", line, op,
+             (snoop_log.size() > 0) ? snoop_log[0].op : -1);
+  endtask
+
+  // Host 2 takes exclusive entries of new lines of the set until one evicts the line's entry.
+  task automatic eviction_after_failure();
+    int line;
+    int reads;
+    int invalidates_before;
+    line = unused_line(0);
+    fail_half_write(line);
+    own_whole(line);
+    invalidates_before = count_back_invalidates;
+    for (reads = 0; reads < 3 * DIR_WAYS; reads++) begin
+      if (dir_way_of(line) < 0) break;
+      single(THIRD, unused_line(0), OP_RO);
+    end
+    if (dir_way_of(line) >= 0) fail("failed line's entry was never evicted");
+    if (count_back_invalidates == invalidates_before) fail("no back-invalidation was sent");
+    expect_given_back("back-invalidation", line, 1);
+    $display("failed line given back to a back-invalidation: line %0d after %0d reads", line,
+             reads);
+  endtask
+
+  task automatic flush_after_failure();
+    int line;
+    line = unused_line(2);
+    fail_half_write(line);
+    own_whole(line);
+    snoop_log.delete();
+    maint_op       <= `DMSC_MAINT_FLUSH;
+    maint_start_la <= la_of(line);
+    maint_end_la   <= la_of(line);
+    walk_cache     <= 1'b0;
+    walk_start     <= 1'b1;
+    wait_cycles(1);
+    walk_start <= 1'b0;
+    wait_cycles(2);
+    finish_walk(20000);
+    if (snoop_log.size() != 1 || snoop_log[0].host != OWNER || snoop_log[0].op != `DMSC_SNP_DATA)
+      fail($sformatf("flush of a failed line sent %0d snoops", snoop_log.size()));
+    expect_given_back("flush", line, 1);
+    $display("failed line given back to a flush: line %0d", line);
+  endtask
+
+  // A WriteBack that hits is fed into its way. One that misses while the class's only way is
+  // held pending by an open reader is written by an update pass once the way frees. The
+  // reader takes its way and its directory entry before the owner's ReadOwn, so the line's
+  // own entry is never the victim of its read, and the ReadOwn allocates nothing. The
+  // reader's CompAck is taken out of the queue until then, so the owner's can pass it.
+  task automatic writeback_after_failure(bit way_pending);
+    int line;
+    int open;
+    int waited;
+    ack_msg_t open_ack;
+    line = unused_line(2);
+    fail_half_write(line);
+    if (way_pending) begin
+      set_mask(0, CACHE_WAYS'(1) << (CACHE_WAYS - 1));
+      open = unused_line(2);
+      ack_hold = 1000000;
+      issue(THIRD, open, OP_RS);
+      waited = 0;
+      while (ack_queue.size() == 0 && waited < 2000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      ack_hold = 0;
+      if (ack_queue.size() != 1 || ack_queue[0].line != open) begin
+        fail("open reader's CompAck is not the only one queued");
+        return;
+      end
+      open_ack = ack_queue.pop_front();
+      if (cache_way_of(open) != CACHE_WAYS - 1) fail("open reader did not take the class's way");
+      issue(OWNER, line, OP_RO);
+      waited = 0;
+      while (busy[OWNER][line] && waited < 2000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (host_state[OWNER][line] != ST_UC) fail("owner's ReadOwn did not finish");
+      host_state[OWNER][line]  = ST_UD;
+      host_data[OWNER][line]   = random_line();
+      host_poison[OWNER][line] = 8'd0;
+      if (cache_way_of(line) >= 0) fail("ReadOwn took a pending way");
+      write_back(OWNER, line);
+      waited = 0;
+      while (writeback_held[OWNER][line] && waited < 2000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      wait_cycles(200);
+      if (writeback_held[OWNER][line]) fail("WriteBack was not granted while the way was pending");
+      if (cache_way_of(line) >= 0) fail("WriteBack took a pending way");
+      open_ack.due = cycle;
+      ack_queue.push_back(open_ack);
+    end else begin
+      own_whole(line);
+      write_back(OWNER, line);
+    end
+    drain(4000);
+    set_mask(0, '1);
+    expect_given_back("WriteBack", line, 1);
+    $display("failed line written back: line %0d, %s", line,
+             way_pending ? "by an update pass" : "by the feed");
+  endtask
+
+  // With an empty mask the snoop data goes around the cache. Its memory write ends the
+  // poisoning, and when it fails too the line reads poisoned again.
+  task automatic around_after_failure(bit write_fails);
+    int line;
+    int writes_before;
+    set_mask(0, '0);
+    line = unused_line(1);
+    fail_half_write(line);
+    own_whole(line);
+    writes_before = count_memory_writes;
+    if (write_fails) fail_write_line = line;
+    single(0, line, OP_RS);
+    wait_cycles(100);
+    fail_write_line = -1;
+    if (count_memory_writes != writes_before + 1)
+      fail($sformatf(
+           "snoop data around the cache took %0d memory writes", count_memory_writes - writes_before
+           ));
+    if (cache_way_of(line) >= 0) fail("snoop data under an empty mask went into the cache");
+    if (write_fails) begin
+      model_poison[line] = 8'hff;
+      single(THIRD, line, OP_ONCE);
+    end else begin
+      expect_given_back("write around", line, 0);
+    end
+    set_mask(0, '1);
+    $display("failed line given back around the cache: line %0d, write %s", line,
+             write_fails ? "failed" : "done");
+  endtask
+
+  task automatic given_back_after_failure();
+    snoop_after_failure(OP_RS);
+    snoop_after_failure(OP_RO);
+    eviction_after_failure();
+    flush_after_failure();
+    writeback_after_failure(0);
+    writeback_after_failure(1);
+    around_after_failure(0);
+    around_after_failure(1);
   endtask
 
 
@@ -1755,6 +1961,7 @@ module tb;
     way_partitioning();
     full_write_after_failure();
     overflow_prefetch();
+    given_back_after_failure();
 `endif
     wait_cycles(50);
 
