@@ -35,6 +35,10 @@ bool MaintenanceDriver::WaitDone(uint64_t limit, const char* what) {
   return false;
 }
 
+uint64_t WalkLimit(const Environment& env) {
+  return 8 * static_cast<uint64_t>(env.config.cache_sets + env.config.dir_sets) + 40000;
+}
+
 // AXI LOG
 void AxiLog::Attach(Environment& env) {
   for (int port = 0; port < env.Ports(); ++port) {

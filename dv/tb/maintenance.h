@@ -46,6 +46,9 @@ class MaintenanceDriver {
   Environment& env_;
 };
 
+// Walk of every set, with room for the actions and the trackers it waits on.
+uint64_t WalkLimit(const Environment& env);
+
 // Memory reads and writes per line, from the AXI ports.
 class AxiLog {
  public:

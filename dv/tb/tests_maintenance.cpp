@@ -13,11 +13,6 @@ int HostAt(const Environment& env, int index) { return index % env.config.hosts;
 // Lines of each maintenance test sit apart from FreshLine's region.
 uint64_t RangeBase(Environment& env) { return 0x10000000ull + ((env.random.Next() & 0xfffff) << 8); }
 
-// Walk of every set, with room for the actions and the trackers it waits on.
-uint64_t WalkLimit(const Environment& env) {
-  return 8 * static_cast<uint64_t>(env.config.cache_sets + env.config.dir_sets) + 40000;
-}
-
 int WriteLine(Environment& env, int host, uint64_t la, uint64_t mask) {
   uint8_t bytes[64];
   env.random.Fill(bytes, 64);

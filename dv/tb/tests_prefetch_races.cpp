@@ -296,10 +296,6 @@ TB_TEST(prefetch_race_writes) {
 
 namespace {
 
-uint64_t WalkLimit(const Environment& env) {
-  return 8 * static_cast<uint64_t>(env.config.cache_sets + env.config.dir_sets) + 40000;
-}
-
 // MAINTENANCE
 // A directory eviction whose back-invalidation waits on a slow owner is ordered on its
 // line, so a prefetch of the victim is dropped at P2.
