@@ -78,7 +78,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 
 * Flows: ``read_shared``, ``read_own``, ``read_once``, ``read_once_by_owner``, ``write_no_snoop``, ``write_back``, ``write_back_cancel``, ``clean_evict``, ``snoop_inv``, ``snoop_data``, ``comp_ack``, ``illegal_opcode``.
 * Review findings: ``dr1_dirty_owner_drop``, ``dr2_sharer_write``, ``dr2_owner_write``, ``dr3_evict_then_write_around``, ``dr5_same_line_ack_sweep``, ``dr6_bresp_poison``, ``dr13_miss_bandwidth``.
-* Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``. On the small build ``fault_inject_smoke`` also flips data, tag and directory bits in the RAM models and checks the correction, refetch or poison and the log record of each. ``full_write_clears_failed``, on the small build, has memory answer a half-line WriteNoSnoop written around the cache with SLVERR, and two hosts must then read the line with every word poisoned. A full-line write must end the poisoning: a WriteNoSnoop with every byte that hits the line cached by one of those reads, and in a second round a WriteBack of the line after its owner wrote it whole. Neither may write memory, and the next ReadOnce must return the written data with no poison.
+* Errors and registers: ``read_error_poison``, ``registers``, ``reset_idle``. On the small build ``fault_inject_smoke`` also flips data, tag and directory bits in the RAM models and checks the correction, refetch or poison and the log record of each. ``full_write_clears_failed``, on the small build, has memory answer a half-line WriteNoSnoop written around the cache with SLVERR, and two hosts must then read the line with every word poisoned. A full-line write must end the poisoning: a WriteNoSnoop with every byte that hits the line cached by one of those reads, and in a second round a WriteBack of the line after its owner wrote it whole. Neither may write memory, and the next ReadOnce must return the written data with no poison. ``snoop_data_clears_failed``, on the small and 64-host builds, starts from the same failed line, which a host then owns, writes whole and gives back as snoop data for a ReadShared (SnpData, or SnpInv with one pointer) or a ReadOwn, to a directory eviction or to a flush range. Every later read must return the owner's data unpoisoned, one ordered behind the flush's snoop included, and only the flush may write the line to memory (``+variant=N`` runs one variant).
 * Random: ``random_mix``, ``random_hot`` and ``random_reset``, with backpressure on every channel, late snoop answers and reset in mid-traffic.
 * Corner cases: ``dir_evict_writeback_race``, ``broadcast_then_silent_drop`` (only where the pointers are fewer than the hosts), ``dirty_double_bit_read``, ``dirty_single_bit_read``, ``tag_bit_errors``, ``trackers_full_writebacks`` and ``first_cycle_after_reset``.
 * Directory set under load: ``busy_set_deadlock``, on the small build, takes 24 lines of one cache set and one directory set of slice 0, and memory answers every read and write 200 cycles after its address. Hosts 0 and 1 then keep up to 24 ReadShared, ReadOwn and ReadOnce each outstanding, one per line wherever the host may send one, keep every line they get and answer snoops at once, until each has sent 400. Every directory way is then held by an active request most of the time. Three more rounds have four hosts keep 8 requests each of every kind, with stores and evictions, on the same lines, 120 per host. Every request must complete, and the run fails when none completes for 10,000 cycles.

@@ -65,10 +65,12 @@ TB_REMOVAL_DIRECTED := removal_owed_compack removal_deferred_eviction removal_lo
 TB_INTERLEAVE := slice_spread
 
 TB_TESTS_small := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE) fault_inject_smoke \
-  maint_refused busy_set_deadlock removal_poison_zero prefetch_failed_overflow full_write_clears_failed
+  maint_refused busy_set_deadlock removal_poison_zero prefetch_failed_overflow full_write_clears_failed \
+  snoop_data_clears_failed
 TB_TESTS_large := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) bandwidth dr13_miss_bandwidth \
   sequential_read
-TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE)
+TB_TESTS_wide := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE) \
+  snoop_data_clears_failed
 TB_TESTS_fullmap := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_ERROR_LOG) $(TB_REMOVAL_DIRECTED) $(TB_INTERLEAVE)
 TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
 TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) $(TB_INTERLEAVE)

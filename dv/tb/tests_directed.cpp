@@ -2,6 +2,7 @@
 #include <cstring>
 #include <vector>
 
+#include "maintenance.h"
 #include "tests.h"
 #include "traffic.h"
 
@@ -409,6 +410,60 @@ TB_TEST(dr6_bresp_poison) {
   return ok;
 }
 
+// FAILED LINES
+namespace {
+
+// Last data of one line that a read brought to any host
+struct ReadWatch {
+  uint64_t la = 0;
+  LineValue seen{};
+
+  void Attach(Environment& env, uint64_t line) {
+    la = line;
+    seen = LineValue{};
+    for (int host = 0; host < env.Hosts(); ++host) {
+      env.Host(host).on_read = [this](int, uint32_t, uint64_t read_line, const LineValue& received) {
+        if (read_line == la) seen = received;
+      };
+    }
+  }
+  void Detach(Environment& env) {
+    for (int host = 0; host < env.Hosts(); ++host) env.Host(host).on_read = nullptr;
+  }
+};
+
+bool ExpectRead(const ReadWatch& watch, int host, uint32_t op, const LineValue& expected, const char* what) {
+  return Expect(SameLine(watch.seen, expected), "%s: %s by host %d of line %" PRIx64 " returned %s, expected %s", what,
+                ReqOpName(op), host, watch.la, DescribeLine(watch.seen).c_str(), DescribeLine(expected).c_str());
+}
+
+// A WriteNoSnoop of the low half of an uncached line goes around the cache, and memory answers SLVERR.
+bool FailHalfLine(Environment& env, int host, uint64_t la) {
+  MemoryPort& port = env.Port(env.PortOf(la));
+  bool failed = false;
+  port.write_errors[la] = dmsc::kAxiSlvErr;
+  port.on_write_error = [&](uint64_t line, uint32_t) {
+    if (line != la) return;
+    failed = true;
+    env.scoreboard.model.PoisonAll(la);
+  };
+  uint8_t bytes[64];
+  env.random.Fill(bytes, 64);
+  bool ok = WaitDone(env, host, env.Host(host).IssueWrite(la, bytes, 0x00000000ffffffffull));
+  ok = ok && env.RunUntil([&]() { return failed; }, 5000, "write response of the half-line write");
+  port.write_errors.erase(la);
+  port.on_write_error = nullptr;
+  return ok && env.Quiesce(5000);
+}
+
+LineValue Poisoned() {
+  LineValue value{};
+  value.poison = 0xff;
+  return value;
+}
+
+}  // namespace
+
 // FULL-LINE WRITE OF A FAILED LINE
 // A half-line WriteNoSnoop written around the cache fails in memory, and reads of the line
 // return every word poisoned. A full-line write by a host then ends the poisoning as a
@@ -418,82 +473,198 @@ TB_TEST(full_write_clears_failed) {
   if (!BringUp(env)) return false;
   const int first = 0;
   const int second = 1 % env.config.hosts;
+  ReadWatch watch;
   bool ok = true;
   bool passed = true;
   for (int variant = 0; variant < 2 && ok; ++variant) {
     const bool write_back = variant == 1;
-    const char* kind = write_back ? "WriteBack" : "WriteNoSnoop";
+    const char* kind = write_back ? "WriteBack variant" : "WriteNoSnoop variant";
     const uint64_t la = FreshLine(env);
     MemoryPort& port = env.Port(env.PortOf(la));
-    bool failed = false;
-    port.write_errors[la] = dmsc::kAxiSlvErr;
-    port.on_write_error = [&](uint64_t line, uint32_t) {
-      if (line != la) return;
-      failed = true;
-      env.scoreboard.model.PoisonAll(la);
-    };
-    LineValue seen{};
-    auto watch = [&](int, uint32_t, uint64_t line, const LineValue& received) {
-      if (line == la) seen = received;
-    };
-    env.Host(first).on_read = watch;
-    env.Host(second).on_read = watch;
-
-    // Half the line written around the cache, and memory answers SLVERR
-    uint8_t bytes[64];
-    env.random.Fill(bytes, 64);
-    ok = WaitDone(env, first, env.Host(first).IssueWrite(la, bytes, 0x00000000ffffffffull));
-    ok = ok && env.RunUntil([&]() { return failed; }, 5000, "write response of the half-line write");
-    port.write_errors.erase(la);
-    port.on_write_error = nullptr;
-    ok = ok && env.Quiesce(5000);
+    watch.Attach(env, la);
+    ok = FailHalfLine(env, first, la);
 
     // Both hosts read the poison, and the ReadShared's copy leaves by CleanEvict
-    ok = ok && Do(env, first, dmsc::kReadOnce, la) &&
-         Expect(seen.poison == 0xff, "%s variant: ReadOnce of failed line %" PRIx64 " poison %02x, expected ff", kind,
-                la, seen.poison);
+    ok = ok && Do(env, first, dmsc::kReadOnce, la) && ExpectRead(watch, first, dmsc::kReadOnce, Poisoned(), kind);
     ok = ok && Do(env, second, dmsc::kReadShared, la) &&
-         Expect(seen.poison == 0xff, "%s variant: ReadShared of failed line %" PRIx64 " poison %02x, expected ff",
-                kind, la, seen.poison);
+         ExpectRead(watch, second, dmsc::kReadShared, Poisoned(), kind);
     ok = ok && Do(env, second, dmsc::kCleanEvict, la) && env.Quiesce(5000);
     if (!ok) break;
 
     // The full-line write, from a cached line, with no poison
-    uint8_t fresh[64];
-    env.random.Fill(fresh, 64);
+    LineValue fresh{};
+    env.random.Fill(fresh.bytes, 64);
     int writes = 0;
     port.on_accept = [&](uint64_t line, bool write) { writes += line == la && write; };
     int reader = first;
     if (write_back) {
       ok = Do(env, first, dmsc::kReadOwn, la) &&
-           Expect(env.Host(first).Store(la, fresh), "host %d could not write line %" PRIx64, first, la);
+           Expect(env.Host(first).Store(la, fresh.bytes), "host %d could not write line %" PRIx64, first, la);
       ok = ok && Do(env, first, dmsc::kWriteBack, la);
       reader = second;
     } else {
-      ok = WaitDone(env, second, env.Host(second).IssueWrite(la, fresh, ~uint64_t{0}));
+      ok = WaitDone(env, second, env.Host(second).IssueWrite(la, fresh.bytes, ~uint64_t{0}));
     }
     ok = ok && env.Quiesce(5000);
     port.on_accept = nullptr;
-    ok = ok && Expect(writes == 0, "%s variant: %d memory writes of line %" PRIx64
+    ok = ok && Expect(writes == 0, "%s: %d memory writes of line %" PRIx64
                       " for a full-line write of a line that a read brought into the cache", kind, writes, la);
     ok = ok && Expect(env.scoreboard.model.Value(la).poison == 0,
-                      "reference model keeps poison %02x on line %" PRIx64 " after a full-line %s",
+                      "reference model keeps poison %02x on line %" PRIx64 " after the full-line write of the %s",
                       env.scoreboard.model.Value(la).poison, la, kind);
 
     // The next read returns the written line unpoisoned
-    seen = LineValue{};
-    ok = ok && Do(env, reader, dmsc::kReadOnce, la);
-    passed = passed && ok;
-    passed = Expect(seen.poison == 0 && std::memcmp(seen.bytes, fresh, 64) == 0,
-                    "%s variant: ReadOnce by host %d of line %" PRIx64 " after a full-line write of the failed line "
-                    "returned poison %02x data %s..., expected poison 00 data %s...",
-                    kind, reader, la, seen.poison, HexBytes(seen.bytes, 16).c_str(), HexBytes(fresh, 16).c_str()) &&
-             passed;
-    env.Host(first).on_read = nullptr;
-    env.Host(second).on_read = nullptr;
-    ok = ok && env.Quiesce(5000);
+    const bool read = ok && Do(env, reader, dmsc::kReadOnce, la);
+    passed = read && ExpectRead(watch, reader, dmsc::kReadOnce, fresh, kind) && passed;
+    ok = read && env.Quiesce(5000);
   }
+  watch.Detach(env);
   return ok && passed;
+}
+
+// OWNER'S DATA AFTER A FAILED WRITE
+// The owner of a failed line writes all of it with no poison and gives the data back without
+// a WriteBack: as snoop data for a ReadShared or a ReadOwn, to a directory eviction, or to a
+// flush range. The data goes into the cache, which makes it a full-line write by the host, so
+// every later read must return it unpoisoned.
+namespace {
+
+enum Handback { kSnoopShared, kSnoopOwn, kBackInvalidation, kFlushRange, kHandbacks };
+
+const char* const kHandbackNames[kHandbacks] = {"snoop of a ReadShared", "snoop of a ReadOwn", "directory eviction",
+                                                "flush range"};
+
+// Fills the line's directory set with lines that the filler owns until an eviction takes the line's entry.
+// Owned fill lines keep every entry of the set exclusive like the line's own, whatever state the victim
+// choice prefers.
+bool EvictEntry(Environment& env, const SnoopLog& log, int filler, int owner, const char* what) {
+  const uint64_t la = log.la;
+  const size_t most = 4 * static_cast<size_t>(env.config.dir_ways);
+
+  // Fill lines come from other cache sets where the sets allow it, so no fill takes the line's cache way.
+  std::vector<uint64_t> lines;
+  for (uint64_t line : env.SameDirectorySet(la, 8 * env.config.dir_ways)) {
+    if (env.config.cache_sets > env.config.dir_sets && env.CacheSet(line) == env.CacheSet(la)) continue;
+    if (lines.size() < most) lines.push_back(line);
+  }
+  size_t used = 0;
+  bool ok = true;
+  while (ok && log.Count(owner, dmsc::kSnpInv) == 0 && used < lines.size()) {
+    ok = Do(env, filler, dmsc::kReadOwn, lines[used++]) && env.Quiesce(5000);
+  }
+  if (!ok) return false;
+  TB_INFO("%s: %zu lines of directory set %" PRIu64 " taken before the eviction", what, used, env.DirectorySet(la));
+  return Expect(log.Count(owner, dmsc::kSnpInv) == 1,
+                "%s: no directory eviction took line %" PRIx64 " after %zu other lines of its set, so the variant "
+                "could not be set up on the %s build",
+                what, la, used, env.config.name.c_str());
+}
+
+}  // namespace
+
+TB_TEST(snoop_data_clears_failed) {
+  if (!BringUp(env)) return false;
+  if (!Expect(env.config.hosts >= 4, "the test needs four hosts and the %s build has %d", env.config.name.c_str(),
+              env.config.hosts)) {
+    return false;
+  }
+  const int requester = 0;  // also the failing writer
+  const int owner = 1;
+  const int reader = 2;
+  const int other = 3;
+  const uint64_t only = NumberArgument(env, "+variant=", kHandbacks);
+  const uint64_t walk = WalkLimit(env);
+  MaintenanceDriver maint(env);
+  AxiLog axi;
+  SnoopLog log;
+  ReadWatch watch;
+  if (!Expect(only <= kHandbacks, "no variant %" PRIu64 ", the variants are 0 to %d", only, kHandbacks - 1)) {
+    return false;
+  }
+  bool ok = true;
+  bool passed = true;
+  for (int variant = 0; variant < kHandbacks && ok; ++variant) {
+    if (only < kHandbacks && static_cast<uint64_t>(variant) != only) continue;
+    const char* name = kHandbackNames[variant];
+    const uint64_t la = FreshLine(env);
+    TB_INFO("variant %d, %s, line %" PRIx64, variant, name, la);
+    log.Attach(env, la);
+    watch.Attach(env, la);
+
+    // A failed half-line write, then the owner reads the poison and writes the whole line
+    ok = FailHalfLine(env, requester, la);
+    ok = ok && Do(env, owner, dmsc::kReadOwn, la) && ExpectRead(watch, owner, dmsc::kReadOwn, Poisoned(), name);
+    LineValue written{};
+    env.random.Fill(written.bytes, 64);
+    ok = ok && Expect(env.Host(owner).Store(la, written.bytes), "%s: host %d could not write line %" PRIx64, name,
+                      owner, la);
+    ok = ok && env.Quiesce(5000);
+    if (!ok) break;
+    const uint64_t handed = env.Host(owner).stats.snoop_data;
+    axi.Attach(env);
+    axi.Clear();
+
+    // The owner hands its data back
+    int early_writes = 0;
+    if (variant == kSnoopShared || variant == kSnoopOwn) {
+      const uint32_t op = variant == kSnoopShared ? dmsc::kReadShared : dmsc::kReadOwn;
+      ok = Do(env, requester, op, la);
+      passed = ok && ExpectRead(watch, requester, op, written, name) && passed;
+      const size_t snoops = log.Count(owner, dmsc::kSnpData) + log.Count(owner, dmsc::kSnpInv);
+      ok = ok && Expect(snoops == 1, "%s: the owner got %zu snoops", name, snoops);
+      TB_INFO("%s: the owner got %s", name, log.Count(owner, dmsc::kSnpData) ? "SnpData" : "SnpInv");
+      ok = ok && Expect(variant == kSnoopShared || log.Count(owner, dmsc::kSnpInv) == 1,
+                        "%s: the owner got no SnpInv", name);
+    } else if (variant == kBackInvalidation) {
+      ok = EvictEntry(env, log, other, owner, name);
+    } else {
+      ok = maint.Command(DMSC_MAINT_OP_FLUSH_RANGE, {la, la});
+      ok = ok && env.RunUntil([&]() { return log.Count(owner, dmsc::kSnpData) > 0; }, walk, "SnpData of the flush");
+
+      // This read is ordered behind the flush's snoop and should find the data in the cache.
+      ok = ok && Do(env, reader, dmsc::kReadOnce, la);
+      early_writes = axi.Writes(la);
+      passed = ok && ExpectRead(watch, reader, dmsc::kReadOnce, written, name) && passed;
+      ok = ok && maint.WaitDone(walk, "flush range");
+      ok = ok && Expect(early_writes == 0,
+                        "%s: line %" PRIx64 " was written to memory before the read behind the flush's snoop was "
+                        "served, so the variant could not be set up on the %s build",
+                        name, la, env.config.name.c_str());
+    }
+    ok = ok && env.Quiesce(5000);
+    const uint64_t given = env.Host(owner).stats.snoop_data - handed;
+    ok = ok && Expect(given == 1, "%s: the owner answered %" PRIu64 " snoops with data, expected one", name, given);
+    const LineState state = env.Host(owner).State(la);
+    ok = ok && Expect(state == LineState::kI || state == LineState::kSC, "%s: the owner still holds line %" PRIx64
+                      " in %s", name, la, LineStateName(state));
+    ok = ok && Expect(SameLine(env.scoreboard.model.Value(la), written),
+                      "%s: reference model holds line %" PRIx64 " as %s, expected the owner's write with no poison",
+                      name, la, DescribeLine(env.scoreboard.model.Value(la)).c_str());
+    if (!ok) break;
+
+    // Reads by other hosts, and memory written only by a flush
+    ok = Do(env, reader, dmsc::kReadOnce, la);
+    passed = ok && ExpectRead(watch, reader, dmsc::kReadOnce, written, name) && passed;
+    ok = ok && Do(env, other, dmsc::kReadShared, la);
+    passed = ok && ExpectRead(watch, other, dmsc::kReadShared, written, name) && passed;
+    ok = ok && env.Quiesce(5000);
+    const int writes = axi.Writes(la);
+    axi.Detach(env);
+    if (variant == kFlushRange) {
+      const LineValue memory = env.store.Read(la);
+      ok = ok && Expect(writes == 1, "%s: %d memory writes of line %" PRIx64 ", expected the flush's one", name,
+                        writes, la);
+      ok = ok && Expect(SameLine(memory, written), "%s: memory holds line %" PRIx64 " as %s, expected %s", name, la,
+                        DescribeLine(memory).c_str(), DescribeLine(written).c_str());
+    } else {
+      ok = ok && Expect(writes == 0, "%s: %d memory writes of line %" PRIx64 " after the owner's data went into "
+                        "the cache, expected none", name, writes, la);
+    }
+  }
+  for (int host = 0; host < env.Hosts(); ++host) env.Host(host).on_snoop = nullptr;
+  watch.Detach(env);
+  axi.Detach(env);
+  return ok && passed && env.Quiesce(5000);
 }
 
 }  // namespace tb
