@@ -74,10 +74,12 @@ TB_TESTS_oneslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER)
 TB_TESTS_manyslice := $(TB_DIRECTED) $(TB_RANDOM) $(TB_TARGETS) $(TB_CORNER) $(TB_POINTER_LIMITED) $(TB_INTERLEAVE)
 
 # Reset, protocol error, maintenance status and removal credit rules at the ports. The removal
-# test also runs on the 64-host build, whose highest host sits in HOST_ENABLE_HI.
-TB_PORT_RULES := reset_first_cycle_accept protocol_errors_same_cycle maint_status_end removal_reenable_credits
+# and host error tests also run on the 64-host build, whose highest host sits in HOST_ENABLE_HI
+# and fills the host field of an error record.
+TB_PORT_RULES := reset_first_cycle_accept protocol_errors_same_cycle host_errors_same_cause maint_status_end \
+  removal_reenable_credits
 TB_TESTS_small += $(TB_PORT_RULES)
-TB_TESTS_wide += removal_reenable_credits
+TB_TESTS_wide += removal_reenable_credits host_errors_same_cause
 
 # Class, way mask and bandwidth regulation tests. The directed ones run on the small
 # and 64-host builds, and the random one on every build, kept short on the large build.
