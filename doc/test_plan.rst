@@ -113,6 +113,7 @@ Each top-level test runs on the small, large and corner builds (64 hosts with on
 
   * ``reset_first_cycle_accept`` runs traffic on every host, stops memory so that a read address, a write address and write data wait on the ports, and raises ``rst``. In the cycle in which ``rst`` rises, before the edge that samples it, every host that still holds an ingress credit sends a request, a CompAck and a snoop data beat on the channels it holds credits for. The harness checks that cycle of a reset in mid-run as well, with the assertions on. No message may be taken, no credit pulse may leave and no ``m_axi_arvalid``, ``awvalid`` or ``wvalid`` may be high in any cycle while ``rst`` is high. After the reset nothing may be logged, an APB read in the first cycle must return the ID, a request sent in the cycle after the first credit must complete, and traffic must run again.
   * ``protocol_errors_same_cycle`` has host 0 send, in one cycle and with slice 0 idle, a CompAck to tracker 0 and a snoop data beat to tracker 1 of slice 0. A second run adds a SnpResp from host 1 to tracker 2 in the same cycle. ``ERR_COUNT_OTHER`` must grow by 2 and then by 3, and both records must hold a protocol error of slice 0.
+  * ``host_errors_same_cause`` has a host send, in each of 1, 2, 6 and 32 consecutive cycles, a response with opcode 2 or 3 and a snoop data beat whose home ID names an absent slice, then repeats each run from the lowest and highest hosts together and, in a second round, with an illegal request beside them in every cycle. ``ERR_COUNT_OTHER`` must grow by exactly the messages sent, the first record must hold a host port protocol error of the lowest sending host, ``IRQ_STATUS`` must show the protocol bit alone, and no memory traffic or later count may follow. It also runs on the 64-host build.
   * ``maint_status_end`` reads ``MAINT_STATUS`` back to back from the write of each command that ends within a walk (flush range, directory scrub, release failed writes, and a flush whose write fails), once from the transfer after the command and once from a cycle later, so that every cycle around the end is read. Every read must show busy or done and never both, and done must carry the write error bit exactly where a write failed.
   * ``removal_reenable_credits`` has the highest host return 32 egress credits per channel, removes it while the home holds them all and sets its ``HOST_ENABLE`` bit again. The host returns one credit per channel ten cycles later, then takes read data, grants and snoops. No assertion may fire, and the host model fails any message sent beyond the credits returned. It also runs on the 64-host build, where the highest host's bit is in ``HOST_ENABLE_HI``.
 * Case files in ``dv/tests/cases/``, among them every counterexample of the protocol models.
