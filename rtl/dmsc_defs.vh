@@ -190,6 +190,9 @@
 `define DMSC_ERROR_TAG 1
 `define DMSC_ERROR_PROTOCOL 2
 
+// A host port reports the errors of one cycle together, with their number, 1 to 4.
+`define DMSC_HOST_ERRORS_W 3
+
 // HASHES
 // The memory port takes (fold * count) >> 16 on a 16-bit fold of the line address.
 `define DMSC_FOLD_W 16

@@ -22,6 +22,7 @@ module error_log_proof #(
     input [                             MEM_PORTS-1:0] mem_error_prefetch,
     input [                                 HOSTS-1:0] host_error_valid,
     input [                               HOSTS*4-1:0] host_error_cause,
+    input [             HOSTS*`DMSC_HOST_ERRORS_W-1:0] host_error_count,
     input [                      HOSTS*`DMSC_LA_W-1:0] host_error_la,
     input                                              reg_error
 );
@@ -29,8 +30,9 @@ module error_log_proof #(
   localparam CHANNELS = `DMSC_ERROR_CHANNELS;
   localparam LA_W = `DMSC_LA_W;
   localparam RECORD_W = 32 + LA_W + 8;
+  localparam COUNT_W = `DMSC_HOST_ERRORS_W;
   localparam REPORTS = SLICES * CHANNELS + 2 * MEM_PORTS + HOSTS + 1;
-  localparam SUM_W = $clog2(REPORTS + 2 * SLICES + 1);
+  localparam SUM_W = $clog2(REPORTS + 2 * SLICES + ((1 << COUNT_W) - 2) * HOSTS + 1);
   localparam CAUSES = 6;
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
 
@@ -66,6 +68,7 @@ module error_log_proof #(
       .mem_error_prefetch  (mem_error_prefetch),
       .host_error_valid    (host_error_valid),
       .host_error_cause    (host_error_cause),
+      .host_error_count    (host_error_count),
       .host_error_la       (host_error_la),
       .reg_error           (reg_error),
       .first_info          (first_info),
@@ -189,12 +192,21 @@ module error_log_proof #(
     for (int host = 0; host < HOSTS; host++) begin
       if (host_error_valid[host]) begin
         record = {
-          16'(host), 12'd0, 4'd10, host_error_la[host*LA_W+:LA_W], 4'd0, host_error_cause[host*4+:4]
+          16'(host),
+          12'd0,
+          4'd10,
+          host_error_la[host*LA_W+:LA_W],
+          8'({host_error_count[host*COUNT_W+:COUNT_W], host_error_cause[host*4+:4]})
         };
         if (!any_in) earliest_in = record;
         latest_in = record;
         any_in = 1'b1;
-        other_in = other_in + 1'b1;
+        // a host report counts its errors, and one when it carries none
+        if (host_error_count[host*COUNT_W+:COUNT_W] == '0) begin
+          other_in = other_in + 1'b1;
+        end else begin
+          other_in = other_in + SUM_W'(host_error_count[host*COUNT_W+:COUNT_W]);
+        end
         seen_in[1] = 1'b1;
       end
     end

@@ -21,6 +21,7 @@ module dmsc_error_log_port_checker #(
     input [                             MEM_PORTS-1:0] mem_error_prefetch,
     input [                                 HOSTS-1:0] host_error_valid,
     input [                               HOSTS*4-1:0] host_error_cause,
+    input [             HOSTS*`DMSC_HOST_ERRORS_W-1:0] host_error_count,
     input [                      HOSTS*`DMSC_LA_W-1:0] host_error_la,
     input                                              reg_error,
     input [                                      31:0] first_info,
@@ -44,8 +45,9 @@ module dmsc_error_log_port_checker #(
   localparam CHANNELS = `DMSC_ERROR_CHANNELS;
   localparam LA_W = `DMSC_LA_W;
   localparam RECORD_W = 32 + LA_W + 8;
+  localparam COUNT_W = `DMSC_HOST_ERRORS_W;
   localparam REPORTS = SLICES * CHANNELS + 2 * MEM_PORTS + HOSTS + 1;
-  localparam SUM_W = $clog2(REPORTS + 2 * SLICES + 1);
+  localparam SUM_W = $clog2(REPORTS + 2 * SLICES + ((1 << COUNT_W) - 2) * HOSTS + 1);
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
 
   // The register block reads these outputs as they stand, so they keep the register timing:
@@ -140,16 +142,18 @@ module dmsc_error_log_port_checker #(
       end
     end
     for (int host = 0; host < HOSTS; host++) begin
+      logic [COUNT_W-1:0] errors;
+      errors = host_error_count[host*COUNT_W+:COUNT_W];
       if (host_error_valid[host]) begin
         take({
              16'(host),
              12'd0,
              4'd10,
              host_error_la[host*LA_W+:LA_W],
-             4'd0,
-             host_error_cause[host*4+:4]
+             8'({errors, host_error_cause[host*4+:4]})
              });
-        other_in = other_in + 1'b1;
+        // a host report counts its errors, and one when it carries none
+        other_in = other_in + ((errors == '0) ? SUM_W'(1) : SUM_W'(errors));
         protocol_seen = 1'b1;
       end
     end

@@ -84,8 +84,11 @@ module dmsc_host_port_checker #(
     input line_head_ready,
     input beat_reg,
 
-    input       error_valid,
-    input [3:0] error_cause
+    // PROTOCOL ERRORS
+    input                           error_valid,
+    input [                    3:0] error_cause,
+    input [`DMSC_HOST_ERRORS_W-1:0] error_count,
+    input [                    6:1] error_event
 );
 
   // CREDIT CHANNELS
@@ -324,8 +327,36 @@ module dmsc_host_port_checker #(
       (!beat_open || m_dat_msg[`DMSC_DATO_RID_LSB+:`DMSC_RID_W+`DMSC_HOME_ID_W] == beat_tag));
 
   // ERRORS
+  // The causes of one cycle are reported in the next, as the lowest and their number. The
+  // response head raises at most one of causes 2 to 4, so a report holds at most four.
+  function automatic logic [3:0] lowest_cause(input logic [6:1] causes);
+    lowest_cause = 4'd0;
+    for (int cause = 6; cause >= 1; cause--) if (causes[cause]) lowest_cause = 4'(cause);
+  endfunction
+
+  logic [6:1] raised_reg;  // causes of the last cycle, none in reset
+
+  always @(posedge clk) raised_reg <= rst ? '0 : error_event;
+
+  wire [3:0] cause_expected = lowest_cause(raised_reg);
+  wire [`DMSC_HOST_ERRORS_W-1:0] count_expected = `DMSC_HOST_ERRORS_W'($countones(raised_reg));
+
+  a_response_cause_one :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(error_event[4:2]));
+
   a_error_cause :
-  assert property (@(posedge clk) disable iff (rst) error_valid |-> error_cause inside {[1 : 6]});
+  assert property (@(posedge clk) disable iff (rst) error_valid |-> error_cause inside {[1 : 6]} &&
+      error_count inside {[1 : 4]});
+
+  a_error_report :
+  assert property (@(posedge clk) disable iff (rst) error_valid == (raised_reg != '0) &&
+      (!error_valid || (error_cause == cause_expected && error_count == count_expected)));
+
+  c_error_several :
+  cover property (@(posedge clk) disable iff (rst) error_valid && error_count > 1);
+
+  c_error_three :
+  cover property (@(posedge clk) disable iff (rst) error_valid && error_count > 2);
 
 endmodule
 

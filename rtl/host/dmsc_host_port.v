@@ -123,9 +123,10 @@ module dmsc_host_port #(
     output ingress_drained,
 
     // PROTOCOL ERRORS
-    output                  error_valid,
-    output [           3:0] error_cause,
-    output [`DMSC_LA_W-1:0] error_la
+    output                           error_valid,
+    output [                    3:0] error_cause,
+    output [`DMSC_HOST_ERRORS_W-1:0] error_count,
+    output [         `DMSC_LA_W-1:0] error_la
 );
 
   localparam REQ_HELD_W = $clog2(REQ_CREDITS + 1);
@@ -949,19 +950,17 @@ module dmsc_host_port #(
   assign m_dat_msg   = direct_reg ? direct_msg : dat_msg_reg;
 
   // PROTOCOL ERRORS
-  // Each cause stays pending until it is reported, one cause per cycle, so errors that meet
-  // in a cycle are all logged. Repeats of a pending cause merge into one report.
+  // Each channel raises at most one cause a cycle, so up to four errors meet. They are
+  // reported together in the next cycle as the lowest cause and the number of causes.
   localparam CAUSES = 6;
 
-  reg  [      CAUSES:1] error_pending_reg;
-  reg  [`DMSC_LA_W-1:0] error_request_la_reg;
-  reg                   error_valid_reg;
-  reg  [           3:0] error_cause_reg;
-  reg  [`DMSC_LA_W-1:0] error_la_reg;
-  reg  [           3:0] error_cause_next;
-  wire [      CAUSES:1] error_event;
-  wire [      CAUSES:1] error_waiting;
-  wire [      CAUSES:1] error_reported;
+  reg                            error_valid_reg;
+  reg  [                    3:0] error_cause_reg;
+  reg  [`DMSC_HOST_ERRORS_W-1:0] error_count_reg;
+  reg  [         `DMSC_LA_W-1:0] error_la_reg;
+  reg  [                    3:0] error_cause_next;
+  reg  [`DMSC_HOST_ERRORS_W-1:0] error_count_next;
+  wire [               CAUSES:1] error_event;
 
   assign error_event[CAUSE_REQUEST_OP] = error_response_taken;
   assign error_event[CAUSE_RESPONSE_HOME] = rsp_head_valid & ~rsp_slice_known;
@@ -972,54 +971,38 @@ module dmsc_host_port #(
   assign error_event[CAUSE_DATA_HOME] = dat_drop;
   assign error_event[CAUSE_NO_CREDIT] = no_credit;
 
-  assign error_waiting = error_pending_reg | error_event;
-
-  genvar report;
-  generate
-    for (report = 1; report <= CAUSES; report = report + 1) begin : g_reported
-      assign error_reported[report] = (error_cause_next == report);
-    end
-  endgenerate
-
   integer cause;
   always @* begin
     error_cause_next = CAUSE_NONE;
+    error_count_next = {`DMSC_HOST_ERRORS_W{1'b0}};
     for (cause = CAUSES; cause >= 1; cause = cause - 1) begin
-      if (error_waiting[cause]) begin
+      if (error_event[cause]) begin
         error_cause_next = cause[3:0];
+        error_count_next = error_count_next + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      error_pending_reg <= {CAUSES{1'b0}};
-      error_valid_reg   <= 1'b0;
+      error_valid_reg <= 1'b0;
     end else begin
-      error_pending_reg <= error_waiting & ~error_reported;
-      error_valid_reg   <= (error_cause_next != CAUSE_NONE);
+      error_valid_reg <= (error_event != {CAUSES{1'b0}});
     end
   end
 
-  // The address of the first pending illegal request is kept for its report.
-  always @(posedge clk) begin
-    if (error_event[CAUSE_REQUEST_OP] && !error_pending_reg[CAUSE_REQUEST_OP]) begin
-      error_request_la_reg <= req_head_la;
-    end
-  end
-
-  wire [`DMSC_LA_W-1:0] request_la = error_pending_reg[CAUSE_REQUEST_OP] ?
-      error_request_la_reg : req_head_la;
-
+  // The address is that of the illegal request, which is always the lowest cause.
   always @(posedge clk) begin
     error_cause_reg <= error_cause_next;
-    error_la_reg <= (error_cause_next == CAUSE_REQUEST_OP) ? request_la : {`DMSC_LA_W{1'b0}};
+    error_count_reg <= error_count_next;
+    error_la_reg <= error_event[CAUSE_REQUEST_OP] ? req_head_la : {`DMSC_LA_W{1'b0}};
   end
 
   assign ingress_drained = ~rsp_head_valid & ~dat_head_valid;
 
   assign error_valid = error_valid_reg;
   assign error_cause = error_cause_reg;
+  assign error_count = error_count_reg;
   assign error_la    = error_la_reg;
 
 endmodule

@@ -24,10 +24,11 @@ module dmsc_error_log #(
     input [MEM_PORTS*`DMSC_LA_W-1:0] mem_error_la,
     input [           MEM_PORTS-1:0] mem_error_prefetch, // the failed read was a prefetch
 
-    // HOST PROTOCOL ERRORS
-    input [           HOSTS-1:0] host_error_valid,
-    input [         HOSTS*4-1:0] host_error_cause,
-    input [HOSTS*`DMSC_LA_W-1:0] host_error_la,
+    // HOST PROTOCOL ERRORS, EACH REPORT WITH ITS NUMBER OF ERRORS
+    input [                    HOSTS-1:0] host_error_valid,
+    input [                  HOSTS*4-1:0] host_error_cause,
+    input [HOSTS*`DMSC_HOST_ERRORS_W-1:0] host_error_count,
+    input [         HOSTS*`DMSC_LA_W-1:0] host_error_la,
 
     // REGISTER INTERFACE ERROR
     input reg_error,
@@ -69,6 +70,7 @@ module dmsc_error_log #(
   localparam SLICE_INDEX_W = $clog2(SLICE_SOURCES);
   localparam MEM_INDEX_W = (MEM_SOURCES > 1) ? $clog2(MEM_SOURCES) : 1;
   localparam HOST_INDEX_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
+  localparam HOST_COUNT_W = `DMSC_HOST_ERRORS_W;
   localparam [15:0] REGISTER_SOURCE = 16'hFFFF;  // set field of a register interface error
 
   function [RECORD_W-1:0] record;
@@ -272,14 +274,20 @@ module dmsc_error_log #(
       .found  (host_any_reversed)
   );
 
+  // The syndrome holds the lowest cause in bits 3:0 and the number of errors from bit 4.
   function [RECORD_W-1:0] host_record;
     input [HOST_INDEX_W-1:0] error_host;
     input [HOSTS*`DMSC_LA_W-1:0] addresses;
     input [HOSTS*4-1:0] causes;
+    input [HOSTS*HOST_COUNT_W-1:0] counts;
     reg [15:0] set;
+    reg [ 7:0] syndrome;
     begin
       set = 16'd0;
       set[HOST_INDEX_W-1:0] = error_host;
+      syndrome = 8'd0;
+      syndrome[3:0] = causes[error_host*4+:4];
+      syndrome[4+:HOST_COUNT_W] = counts[error_host*HOST_COUNT_W+:HOST_COUNT_W];
       host_record = record(
           1'b0,
           TYPE_PROTOCOL,
@@ -287,9 +295,7 @@ module dmsc_error_log #(
           4'd0,
           set,
           addresses[error_host*`DMSC_LA_W+:`DMSC_LA_W],
-          {
-            4'd0, causes[error_host*4+:4]
-          }
+          syndrome
       );
     end
   endfunction
@@ -329,6 +335,21 @@ module dmsc_error_log #(
     end
   end
 
+  // A host report counts as the number of errors it carries, and as one if that is zero.
+  reg [HOSTS*HOST_COUNT_W-1:0] host_counted;
+  integer host;
+
+  always @* begin
+    for (host = 0; host < HOSTS; host = host + 1) begin
+      host_counted[host*HOST_COUNT_W+:HOST_COUNT_W] = {HOST_COUNT_W{1'b0}};
+      if (host_error_valid[host]) begin
+        host_counted[host*HOST_COUNT_W+:HOST_COUNT_W] =
+            (host_error_count[host*HOST_COUNT_W+:HOST_COUNT_W] == {HOST_COUNT_W{1'b0}}) ?
+            {{(HOST_COUNT_W - 1) {1'b0}}, 1'b1} : host_error_count[host*HOST_COUNT_W+:HOST_COUNT_W];
+      end
+    end
+  end
+
   // STAGE 1 REGISTERS
   reg [RECORD_W-1:0] slice_first_reg;
   reg [RECORD_W-1:0] slice_last_reg;
@@ -345,7 +366,7 @@ module dmsc_error_log #(
   reg [SLICE_SOURCES-1:0] slice_other_reg;
   reg [SLICES*2-1:0] protocol_extra_reg;
   reg [MEM_SOURCES-1:0] mem_sources_reg;
-  reg [HOSTS-1:0] host_sources_reg;
+  reg [HOSTS*HOST_COUNT_W-1:0] host_counted_reg;
   reg fatal_reg;
   reg uncorrectable_reg;
   reg memory_reg;
@@ -362,7 +383,7 @@ module dmsc_error_log #(
       slice_other_reg    <= {SLICE_SOURCES{1'b0}};
       protocol_extra_reg <= {(SLICES * 2) {1'b0}};
       mem_sources_reg    <= {MEM_SOURCES{1'b0}};
-      host_sources_reg   <= {HOSTS{1'b0}};
+      host_counted_reg   <= {(HOSTS * HOST_COUNT_W) {1'b0}};
       fatal_reg          <= 1'b0;
       uncorrectable_reg  <= 1'b0;
       memory_reg         <= 1'b0;
@@ -377,7 +398,7 @@ module dmsc_error_log #(
       slice_other_reg <= slice_error_valid & ~slice_corrected & ~slice_fatal & ~slice_uncorrectable;
       protocol_extra_reg <= slice_protocol_extra;
       mem_sources_reg <= mem_sources;
-      host_sources_reg <= host_error_valid;
+      host_counted_reg <= host_counted;
       fatal_reg <= |slice_fatal;
       uncorrectable_reg <= |slice_uncorrectable;
       memory_reg <= mem_any;
@@ -390,8 +411,8 @@ module dmsc_error_log #(
     slice_last_reg <= slice_slots[slice_high*RECORD_W+:RECORD_W];
     mem_first_reg <= mem_record(mem_low, mem_error_la, mem_error_prefetch);
     mem_last_reg <= mem_record(mem_high, mem_error_la, mem_error_prefetch);
-    host_first_reg <= host_record(host_low, host_error_la, host_error_cause);
-    host_last_reg <= host_record(host_high, host_error_la, host_error_cause);
+    host_first_reg <= host_record(host_low, host_error_la, host_error_cause, host_error_count);
+    host_last_reg <= host_record(host_high, host_error_la, host_error_cause, host_error_count);
   end
 
   assign cause_corrected     = |corrected_reg;
@@ -451,14 +472,29 @@ module dmsc_error_log #(
   assign overflow = overflow_reg;
 
   // STAGE 2 COUNT SUMS
+  // Reports that carry a number, the hosts' and what a slice protocol report adds beyond one,
+  // are summed in a tree of their own.
+  localparam WEIGHTED = SLICES + HOSTS;
+  localparam WEIGHT_MAX = (1 << HOST_COUNT_W) - 1;
   localparam SLICE_COUNT_W = $clog2(SLICE_SOURCES + 1);
-  localparam EXTRA_COUNT_W = $clog2(2 * SLICES + 1);
-  localparam OTHER_COUNT_W = $clog2(SLICE_SOURCES + 2 * SLICES + MEM_SOURCES + HOSTS + 2);
+  localparam OTHER_COUNT_W = $clog2(SLICE_SOURCES + MEM_SOURCES + 2 + WEIGHTED * WEIGHT_MAX);
 
-  wire [SLICE_COUNT_W-1:0] corrected_sum;
-  wire [SLICE_COUNT_W-1:0] severe_sum;
-  wire [OTHER_COUNT_W-1:0] other_sum;
-  wire [EXTRA_COUNT_W-1:0] extra_sum;
+  wire [        SLICE_COUNT_W-1:0] corrected_sum;
+  wire [        SLICE_COUNT_W-1:0] severe_sum;
+  wire [        OTHER_COUNT_W-1:0] ones_sum;
+  wire [        OTHER_COUNT_W-1:0] weighted_sum;
+  wire [WEIGHTED*HOST_COUNT_W-1:0] weighted_values;
+
+  genvar weighted;
+  generate
+    for (weighted = 0; weighted < SLICES; weighted = weighted + 1) begin : g_slice_extra
+      assign weighted_values[weighted*HOST_COUNT_W+:HOST_COUNT_W] = {
+        {(HOST_COUNT_W - 2) {1'b0}}, protocol_extra_reg[weighted*2+:2]
+      };
+    end
+  endgenerate
+
+  assign weighted_values[SLICES*HOST_COUNT_W+:HOSTS*HOST_COUNT_W] = host_counted_reg;
 
   dmsc_sum_tree #(
       .COUNT  (SLICE_SOURCES),
@@ -479,21 +515,21 @@ module dmsc_error_log #(
   );
 
   dmsc_sum_tree #(
-      .COUNT  (SLICE_SOURCES + MEM_SOURCES + HOSTS + 1),
+      .COUNT  (SLICE_SOURCES + MEM_SOURCES + 1),
       .INPUT_W(1),
       .SUM_W  (OTHER_COUNT_W)
   ) u_other_sum (
-      .values({register_error_reg, host_sources_reg, mem_sources_reg, slice_other_reg}),
-      .sum   (other_sum)
+      .values({register_error_reg, mem_sources_reg, slice_other_reg}),
+      .sum   (ones_sum)
   );
 
   dmsc_sum_tree #(
-      .COUNT  (SLICES),
-      .INPUT_W(2),
-      .SUM_W  (EXTRA_COUNT_W)
-  ) u_extra_sum (
-      .values(protocol_extra_reg),
-      .sum   (extra_sum)
+      .COUNT  (WEIGHTED),
+      .INPUT_W(HOST_COUNT_W),
+      .SUM_W  (OTHER_COUNT_W)
+  ) u_weighted_sum (
+      .values(weighted_values),
+      .sum   (weighted_sum)
   );
 
   reg [SLICE_COUNT_W-1:0] corrected_sum_reg;
@@ -508,7 +544,7 @@ module dmsc_error_log #(
     end else begin
       corrected_sum_reg <= corrected_sum;
       severe_sum_reg    <= severe_sum;
-      other_sum_reg     <= other_sum + {{(OTHER_COUNT_W - EXTRA_COUNT_W) {1'b0}}, extra_sum};
+      other_sum_reg     <= ones_sum + weighted_sum;
     end
   end
 

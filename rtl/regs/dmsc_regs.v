@@ -78,9 +78,10 @@ module dmsc_regs #(
     input [           MEM_PORTS-1:0] mem_error_prefetch,
 
     // HOST PROTOCOL ERRORS
-    input [           HOSTS-1:0] host_error_valid,
-    input [         HOSTS*4-1:0] host_error_cause,
-    input [HOSTS*`DMSC_LA_W-1:0] host_error_la,
+    input [                    HOSTS-1:0] host_error_valid,
+    input [                  HOSTS*4-1:0] host_error_cause,
+    input [HOSTS*`DMSC_HOST_ERRORS_W-1:0] host_error_count,
+    input [         HOSTS*`DMSC_LA_W-1:0] host_error_la,
 
     // CLASSES
     output [     HOSTS*`DMSC_CLASS_W-1:0] host_class,
@@ -414,6 +415,7 @@ module dmsc_regs #(
       .mem_error_prefetch  (mem_error_prefetch),
       .host_error_valid    (host_error_valid),
       .host_error_cause    (host_error_cause),
+      .host_error_count    (host_error_count),
       .host_error_la       (host_error_la),
       .reg_error           (command_error_reg),
       .first_info          (first_info),

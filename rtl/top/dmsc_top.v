@@ -315,6 +315,7 @@ module dmsc_top #(
   wire [             SLICE_ERRORS*4-1:0] slice_error_way;
   wire [                      HOSTS-1:0] host_error_valid;
   wire [                    HOSTS*4-1:0] host_error_cause;
+  wire [  HOSTS*`DMSC_HOST_ERRORS_W-1:0] host_error_count;
   wire [           HOSTS*`DMSC_LA_W-1:0] host_error_la;
   wire [                  MEM_PORTS-1:0] port_error_read;
   wire [                  MEM_PORTS-1:0] port_error_write;
@@ -446,6 +447,7 @@ module dmsc_top #(
           .line_space      (line_space[host]),
           .error_valid     (host_error_valid[host]),
           .error_cause     (host_error_cause[host*4+:4]),
+          .error_count     (host_error_count[host*`DMSC_HOST_ERRORS_W+:`DMSC_HOST_ERRORS_W]),
           .ingress_drained (port_drained[host]),
           .error_la        (host_error_la[host*`DMSC_LA_W+:`DMSC_LA_W])
       );
@@ -1039,6 +1041,7 @@ module dmsc_top #(
       .mem_error_prefetch   (port_error_prefetch),
       .host_error_valid     (host_error_valid),
       .host_error_cause     (host_error_cause),
+      .host_error_count     (host_error_count),
       .host_error_la        (host_error_la),
       .host_class           (host_class),
       .class_way_mask       (class_way_mask),

@@ -19,6 +19,7 @@ module tb_error_log #(
   localparam SOURCES = SLICES * CHANNELS;
   localparam LA_W = `DMSC_LA_W;
   localparam RECORD_W = 32 + LA_W + 8;
+  localparam COUNT_W = `DMSC_HOST_ERRORS_W;
   localparam longint COUNT_MAX = 64'hFFFF_FFFF;
 
   // DUT
@@ -36,6 +37,7 @@ module tb_error_log #(
   logic [     MEM_PORTS-1:0] mem_error_prefetch;
   logic [         HOSTS-1:0] host_error_valid;
   logic [       HOSTS*4-1:0] host_error_cause;
+  logic [ HOSTS*COUNT_W-1:0] host_error_count;
   logic [    HOSTS*LA_W-1:0] host_error_la;
   logic                      reg_error;
   logic [              31:0] first_info;
@@ -75,6 +77,7 @@ module tb_error_log #(
       .mem_error_prefetch  (mem_error_prefetch),
       .host_error_valid    (host_error_valid),
       .host_error_cause    (host_error_cause),
+      .host_error_count    (host_error_count),
       .host_error_la       (host_error_la),
       .reg_error           (reg_error),
       .first_info          (first_info),
@@ -216,11 +219,15 @@ module tb_error_log #(
         reports.causes[1] = 1;
       end
     end
+    // A host report holds its number of errors beside the cause, and counts as one when it
+    // holds none.
     for (int host = 0; host < HOSTS; host++) begin
+      logic [COUNT_W-1:0] errors;
+      errors = host_error_count[host*COUNT_W+:COUNT_W];
       if (host_error_valid[host]) begin
-        take(reports, {16'(host), 12'd0, 4'd10, host_error_la[host*LA_W+:LA_W], 4'd0,
-                       host_error_cause[host*4+:4]});
-        reports.other++;
+        take(reports, {16'(host), 12'd0, 4'd10, host_error_la[host*LA_W+:LA_W],
+                       8'({errors, host_error_cause[host*4+:4]})});
+        reports.other += (errors == '0) ? 1 : longint'(errors);
         reports.causes[0] = 1;
       end
     end
@@ -378,9 +385,12 @@ module tb_error_log #(
       mem_error_la[port*LA_W+:LA_W] = random_la();
       mem_error_prefetch[port] = random_chance(50);
     end
+    // A port reports 1 to 4 errors, and the other counts are kept apart by the log.
     for (int host = 0; host < HOSTS; host++) begin
       host_error_valid[host] = random_chance(percent);
       host_error_cause[host*4+:4] = 4'(random_word());
+      host_error_count[host*COUNT_W+:COUNT_W] = random_chance(90) ? COUNT_W'(1 + random_below(4)) :
+          COUNT_W'(random_word());
       host_error_la[host*LA_W+:LA_W] = random_la();
     end
     reg_error = random_chance(percent);
@@ -589,6 +599,7 @@ module tb_error_log #(
         slice_error_type[source*4+:4] = 4'd10;
         slice_error_syndrome[source*8+:8] = 8'(errors);
         host_error_valid[0] = with_host == 1;
+        host_error_count[0+:COUNT_W] = COUNT_W'(1);
         step("protocol count");
         drive_idle();
         repeat (4) step("protocol count");
@@ -598,6 +609,42 @@ module tb_error_log #(
                  SEED, errors, with_host == 1 ? " and a host error" : "", count_other, first_info,
                  first_syndrome);
         end
+      end
+    end
+
+    // Every host reports 1 to 4 errors in one cycle, beside a protocol report of 3 errors
+    // from the last slice. Each error is counted, the first record holds the last slice's
+    // report and the last record the last host's, with its cause and number.
+    for (int round = 0; round < 4; round++) begin
+      int expected;
+      int source;
+      logic [3:0] last_cause;
+      logic [COUNT_W-1:0] last_count;
+      source = SOURCES - 1;
+      drive_idle();
+      clear = 1'b1;
+      step("host counts");
+      drive_idle();
+      slice_error_valid[source] = 1'b1;
+      slice_error_type[source*4+:4] = 4'd10;
+      slice_error_syndrome[source*8+:8] = 8'd3;
+      expected = 3;
+      for (int host = 0; host < HOSTS; host++) begin
+        host_error_valid[host] = 1'b1;
+        host_error_cause[host*4+:4] = 4'(1 + random_below(6));
+        host_error_count[host*COUNT_W+:COUNT_W] = COUNT_W'(1 + (host + round) % 4);
+        expected += 1 + (host + round) % 4;
+      end
+      last_cause = host_error_cause[(HOSTS-1)*4+:4];
+      last_count = host_error_count[(HOSTS-1)*COUNT_W+:COUNT_W];
+      step("host counts");
+      drive_idle();
+      repeat (4) step("host counts");
+      if (count_other !== 32'(expected) || first_syndrome !== 8'd3 ||
+          last_info[31:16] !== 16'(HOSTS - 1) || last_syndrome !== 8'({last_count, last_cause}))
+      begin
+        $fatal(1, "tb_error_log %0d: host reports of several errors counted %0d of %0d, records %h %h",
+               SEED, count_other, expected, first_syndrome, last_syndrome);
       end
     end
 

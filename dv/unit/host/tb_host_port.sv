@@ -93,6 +93,7 @@ module tb_host_port #(
   logic [           511:0] s_line_data;
   wire                     error_valid;
   wire  [             3:0] error_cause;
+  wire  [             2:0] error_count;
   wire  [            41:0] error_la;
   wire                     line_space;
   logic                    prefetch_enable;
@@ -192,6 +193,7 @@ module tb_host_port #(
       .line_space      (line_space),
       .error_valid     (error_valid),
       .error_cause     (error_cause),
+      .error_count     (error_count),
       .error_la        (error_la)
   );
 
@@ -287,7 +289,9 @@ module tb_host_port #(
   int at_host;  // snoops received and not yet answered
   bit line_beat_one;
   int expected_errors[CAUSES+1];
-  int observed_errors[CAUSES+1];
+  int observed_errors[CAUSES+1];  // reports by their lowest cause
+  int expected_total;
+  int observed_total;  // errors reported, by the count of each report
   int total_errors[CAUSES+1];
   line_t current_line;
   bit snoop_offer;
@@ -370,6 +374,8 @@ module tb_host_port #(
       expected_errors[cause] = 0;
       observed_errors[cause] = 0;
     end
+    expected_total = 0;
+    observed_total = 0;
     snoop_offer = 1'b0;
     comp_offer = 1'b0;
     line_offer = 1'b0;
@@ -467,15 +473,25 @@ module tb_host_port #(
       dat_owed++;
     end
 
+    // A report names the lowest cause of its cycle and counts every error of the cycle.
     if (error_valid) begin
       int cause;
       cause = int'(error_cause);
       if (cause < 1 || cause > CAUSES) $fatal(1, "tb_host_port: error cause %0d", cause);
       observed_errors[cause]++;
       total_errors[cause]++;
+      observed_total += int'(error_count);
       if (observed_errors[cause] > expected_errors[cause]) begin
         $fatal(1, "tb_host_port: error cause %0d reported %0d times, %0d expected", cause,
                observed_errors[cause], expected_errors[cause]);
+      end
+      expected_total = 0;
+      for (int counted = 1; counted <= CAUSES; counted++) begin
+        expected_total += expected_errors[counted];
+      end
+      if (observed_total > expected_total) begin
+        $fatal(1, "tb_host_port: %0d errors reported, %0d expected", observed_total,
+               expected_total);
       end
       if (cause == CAUSE_REQUEST_OP) begin
         bit found;
@@ -1138,6 +1154,177 @@ module tb_host_port #(
     s_comp_valid  = 1'b0;
   endtask
 
+  // ERRORS OF SEVERAL CHANNELS IN ONE CYCLE
+  // From a reset the host sends a response with opcode 2 or 3 and a data beat for the slice
+  // the build does not have, together in each of n cycles in a row. Every error must be
+  // reported, 2n in all. Then an illegal request heads a full request window while its
+  // Error response waits for an egress credit, and for six cycles the host sends a request
+  // without a credit, a response error and a data error in every cycle. The credit given in
+  // the second of them releases the illegal request, so one cycle holds an error on every
+  // channel, and every error of the six cycles must be reported.
+  localparam BURST_CYCLES = 6;
+
+  int burst_reported;  // errors reported, by the count of each report
+  int burst_largest;  // most errors in one report
+  logic [41:0] burst_largest_la;
+  logic [3:0] burst_largest_cause;
+  bit burst_all_channels;  // every channel raised an error in one cycle
+  int burst_no_credit;  // requests sent without a credit
+
+  // One cycle of the directed cases. Sends are driven for this cycle, and the credits seen in
+  // it are counted afterwards, so they are used from the next cycle.
+  task automatic burst_cycle(bit request, bit request_illegal, bit errors, bit rsp_credit);
+    @(negedge clk);
+    cycle++;
+    if (error_valid) begin
+      burst_reported += int'(error_count);
+      if (int'(error_count) > burst_largest) begin
+        burst_largest = int'(error_count);
+        burst_largest_cause = error_cause;
+        burst_largest_la = error_la;
+      end
+    end
+    s_req_valid = request;
+    if (request) begin
+      s_req_msg = '0;
+      s_req_msg[`DMSC_REQ_OP_LSB+:3] = request_illegal ? 3'(6 + random_below(2)) :
+          3'(random_below(6));
+      s_req_msg[`DMSC_REQ_RID_LSB+:8] = 8'(random_word());
+      s_req_msg[`DMSC_REQ_LA_LSB+:42] = random_la();
+      if (req_credits > 0) begin
+        req_credits--;
+        if (request_illegal) illegal_la.push_back(s_req_msg[`DMSC_REQ_LA_LSB+:42]);
+      end else begin
+        burst_no_credit++;
+      end
+    end
+    s_rsp_valid = errors;
+    s_dat_valid = errors;
+    if (errors) begin
+      if (rsp_credits == 0 || dat_credits == 0) begin
+        $fatal(1, "tb_host_port: host out of credits in the error cycles (%0d %0d)", rsp_credits,
+               dat_credits);
+      end
+      rsp_credits--;
+      dat_credits--;
+      s_rsp_msg = '0;
+      s_rsp_msg[`DMSC_RSPI_OP_LSB+:2] = 2'(2 + random_below(2));
+      s_rsp_msg[`DMSC_RSPI_HOME_LSB+:12] = {4'(random_below(SLICES)), 8'(random_word())};
+      s_dat_msg = '0;
+      s_dat_msg[`DMSC_DATI_HOME_LSB+:12] = {4'(SLICES), 8'(random_word())};
+      s_dat_msg[`DMSC_DATI_DATA_LSB+:256] = random_beat();
+    end
+    m_rsp_credit = rsp_credit;
+    #1;
+    if (u_dut.error_event[1] && |u_dut.error_event[4:2] && u_dut.error_event[5] &&
+        u_dut.error_event[6]) begin
+      burst_all_channels = 1'b1;
+    end
+    req_credits += int'(s_req_credit);
+    rsp_credits += int'(s_rsp_credit);
+    dat_credits += int'(s_dat_credit);
+  endtask
+
+  task automatic burst_idle(int cycles);
+    for (int index = 0; index < cycles; index++) burst_cycle(1'b0, 1'b0, 1'b0, 1'b0);
+  endtask
+
+  task automatic burst_reset();
+    rst = 1'b1;
+    init_done = 1'b0;
+    fence = 1'b0;
+    host_enable = 1'b1;
+    throttle = 1'b0;
+    s_req_valid = 1'b0;
+    s_rsp_valid = 1'b0;
+    s_dat_valid = 1'b0;
+    s_snoop_valid = 1'b0;
+    s_comp_valid = 1'b0;
+    s_line_valid = 1'b0;
+    m_snp_credit = 1'b0;
+    m_rsp_credit = 1'b0;
+    m_dat_credit = 1'b0;
+    m_route_ready = '1;
+    m_ack_ready = 1'b1;
+    m_snprsp_ready = 1'b1;
+    m_wdat_ready = 1'b1;
+    m_pf_ready = '0;
+    prefetch_enable = 1'b0;
+    illegal_la.delete();
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
+    init_done = 1'b1;
+    req_credits = 0;
+    rsp_credits = 0;
+    dat_credits = 0;
+    burst_idle(16);
+    if (req_credits != REQ_CREDITS || rsp_credits != RSP_CREDITS || dat_credits != DAT_CREDITS) begin
+      $fatal(1, "tb_host_port: %0d/%0d/%0d credits before the error cycles", req_credits,
+             rsp_credits, dat_credits);
+    end
+  endtask
+
+  task automatic burst_case();
+    int expected;
+    logic [41:0] held_la;
+    int lengths[3] = '{1, 2, BURST_CYCLES};
+
+    // A response error and a data error in each of n cycles
+    burst_reset();
+    foreach (lengths[index]) begin
+      int rounds;
+      rounds = lengths[index];
+      burst_reported = 0;
+      burst_largest = 0;
+      for (int round = 0; round < rounds; round++) burst_cycle(1'b0, 1'b0, 1'b1, 1'b0);
+      burst_idle(10);
+      if (burst_reported != 2 * rounds || burst_largest != 2) begin
+        $fatal(1, "tb_host_port: %0d error cycles reported %0d errors, %0d expected, %0d at most",
+               rounds, burst_reported, 2 * rounds, burst_largest);
+      end
+    end
+
+    // An illegal request at the head of a full window, held while its Error response waits.
+    // Only the first two answers fit the response queue, and every request behind the third
+    // waits with it, so the host's request credits run out.
+    burst_reset();
+    burst_reported = 0;
+    for (int index = 0; index < 4 * REQ_CREDITS; index++) begin
+      burst_cycle(req_credits > 0, 1'b1, 1'b0, 1'b0);
+    end
+    burst_idle(6);
+    if (req_credits != 0 || burst_reported != 2 || illegal_la.size() < 3) begin
+      $fatal(1, "tb_host_port: %0d request credits left and %0d errors reported", req_credits,
+             burst_reported);
+    end
+    held_la = illegal_la[2];
+
+    // Errors on every channel. The credit makes room in the response queue, and the held
+    // request's error arrives within the six cycles. The host sends a request whenever it
+    // holds no credit, which stops once the dropped request's credit is back.
+    $assertoff(0, u_dut.u_checker.u_req.a_send_with_credit);
+    burst_reported = 0;
+    burst_largest = 0;
+    burst_all_channels = 1'b0;
+    burst_no_credit = 0;
+    for (int round = 0; round < BURST_CYCLES; round++) begin
+      burst_cycle(req_credits == 0, 1'b0, 1'b1, round == 1);
+    end
+    burst_idle(10);
+    $asserton(0, u_dut.u_checker.u_req.a_send_with_credit);
+    expected = 2 * BURST_CYCLES + burst_no_credit + 1;
+    if (!burst_all_channels) $fatal(1, "tb_host_port: no cycle had an error on every channel");
+    if (burst_reported != expected || burst_largest != 4 ||
+        burst_largest_cause != 4'(CAUSE_REQUEST_OP) || burst_largest_la != held_la) begin
+      $fatal(1, "tb_host_port: %0d errors reported, %0d expected, %0d at most (cause %0d, %h, %h)",
+             burst_reported, expected, burst_largest, burst_largest_cause, burst_largest_la,
+             held_la);
+    end
+    rst = 1'b1;
+    $display("tb_host_port %0d slices: %0d errors in %0d cycles on every channel all reported",
+             SLICES, burst_reported, BURST_CYCLES);
+  endtask
+
   // TEST PLAN
   // The plan is a list of segments run by one loop, so the cycle task is expanded once.
   typedef enum {
@@ -1344,10 +1531,16 @@ module tb_host_port #(
       $fatal(1, "tb_host_port: host holds %0d/%0d/%0d credits after draining", req_credits,
              rsp_credits, dat_credits);
     end
+    expected_total = 0;
     for (int cause = 1; cause <= CAUSES; cause++) begin
       if (expected_errors[cause] != 0 && observed_errors[cause] == 0) begin
         $fatal(1, "tb_host_port: error cause %0d never reported", cause);
       end
+      expected_total += expected_errors[cause];
+    end
+    if (observed_total != expected_total) begin
+      $fatal(1, "tb_host_port: %0d errors reported after draining, %0d expected", observed_total,
+             expected_total);
     end
   endtask
 
@@ -1455,6 +1648,9 @@ module tb_host_port #(
       end_segment(plan[number]);
     end
     removal_case();
+    // Data for an absent slice needs a build with fewer than 16 slices, and a response in
+    // every cycle needs three response credits.
+    if (SLICES < 16 && RSP_CREDITS >= 3 && DAT_CREDITS >= 3) burst_case();
 
     if (CYCLES >= 7000 && reset_sends == 0) begin
       $fatal(1, "tb_host_port: the host never sent in the first cycle of a reset");

@@ -18,6 +18,7 @@ module tb_regs #(
   `include "tb_random.svh"
 
   localparam LA_W = `DMSC_LA_W;
+  localparam ERRORS_W = `DMSC_HOST_ERRORS_W;  // number of errors in a host report
   localparam HOST_W = (HOSTS > 1) ? $clog2(HOSTS) : 1;
   localparam CW = HOST_W + 1;
   localparam POINTERS = 3;
@@ -85,6 +86,7 @@ module tb_regs #(
   logic [         MEM_PORTS-1:0] mem_error_prefetch;
   logic [             HOSTS-1:0] host_error_valid;
   logic [           HOSTS*4-1:0] host_error_cause;
+  logic [    HOSTS*ERRORS_W-1:0] host_error_count;
   logic [        HOSTS*LA_W-1:0] host_error_la;
   logic [     HOSTS*CLASS_W-1:0] host_class;
   logic [CLASSES*CACHE_WAYS-1:0] class_way_mask;
@@ -169,6 +171,7 @@ module tb_regs #(
       .mem_error_prefetch   (mem_error_prefetch),
       .host_error_valid     (host_error_valid),
       .host_error_cause     (host_error_cause),
+      .host_error_count     (host_error_count),
       .host_error_la        (host_error_la),
       .host_class           (host_class),
       .class_way_mask       (class_way_mask),
@@ -681,12 +684,14 @@ module tb_regs #(
     for (int host = 0; host < HOSTS; host++) begin
       host_error_valid[host] = random_chance(error_percent / 4);
       host_error_cause[host*4+:4] = 4'(random_word());
+      host_error_count[host*ERRORS_W+:ERRORS_W] = ERRORS_W'(1 + random_below(4));
       host_error_la[host*LA_W+:LA_W] = random_la();
+      // a host report carries its 1 to 4 errors beside the cause, and counts each
       if (host_error_valid[host]) begin
-        driven.records.push_back('{{16'(host), 4'd0, 4'd0, 4'd0, 4'd10},
-                                 host_error_la[host*LA_W+:LA_W], {4'd0, host_error_cause[host*4+:4]}
-                                 });
-        driven.other++;
+        driven.records.push_back(
+            '{{16'(host), 4'd0, 4'd0, 4'd0, 4'd10}, host_error_la[host*LA_W+:LA_W],
+            8'({host_error_count[host*ERRORS_W+:ERRORS_W], host_error_cause[host*4+:4]})});
+        driven.other += int'(host_error_count[host*ERRORS_W+:ERRORS_W]);
         driven.causes[4] = 1;
       end
     end
