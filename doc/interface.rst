@@ -573,6 +573,8 @@ A record of an error in a directory entry carries the entry's directory set and 
 
 Every detected error is counted in its class, also when errors of several classes, slices or ports arrive in the same cycle. The order in which such errors enter the log records is given under Error log in the register description.
 
+A host port can find a protocol error on each of its request, response and data channels in one cycle, and one more for messages sent without a credit. It reports them in one record that holds the lowest of their causes and their number, and each of them is counted in ``ERR_COUNT_OTHER``. The record fields are given under Error log in the register description.
+
 A slice keeps up to ``FAILED_TABLE`` (16) failed write addresses. When more writes fail, the slice sets a sticky flag and every later read it serves from memory returns every word poisoned, until software releases the failed addresses. A full-line write, by a host or to memory, does not clear the flag, because the slice no longer knows which lines failed.
 
 Address hashes

@@ -400,7 +400,7 @@ The log keeps a record of the first error since it was last cleared, a record of
      - protocol
      - ``ERR_COUNT_OTHER``
 
-Memory errors are reported by the memory ports only, so each is logged and counted once. A slice reports on three channels, each with its own record in every cycle: the data error that one pass finds as it reads the data array, the tag or directory error that another pass finds in its tag and directory rows, and a protocol error. A slice reporting type 0, 8, 9 or 11 to 15 is logged as it is and counted as other. The protocol errors that one slice finds in one cycle (a CompAck, a snoop response and a data beat) share the protocol channel's record. It holds the line of the first of them in that order and their number, 1 to 3, in its syndrome, and each of them is counted. An empty record reads as zero.
+Memory errors are reported by the memory ports only, so each is logged and counted once. A slice reports on three channels, each with its own record in every cycle: the data error that one pass finds as it reads the data array, the tag or directory error that another pass finds in its tag and directory rows, and a protocol error. A slice reporting type 0, 8, 9 or 11 to 15 is logged as it is and counted as other. The protocol errors that one slice finds in one cycle (a CompAck, a snoop response and a data beat) share the protocol channel's record. It holds the line of the first of them in that order and their number, 1 to 3, in its syndrome, and each of them is counted. A host port likewise finds at most one error a cycle on each of its request, response and data queues, and one for messages sent without a credit, however many channels carry them. The errors of one cycle share one record, which holds the lowest of their causes in syndrome bits 3:0 and their number, 1 to 4, in bits 6:4, and each of them is counted. Its line address is that of the illegal request when the cause is 1, and zero otherwise. An empty record reads as zero.
 
 Each record holds an info word, a line address and a syndrome. What the fields hold depends on the source.
 
@@ -431,7 +431,7 @@ Each record holds an info word, a line address and a syndrome. What the fields h
      - 0
      - host
      - 0
-     - as reported, cause in syndrome bits 3:0
+     - as reported, the lowest cause in syndrome bits 3:0 and the number of errors in bits 6:4
    * - register interface
      - 10
      - 0
@@ -724,7 +724,7 @@ The log and the counters are pipelined, so a pulse shows in the registers a few 
    * - register interface, a refused command
      - one cycle after the access phase of the write
 
-A host port reports one error per cycle, the lowest cause first. An error that meets a lower cause waits for it, and an error of a cause that is already waiting is merged into that report and counted once with it.
+A host port reports all the errors that it finds in one cycle together, in one report that arrives at the log in the next cycle. The cycles above therefore hold also when several errors of one port meet.
 
 A clear discards from the log every pulse that arrived before the access phase of the clearing write and keeps every pulse from that cycle on. The interrupt causes of the discarded pulses still reach ``IRQ_STATUS``. For ``CLASS_LINES`` a charge arrives in the cycle in which it leaves its slice.
 

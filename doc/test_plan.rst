@@ -46,7 +46,7 @@ Unit tests
      - prefetches on the request input as the router sends them, beside demand: the fill, a hit on a PREFETCHED line by every request kind, each P3 drop that the bench can reach, poisoned fills, P2 drops, the takeover of an outstanding prefetch by each read kind, a hit beside a prefetch of its set at gaps of 1 to 8 cycles, the P0 age drop, the tracker budget, unused evictions, random traffic with prefetches under fixed class masks and hit latency beside a stream of prefetches, with the accounting identities after each phase (see the slice notes, Unit test)
    * - ``host``
      - host port, router, crossbars
-     - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, line data one cycle after its crossbar handshake (noise in every other cycle), and a host response at the slices one cycle after it is sent, with one response taken per cycle for at least 100 cycles in a row where the port has three or more response credits, the port's class taken with the first offer and carried through the router, no new offer under the throttle, and offers held with their payload and class until taken while the throttle rises under them or the host's class changes. In the first cycle of each reset in traffic the host sends on every channel where it still holds a credit, and the port must take nothing and return no credit in any cycle of the reset. Last, the port is fenced while its host holds 32 egress credits per channel, with a snoop taken in the cycle the fence rises, which must still leave and be answered by the port. Ten cycles after the fence falls the next host returns one credit per channel, and the port must then send exactly one snoop, one response and beat 0 of a line while the slices offer more
+     - credits after initialization, egress credit spending, snoop path independence, slice hash against its definition and its spread over streams, fairness, beat order, each slice offered its oldest request with no request waiting on another slice, per-slice order through the router's two-entry queues and the hosts they hold, line data one cycle after its crossbar handshake (noise in every other cycle), and a host response at the slices one cycle after it is sent, with one response taken per cycle for at least 100 cycles in a row where the port has three or more response credits, the port's class taken with the first offer and carried through the router, no new offer under the throttle, and offers held with their payload and class until taken while the throttle rises under them or the host's class changes. In the first cycle of each reset in traffic the host sends on every channel where it still holds a credit, and the port must take nothing and return no credit in any cycle of the reset. Last, the port is fenced while its host holds 32 egress credits per channel, with a snoop taken in the cycle the fence rises, which must still leave and be answered by the port. Ten cycles after the fence falls the next host returns one credit per channel, and the port must then send exactly one snoop, one response and beat 0 of a line while the slices offer more. Every report's count is summed, and after each drain the sum must equal the errors the host caused. Then, on the three-slice port, the host sends a response with opcode 2 or 3 and a data beat for the absent slice together in each of 1, 2 and 6 cycles in a row, and every error must be reported, two in each report. Last, an illegal request heads a full request window while its Error response waits for an egress credit, and for six cycles the host sends a response error, a data error and, while it holds no request credit, a request. The credit that releases the illegal request gives one cycle with an error on every channel, which must be one report of 4 errors with cause 1 and the request's address, and every error of the six cycles must be reported. The request checker's send-with-credit assertion is turned off for those cycles
    * - ``mem/*``
      - AXI master, memory crossbars
      - ID reuse, out-of-order returns, error responses, write data before or after its address, port hash, and the prefetch flag of each read through the read crossbar and with its read error report. Before each reset in traffic the memory takes no address or beat for 300 cycles, so the reset finds a read address, a write address and write data waiting, and ``ARVALID``, ``AWVALID`` and ``WVALID`` must be low in every cycle of it
@@ -61,7 +61,7 @@ Unit tests
      - the throttle, the token count and the line count of every class in every cycle against a model written from the interface specification's Token count rules, at 1 class and 1 slice, 4 and 2, 16 and 8, and 16 and 16. Random charges on every class field value, rate and burst changes, enables, disables, clears and resets in traffic, every class driven to its debt floor, and every class enabled by a write that changes its burst, with and without charges in that cycle, which must start from the new burst. In windows of fixed limits each class is a source held by its throttle that still sends now and then while throttled, and over each window a class may move at most ``RATE`` x W / 1,024 + ``BURST`` lines, plus the lines sent while throttled and two cycles of charges from every slice
    * - ``error_log``
      - error log
-     - counts, both records, the overflow flag and every interrupt cause in every cycle against a model written from the register description, at 16 slices, 16 memory ports and 64 hosts, at 8, 8 and 16, at 2, 2 and 4, and at 1, 1 and 2. Each size runs random mixtures of slice, memory port, host and register interface errors, from 1% of the sources in a cycle to all of them, with clears and a reset, then every source in one cycle in each class with a clear from zero to four cycles later, and a second uncorrectable report in the cycle before a clear, alone and together with the first, whose overflow cause must still rise. A read error of a prefetch must set bit 12 of the info word, and a write error with the flag high must not. At the largest size every source then reports for about 30 million cycles, which carries ``ERR_COUNT_OTHER`` past its limit, and the count must hold at 0xFFFFFFFF and clear. The test took about 100 processor seconds in ``make test-one TEST=error_log``, nearly all of it in that run
+     - counts, both records, the overflow flag and every interrupt cause in every cycle against a model written from the register description, at 16 slices, 16 memory ports and 64 hosts, at 8, 8 and 16, at 2, 2 and 4, and at 1, 1 and 2. Each size runs random mixtures of slice, memory port, host and register interface errors, from 1% of the sources in a cycle to all of them, with clears and a reset, then every source in one cycle in each class with a clear from zero to four cycles later, and a second uncorrectable report in the cycle before a clear, alone and together with the first, whose overflow cause must still rise. Host reports carry 1 to 4 errors, and now and then any value of the count field. A read error of a prefetch must set bit 12 of the info word, and a write error with the flag high must not. Then every host reports 1 to 4 errors in one cycle beside a slice protocol report of 3, and ``ERR_COUNT_OTHER`` must grow by every one of them, with the last host's cause and number in the last record. At the largest size every source then reports for about 17 million cycles, which carries ``ERR_COUNT_OTHER`` past its limit, and the count must hold at 0xFFFFFFFF and clear. The test took about 28 processor seconds in ``make test-one TEST=error_log``, most of it in that run
 
 Slice hash spread
 -----------------
@@ -447,7 +447,7 @@ The victim mask proof takes ``dmsc_tag_victim`` with free valid, pending, mask a
 
 The tracker proof drives ``dmsc_tracker`` through its ports only, from a model of the tag pipeline. New requests enter P1 at once or through one staging register, P2 orders each new pass from the tracker's own chain outputs and drops a pass that joins a chain, P4 decides with free snoop targets, fill, response and CompAck, and P7 reports the pass done. Snoop responses, fills, response sends and deliveries, and CompAcks come at arbitrary times, but only for what a tracker waits on. Evictions, maintenance, write and snoop data, read data, replays and host removal are held off. The latency bound counts only the cycles in which a request is the oldest busy one on its line and waits on nothing outside the trackers, and it must stay at 9 or below. The proof is bounded at 15 cycles after reset, which is what fits in about three minutes of processor time. Within that depth a bound of 8 fails at cycle 14, and a tracker copy whose chain compare never hits fails at cycle 8. Chains longer than two requests and the latency of requests that wait behind others are only reached in simulation.
 
-The error log proof reads ``dmsc_error_log`` through its ports only, from free reports on every input and free clears. The harness keeps the reports of the last three cycles and the log's own outputs of the cycle before, and checks that each count grows by exactly the reports of its class three cycles earlier and holds at 0xFFFFFFFF, that the first record changes only while the log is empty and then takes the earliest report of its cycle, that the last record takes the latest report of every cycle that has one, that the overflow flag is set by the second uncorrectable or fatal report since a clear, and that every interrupt cause follows its reports by one cycle. A clear drops the reports of the cycles before it and keeps those of its own cycle, and it drops no cause. These delays are the register timing, because the register block reads the log's outputs as they stand. The counts depend only on the last three cycles, so k-induction of length 8 proves them. Whether the log is empty is not seen at the ports, so the records, the overflow flag and the causes are proved by abc pdr. Each property group is its own task.
+The error log proof reads ``dmsc_error_log`` through its ports only, from free reports on every input and free clears. The harness keeps the reports of the last three cycles and the log's own outputs of the cycle before, and checks that each count grows by exactly the errors of its class reported three cycles earlier and holds at 0xFFFFFFFF, a slice protocol report and a host report counting the number they carry, that the first record changes only while the log is empty and then takes the earliest report of its cycle, that the last record takes the latest report of every cycle that has one, that the overflow flag is set by the second uncorrectable or fatal report since a clear, and that every interrupt cause follows its reports by one cycle. A clear drops the reports of the cycles before it and keeps those of its own cycle, and it drops no cause. These delays are the register timing, because the register block reads the log's outputs as they stand. The counts depend only on the last three cycles, so k-induction of length 8 proves them. Whether the log is empty is not seen at the ports, so the records, the overflow flag and the causes are proved by abc pdr. Each property group is its own task.
 
 The prefetch pass proof takes the P3 request decision, its maintenance and removed-requester overlay and the P4 commit, connected as the tag check connects them, with the opcode fixed to Prefetch and every set content, flag and host enable free. A prefetch runs on a request tracker and gets no grant, so the harness holds the eviction, maintenance, scan and forget flags low, and a later pass is the invalidate pass after a poisoned fill. The first pass must not snoop, answer, send data or ask for a CompAck, start a probe, claim or defer an eviction, reserve a way, rerun or replay. It writes a directory row only for a corrected directory entry, and that row changes one way, to its corrected entry or to I after a lost tag. It allocates only on a miss whose directory entry is neither exclusive nor lost, outside the failed-write table, while that table has not overflowed and while no invalidate range is busy, and writes the way PREFETCHED. The invalidate pass asks for no fill and writes no directory entry, unless it replays after a cache ECC correction like any other pass. At P4 the directory write of a prefetch pass needs a directory ECC record and changes at most one way, and the decision sent to the tracker names no host. A cover task shows an allocation (also for a removed requester), a directory correction, a drop and an invalidate pass that writes its way at P4, so the assertions are not met only by passes that do nothing. We planted seven faults, one per copy of the RTL, and each failed the proof: the prefetch unmasked from the directory row, from broadcast and from the replay, the failed-write check left out, a fill on the invalidate pass, the P4 valid taken without the kill, and a P4 keep mask that dropped ways. A prefetch pass must also never take over a line, since only a read does.
 
@@ -518,7 +518,7 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
    * - ``error_log``
      - ``dmsc_error_log``
      - 2 slices, 1 memory port and 2 hosts, and 3, 2 and 3
-     - each count grows by exactly the reports of its class and saturates at 0xFFFFFFFF, the first record written only while the log is empty, the last record, the overflow flag, every interrupt cause, the clear
+     - each count grows by exactly the errors its class's reports carry and saturates at 0xFFFFFFFF, the first record written only while the log is empty, the last record, the overflow flag, every interrupt cause, the clear
      - smtbmc yices for the counts, abc pdr for the rest
      - unbounded, the counts by k-induction of length 8
      - 6.5, 27.2, 1.7 and 7.8, 51.1, 2.4 (counts, records, causes)
