@@ -2,6 +2,7 @@
 rtl/common/dmsc_fifo.v
 rtl/common/dmsc_rr_arbiter.v
 rtl/common/dmsc_priority_encode.v
+rtl/common/dmsc_rotate_encode.v
 rtl/common/dmsc_onehot_encode.v
 rtl/common/dmsc_decode.v
 rtl/common/dmsc_secded_encode.v

@@ -205,36 +205,26 @@ HOSTS
   wire [DIR_WAYS-1:0] class_pick = (|class_invalid) ? class_invalid :
       (|class_shared) ? class_shared : (|class_exclusive) ? class_exclusive : class_broadcast;
 
-  // Rotate, take the lowest, rotate back. The rotate count stays below DIR_WAYS.
-  wire [2*DIR_WAYS-1:0] pick_doubled = {class_pick, class_pick};
-  reg [DIR_WAYS-1:0] pick_rotated;
-  integer position;
-
-  always @* begin
-    for (position = 0; position < DIR_WAYS; position = position + 1) begin
-      pick_rotated[position] = pick_doubled[position+{{(32-WAY_W) {1'b0}}, rotate}];
-    end
-  end
-  wire [WAY_W-1:0] pick_offset;
+  // The search starts at the rotate count, which stays below DIR_WAYS.
+  wire [WAY_W-1:0] victim_index;
   wire pick_found;
 
-  dmsc_priority_encode #(
+  dmsc_rotate_encode #(
       .N(DIR_WAYS)
   ) u_victim_encode (
-      .request(pick_rotated),
-      .index  (pick_offset),
+      .request(class_pick),
+      .start  (rotate),
+      .index  (victim_index),
       .found  (pick_found)
   );
 
-  wire [WAY_W:0] victim_sum = {1'b0, pick_offset} + {1'b0, rotate};
-  wire [WAY_W-1:0] victim_wrapped = victim_sum[WAY_W-1:0] - DIR_WAYS[WAY_W-1:0];
-  wire [    WAY_W-1:0] victim_index = (victim_sum >= DIR_WAYS[WAY_W:0]) ?
-      victim_wrapped : victim_sum[WAY_W-1:0];
   wire [STATE_W-1:0] victim_state = way_state[victim_index*STATE_W+:STATE_W];
   wire [POINTER_W-1:0] victim_pointers = way_pointers[victim_index*POINTER_W+:POINTER_W];
   wire victim_error = way_state_error[victim_index];
   wire victim_broadcast = victim_error | (victim_state == `DMSC_DIR_BROADCAST);
-  wire victim_live = victim_error | (victim_state != `DMSC_DIR_I);
+  // A picked way is live unless the invalid class was picked, which leaves the index off the
+  // eviction's valid.
+  wire victim_live = ~(|class_invalid);
 
   // ALLOCATION TARGET
   // A recorded way of our own is either our entry or an invalid way kept for us.

@@ -33,7 +33,6 @@ HOSTS
   localparam VECTOR_MODE = (POINTERS >= HOSTS);
   localparam SLOT_W = HOST_W + 1;
   localparam POINTER_W = VECTOR_MODE ? HOSTS : POINTERS * SLOT_W;
-  localparam WAY_W = $clog2(DIR_WAYS);
   localparam STATE_W = `DMSC_DIR_STATE_W;
   localparam PAD_W = POINTER_W + HOSTS;
 
@@ -86,30 +85,14 @@ HOSTS
       (|class_exclusive) ? class_exclusive : class_broadcast;
 
   // ROTATED PICK
-  wire [2*DIR_WAYS-1:0] pick_doubled = {class_pick, class_pick};
-  reg [DIR_WAYS-1:0] pick_rotated;
-  integer position;
-
-  always @* begin
-    for (position = 0; position < DIR_WAYS; position = position + 1) begin
-      pick_rotated[position] = pick_doubled[position+{{(32-WAY_W) {1'b0}}, rotate}];
-    end
-  end
-
-  wire [WAY_W-1:0] pick_offset;
-
-  dmsc_priority_encode #(
+  dmsc_rotate_encode #(
       .N(DIR_WAYS)
   ) u_pick_encode (
-      .request(pick_rotated),
-      .index  (pick_offset),
+      .request(class_pick),
+      .start  (rotate),
+      .index  (defer_way),
       .found  (defer_found)
   );
-
-  wire [  WAY_W:0] pick_sum = {1'b0, pick_offset} + {1'b0, rotate};
-  wire [WAY_W-1:0] pick_wrapped = pick_sum[WAY_W-1:0] - DIR_WAYS[WAY_W-1:0];
-
-  assign defer_way = (pick_sum >= DIR_WAYS[WAY_W:0]) ? pick_wrapped : pick_sum[WAY_W-1:0];
 
   // HELD WAY
   // Only the victim line can have allocated the held way, so a match there is its entry.
