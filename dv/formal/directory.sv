@@ -31,6 +31,13 @@ HOSTS
   localparam WAY_W = $clog2(DIR_WAYS);
   localparam STATE_W = `DMSC_DIR_STATE_W;
 
+  // OP DECODE
+  // The pipeline decodes the op of a request's first pass at P2, and so does the harness.
+  localparam OPS = 1 << `DMSC_REQ_OP_W;
+  localparam [OPS-1:0] FIRST_OP = 1;
+
+  wire    [     OPS-1:0] op_request = (op_first && !op_evict) ? (FIRST_OP << op_code) : {OPS{1'b0}};
+
   // MATCH REDUCTION
   // The pipeline reduces the match at P2, so the harness forms the same terms from its own.
   wire                   match_found = |way_match;
@@ -74,8 +81,7 @@ HOSTS
       .DIR_WAYS(DIR_WAYS)
   ) u_dut (
       .op_first       (op_first),
-      .op_code        (op_code),
-      .op_evict       (op_evict),
+      .op_request     (op_request),
       .op_host        (op_host),
       .host_enable    (host_enable),
       .op_record_valid(op_record_valid),

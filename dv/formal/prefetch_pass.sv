@@ -107,6 +107,13 @@ module prefetch_pass_proof #(
   wire p3_scan = 1'b0;
   wire first_pass = (kind == 1'b0);
 
+  // OP DECODE
+  // The pipeline decodes the op of a request's first pass at P2, and so does the harness.
+  localparam OPS = 1 << `DMSC_REQ_OP_W;
+  localparam [OPS-1:0] FIRST_OP = 1;
+
+  wire [OPS-1:0] op_request = (first_pass && !evict) ? (FIRST_OP << op) : {OPS{1'b0}};
+
   // DIRECTORY MATCH AS P2 FORMS IT
   wire dir_match_found = |dir_match;
   wire [DIR_WAYS-1:0] dir_match_lowest = dir_match & (~dir_match + 1'b1);
@@ -352,6 +359,7 @@ module prefetch_pass_proof #(
       .slice_index           (slice_index),
       .kind                  (kind),
       .op                    (op),
+      .op_request            (op_request),
       .evict                 (evict),
       .host                  (host),
       .la                    (la),

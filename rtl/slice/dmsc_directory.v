@@ -7,9 +7,11 @@ module dmsc_directory #(
     parameter DIR_WAYS = `DMSC_CFG_DIR_WAYS
 ) (
     // OPERATION
+    // The first pass of a request, not an eviction's, sets the bit of its op in op_request.
     input                                         op_first,
-    input [                   `DMSC_REQ_OP_W-1:0] op_code,
-    input                                         op_evict,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [            (1 << `DMSC_REQ_OP_W)-1:0] op_request,       // a prefetch takes no case
+    /* verilator lint_on UNUSEDSIGNAL */
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] op_host,
     input [                            HOSTS-1:0] host_enable,
     input                                         op_record_valid,
@@ -299,9 +301,9 @@ HOSTS
           pointers_r = {POINTER_W{1'b0}};
           targets_r = host_enable;
           broadcast_r = 1'b1;
-        end else if (op_first && !op_evict) begin
-          case (op_code)
-            `DMSC_REQ_READ_SHARED: begin
+        end else begin
+          case (1'b1)
+            op_request[`DMSC_REQ_READ_SHARED]: begin
               write_r = 1'b1;
               if (state_is_i) begin
                 allocate_r = ~hit_found;
@@ -334,7 +336,7 @@ HOSTS
               end
             end
 
-            `DMSC_REQ_READ_OWN: begin
+            op_request[`DMSC_REQ_READ_OWN]: begin
               write_r    = 1'b1;
               allocate_r = ~hit_found;
               state_r    = `DMSC_DIR_EXCLUSIVE;
@@ -347,7 +349,7 @@ HOSTS
               end
             end
 
-            `DMSC_REQ_READ_ONCE: begin
+            op_request[`DMSC_REQ_READ_ONCE]: begin
               if (state_is_exclusive) begin
                 write_r      = 1'b1;
                 state_r      = `DMSC_DIR_SHARED;
@@ -356,7 +358,7 @@ HOSTS
               end
             end
 
-            `DMSC_REQ_WRITE_NO_SNOOP: begin
+            op_request[`DMSC_REQ_WRITE_NO_SNOOP]: begin
               if (!state_is_i) begin
                 write_r    = 1'b1;
                 state_r    = `DMSC_DIR_I;
@@ -370,7 +372,7 @@ HOSTS
               end
             end
 
-            `DMSC_REQ_WRITE_BACK: begin
+            op_request[`DMSC_REQ_WRITE_BACK]: begin
               if (owner_is_requester) begin
                 write_r    = 1'b1;
                 state_r    = `DMSC_DIR_I;
@@ -378,7 +380,7 @@ HOSTS
               end
             end
 
-            `DMSC_REQ_CLEAN_EVICT: begin
+            op_request[`DMSC_REQ_CLEAN_EVICT]: begin
               if (owner_is_requester) begin
                 write_r    = 1'b1;
                 state_r    = `DMSC_DIR_I;
@@ -461,7 +463,9 @@ HOSTS
   assign write_state = chosen_state;
   assign write_pointers = chosen_pointers;
   assign record_valid = ~allocate_fail & (match_found | (allocate_needed & allocate_ok));
-  assign record_way = allocate_needed ? allocate_way : match_index;
+  // The victim search settles last, so it is selected after the other choices.
+  assign record_way = (allocate_needed & ~use_record) ? victim_index :
+      allocate_needed ? op_record_way : match_index;
   assign no_way = allocate_fail;
   assign requester_owner = chosen_owner & ~chosen_error;
   assign state_error = chosen_error;

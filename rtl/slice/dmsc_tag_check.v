@@ -398,6 +398,16 @@ module dmsc_tag_check #(
 
   assign p2_allowed = p2_mask & ~p2_cache_pending;
 
+  // P2 DIRECTORY OP
+  // The directory's request cases are decoded here and registered one-hot, because at P3 the
+  // decoded op fans out to every way's next entry.
+  localparam OPS = 1 << OP_W;
+  localparam [OPS-1:0] FIRST_OP = 1;
+
+  wire [OPS-1:0] p2_op_request = ((p2_kind_reg == KIND_FIRST_PASS) && !p2_evict_reg) ?
+      (FIRST_OP << p2_op_reg) : {OPS{1'b0}};
+  reg [OPS-1:0] p3_op_request_reg;
+
   // P2 DIRECTORY MATCH
   // The hit, the lowest matching way and its index are formed here and registered beside the
   // match, because their fan-out at P3 put the directory decision past the clock.
@@ -473,6 +483,7 @@ module dmsc_tag_check #(
       p3_kind_reg                   <= p2_kind_reg;
       p3_tracker_reg                <= p2_tracker_reg;
       p3_op_reg                     <= p2_op_reg;
+      p3_op_request_reg             <= p2_op_request;
       p3_evict_reg                  <= p2_evict_reg;
       p3_host_reg                   <= p2_host_reg;
       p3_la_reg                     <= p2_la_reg;
@@ -596,6 +607,7 @@ module dmsc_tag_check #(
       .slice_index           (slice_index),
       .kind                  (p3_kind_reg),
       .op                    (p3_op_reg),
+      .op_request            (p3_op_request_reg),
       .evict                 (p3_evict_reg),
       .host                  (p3_host_reg),
       .la                    (p3_la_reg),

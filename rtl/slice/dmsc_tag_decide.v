@@ -18,6 +18,7 @@ module dmsc_tag_decide #(
     // OPERATION
     input kind,
     input [`DMSC_REQ_OP_W-1:0] op,
+    input [(1 << `DMSC_REQ_OP_W)-1:0] op_request,  // op decoded for the directory
     input evict,
     input [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] host,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -89,7 +90,7 @@ module dmsc_tag_decide #(
     output reg                          write_merge,
     output reg                          ack,
     output reg                          record_valid,
-    output reg [  $clog2(DIR_WAYS)-1:0] record_way,
+    output     [  $clog2(DIR_WAYS)-1:0] record_way,
     output reg                          probe_start,
     output reg                          pending_valid,
     output reg [$clog2(CACHE_WAYS)-1:0] pending_way,
@@ -130,7 +131,7 @@ module dmsc_tag_decide #(
 
     // DATA ACCESS AND P6 CONTEXT
     output reg                          cmd_valid,
-    output reg [$clog2(CACHE_WAYS)-1:0] cmd_way,
+    output     [$clog2(CACHE_WAYS)-1:0] cmd_way,
     output reg                          ctx_read,
     output reg                          ctx_victim,
     output reg [        `DMSC_LA_W-1:0] ctx_victim_la,
@@ -327,8 +328,7 @@ module dmsc_tag_decide #(
       .DIR_WAYS(DIR_WAYS)
   ) u_directory (
       .op_first       (first_pass),
-      .op_code        (op),
-      .op_evict       (evict),
+      .op_request     (op_request),
       .op_host        (host),
       .host_enable    (host_enable),
       .op_record_valid(op_record_valid),
@@ -439,6 +439,11 @@ module dmsc_tag_decide #(
   wire prefetch_allowed = ~hit_found & ~dir_exclusive & ~(|dir_lost) & ~failed &
       ~failed_overflow & ~invalidate_busy & victim_found;
   reg keep_rrpv;  // the row is written for its state only
+  reg record_dir;  // the record is the directory's
+  reg [DWAY_W-1:0] record_early;
+  reg cmd_victim;  // the command reads the victim way
+  reg cmd_dirty;  // the command reads the victim way if it is dirty
+  reg [CWAY_W-1:0] cmd_early;
 
   // The loop index is given a value on every path, because a lint that models it as a
   // variable of the block reports a latch when only the replay path runs its loops.
@@ -461,7 +466,8 @@ module dmsc_tag_decide #(
     write_merge     = 1'b0;
     ack             = 1'b0;
     record_valid    = op_record_valid;
-    record_way      = op_record_way;
+    record_dir      = 1'b0;
+    record_early    = op_record_way;
     pending_valid   = 1'b0;
     pending_way     = hit_way;
     evict_alloc     = 1'b0;
@@ -478,7 +484,9 @@ module dmsc_tag_decide #(
     rrpv_row        = rrpv;
     dir_row_write   = 1'b0;
     cmd_valid       = 1'b0;
-    cmd_way         = hit_way;
+    cmd_victim      = 1'b0;
+    cmd_dirty       = 1'b0;
+    cmd_early       = hit_way;
     ctx_read        = 1'b0;
     ctx_victim      = 1'b0;
     ctx_victim_la   = line_of_key({victim_tag, cache_set}, CSET_W, slice_index);
@@ -516,7 +524,7 @@ module dmsc_tag_decide #(
       // A tag whose state is unknown is written back as if dirty, then dropped.
       if (bad_state_found && !log_dir && !(|cache_tag_double)) begin
         cmd_valid = 1'b1;
-        cmd_way = bad_state_way;
+        cmd_early = bad_state_way;
         ctx_victim = 1'b1;
         ctx_victim_la =
             line_of_key({cache_tag[bad_state_way*CTAG_W+:CTAG_W], cache_set}, CSET_W, slice_index);
@@ -532,7 +540,7 @@ module dmsc_tag_decide #(
       // Allocates like a read miss, in the PREFETCHED state, and touches no directory entry.
       // Every other outcome drops it with nothing written.
       record_valid = dir_match_found & ~(|dir_lost);
-      record_way   = dir_match_index;
+      record_early = dir_match_index;
       if (prefetch_allowed) begin
         fill = 1'b1;
         allocate = 1'b1;
@@ -541,9 +549,9 @@ module dmsc_tag_decide #(
         pending_way = victim_way;
         cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_PREFETCHED;
         evict_event = victim_line_valid;
+        cmd_dirty = 1'b1;
         if (victim_dirty) begin
           cmd_valid   = 1'b1;
-          cmd_way     = victim_way;
           ctx_victim  = 1'b1;
           uses_victim = 1'b1;
         end
@@ -555,11 +563,12 @@ module dmsc_tag_decide #(
       // The eviction tracker reached the head of the victim line's chain. It evicts the
       // entry in its held way and reserves the way for the request that waits on it.
       // The line's entry in another way stays recorded, so the way reserved here is never
-      // handed to the line's later requests.
+      // handed to the line's later requests. An eviction pass allocates no directory way,
+      // so the line's entry is the match, and the compare does not wait on the victim search.
       targets       = held_live ? held_targets : {HOSTS{1'b0}};
       dir_row_write = held_live;
-      record_valid  = dir_record_valid & (dir_record_way != op_record_way);
-      record_way    = dir_record_way;
+      record_valid  = dir_match_found & (dir_match_index != op_record_way);
+      record_early  = dir_match_index;
       reserve       = 1'b1;
       row_held      = held_live;
     end else if (first_pass && !evict && dir_state_error) begin
@@ -569,7 +578,7 @@ module dmsc_tag_decide #(
       targets       = dir_targets;
       dir_row_write = dir_write;
       record_valid  = dir_record_valid;
-      record_way    = dir_record_way;
+      record_dir    = 1'b1;
       ecc_type      = ERROR_STATE;
       ecc_directory = 1'b1;
       ecc_way       = log_dir_way(dir_lost_way);
@@ -596,7 +605,7 @@ module dmsc_tag_decide #(
       snoop_data    = dir_snoop_data;
       dir_row_write = dir_write;
       record_valid  = dir_record_valid;
-      record_way    = dir_record_way;
+      record_dir    = 1'b1;
       evict_alloc   = dir_evict_valid;
 
       // An overflow probe keeps the full entry until its second pass, snoops the named
@@ -644,9 +653,9 @@ module dmsc_tag_decide #(
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_CLEAN;
             evict_event = victim_line_valid;
+            cmd_dirty = 1'b1;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
-              cmd_way     = victim_way;
               ctx_victim  = 1'b1;
               uses_victim = 1'b1;
             end
@@ -671,9 +680,9 @@ module dmsc_tag_decide #(
             pending_way = victim_way;
             cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
             evict_event = victim_line_valid;
+            cmd_dirty = 1'b1;
             if (victim_dirty) begin
               cmd_valid   = 1'b1;
-              cmd_way     = victim_way;
               ctx_victim  = 1'b1;
               uses_victim = 1'b1;
             end
@@ -758,7 +767,7 @@ module dmsc_tag_decide #(
         pending_valid = 1'b1;
         pending_way = victim_way;
         cmd_valid = 1'b1;
-        cmd_way = victim_way;
+        cmd_victim = 1'b1;
         ctx_update = 1'b1;
         cache_state_row[victim_way*LSTATE_W+:LSTATE_W] = `DMSC_LINE_DIRTY;
         evict_event = victim_line_valid;
@@ -786,6 +795,13 @@ module dmsc_tag_decide #(
       prefetch_drop = 1'b1;
     end
   end
+
+  // The directory's way is selected after the branches, because its victim search settles
+  // after every branch condition.
+  assign record_way = record_dir ? dir_record_way : record_early;
+
+  // The victim way and its dirty state also settle late, so they join the command way last.
+  assign cmd_way = (cmd_victim || (cmd_dirty && victim_dirty)) ? victim_way : cmd_early;
 
   // NO ALLOCATION
   // A first pass that misses under an empty mask. It reads no directory output, to keep it off

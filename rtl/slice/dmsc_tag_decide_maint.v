@@ -112,7 +112,7 @@ module dmsc_tag_decide_maint #(
     output reg                                                  rsp_valid,
     output reg                                                  ack,
     output reg                                                  record_valid,
-    output reg [                          $clog2(DIR_WAYS)-1:0] record_way,
+    output     [                          $clog2(DIR_WAYS)-1:0] record_way,
     output reg                                                  pending_valid,
     output reg                                                  evict_alloc,
     output reg                                                  defer,
@@ -329,6 +329,7 @@ module dmsc_tag_decide_maint #(
   // A request from a removed host completes without changing the directory.
   wire requester_removed = request & ~ecc_replay & ~host_enable[requester];
   reg entry_cleared;  // this pass turns the entry to I
+  reg record_entry;  // the record is the line's own entry
 
   // SNOOP OUTCOME OF A REMOVED REQUESTER
   // The snoops of such a request still go out, so when it snoops, its entry is written as
@@ -441,7 +442,7 @@ module dmsc_tag_decide_maint #(
     rsp_valid       = base_rsp_valid;
     ack             = base_ack;
     record_valid    = base_record_valid;
-    record_way      = base_record_way;
+    record_entry    = 1'b0;
     pending_valid   = base_pending_valid;
     evict_alloc     = base_evict_alloc;
     defer           = base_defer;
@@ -560,7 +561,7 @@ module dmsc_tag_decide_maint #(
         targets = entry_holders;
         snoop_data = 1'b1;
         record_valid = 1'b1;
-        record_way = entry_way;
+        record_entry = 1'b1;
         dir_row_write = 1'b1;
       end else if (!scan && op_invalidate && entry_live) begin
         // INVALIDATE ENTRY
@@ -576,7 +577,7 @@ module dmsc_tag_decide_maint #(
           entry_cleared = 1'b1;
         end else begin
           record_valid = 1'b1;
-          record_way   = entry_way;
+          record_entry = 1'b1;
         end
         poison = entry_exclusive;
       end
@@ -587,10 +588,13 @@ module dmsc_tag_decide_maint #(
       // the line.
       if (!scan && entry_found && !entry_lost && entry_live && !entry_cleared) begin
         record_valid = 1'b1;
-        record_way   = entry_way;
+        record_entry = 1'b1;
       end
     end
   end
+
+  // The request decision's way arrives last, so it meets the entry's way in the final select.
+  assign record_way = record_entry ? entry_way : base_record_way;
 
   // TAG AND NEXT ENTRY SELECTS
   // The rows leave out the new tags and the directory's next entries, which P4 puts in after

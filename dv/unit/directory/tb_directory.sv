@@ -83,6 +83,12 @@ module tb;
   logic [          STATE_W-1:0] probe_state;
   logic [          FIELD_W-1:0] probe_pointers;
 
+  // OP DECODE
+  // The pipeline decodes the op of a request's first pass at P2, and so does the testbench.
+  logic [(1 << OP_W)-1:0] op_request;
+
+  assign op_request = (op_first && !op_evict) ? (1 << op_code) : '0;
+
   // MATCH REDUCTION
   // The pipeline reduces the match at P2, so the testbench forms the same terms from the
   // match it drives.
@@ -101,8 +107,7 @@ module tb;
       .DIR_WAYS(DIR_WAYS)
   ) dut (
       .op_first       (op_first),
-      .op_code        (op_code),
-      .op_evict       (op_evict),
+      .op_request     (op_request),
       .op_host        (op_host),
       .host_enable    (host_enable),
       .op_record_valid(op_record_valid),
