@@ -445,6 +445,8 @@ The directory proof is an induction over one update. Given a legal entry, a set 
 
 The victim mask proof takes ``dmsc_tag_victim`` with free valid, pending, mask and RRPV inputs, and forms the allowed ways from the mask and the pending ways as P2 does. It computes the expected age step on its own, from the oldest allowed RRPV or a free invalid allowed way. The choice has no state, so one step is a complete proof. The same choice properties are assertions of ``dmsc_way_mask_checker``, bound in the tag check, which also asserts on every pass that an allocated way is in the mask and not pending, that a pass of no class sees every way, that a whole line goes around the cache only on a miss whose request allocated nothing or whose mask is empty, that an update pass whose allowed ways are all pending neither allocates nor goes around, and that the no-allocate flag is raised only under an empty mask. Its times are from ``make formal-one``. A copy of the chooser that aged every way, and one that aged only the allowed ways and so left pending ways of the mask unaged, each failed it.
 
+The rotate encode proof compares ``dmsc_rotate_encode``, which both directory victim choices use, with a search that rotates the request down by the start, takes its lowest set bit and counts the offset back, for every start below the width and also for an empty request. A copy whose upper search began one bit past the start failed it, and so did a copy whose empty index wrapped only above the width, at three bits. Its times are from ``make formal-one``.
+
 The tracker proof drives ``dmsc_tracker`` through its ports only, from a model of the tag pipeline. New requests enter P1 at once or through one staging register, P2 orders each new pass from the tracker's own chain outputs and drops a pass that joins a chain, P4 decides with free snoop targets, fill, response and CompAck, and P7 reports the pass done. Snoop responses, fills, response sends and deliveries, and CompAcks come at arbitrary times, but only for what a tracker waits on. Evictions, maintenance, write and snoop data, read data, replays and host removal are held off. The latency bound counts only the cycles in which a request is the oldest busy one on its line and waits on nothing outside the trackers, and it must stay at 9 or below. The proof is bounded at 15 cycles after reset, which is what fits in about three minutes of processor time. Within that depth a bound of 8 fails at cycle 14, and a tracker copy whose chain compare never hits fails at cycle 8. Chains longer than two requests and the latency of requests that wait behind others are only reached in simulation.
 
 The error log proof reads ``dmsc_error_log`` through its ports only, from free reports on every input and free clears. The harness keeps the reports of the last three cycles and the log's own outputs of the cycle before, and checks that each count grows by exactly the reports of its class three cycles earlier and holds at 0xFFFFFFFF, that the first record changes only while the log is empty and then takes the earliest report of its cycle, that the last record takes the latest report of every cycle that has one, that the overflow flag is set by the second uncorrectable or fatal report since a clear, and that every interrupt cause follows its reports by one cycle. A clear drops the reports of the cycles before it and keeps those of its own cycle, and it drops no cause. These delays are the register timing, because the register block reads the log's outputs as they stand. The counts depend only on the last three cycles, so k-induction of length 8 proves them. Whether the log is empty is not seen at the ports, so the records, the overflow flag and the causes are proved by abc pdr. Each property group is its own task.
@@ -514,6 +516,13 @@ Each property is also a concurrent assertion in the bound checkers, so the unit 
      - smtbmc yices
      - complete at one step
      - 0.6, 0.5
+   * - ``rotate_encode``
+     - ``dmsc_rotate_encode``
+     - 3, 4, 6, 8 and 16 request bits
+     - the index and found flag of the rotated search, also for an empty request, and a found index on a set bit
+     - smtbmc yices
+     - complete at one step
+     - 0.6, 0.5, 0.6, 0.7, 0.6
 
    * - ``error_log``
      - ``dmsc_error_log``
