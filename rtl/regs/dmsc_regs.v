@@ -39,6 +39,7 @@ module dmsc_regs #(
 
     // CONFIGURATION AND STATUS
     output [ HOSTS-1:0] host_enable,
+    output [ HOSTS-1:0] host_enable_next,      // loads host_enable and its copies
     output [      31:0] scrub_interval,
     output              scrub_interval_write,
     input  [SLICES-1:0] init_done,
@@ -251,28 +252,30 @@ module dmsc_regs #(
   reg [     31:0] scrub_interval_reg;
   reg [     63:0] host_enable_view;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [     63:0] host_enable_next;
+  reg [     63:0] host_enable_written;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     host_enable_view = 64'd0;
     host_enable_view[HOSTS-1:0] = host_enable_reg;
-    host_enable_next = host_enable_view;
+    host_enable_written = host_enable_view;
     if (write_hit(write_access, address, ADDR_HOST_ENABLE_LO)) begin
-      host_enable_next[31:0] = merge_bytes(host_enable_view[31:0], s_apb_pwdata, s_apb_pstrb);
+      host_enable_written[31:0] = merge_bytes(host_enable_view[31:0], s_apb_pwdata, s_apb_pstrb);
     end
     if (write_hit(write_access, address, ADDR_HOST_ENABLE_HI)) begin
-      host_enable_next[63:32] = merge_bytes(host_enable_view[63:32], s_apb_pwdata, s_apb_pstrb);
+      host_enable_written[63:32] = merge_bytes(host_enable_view[63:32], s_apb_pwdata, s_apb_pstrb);
     end
   end
+
+  // A write only sets enable bits, and a removal clears its host's bit and holds it.
+  assign host_enable_next = (host_enable_reg | host_enable_written[HOSTS-1:0]) & ~maint_fence;
 
   always @(posedge clk) begin
     if (rst) begin
       host_enable_reg    <= {HOSTS{1'b1}};
       scrub_interval_reg <= 32'd0;
     end else begin
-      // A write only sets enable bits, and a removal clears its host's bit and holds it.
-      host_enable_reg <= (host_enable_reg | host_enable_next[HOSTS-1:0]) & ~maint_fence;
+      host_enable_reg <= host_enable_next;
       if (write_hit(write_access, address, ADDR_SCRUB_INTERVAL)) begin
         scrub_interval_reg <= merge_bytes(scrub_interval_reg, s_apb_pwdata, s_apb_pstrb);
       end

@@ -109,7 +109,7 @@ module dmsc_slice #(
     input                          s_mwr_error,
 
     // CONFIGURATION AND STATUS
-    input  [HOSTS-1:0] host_enable,
+    input  [HOSTS-1:0] host_enable_next,
     output             init_done,
     input              release_failed,
 
@@ -779,7 +779,7 @@ module dmsc_slice #(
       .clk                  (clk),
       .rst                  (rst),
       .slice_index          (slice_index),
-      .host_enable          (host_enable),
+      .host_enable_next     (host_enable_next),
       .init_done            (init_done),
       .s_cont_valid         (cont_valid),
       .s_cont_ready         (cont_ready),

@@ -21,7 +21,7 @@ module dmsc_tag_pipe #(
     input rst,
     input [`DMSC_SLICE_ID_W-1:0] slice_index,
 
-    input  [HOSTS-1:0] host_enable,
+    input  [HOSTS-1:0] host_enable_next,
     output             init_done,
 
     // CONTINUATIONS
@@ -262,6 +262,20 @@ module dmsc_tag_pipe #(
   localparam SYNDROMES_W = (CACHE_WAYS + DIR_WAYS) * 8;
 
   `include "slice/dmsc_line_split.vh"
+
+  // HOST ENABLE
+  // The pipeline keeps its own copy of HOST_ENABLE, loaded from the register block's next value
+  // and reset alike, so it equals the register in every cycle. The register block's flop alone
+  // could not drive the P3 decisions of every slice within the cycle.
+  reg [HOSTS-1:0] host_enable_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      host_enable_reg <= {HOSTS{1'b1}};
+    end else begin
+      host_enable_reg <= host_enable_next;
+    end
+  end
 
   // STAGE NETS
   wire                           p1_kind;
@@ -670,7 +684,7 @@ module dmsc_tag_pipe #(
       .clk                       (clk),
       .rst                       (rst),
       .slice_index               (slice_index),
-      .host_enable               (host_enable),
+      .host_enable               (host_enable_reg),
       .p1_valid                  (p1_valid),
       .p1_kind                   (p1_kind),
       .p1_tracker                (p1_tracker),

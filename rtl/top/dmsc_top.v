@@ -127,6 +127,7 @@ module dmsc_top #(
   wire [                     SLICES-1:0] slice_init_done;
   wire                                   init_done = &slice_init_done;
   wire [                      HOSTS-1:0] host_enable;
+  wire [                      HOSTS-1:0] host_enable_next;
 
   // ROUTER SIDE OF THE HOST PORTS
   wire [               HOSTS*SLICES-1:0] route_valid;
@@ -723,7 +724,7 @@ module dmsc_top #(
           .s_mwr_valid          (mwr_resp_valid[slice]),
           .s_mwr_tag            (mwr_resp_tag[slice*`DMSC_MEM_TAG_W+:`DMSC_MEM_TAG_W]),
           .s_mwr_error          (mwr_resp_error[slice]),
-          .host_enable          (host_enable),
+          .host_enable_next     (host_enable_next),
           .init_done            (slice_init_done[slice]),
           .release_failed       (release_failed),
           .maint_op             (walk_op),
@@ -1008,6 +1009,7 @@ module dmsc_top #(
       .s_apb_pslverr        (s_apb_pslverr),
       .irq                  (irq),
       .host_enable          (host_enable),
+      .host_enable_next     (host_enable_next),
       .scrub_interval       (scrub_interval),
       .scrub_interval_write (scrub_interval_write),
       .init_done            (slice_init_done),

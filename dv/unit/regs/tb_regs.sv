@@ -51,6 +51,7 @@ module tb_regs #(
   logic                 pslverr;
   logic                 irq;
   logic [    HOSTS-1:0] host_enable;
+  logic [    HOSTS-1:0] host_enable_next;
   logic [         31:0] scrub_interval;
   logic [   SLICES-1:0] init_done;
   logic                 maint_start;
@@ -138,6 +139,7 @@ module tb_regs #(
       .s_apb_pslverr        (pslverr),
       .irq                  (irq),
       .host_enable          (host_enable),
+      .host_enable_next     (host_enable_next),
       .scrub_interval       (scrub_interval),
       .scrub_interval_write (scrub_interval_write),
       .init_done            (init_done),
@@ -949,6 +951,7 @@ module tb_regs #(
     end
 
     model_host_enable &= ~model_fence;
+    if (host_enable_next != model_host_enable[HOSTS-1:0]) $fatal(1, "tb_regs: host_enable_next");
     if (class_counter_clear != counter_clear_now) $fatal(1, "tb_regs: class_counter_clear");
 
     // the scrub interval write shows in its access phase

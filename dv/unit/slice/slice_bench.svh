@@ -143,7 +143,7 @@
   logic s_mwr_valid = 0;
   logic [7:0] s_mwr_tag = 0;
   logic s_mwr_error = 0;
-  logic [HOSTS-1:0] host_enable = {HOSTS{1'b1}};
+  logic [HOSTS-1:0] host_enable_next = {HOSTS{1'b1}};
   logic release_failed = 0;
   // Every host is in class 0 and every class may use every way unless a test says otherwise.
   logic [3:0] host_class[64];  // indexed by the 6-bit host field
@@ -254,7 +254,7 @@
       .s_mwr_valid          (s_mwr_valid),
       .s_mwr_tag            (s_mwr_tag),
       .s_mwr_error          (s_mwr_error),
-      .host_enable          (host_enable),
+      .host_enable_next     (host_enable_next),
       .release_failed       (release_failed),
       .init_done            (init_done),
       .maint_op             (maint_op),

@@ -72,7 +72,7 @@ module tb;
       .clk                  (clk),
       .rst                  (rst),
       .slice_index          ('0),
-      .host_enable          ({HOSTS{1'b1}}),
+      .host_enable_next     ({HOSTS{1'b1}}),
       .init_done            (init_done),
       .s_cont_valid         (cont_valid),
       .s_cont_ready         (cont_ready),

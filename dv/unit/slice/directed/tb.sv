@@ -1278,7 +1278,7 @@ module tb;
     while (outstanding > 0) wait_cycles(1);
 
     // The host leaves with nothing, and the home takes the line it owned as poisoned
-    host_enable[removed] <= 1'b0;
+    host_enable_next[removed] <= 1'b0;
     for (int line = 0; line < LINES; line++) host_state[removed][line] = ST_I;
     model_poison[owned] = 8'hff;
     lost_line[owned] = 1;
@@ -1326,7 +1326,7 @@ module tb;
     single(reader, owned, OP_ONCE);
     single(reader, shared, OP_ONCE);
     single(reader, fresh, OP_ONCE);
-    host_enable[removed] <= 1'b1;
+    host_enable_next[removed] <= 1'b1;
     wait_cycles(2);
     $display("removal after an eviction: owned line %0d in way %0d, shared line %0d evicted",
              owned, DIR_WAYS - 1, shared);
