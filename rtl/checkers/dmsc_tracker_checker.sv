@@ -8,7 +8,10 @@ module dmsc_tracker_checker #(
     input                                 clk,
     input                                 rst,
     input                                 init_done,
+    input                                 s_req_valid,
     input                                 s_req_ready,
+    input                                 s_req_prefetch,
+    input [           `DMSC_REQ_OP_W-1:0] s_req_op,
     input                                 request_accept,
     input [         $clog2(TRACKERS)-1:0] request_index,
     input [                 TRACKERS-1:0] request_alloc,
@@ -267,6 +270,11 @@ module dmsc_tracker_checker #(
   a_decision_in_flight :
   assert property (@(posedge clk) disable iff (rst) dec_valid |->
       valid[dec_tracker] && in_pipe[dec_tracker]);
+
+  // The prefetch flags of the trackers are loaded from the opcode, not from the bit.
+  a_prefetch_bit :
+  assert property (@(posedge clk) disable iff (rst)
+      s_req_valid |-> s_req_prefetch == (s_req_op == `DMSC_REQ_PREFETCH));
 
   a_evict_from_free :
   assert property (@(posedge clk) disable iff (rst) evict_alloc_valid |->

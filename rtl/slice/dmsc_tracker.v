@@ -319,6 +319,7 @@ module dmsc_tracker #(
       .s_req_valid        (s_req_valid),
       .s_req_ready        (s_req_ready),
       .s_req_prefetch     (s_req_prefetch),
+      .s_req_op           (s_req_op),
       .s_req_host         (s_req_host[HOST_W-1:0]),
       .s_req_la           (s_req_la),
       .request_accept     (request_accept),

@@ -17,6 +17,7 @@ module dmsc_tracker_issue #(
     input                                          s_req_valid,
     output                                         s_req_ready,
     input                                          s_req_prefetch,
+    input  [                   `DMSC_REQ_OP_W-1:0] s_req_op,
     input  [((HOSTS > 1) ? $clog2(HOSTS) : 1)-1:0] s_req_host,
     input  [                       `DMSC_LA_W-1:0] s_req_la,
     output                                         request_accept,
@@ -333,13 +334,18 @@ module dmsc_tracker_issue #(
     end
   end
 
+  // The flags take a decode of the opcode, which equals the prefetch bit, so the bit itself
+  // reaches only the acceptance, the budget and the queues. The router drives it from a select,
+  // and a load in every tracker made it late for the allocation enable.
+  wire op_prefetch = (s_req_op == `DMSC_REQ_PREFETCH);
+
   always @(posedge clk) begin
     if (rst) begin
       prefetch_reg    <= {REQUEST_POOL{1'b0}};
       budget_open_reg <= (PREFETCH_TRACKERS > 0);
     end else begin
       if (request_accept) begin
-        prefetch_reg <= (prefetch_reg & ~pick_reg) | (pick_reg & {REQUEST_POOL{s_req_prefetch}});
+        prefetch_reg <= (prefetch_reg & ~pick_reg) | (pick_reg & {REQUEST_POOL{op_prefetch}});
       end
       budget_open_reg <= (prefetch_count < PF_LIMIT);
     end
