@@ -47,21 +47,18 @@ module dmsc_request_router #(
   localparam PAYLOAD_W = `DMSC_REQ_OP_W + `DMSC_RID_W + `DMSC_LA_W + `DMSC_CLASS_W;
   localparam CLASS_LSB = `DMSC_REQ_OP_W + `DMSC_RID_W + `DMSC_LA_W;
   localparam PF_PAYLOAD_W = `DMSC_CLASS_W + `DMSC_LA_W;
-  localparam HOST_SLOTS = 1 << HOST_W;
   localparam CLASS_SLOTS = `DMSC_CLASS_MAX;
   localparam AGE_W = 4;
   localparam integer LAST_AGE_COUNT = `DMSC_PF_AGE - 1;
   localparam [AGE_W-1:0] LAST_AGE = LAST_AGE_COUNT[AGE_W-1:0];
 
   // PREFETCH PERMISSIONS
-  // Padded to the index widths, so an entry's host and class select a bit without a range
-  // check.
-  reg [ HOST_SLOTS-1:0] prefetch_allowed;
-  reg [CLASS_SLOTS-1:0] throttled;
+  // The throttles are padded to the index width, so an entry's class selects a bit without a
+  // range check.
+  wire [      HOSTS-1:0] prefetch_allowed = host_enable & prefetch_enable;
+  reg  [CLASS_SLOTS-1:0] throttled;
 
   always @* begin
-    prefetch_allowed = {HOST_SLOTS{1'b0}};
-    prefetch_allowed[HOSTS-1:0] = host_enable & prefetch_enable;
     throttled = {CLASS_SLOTS{1'b0}};
     throttled[CLASSES-1:0] = class_throttle;
   end
@@ -167,6 +164,7 @@ module dmsc_request_router #(
       wire [PF_PAYLOAD_W-1:0] pf_select[0:HOSTS];
       reg pf_valid_reg;
       reg [HOST_W-1:0] pf_host_reg;
+      reg [HOSTS-1:0] pf_host_onehot_reg;
       reg [`DMSC_LA_W-1:0] pf_la_reg;
       reg [`DMSC_CLASS_W-1:0] pf_class_reg;
       reg [AGE_W-1:0] pf_age_reg;
@@ -178,7 +176,10 @@ module dmsc_request_router #(
       // PREFETCH REGISTER
       // The entry is held back from the slice in a cycle in which it drops for its host or
       // class, and demand always goes first. The register refills in the cycle it empties.
-      wire pf_stop = pf_valid_reg & (~prefetch_allowed[pf_host_reg] | throttled[pf_class_reg]);
+      // The host's permission is read through a one-hot copy of the host, which spares the
+      // request valid a select over every host.
+      wire pf_host_allowed = |(pf_host_onehot_reg & prefetch_allowed);
+      wire pf_stop = pf_valid_reg & (~pf_host_allowed | throttled[pf_class_reg]);
       wire pf_offer = pf_valid_reg & ~pf_stop;
       wire pf_take = pf_offer & ~head_valid_reg & m_req_ready[slice];
       wire pf_aged = pf_offer & ~pf_take & (pf_age_reg == LAST_AGE);
@@ -218,6 +219,7 @@ module dmsc_request_router #(
       always @(posedge clk) begin
         if (pf_load) begin
           pf_host_reg <= pf_grant_index;
+          pf_host_onehot_reg <= pf_grant;
           {pf_class_reg, pf_la_reg} <= pf_select[HOSTS];
         end
       end
