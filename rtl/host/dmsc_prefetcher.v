@@ -47,6 +47,8 @@ module dmsc_prefetcher #(
   localparam SMALL_LOG2 = `DMSC_PF_REGION_LINES_LOG2;
   localparam LOW_W = SMALL_LOG2 + `DMSC_PF_REGION_MAX;
   localparam SUM_W = LOW_W + 2;  // sign and carry past the largest region
+  localparam STEP_W = `DMSC_PF_STRIDE_W + 2;  // four strides and the sign
+  localparam HIGH_W = SUM_W - STEP_W + 1;
   localparam CANDIDATES = `DMSC_PF_DEGREE_MAX;
   localparam COUNT_W = 3;
   localparam QUEUE = `DMSC_PF_QUEUE;
@@ -230,43 +232,70 @@ module dmsc_prefetcher #(
   wire same_line = hit & difference_zero;
 
   // CANDIDATES
-  // A step is inside the region when its sum keeps the region bits of the access. Only a
-  // prefix of the four steps is taken.
+  // A step is at most four strides, so it fits STEP_W bits with its sign. Each sum adds only the
+  // bits below the sign, and its high part is the base's high part, one above it or one below it,
+  // chosen by the carry and the sign. The three high parts are matched against the access's
+  // region from registers, so the region check waits only for the short add.
   wire [AHEAD_W-1:0] ahead_less = (update_ahead_reg == {AHEAD_W{1'b0}}) ? {AHEAD_W{1'b0}} :
       update_ahead_reg - 1'b1;
-  wire [SUM_W-1:0] base_wide = {2'b00, update_base_reg};
-  wire [SUM_W-1:0] stride_wide = {
-    {(SUM_W - STRIDE_W) {update_stride_reg[STRIDE_W-1]}}, update_stride_reg
-  };
   wire [SUM_W-1:0] outside_mask = ~{2'b00, offset_mask};
   wire [SUM_W-1:0] candidate_sum[0:CANDIDATES-1];
   wire [CANDIDATES-1:0] candidate_allowed;
   wire [CANDIDATES-1:0] candidate_taken;
   wire [AHEAD_W:0] ahead_room = {1'b0, update_distance_reg} - {1'b0, ahead_less};
+  wire [STEP_W-1:0] candidate_step[0:CANDIDATES-1];
 
-  assign candidate_sum[0] = base_wide + stride_wide;
-  assign candidate_sum[1] = base_wide + (stride_wide << 1);
-  assign candidate_sum[2] = base_wide + {
-    {(SUM_W - STRIDE_W - 2) {update_triple_reg[STRIDE_W+1]}}, update_triple_reg
+  assign candidate_step[0] = {
+    {(STEP_W - STRIDE_W) {update_stride_reg[STRIDE_W-1]}}, update_stride_reg
   };
-  assign candidate_sum[3] = base_wide + (stride_wide << 2);
+  assign candidate_step[1] = {update_stride_reg[STRIDE_W-1], update_stride_reg, 1'b0};
+  assign candidate_step[2] = update_triple_reg;
+  assign candidate_step[3] = {update_stride_reg, 2'b00};
+
+  wire [HIGH_W-1:0] base_high = {2'b00, update_base_reg[LOW_W-1:STEP_W-1]};
+  wire [HIGH_W-1:0] base_high_up = base_high + 1'b1;
+  wire [HIGH_W-1:0] base_high_down = base_high - 1'b1;
+  wire [HIGH_W-1:0] high_mask = outside_mask[SUM_W-1:STEP_W-1];
+  wire [HIGH_W-1:0] low_high = {2'b00, update_low[LOW_W-1:STEP_W-1]};
+  wire high_match = ~|((base_high ^ low_high) & high_mask);
+  wire high_match_up = ~|((base_high_up ^ low_high) & high_mask);
+  wire high_match_down = ~|((base_high_down ^ low_high) & high_mask);
 
   genvar step;
   generate
     for (step = 0; step < CANDIDATES; step = step + 1) begin : g_candidate
       localparam [DEGREE_W-1:0] STEP_DEGREE = step + 1;
       localparam [AHEAD_W:0] STEP_AHEAD = step + 1;
-      wire in_region = ~|((candidate_sum[step] ^{2'b00, update_low}) & outside_mask);
+      wire [STEP_W-1:0] part = {1'b0, update_base_reg[STEP_W-2:0]} +
+          {1'b0, candidate_step[step][STEP_W-2:0]};
+      wire carry = part[STEP_W-1];
+      wire negative = candidate_step[step][STEP_W-1];
+      wire [HIGH_W-1:0] high = (carry == negative) ? base_high : carry ? base_high_up :
+          base_high_down;
+      wire part_match = ~|((part[STEP_W-2:0] ^ update_low[STEP_W-2:0]) & outside_mask[STEP_W-2:0]);
+      wire high_in_region = (carry == negative) ? high_match : carry ? high_match_up :
+          high_match_down;
 
-      assign candidate_allowed[step] = in_region & (update_degree_reg >= STEP_DEGREE) &
-          ~ahead_room[AHEAD_W] & (ahead_room >= STEP_AHEAD);
+      assign candidate_sum[step] = {high, part[STEP_W-2:0]};
+      assign candidate_allowed[step] = part_match & high_in_region &
+          (update_degree_reg >= STEP_DEGREE) & ~ahead_room[AHEAD_W] & (ahead_room >= STEP_AHEAD);
     end
   endgenerate
 
+  // Only a prefix of the four steps is taken. pick[n] is set when exactly n are taken by a
+  // confirmed access, so the new fields are chosen in one level after the region checks.
+  wire [CANDIDATES:0] pick;
+
   assign candidate_taken[0] = confirmed & candidate_allowed[0];
-  assign candidate_taken[1] = candidate_taken[0] & candidate_allowed[1];
-  assign candidate_taken[2] = candidate_taken[1] & candidate_allowed[2];
-  assign candidate_taken[3] = candidate_taken[2] & candidate_allowed[3];
+  assign candidate_taken[1] = confirmed & (&candidate_allowed[1:0]);
+  assign candidate_taken[2] = confirmed & (&candidate_allowed[2:0]);
+  assign candidate_taken[3] = confirmed & (&candidate_allowed[3:0]);
+
+  assign pick[0] = confirmed & ~candidate_allowed[0];
+  assign pick[1] = confirmed & candidate_allowed[0] & ~candidate_allowed[1];
+  assign pick[2] = confirmed & (&candidate_allowed[1:0]) & ~candidate_allowed[2];
+  assign pick[3] = confirmed & (&candidate_allowed[2:0]) & ~candidate_allowed[3];
+  assign pick[4] = candidate_taken[3];
 
   wire [COUNT_W-1:0] candidate_count = {2'b00, candidate_taken[0]} +
       {2'b00, candidate_taken[1]} + {2'b00, candidate_taken[2]} + {2'b00, candidate_taken[3]};
@@ -275,7 +304,8 @@ module dmsc_prefetcher #(
   assign written_stride = (confirmed | same_line) ? update_stride_reg :
       (hit & difference_short) ? difference_stride : {STRIDE_W{1'b0}};
 
-  // The sums of the new ahead count are formed beside the candidates and picked by the prefix.
+  // The sums of the new ahead count are formed beside the candidates. A confirmed access is
+  // never on the same line.
   wire [ AHEAD_W-1:0] ahead_after[0:CANDIDATES];
   wire [CANDIDATES:0] far_after;
 
@@ -287,16 +317,18 @@ module dmsc_prefetcher #(
     end
   endgenerate
 
-  assign written_ahead = !confirmed ? (same_line ? update_ahead_reg : {AHEAD_W{1'b0}}) :
-      candidate_taken[3] ? ahead_after[4] : candidate_taken[2] ? ahead_after[3] :
-      candidate_taken[1] ? ahead_after[2] : candidate_taken[0] ? ahead_after[1] : ahead_after[0];
-  assign written_far = !confirmed ? (same_line & (update_ahead_reg > 1)) :
-      candidate_taken[3] ? far_after[4] : candidate_taken[2] ? far_after[3] :
-      candidate_taken[1] ? far_after[2] : candidate_taken[0] ? far_after[1] : far_after[0];
-  assign written_asked = candidate_taken[3] ? candidate_sum[3][LOW_W-1:0] :
-      candidate_taken[2] ? candidate_sum[2][LOW_W-1:0] :
-      candidate_taken[1] ? candidate_sum[1][LOW_W-1:0] :
-      candidate_taken[0] ? candidate_sum[0][LOW_W-1:0] : update_asked_reg;
+  assign written_ahead = ({AHEAD_W{same_line}} & update_ahead_reg) |
+      ({AHEAD_W{pick[0]}} & ahead_after[0]) | ({AHEAD_W{pick[1]}} & ahead_after[1]) |
+      ({AHEAD_W{pick[2]}} & ahead_after[2]) | ({AHEAD_W{pick[3]}} & ahead_after[3]) |
+      ({AHEAD_W{pick[4]}} & ahead_after[4]);
+  assign written_far = (same_line & (update_ahead_reg > 1)) | (pick[0] & far_after[0]) |
+      (pick[1] & far_after[1]) | (pick[2] & far_after[2]) | (pick[3] & far_after[3]) |
+      (pick[4] & far_after[4]);
+  assign written_asked = ({LOW_W{~candidate_taken[0]}} & update_asked_reg) |
+      ({LOW_W{pick[1]}} & candidate_sum[0][LOW_W-1:0]) |
+      ({LOW_W{pick[2]}} & candidate_sum[1][LOW_W-1:0]) |
+      ({LOW_W{pick[3]}} & candidate_sum[2][LOW_W-1:0]) |
+      ({LOW_W{pick[4]}} & candidate_sum[3][LOW_W-1:0]);
 
   // TABLE WRITE
   generate
