@@ -18,6 +18,9 @@ module dmsc_maint_walker_checker #(
     input [         COUNT_W-1:0] set_count,
     input                        push,
     input                        queue_in_ready,
+    input                        queue_out_valid,
+    input                        head_retry,
+    input                        way_found,
     input [                 2:0] flight_reg,
     input [  MAINT_TRACKERS-1:0] maint_free,
     input                        m_alloc_valid,
@@ -44,6 +47,10 @@ module dmsc_maint_walker_checker #(
 
   a_flight_bound :
   assert property (@(posedge clk) disable iff (rst) flight_reg <= 3'd4);
+
+  // The arm takes a head that is not a retry without its way encode.
+  a_head_has_way :
+  assert property (@(posedge clk) disable iff (rst) queue_out_valid && !head_retry |-> way_found);
 
   // ACTIONS
   a_action_held :

@@ -139,9 +139,12 @@ module dmsc_maint_walker #(
       .found  (free_found)
   );
 
+  // A head that is not a retry always has a way left, because an entry is queued only with a
+  // way or as a retry and it leaves when its last way is armed. The arm therefore does not
+  // wait for the way encode, whose found bit came late for the tracker allocation.
   wire action_issue = armed_reg & m_op_ready;
   wire arm_open = ~armed_reg | action_issue;
-  wire head_action = queue_out_valid & ~head_retry & way_found;
+  wire head_action = queue_out_valid & ~head_retry;
   wire arm = head_action & free_found & arm_open;
   wire last_way = ((ways_left & ~({{(SCAN_WAYS - 1) {1'b0}}, 1'b1} << way_index)) ==
       {SCAN_WAYS{1'b0}});
