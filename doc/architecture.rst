@@ -1559,3 +1559,63 @@ The router now sends a prefetch bit beside the opcode (``m_req_prefetch`` into t
      - 0
 
 The run on 0f08505 took 621 processor seconds and 10.2 GB. None of its 24 worst groups, whose slack reaches 236.9 ps, starts in the router. The worst three are the maintenance unit's range registers into the P4 scan ways (+9.4 ps and +14.8 ps, 25 and 26 levels) and the P4 taken flags into the line buffer's read row (+18.8 ps, 30 levels), neither of which the change touches. The host port's stride detector follows, from ``update_la_reg`` into its entry and update registers (+59.0 ps, 41 levels). The synthesis estimate of the layout misses the clock by 57 ps on a path from the write data crossbar into the slice's host data input, so the margin is not yet the 100 ps we aim for.
+
+Host enable copies and the stride detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On ce007e4 the whole large build (``make synth``) failed by 315.9 ps, with a total negative slack of -753.6 ns. Nearly every failing group started at ``u_regs.host_enable_reg`` and ended in the request tracker entries (``targets_reg`` at -315.9 ps, 31 levels). The paths ran through the router's prefetch register, whose drop selects the host's permission with the stored host index, into the slice's request valid. The logic was short. The enable bit itself was late, because the timing of a kept block counts the loads behind its ports, and each slice's ``host_enable`` input fed about 11 gates of the P3 decision. One inverter after the register drove 97 loads and took 450 to 600 ps. The stride detector's update stage into its stream entries also failed (-35.2 ps, 26 levels).
+
+The changes:
+
+* The register block exports the next value of HOST_ENABLE (``host_enable_next``), which is the write and the fence as they load the register. Each tag pipeline keeps its own copy (``host_enable_reg``), reset to ones and loaded from that value in every cycle, so the copy equals HOST_ENABLE in every cycle and no cycle of Host removal or the fence moves. The slice takes ``host_enable_next`` in place of ``host_enable``. A checker bound to the top asserts that every slice's copy equals the register after reset. The copy must sit inside the slice, which synthesis keeps as a block. A copy in the router or the host port would be joined with the register block's flop, because synthesis joins registers that are equal from reset on.
+* The next group ran from the router's demand head valid into the same entries (-180.3 ps). The slice's prefetch bit loaded the prefetch flag of each of its 107 request trackers, so the router's gate that forms it drove 112 loads. The flags now take a decode of the opcode, which equals the bit whenever a request is valid, and the tracker checker asserts that equality. The bit itself reaches only the acceptance, the budget and the two queues.
+* The router reads the host's permission through a one-hot copy of the prefetch register's host, loaded with the arbiter's grant, in place of a 16-way select by the host index.
+* A candidate step of the stride detector is at most four strides, 9 bits with its sign. Each candidate adds only the 8 bits below the sign to the base. The high part of the sum is the base's high part, one above it or one below it, chosen by the carry and the sign, and all three are compared with the access's region from registers. The new ahead count, far flag and last asked line are chosen by the number of candidates taken in one AND-OR level, in place of a chain of priority selects. A proof by induction with Yosys's equivalence passes, run by hand on the large build's parameters, found the new stage equal to the old one on all 2,471 points, registers and outputs, from every state.
+* The maintenance walker arms an action without its way encode. A head that is not a retry always has a way left, because an entry is queued only with a way or as a retry and leaves when its last way is armed. The walker checker asserts this.
+
+No cycle of the block changes. The unit tests of the register block, the maintenance unit, the host side and the prefetcher, the eight slice unit tests (slice/prefetch fails as listed in the known issues) and the small build's random_mix, host_removal, random_removal, removal_reenable_credits, maint_reset, flush_range, invalidate_range, scrub, random_maint, random_prefetch, prefetch_random, prefetch_enable_change, prefetch_removal_saturated and prefetch_stream give the same logs as on ce007e4. prefetch_stream keeps its known figures, and large/prefetch_stream gave 91.8% and 1.73 times on 2ef40b1, as before.
+
+Each row adds one change to the one above it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tree
+     - cells
+     - worst slack (ps)
+     - total negative slack (ps)
+     - worst group
+   * - ce007e4
+     - 4,160,700
+     - -315.9
+     - -753,645.2
+     - ``u_regs.host_enable_reg`` into ``targets_reg``
+   * - host enable copies
+     - 4,151,216
+     - -180.3
+     - -25,739.1
+     - router head valid into ``targets_reg``
+   * - stride detector
+     - 4,162,628
+     - +61.2
+     - 0
+     - walker queue read pointer into ``targets_reg``
+   * - prefetch flags from the opcode
+     - 4,151,729
+     - +34.2
+     - 0
+     - host port ``rsp_head_reg`` into itself
+   * - router one-hot host (2ef40b1)
+     - 4,152,103
+     - -136.5
+     - -13,282.1
+     - walker queue read pointer into ``targets_reg``
+   * - walker arm (b8724c5)
+     - 4,167,655
+     - -40.5
+     - -9,835.2
+     - walker queue read pointer into ``targets_reg``, and ``u_maint.start_la_reg`` into ``p4_scan_ways_reg``
+
+The runs took 640 to 750 processor seconds and 9.9 to 11.6 GB, against 763 s and 12.9 GB on ce007e4. On b8724c5 no path from ``host_enable_reg``, the router or the stride detector is among the 2,000 worst endpoints, whose slack reaches 278.5 ps.
+
+The last two groups are left. The walker's group moved from above +237.6 ps to -136.5 ps between two runs with the same slice, and the group into the P4 scan ways from +64.7 ps to -40.5 ps with the walker change, which does not touch it, so both move by 100 to 370 ps with changes elsewhere in the design. Arming without the encode took the walker's allocation about 30 ps earlier at the tracker. The rest of that path is the walker queue's head select and the tracker entries' allocation, which fans out to every flag of the entry (1,360 ps from the allocation to ``targets_reg``).
