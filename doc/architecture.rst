@@ -23,7 +23,7 @@ Units
                               dmsc_regs (APB), dmsc_maint
 
 Per host port
-  ``dmsc_host_port`` holds ingress queues for requests, responses and data, each returning its own credits, and egress queues for snoops, responses and data, each spending credits that the host returns. The snoop path has its own queue and credits. A snoop that finds its egress queue empty goes from the crossbar straight to the port's output register. The request queue offers each slice the oldest request queued for it (see Request window). Line data reaches the port one cycle after its crossbar handshake (see Read data path). Responses leave their queue through a two-entry head stage, and the port registers its fence (see Timing, Host port fence and response head). A table of snoops outstanding at the host lets the port answer for a removed host. Beside the request window, a stride detector (``dmsc_prefetcher``) watches the host's reads and offers prefetches on a lane of their own (see Stride prefetcher).
+  ``dmsc_host_port`` holds ingress queues for requests, responses and data, each returning its own credits, and egress queues for snoops, responses and data, each spending credits that the host returns. The snoop path has its own queue and credits. A snoop that finds its egress queue empty goes from the crossbar straight to the port's output register. The request queue offers each slice the oldest request queued for it (see Request window). Line data reaches the port one cycle after its crossbar handshake (see Read data path). Responses leave their queue through a two-entry head stage, and the port registers its fence (see Timing, Host ports and router). A table of snoops outstanding at the host lets the port answer for a removed host. Beside the request window, a stride detector (``dmsc_prefetcher``) watches the host's reads and offers prefetches on a lane of their own (see Stride prefetcher).
 
 Between ports, slices and memory
   ``dmsc_request_router`` arbitrates per slice, round-robin over the hosts that offer to it, into a two-entry queue per slice. A second arbiter per slice loads a one-entry prefetch register, which the slice takes only when the demand queue is empty. Crossbars carry snoops, responses and whole lines from slices to host ports, CompAck and snoop responses on two separate paths from host ports to slices, data beats by home ID, and memory reads, writes and returns between slices and memory ports. Every crossbar output arbitrates round-robin.
@@ -639,7 +639,7 @@ Budgets
    * - the regulator's count update in one cycle
      - one 24-bit three-input add and a 14-bit subtract in parallel, a compare, and a clamp. Not yet synthesized
    * - timing at 360 MHz
-     - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2. The failing path groups and their fixes are in Timing below. The slice hash sits between the request input and the host port's request queue and takes at most six levels of two-input XOR (two slices), or three levels and a 256-entry table for other counts. The host port of the large build alone (``make synth TOP=dmsc_host_port``) meets timing with 624 ps of slack, and no hash path is among its 20 worst
+     - a stage holds about 18 levels of logic (2.5 ns at the slow corner). The tracker address compare spans P1 and P2, and victim choice uses masks computed in P2. The measures that keep paths within a stage are listed in Timing below. The slice hash sits between the request input and the host port's request queue and takes at most six levels of two-input XOR (two slices), or three levels and a 256-entry table for other counts. The host port of the large build alone (``make synth TOP=dmsc_host_port``) meets timing with 624 ps of slack, and no hash path is among its 20 worst
 
 Ownership handoff latency
 -------------------------
@@ -748,814 +748,91 @@ Each new path starts at a register and adds a multiplexer or a gate to an existi
 Timing
 ------
 
-The block is timed at the ASAP7 slow corner with a 2778 ps clock (360 MHz), and every port has a fifth of the period taken outside the block. Slack is reported before buffering repair, with ideal clocks and wires estimated by fan-out. ``make synth`` times the large build, and ``make synth TOP=dmsc_slice`` times one slice of it in about an eighth of the processor time and a fifth of the memory (200 s and 2.2 GB against 1555 s and 10.7 GB), so we iterate on the slice. Synthesis writes the path of every failing endpoint and folds them into groups that share a start and an end register, with bit and instance indices folded (``failing_groups.txt`` in the synthesis folder). The tables below list those groups.
+The block is timed at the ASAP7 slow corner with a 2778 ps clock (360 MHz), and a fifth of the period is taken outside the block at each port. Slack is reported before buffering repair, with ideal clocks and wires estimated by fan-out. Synthesis folds the failing endpoints, and the 2,000 worst, into groups that share a start and an end register (``failing_groups.txt`` and ``worst_groups.txt`` in the synthesis folder). We aim for 100 ps of slack on each group, because the figure of one slice moves by up to 200 ps between unrelated changes.
 
-Each slice takes its index on the input ``slice_index``, which ``dmsc_top`` ties to the slice's number, rather than as a parameter. Every slice is then the same module, so synthesis of the large build builds the slice once and repeats it. The index only fills the slice bits of a line address rebuilt from a tag, which a constant removes in the whole design. As a parameter it made each of the eight slices a module of its own, and synthesis of the large build then ran past 21 GB and could not finish.
+We time three builds:
 
-One slice before these changes (``make synth TOP=dmsc_slice``), worst slack -246.8 ps, total negative slack -79.9 ns, 730 failing endpoints:
+* ``make synth TOP=dmsc_slice`` times one slice of the large build in about 3 GB and two to three processor minutes. We iterate on this one.
+* ``make synth`` times the whole large build in 10 to 13 GB and 11 to 13 processor minutes.
+* ``make gate-reset`` synthesizes the whole layout build with the same script and corner.
 
-.. list-table::
-   :header-rows: 1
+In a slice alone the inputs arrive a fifth of a period late and port-to-port paths take both budgets. In the large build the crossbars' output registers drive the same inputs with the whole period.
 
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``u_mem_req.b_index_reg``
-     - ``u_mem_req.u_failed_table.la_reg``
-     - 29
-     - 672
-     - -246.8
-   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
-     - ``u_tracker.g_entry[*].u_entry.record_way_reg``
-     - 43
-     - 47
-     - -138.4
-   * - ``u_mem_req.b_index_reg``
-     - ``u_mem_req.u_failed_table.valid_reg``
-     - 27
-     - 1
-     - -113.4
-   * - input ``s_snprsp_tracker``
-     - output ``error_la``
-     - 27
-     - 10
-     - -35.7
+The large build keeps the slice as a block and builds it apart, because the flat design needs more than 20 GB. Logic is not optimized across a slice's ports, and paths that cross them are timed against an estimate of the border. Each slice takes its index on the input ``slice_index``, which ``dmsc_top`` ties to the slice's number, and synthesis builds the one slice module once. As a parameter the index would make each slice a module of its own, and synthesis of the large build would then run past 21 GB. The index only fills the slice bits of a line address rebuilt from a tag.
 
-The tracker group is the path that the large build also showed. A tracker's snoop targets feed its completion, the completion of the predecessor is selected by a waiting tracker's stored index to wake it, and the wake selected the source of the recorded way by a second index. The victim-tail match of a deferred eviction (128 line compares, an encode and the completion of the found tail) ended in the same register. The last group runs from port to port of the slice and takes the full input and output delays, which the slice's neighbours do not have in the large build.
+The RTL carries the measures below for timing. None moves a port by a cycle unless it says so.
 
-The changes:
+Tag pipeline
+~~~~~~~~~~~~
 
-* The recorded way and record bit are read by the stored predecessor index alone, so only the wake depends on the completion in that cycle.
-* An operation that joins a tail completing in the same cycle no longer takes the wake at P2. It waits, and the tracker array wakes it one cycle later from a registered copy of the completions. A completed tracker keeps its record bit until it is allocated again.
-* The victim-tail compare is registered at P4 and the deferred eviction tracker settles at P5 (see the slice notes, Chains).
-* The failed-write table applies its updates one cycle later, and its lookups see the staged update.
-* The removed requester's directory outcome at P3 is formed for every way of the row in parallel and only picked by the entry's way.
+* The register block exports the next value of ``HOST_ENABLE``, and each tag pipeline keeps a copy (``host_enable_reg``) loaded from it and reset alike. The register block's one flop cannot drive the P3 decisions of eight slices within the cycle. The top checker asserts that the copies equal ``HOST_ENABLE``.
+* The tag check reduces the directory match at P2 and registers the hit, the one-hot lowest way and its index beside ``p3_dir_match_reg``. This keeps the reduction's OR trees off the P3 decisions.
+* The directory's request case is decoded at P2 and registered one-hot (``p3_op_request_reg``), because at P3 it fans out to the next entry of each way.
+* The directory forms the next entry of each way as if that way held the line, and one more for a miss. The lowest match picks among finished entries, and each way of the row takes its own entry, which means the written way is never decoded. Whether the request writes a way comes from that way's write and probe start and from the registered pass, keeping the request decision's branch chain off the row.
+* The maintenance decision forms the line action of each way from the entry as read. A removed requester's outcome is formed for each way and registered at P4 beside the row as read (``p4_outcome_state_reg``, ``p4_outcome_pointers_reg``), and P4 writes it over that row. The way such a pass writes settles after the directory's allocation, and a row select behind it cannot close at P3.
+* Both directory victim choices search from the rotate count with ``dmsc_rotate_encode``. It encodes the bits from the start upward beside the whole vector, with no rotator or adder around the encoders. A picked way is live unless the invalid class was picked, which keeps the victim index off the eviction's valid. The rotate encode proof checks the search against a rotate, encode and rotate-back search.
+* The victim search settles after the branch conditions of P3. The decisions therefore select the directory's way or the victim way last, after their branches (``record_way``, ``cmd_way``). An eviction pass allocates no directory way, and its record compare takes the match index.
+* A victim buffer token released at P3 reaches the pool through a register (``u_issue.token_release_reg``), which takes the victim choice off the pool's adder. P0 counts the registered release as a free token, and no issue or reservation waits for it.
+* The tag arrays decode the bank of the P3 set and register it one-hot (``cache_write_bank_reg``, ``dir_write_bank_reg``), gated by the pass's write bits. The same registers hold the init walk, formed a cycle early from the walker's next row. Each bank's write, enable and address select then come straight from a flop, ahead of the read decode of the flop arrays.
 
-One slice after the first four changes (``make synth TOP=dmsc_slice``), worst slack -157.4 ps, total negative slack -17.3 ns:
+Trackers
+~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+* The next free request tracker is picked one cycle ahead and held one-hot in ``u_issue.pick_reg``, with a found bit that forms ``s_req_ready``. The accept drives only a 2:1 select in front of the register, and an entry allocates on ``s_req_valid`` and its bit of the pick. A tracker freed at the end of a cycle can take a request from the second cycle after. The ready therefore rises one cycle late when all free trackers were freed in the cycle before.
+* The continuation candidate is held one-hot (``u_issue.cand_onehot_reg``). Its fields are taken by AND-OR over it and each entry's issue enable reads its own bit, with no index decode before the P0 conflict check. The arbiter moves on in each cycle, also when a CompAck hand-off displaces its pick, which keeps the late CompAck off its pointer.
+* Each entry registers its issue (``issued_reg``) and counts it as in the pipeline until ``in_pipe_reg`` takes it. The issue paths end in this one flop per entry, and the rest of the entry reads either flag (``in_pipe_now``).
+* A waiter reads its predecessor's recorded way and record bit by the stored index alone, and only the wake depends on the completion (see the slice notes, Chains). An operation that joins a tail completing in the same cycle is woken one cycle later from a registered copy of the completions.
+* The victim line compare of a deferred eviction is registered at P4, and the eviction tracker settles at P5 behind its victim line's tail.
+* Each entry checks a CompAck, snoop response or host data beat against its own index, requester, targets and expected data, in place of a 128-way select broadcast back to the entries. The OR of the checks serves only the error and the line buffer's write of a host beat.
+* A message that no entry takes has its error and tracker index registered, and its line address is selected from that register in the next cycle (see the slice notes, Errors). The protocol error report is therefore one cycle later than the message.
+* The router sends a prefetch bit beside the opcode (``m_req_prefetch`` into the slice's ``s_req_prefetch``), formed from the demand head's valid and stored opcode. The tracker's budget drop, acceptance and queues read the bit, and the trackers' prefetch flags load from a decode of the opcode, which leaves the bit few loads. The tracker checker asserts that the bit equals the decode whenever the request is valid.
 
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_check.p4_dir_pointers_reg``
-     - 37
-     - 156
-     - -157.4
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_check.p4_dir_state_reg``
-     - 36
-     - 16
-     - -72.3
-   * - ``u_data_array.read_bank_reg``
-     - ``u_send.host_lines_reg``
-     - 47
-     - 14
-     - -26.4
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_check.p4_dir_keep_reg``
-     - 34
-     - 1
-     - -3.4
+Data array and send unit
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-No tracker or failed-table group fails. The P3 groups end in the directory row that the maintenance decision forms after the request decision, where the removed requester's outcome added a pointer remove and an empty test, which the last change took off the way select. With it, ``make synth TOP=dmsc_tag_check`` has no failing endpoint, and its worst path, from the same P3 match into the P4 directory pointers, has 77.4 ps of slack. The send group is in the send path, from the data array's read bank into the per-host line count, and is not changed here.
+* The corrected line and its word flags are registered at the end of P6, and their consumers work at P7 (see Read data path).
+* The double-bit flags are registered a second time, split by groups of 16 trackers (``result_double_group_reg``, eight groups in the large build), each zero unless the read's tracker is in the group. P7 forms the drop, the rewrite request and the data result once per group, and each entry compares only the low four bits of the tracker index. No flag then drives the flags of all 128 entries.
+* The send unit registers its response pick (``rsp_pick_reg``) and reads the entry's fields by it in the next cycle. A pick that finds the response queue empty is offered to the crossbar in that cycle, and the register costs no cycle. The tracker hears of the pick from the same register, and the arbiter masks the last pick by a one-hot copy loaded with the grant (``rsp_pick_onehot_reg``).
+* The round-robin arbiter keeps its last winner as an index and finds the lowest request in the masked and the full vectors by a tree of two-way picks. No select drives more than the index width.
+* A WriteGrant held for its snoops reads the end of the snoop phase from a register (``snoop_done_reg``), which takes the target count off the arbiter.
+* A line buffer read is counted against its host from the registered read header in the cycle it returns, and the admission adds it in that cycle.
+* The slice's error reports leave it through a register on each channel (``report_la_reg`` and its neighbours).
 
-One slice after all five changes (``make synth TOP=dmsc_slice``), worst slack -146.2 ps, total negative slack -4.3 ns, 56 failing endpoints:
+Memory request unit
+~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+* The failed-write table applies its updates one cycle late, which keeps the write table read that supplies the address off the table compare. Lookups see the staged update and answer as if it had been applied at once.
+* The write response is also registered one-hot (``b_select_reg``), decoded from the response tag. The pending-write table masks freed tails and clears entries from it, which keeps the index decode off the read lookup's path into the miss queue.
+* The read issue forms the candidate release and the queue pop for either lookup result, and the lookup picks between them last.
 
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - input ``s_snprsp_tracker``
-     - output ``error_la``
-     - 32
-     - 42
-     - -146.2
-   * - ``u_data_array.read_bank_reg``
-     - ``u_line_buffer.u_high.g_macro.read_row_reg`` and ``u_low``
-     - 43
-     - 2
-     - -93.9
-   * - ``u_data_array.read_bank_reg``
-     - ``u_send.host_lines_reg``
-     - 48
-     - 2
-     - -12.1
-   * - ``u_data_array.read_bank_reg``
-     - the line buffer's macros (``u_high`` and ``u_low``)
-     - 42
-     - 10
-     - -6.3
-
-The P3 group no longer fails in this run. The worst group is again the port-to-port path of the slice alone.
-
-The large build after all five changes (``make synth``), 3.73 million cells, worst slack -64.9 ps, total negative slack -2.2 ns, 71 failing endpoints. Slice registers are under ``g_slice[*].u_slice``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_check.p4_dir_pointers_reg``
-     - 34
-     - 20
-     - -64.9
-   * - ``u_data_array.read_bank_reg``
-     - ``u_line_buffer.u_high.g_macro.read_row_reg`` and ``u_low``
-     - 47
-     - 4
-     - -59.1
-   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
-     - ``u_send.u_rsp_queue.g_flop.memory``
-     - 43
-     - 28
-     - -53.5
-   * - ``u_data_array.read_bank_reg``
-     - ``u_tracker.g_entry[*].u_entry.rewrite_reg``
-     - 51
-     - 7
-     - -24.5
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_check.p4_dir_state_reg``
-     - 32
-     - 1
-     - -23.2
-   * - ``u_data_array.read_bank_reg``
-     - ``u_tracker.g_entry[*].u_entry.update_reg``
-     - 45
-     - 7
-     - -17.1
-   * - ``u_ack_xbar`` output register
-     - ``u_regs.u_error_log.slice_first_reg``
-     - 32
-     - 1
-     - -10.6
-   * - ``u_snprsp_xbar`` output register
-     - ``u_regs.u_error_log.slice_last_reg`` and ``slice_first_reg``
-     - 33
-     - 3
-     - -9.3
-
-No tracker recorded way and no failed-table register fails. The P3 directory group still misses in the large build, although one slice's tag pipeline alone meets it, so the request decision and the maintenance decision at P3 need another register stage or a shorter directory decision. The data array's read bank starts three groups, into the line buffer's read row register and into the rewrite and update requests that P6 sets in the tracker. The tracker's response readiness into the send unit's response queue and the two groups from the message crossbars into the error log complete the list. We have not yet traced the logic inside these paths.
-
-Per-way directory row
+Host ports and router
 ~~~~~~~~~~~~~~~~~~~~~
 
-On a later tree, one slice (``make synth TOP=dmsc_slice``) failed worst from ``u_tag_pipe.u_check.p3_dir_match_reg`` into ``u_tag_pipe.u_commit.p4_dir_pointers_reg`` (-187.4 ps, 41 levels, 152 endpoints) and into ``p4_dir_state_reg`` (-164.0 ps, 39 levels, 15 endpoints). The path encoded the match, selected the hit way's pointers, added the requester, ran the request's case, decoded the written way into the row, and then removed a removed requester, tested the entry for empty and picked the maintenance row, all in series. We kept the stages and moved every select to the end:
+* Each host port registers its fence (``fence_reg``), which comes from the register block across the die, and uses the register everywhere except in the reset of the egress credit counts. A port therefore starts and stops dropping one cycle after its host enable falls or rises (interface specification, Host removal). The host port checker asserts that nothing reaches the host from the second cycle of a fence.
+* The egress credit counts clear on the fence as it arrives, one cycle before the senders stop. A credit that a host returns in the first cycle of its enable is then kept, and nothing is sent on a cleared count.
+* Responses leave the ingress queue through a two-entry head stage, whose entries hold the response with its opcode and slice check decoded. The queue pops whenever the second entry is free, which is a register, and its pointers, level and flags depend on neither the routing readies nor the fence. A response that finds the queue empty and the stage with room is written into the stage directly. It reaches the slices in the cycle after it arrives, and the slices can take one response per cycle. Credits return when a response leaves the head, and the queue and the stage together never hold more than ``RSP_CREDITS``.
+* The router's prefetch register keeps a one-hot copy of its host (``pf_host_onehot_reg``) and reads the host's prefetch permission through it. The request valid then waits for no select over the hosts.
+* The stride detector adds only the bits below each candidate step's sign, a step being at most four strides. The carry and the sign pick the base's high part, one above it or one below it, each matched against the access's region from registers, and the region check waits only for the short add. The taken candidates are decoded into one-hot picks, which choose the new fields in one level.
 
-* The directory forms the next entry of every way as if that way held the line, and one more for a miss, each from the way's own state and pointers. The lowest match picks among finished entries, and each way of the row takes its own entry, so the written way is never decoded.
-* Whether the request writes a way comes from that way's own write and probe start and from the registered pass, so the request decision's branch chain stays off the row. A full set never writes, because the directory's row already leaves out a miss without a way.
-* The removed requester's outcome is formed per way from the request's entry for that way, and the line actions of maintenance passes per way from the entry as read. The registered pass kind picks the line action, the outcome or the request row.
-
-Every pass still decides on the set registered at P3 and writes it at P4, so the set conflict hold at P0 covers back-to-back passes on one set as before, and the read hit and the ownership handoff keep their cycles. The large build now forms nine next entries per slice (eight ways and a miss). One slice grew from 380,908 to 383,538 cells.
-
-One slice after this change (``make synth TOP=dmsc_slice``), worst slack -175.1 ps, total negative slack -6.2 ns, 46 failing endpoints:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - input ``s_snprsp_tracker``
-     - output ``error_la``
-     - 28
-     - 42
-     - -175.1
-   * - ``u_data_array.read_bank_reg``
-     - ``u_send.u_data_queue.g_flop.memory``
-     - 43
-     - 4
-     - -10.5
-
-No P3 group fails. The worst group is the slice's port-to-port path, which takes the full input and output delays that its neighbours do not have in the large build. The large build has not been synthesized again on this tree.
-
-The data array's read bank register started the worst groups of the large build when the word check and correction and everything that consumed the read shared the cycle after it (40 to 53 levels, into the line buffer's read row, macros and update queue, the send unit's line counts and data queue, the tracker's update, rewrite, refetch and snoop beat flags, and the data error syndrome). The corrected line and its word flags are now registered at the end of P6, and their consumers moved to P7 (see Read data path). The data array alone (``make synth TOP=dmsc_data_array``, large build parameters) meets 360 MHz with 237.7 ps of worst slack, on the path from the read bank register through the bank select and the check into a word's single-bit flag, 27 cells deep.
-
-One slice with the read register (``make synth TOP=dmsc_slice``) has no failing endpoint that starts in the data array or its read register. It reports a worst slack of -620.9 ps, a total negative slack of -114.1 ns and 437 failing endpoints. Most of them start at the tracker array's continuation candidate register and end in the continuation arbiter's mask and the tracker entries' flags (-620.9 ps to -11.1 ps, 24 to 49 levels), a path that, as the RTL reads, runs through the P0 set conflict check into the continuation ready and that this change does not touch. The others are the port-to-port group into ``error_la`` (-343.8 ps), a tracker's fresh flag into its recorded way (-253.2 ps), the tracker's snoop targets into the send unit's line counts and response queue (-224.0 ps and -190.4 ps) and the memory request unit's write response index into the miss queue (-44.0 ps). A run of the same slice on the tree before the change did not finish, so the two have not been compared. The large build has not been synthesized since the change.
-
-Response path
-~~~~~~~~~~~~~
-
-One slice before this change (``make synth TOP=dmsc_slice``) failed in two groups that start at a tracker's snoop targets. The first ran through the entry's response readiness, the send unit's 128-way round-robin arbiter and the select of the winner's host, rid and opcode into the response queue (39 levels, 36 endpoints, -87.1 ps). The second ran through the data arbiter and the line buffer grant into the per-host line count (47 levels, 1 endpoint, -17.8 ps).
-
-The changes:
-
-* The send unit registers its response pick and reads the entry's fields by the registered index in the next cycle. The pick is offered to the crossbar in that cycle when the response queue is empty, so a response leaves no later than before.
-* The tracker hears of the pick from the same register, and the last pick is masked from the arbiter until then. With the pick told to the tracker in its own cycle, the first synthesis run failed by 254.1 ps from the snoop targets through the arbiter back into the entries' response flags (44 levels, 128 endpoints).
-* A WriteGrant held for the snoops reads the end of the snoop phase from a register, one cycle after the last answer, which takes the target count off the arbiter.
-* A line buffer read is counted against its host from the registered header in the cycle it returns, and the admission adds it in that cycle, so it admits the same lines as before.
-
-One slice after all four changes (``make synth TOP=dmsc_slice``) has no failing group from the trackers into the send unit or back. It still fails, with a worst slack of -531.6 ps, total negative slack -640.8 ns. Every group but three starts at the data array's read bank register, and ends in the P6 requests of the tracker entries (-531.6 ps, 49 levels), the line buffer's read row and macros, the send unit's data queue, read header, data arbiter and line count, and the line buffer's and memory request unit's skids. The first run of this change, whose RTL differs only in the response pick, the registered snoop end and the waiter's record copy, failed instead from the host data beat input ``s_dat_tracker`` into the same entry flags (-295.7 ps, 32 levels), and had no group from the read bank. The second run took 747 processor seconds against 307 on a heavily loaded machine. The other groups are from ``s_ack_tracker`` into the continuation arbiter's pointer (-321.1 ps, 28 levels, 74 endpoints), from ``s_ack_tracker`` to the output ``error_la`` (-60.5 ps, port to port) and from the memory request unit's write response index into its miss queue (-24.4 ps). The first came from the CompAck hand-off holding the arbiter's pointer when it displaced the pick. The arbiter now moves on in that cycle, which takes the CompAck off the pointer, and this was not timed again.
-
-Error reports
-~~~~~~~~~~~~~
-
-The slice's error reports now leave the slice through a register on every channel (see the slice notes, Errors), so the snoop response and CompAck tracker indices that select a protocol error's address end inside the slice. One slice after that change (``make synth TOP=dmsc_slice``), worst slack -11.6 ps, total negative slack -22.8 ps, 2 failing endpoints:
+Current figures
+~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
-     - ``u_send.host_lines_reg``
-     - 56
-     - 1
-     - -11.6
-   * - ``u_tracker.cand_reg``
-     - ``u_tracker.cand_reg``
-     - 36
-     - 1
-     - -11.1
-
-The group from input ``s_snprsp_tracker`` to output ``error_la`` is gone, and the P3 directory groups did not fail in this run. The two groups of the large build from the message crossbars into the error log start at the same tracker index selects, so they should now end in the new register, but the large build has not been synthesized with it.
-
-Two later runs of the same target moved the index paths into the new register instead. With the FIFO head select of the next change, input ``s_ack_tracker`` to ``report_la_reg`` failed by 23.7 ps (27 levels, 1 endpoint, and no other group). With the report payload also loaded in every cycle, input ``s_snprsp_tracker`` to ``report_la_reg`` failed by 72.4 ps (28 levels, 8 endpoints), behind the tracker's snoop targets into ``u_send.host_lines_reg`` (-197.5 ps, 47 endpoints) and into the send unit's response queue (-22.2 ps), so the payload load was put back on its valid bit. In the slice alone these paths start a fifth of a period late at the input. In the large build the message crossbars' output registers drive them, with the whole period for the path. Registering the three candidate addresses (CompAck, snoop response and dropped beat) before the choice by error kind would cut the paths further.
-
-Message checks and response pick
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-On a later tree one slice (``make synth TOP=dmsc_slice``) failed with a worst slack of -215.8 ps, total negative slack -12.0 ns, in these groups:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``s_snprsp_tracker``
-     - ``report_la_reg``
-     - 34
-     - 42
-     - -215.8
-   * - ``s_snprsp_tracker``
-     - ``u_tracker.g_entry[*].u_entry.rewrite_reg``
-     - 35
-     - 29
-     - -204.6
-   * - ``s_snprsp_tracker``
-     - ``u_tracker.g_entry[*].u_entry.update_reg``
-     - 34
-     - 29
-     - -149.9
-   * - ``s_snprsp_tracker``
-     - the entries' poison, snoop data, refetch, snoop beat, merge and line ready flags
-     - 28 to 32
-     - 57
-     - -104.9 to -32.8
-   * - ``u_send.rsp_pick_reg``
-     - ``u_send.rsp_pick_reg``
-     - 45
-     - 6
-     - -43.6
-   * - ``u_tracker.g_entry[*].u_entry.targets_reg``
-     - ``u_send.read_header_reg``
-     - 48
-     - 1
-     - -12.3
-   * - ``u_send.rsp_pick_reg``
-     - ``u_send.u_rsp_arbiter.mask_reg``
-     - 33
-     - 15
-     - -4.9
-
-The tracker array formed one "message is expected" bit by selecting the indexed tracker's snoop targets, data host and requester through a 128-way select, and broadcast it back to every entry's flags and to the choice of the error address. The send unit decoded its registered response pick into a mask in front of the 128-way round-robin arbiter, whose prefix over all requesters ended in one select that drove every grant and mask bit. Earlier runs showed the same shape from ``s_dat_tracker`` and ``s_ack_tracker``.
-
-The changes:
-
-* Every entry checks a CompAck, snoop response or host data beat against its own index, requester, targets and expected data. The OR of the entries' checks is used only for the error and for the line buffer's write of a host beat. A CompAck wakes a successor through its predecessor's own check, selected by the stored predecessor index.
-* A message that no entry takes has its error and tracker index registered, and the line address is selected from the registered index in the next cycle (see the slice notes, Errors). Only the protocol error report moves, by one cycle, so the snoop answer, snoop data and CompAck paths keep their cycles and the two-host ownership miss stays at 78 of 80.
-* The round-robin arbiter keeps its last winner as an index and finds the lowest request in the masked and the full vectors by a tree of two-way picks, so no select drives more than the index width. It gives the same grants as before, from reset on.
-* The send unit masks its last response pick from a one-hot register loaded with the grant, in place of a decode of the registered index.
-
-One slice after these changes (``make synth TOP=dmsc_slice``) has no failing endpoint. The worst slack is 48.9 ps, from the memory request unit's write response index into its miss queue, and the next is 90.0 ps into the send unit's read header. No message input, response pick or arbiter mask is among the 20 worst paths. The slice has 383,513 cells against 396,171 before, and the run took 316 processor seconds. The large build has not been synthesized with these changes.
-
-After the removal fixes and the tags without the implied slice bits were merged, one slice (``make synth TOP=dmsc_slice``) missed again by 43.5 ps, with a total negative slack of -183 ps in 7 endpoints. The memory request unit's write response index into its miss queue failed by 43.5 ps (34 levels, 2 endpoints), a path that passed with 48.9 ps in the run above at the same RTL. The P3 directory state into the P4 directory pointers and state failed by 27.5 ps and 8.7 ps (34 levels, 5 endpoints), through the write that a removed requester's outcome takes (design review, RV-2).
-
-Write response and removed requester's outcome
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The two groups above, read from the failing paths:
-
-* The write response index register drove the pending-write table's decode of the freed entry, which masks a tail freed in the same cycle out of the read lookup. Its fan-out to the 64 entries and the decode took 984 ps of the 2792 ps path, before the tail match, the lookup's found bit, the candidate release, the queue pop and the miss queue's level count.
-* All five directory endpoints were in way 6. The path ran from the state of way 0 through the directory's victim choice (class, rotate, encode and the add of the rotation) into the allocated way's write, which the removed requester's outcome takes as its way's write bit, and then through the maintenance decision's row select. For a matched way the allocation plays no part in that bit, but synthesis cannot see that.
-
-The changes:
-
-* The write response is also registered one-hot, decoded from the response tag before the register, and the table masks freed tails and clears its entries from it. The index stays for the freed entry's address and the chain and side-list compares.
-* The read issue forms the candidate release and the queue pop for either lookup result, and the lookup picks between them last.
-* The maintenance decision no longer writes a removed requester's outcome into the P3 row. The outcome state and pointers of every way and the ways it writes are registered at P4 beside the row as read, and P4 writes them over it on the way to the array. The write enable of the pass is unchanged, and the pass still decides on the set registered at P3 and writes at P4, so no cycle is added on the hit, miss, fill, CompAck or snoop path.
-
-One slice after these changes (``make synth TOP=dmsc_slice``), 384,832 cells against 381,893, worst slack -44.5 ps, total negative slack -161.9 ps, 5 failing endpoints:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - input ``s_ack_host``
-     - ``u_tracker.cand_reg``
-     - 24
-     - 4
-     - -44.5
-   * - input ``s_ack_host``
-     - ``u_tracker.cand_valid_reg``
-     - 24
-     - 1
-     - -13.5
-
-Neither changed group fails, and none of their paths is among the 20 worst, the last of which has 25.3 ps of slack. The new groups start at the CompAck host input, a fifth of a period late, and run through the tracker into its continuation candidate, whose RTL these changes leave as it was. The run before them had no such path among its 20 worst (down to 61.6 ps), so this group moves with the synthesis of the rest of the slice, as the memory request unit's did. In the large build the CompAck crossbar's output register drives the input with the whole period.
-
-The units alone give the same picture. The memory request unit (``make synth TOP=dmsc_mem_req``) has no failing endpoint and 282.4 ps of worst slack, from the read candidate's address through the lookup into the miss queue's prefetch buffer. The tag pipeline (``make synth TOP=dmsc_tag_pipe``) has no directory row path among its 20 worst, but fails by 25.1 ps in one endpoint, from the P3 replacement values through the cache victim choice and the victim token release into ``u_issue.victim_tokens_reg`` (35 levels). The same target on the tree before these changes had no failing endpoint and 116.7 ps of worst slack. That path's RTL is not changed either, and it does not fail in the slice.
-
-Whole large build
-~~~~~~~~~~~~~~~~~
-
-The large build has eight slices. Each takes its index on a port, so the slices are one module, and synthesis builds it once. Built flat, the whole design still grew past 15.7 GB with four threads and past 20 GB with two, and both runs were stopped. ``make synth`` therefore keeps the slice as a block and builds it apart, which takes 1,560 processor seconds and 10.2 GB. Logic is not optimized across a slice's ports, and paths that cross them are timed against an estimate of the border.
-
-The whole large build on the final tree (``make synth``), 3,910,786 cells, worst slack -98.3 ps, total negative slack -603.0 ps:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``u_regs.host_enable_reg``
-     - ``g_host[*].u_host_port.u_rsp_queue.g_flop.valid_reg``
-     - 33
-     - 3
-     - -98.3
-   * - ``u_regs.host_enable_reg``
-     - ``g_host[*].u_host_port.u_rsp_queue.full_reg``
-     - 32
-     - 4
-     - -86.5
-   * - ``u_rsp_queue.g_flop.read_pointer_reg``
-     - ``u_rsp_queue.full_reg``
-     - 35
-     - 1
-     - -68.5
-   * - ``u_rsp_queue.g_flop.read_pointer_reg``
-     - ``u_rsp_queue.g_flop.valid_reg``
-     - 36
-     - 1
-     - -66.6
-   * - ``u_regs.host_enable_reg``
-     - ``u_rsp_queue.level_reg``
-     - 31
-     - 4
-     - -33.1
-   * - ``u_rsp_queue.g_flop.read_pointer_reg``
-     - ``u_rsp_queue.level_reg``
-     - 35
-     - 1
-     - -30.9
-   * - ``u_regs.host_enable_reg``
-     - ``u_rsp_credit.pending_reg``
-     - 31
-     - 4
-     - -18.6
-
-Every failing path ends in a host port's response queue or its response credit, and none starts or ends in a slice. The host enable bits leave the register block and reach the queue's push and pop within the same cycle, and the queue's read pointer runs through its head select into its own full and valid flags. The host port alone of the large build met timing on an older tree, with the enable on an input port a fifth of a period late. The port now registers its fence and decodes the response head in a stage of its own (see Host port fence and response head below).
-
-Layout build tag arrays
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The whole layout build (``make gate-reset``) is synthesized with the same script and corner as ``make synth``. On the tree before this change it failed only in each slice's tag pipeline, from the P4 write set and valid into the read registers of the flop-based RRPV arrays (14 levels). Every bank's tag, RRPV and directory RAM takes the P4 write row when the write set's bank is its own and the read row otherwise, and that compare fed two single-strength gates that each drove 22 address select loads with a 1.4 ns slew, ahead of the array's read decode.
-
-The tag arrays now decode the bank of the P3 set and register it one-hot, gated by the pass being live and by its cache and directory write bits, so each bank's address select is a flop output. The register holds exactly what the P4 compare gave, and a bound assertion checks it against the P4 write in every cycle. No pass gains a cycle and the RAM wrappers are unchanged.
-
-.. list-table::
-   :header-rows: 1
-
-   * - tree
+   * - build
      - worst slack (ps)
      - total negative slack (ps)
-     - failing endpoints
-     - failing groups
-   * - before the change
-     - -233.0
-     - -7,153.2
-     - 68
-     - 2, P4 set and valid into the RRPV read registers
-   * - with the change
-     - -103.6
-     - -125.2
-     - 2
-     - 1, P3 directory state into the P4 eviction address
-
-No path into an RRPV, tag or directory array fails with the change. The remaining group runs through the P3 decision into ``p4_evict_la_reg`` (31 levels), fails by 103.6 ps in one slice and 21.6 ps in the other, and did not fail in the run before the change, whose RTL differs only in the tag arrays and their wiring. Both runs took about 350 to 390 processor seconds and 3 GB.
-
-One slice of the large build (``make synth TOP=dmsc_slice``) had no failing endpoint with the change, with a worst slack of 76.9 ps from the P3 directory match into the P4 directory pointers and 382,244 cells. The same target on the tree before the change gave -43.5 ps, a total negative slack of -183.1 ps in 7 endpoints, from the memory request unit's write response index into its miss queue and from the P3 directory state into the P4 directory pointers and state.
-
-Final tree
-~~~~~~~~~~
-
-With every change above merged, one slice of the large build (``make synth TOP=dmsc_slice``) has no failing endpoint, with a worst slack of 22.3 ps, 381,972 cells, 318 processor seconds and 2.5 GB. The whole layout build (the synthesis of ``make gate-reset``, 652,469 cells) has no failing endpoint either, with a worst slack of 23.9 ps. The whole large build fails by 98.3 ps in the host ports' response queues, as listed under Whole large build.
-
-Host port fence and response head
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Both failing groups of the whole large build ran through a host port's response queue. The host enable left the register block, became the port's fence and went through the removed answer logic into the port's snoop response valid. The queue's head was selected by the read pointer, and its opcode decode and the snoop table compare decided the same valid and the CompAck valid. The valids went through the crossbars' arbitration, came back as their readies, and decided the pop into the queue's level and flags and the response credit, all in one cycle.
-
-We took the fence and the ready off the queue:
-
-* Each port registers its fence (``fence_reg``), and everything in the port uses the register except the reset of the egress credit counts. A port therefore starts and stops dropping one cycle later than before. The interface specification gives the cycles under Host removal, and the host port checker asserts that nothing reaches the host from the second cycle of a fence.
-* The egress credit counts clear on the fence as it arrives, one cycle before the senders stop. A credit that a host returns in the first cycle of its enable is then kept, and no message is sent on a cleared count.
-* Responses leave the queue through a two-entry head stage. Each entry holds the response with its opcode and its slice check decoded on entry. The queue pops whenever the second entry is free, which is a register, so its pointers, level and flags no longer depend on the readies or the fence. The readies now end in the head entry's enables, the stage's two valid flags and the response credit. The second entry takes every arrival behind a valid head, also one that moves on to the head in the same cycle, so its enables do not depend on the readies.
-* A response that arrives while the queue is empty and the stage has room is written into the stage directly. It reaches the slices in the cycle after it arrives, as it did from the queue, so CompAcks and snoop responses gain no cycle. The second entry covers the cycle in which the head is taken, so the slices can take one response per cycle. Credits still return when a response leaves the head, and the queue and the stage together never hold more than ``RSP_CREDITS``.
-
-The host unit test now checks that a response reaches the slices in the cycle after the host sends it, and that the slices take one response per cycle for at least 100 cycles in a row with six credits (1,008 in ``make test-one TEST=host`` on fd7051e). On the small build ``hit_latency`` gave 12 cycles and ``ownership_contention`` 78 cycles for the two-host miss, as before (``make test-one TEST=small/hit_latency`` and ``small/ownership_contention``).
-
-The host port alone at the large build's parameters (``make synth TOP=dmsc_host_port``):
-
-.. list-table::
-   :header-rows: 1
-
-   * - tree
-     - cells
-     - registers
-     - worst slack (ps)
-     - worst path
-   * - before the change (3e1df18)
-     - 25,431
-     - 6,143
-     - 533.3
-     - input ``fence`` into ``u_req_credit.pending_reg``
-   * - with the change (fd7051e)
-     - 25,042
-     - 6,178
-     - 688.0
-     - input ``s_comp_valid`` into ``u_req_credit.pending_reg``
-
-The port alone never failed, because its fence and readies are inputs a fifth of a period late, and no response path was among its 20 worst paths in either run. The new worst path runs from the slices' responses through the error answer of an illegal request into the request credit return, which the change does not touch. The laid out port (``make pnr-dmsc_host_port``, layout build parameters) with the change has 32,119 placed cells, a setup slack of 1,326.9 ps at the slow corner and 1,462.4 ps at the fast one, a hold slack of 26.9 and 16.8 ps, no router DRC violation, and a routed netlist proved equal to the RTL. The flow took 39 s. The release tree gave 32,719 cells, 1,260.6 and 1,422.3 ps of setup slack and 30.8 and 16.1 ps of hold slack (README, Layout).
-
-With the change, the whole layout build (``make gate-reset``) has 653,189 cells against 652,469 on 3e1df18 and no failing endpoint, with a worst slack of 25.8 ps against 23.9 ps, both in a slice's P3 directory state into the P4 eviction address. No host port path is among its 20 worst paths in either run, and its netlist still leaves reset with every control output known.
-
-We have not synthesized the whole large build with this change. The group from the host enable should be gone, because the fence now ends in the port's own register and the queue's registers take nothing from the readies. The group from the read pointer is replaced by one from the head entry through the snoop table compare, the crossbars and their readies into the head entry's enables, the stage's valid flags and the response credit. It no longer holds the head select or the level arithmetic, but the head entry's enable has a fan-out of about 17 flops, so its margin in the large build is still to be measured.
-
-Request allocation and continuation candidate
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-On 2916f6d, where the whole large build had no failing endpoint, one slice of the large build (``make synth TOP=dmsc_slice``) failed by 30.6 ps, with a total negative slack of -135.5 ps in 6 endpoints and 380,873 cells. Its one group ran from a request tracker's ``valid_reg`` through the free tracker's priority encode, ``s_req_ready`` and the accept into every entry's compare of the request index with its own, and ended in the entry's ``targets_reg`` (23 levels, fan-outs of 76 to 98).
-
-The changes:
-
-* The next free request tracker is picked one cycle ahead and held one-hot in ``u_issue.pick_reg``, with its index and a found bit. The pick is the lowest free tracker of the registered valid vector, and on an accept the same vector less the tracker being taken, so the accept only drives a 2:1 select in front of the register. ``s_req_ready`` is the found bit with ``init_done`` and the new-request queue's ready, and an entry allocates on ``s_req_valid`` and its own bit of the pick. The tracker checker asserts that the allocation is one-hot and lands on a free request tracker, and the tracker proof checks that a request is taken exactly when a tracker was free in the cycle before and was not the one taken then.
-* The continuation candidate is also held one-hot (``u_issue.cand_onehot_reg``), loaded from the hand-off vector or the arbiter's grant. Its fields are taken by AND-OR over that register, and each entry's issue enable reads its own bit of it, so no index decode stands between the candidate register and the P0 conflict check.
-
-The first change moves one cycle of acceptance. A tracker whose valid falls at the end of a cycle can take a request from the second cycle after, not the first, and the request takes the lowest tracker that was free in the cycle before, so the tracker index seen at the ports can differ from the old choice. The ready differs from before only when every free tracker was freed in the cycle before, and it then rises one cycle later. The candidate change keeps every port cycle for cycle.
-
-One slice with the allocation change alone (``make synth TOP=dmsc_slice`` on 9132941) has no failing path through ``s_req_ready`` or an allocate enable, and none is among its 20 worst paths. It failed instead by 155.6 ps, with a total negative slack of -6,903.7 ps in 94 endpoints and 384,252 cells, in one start point. Every failing endpoint ran from the continuation candidate ``u_issue.cand_reg`` through the decode of the index, the select of the candidate's line and fields, the P0 conflict check and the continuation ready into the issue enable of every entry, and ended in the entries' pass flags (26 to 33 levels). That path had not been among the 20 worst paths on 2916f6d, whose RTL on it is the same.
-
-One slice with both changes (``make synth TOP=dmsc_slice`` on 4a5abc5) has no failing endpoint in the trackers, and no tracker path is among its 20 worst. It fails by 202.9 ps, with a total negative slack of -24,007.2 ps in 373 endpoints and 400,770 cells, against 384,252 before the candidate change. Every failing endpoint starts at ``u_tag_pipe.u_check.p3_dir_match_reg``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_commit.p4_record_way_reg``
-     - 32
-     - 3
-     - -202.9
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_commit.p4_targets_reg``
-     - 25
-     - 16
-     - -139.8
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_commit.p4_cache_tag_reg``
-     - 25
-     - 312
-     - -134.9
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_commit.p4_outcome_pointers_reg``
-     - 28
-     - 32
-     - -133.8
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_commit.p4_record_valid_reg``, ``p4_outcome_state_reg``
-     - 26 to 29
-     - 2
-     - -37.0
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_arrays.dir_write_bank_reg``
-     - 26
-     - 8
-     - -26.4
-
-None of these groups failed on 9132941, and the tag pipeline's RTL is the same in both runs, so this is the margin of the P3 directory decision moving with an unrelated change rather than a path that the candidate change made longer. The worst path leaves the match register with a fan-out of 42 and spends its first nine levels, about 1.5 ns, in OR and inverter trees of fan-outs 19 to 86, which as the RTL reads are the directory's hit and lowest-match terms of the way match, before the request and maintenance decisions. A registered hit and lowest match formed at P2 from the array's match takes those levels off P3 without adding a cycle (next section). Both runs took about 130 to 145 processor seconds and 2.3 GB.
-
-On the small build ``hit_latency`` gives 12 cycles and ``ownership_contention`` 78 cycles for the two-host miss with both changes (``make test-one TEST=small/hit_latency`` and ``small/ownership_contention``).
-
-P3 directory match reduction
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-On fbd5cfd, one slice of the large build (``make synth TOP=dmsc_slice``) failed by 181.2 ps, with a total negative slack of -3,024.7 ps and 388,554 cells. Every failing group started at ``u_tag_pipe.u_check.p3_dir_match_reg``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - worst slack (ps)
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_commit.p4_record_way_reg``
-     - 31
-     - -181.2
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_commit.p4_outcome_pointers_reg``
-     - 24
-     - -122.9
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_commit.p4_outcome_state_reg``
-     - 25
-     - -114.8
-   * - ``u_tag_pipe.u_check.p3_dir_match_reg``
-     - ``u_tag_pipe.u_arrays.dir_write_bank_reg``
-     - 25
-     - -13.0
-
-The first nine levels of each path were the OR and inverter trees that reduced the match to the directory's hit, its one-hot lowest way and that way's index, with fan-outs of 19 to 86. The directory, its overflow probe and the maintenance decision each formed these terms again at P3.
-
-The tag check now reduces the array's match at P2 and registers the hit, the lowest way and its index beside ``p3_dir_match_reg``. The directory, the probe and the maintenance decision take them from those registers. No pass gains a cycle, and every port of the tag pipeline keeps its values cycle for cycle. The directory checker asserts in every pass that the three registers agree with the match.
-
-One slice after this change (``make synth TOP=dmsc_slice`` on 3c71db8), 389,522 cells, worst slack -109.8 ps, total negative slack -542.2 ps:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``u_data_array.result_double_reg``
-     - ``u_tracker.g_entry[*].u_entry.update_reg``
-     - 29
-     - 6
-     - -109.8
-   * - ``u_data_array.result_double_reg``
-     - ``u_tracker.g_entry[*].u_entry.refetch_reg``
-     - 28
-     - 1
-     - -52.2
-   * - ``u_data_array.result_double_reg``
-     - ``u_tracker.g_entry[*].u_entry.rewrite_reg``
-     - 28
-     - 4
-     - -37.0
-   * - ``u_tag_pipe.u_check.p3_rrpv_reg``
-     - ``u_tag_pipe.u_issue.victim_tokens_reg``
-     - 34
-     - 1
-     - -33.6
-   * - ``u_data_array.result_double_reg``
-     - ``u_tracker.g_entry[*].u_entry.merge_reg``
-     - 27
-     - 2
-     - -29.6
-   * - ``u_data_array.result_double_reg``
-     - ``u_tracker.g_entry[*].u_entry.snoop_data_reg``
-     - 27
-     - 1
-     - -6.9
-
-No group starts at the directory match. The worst group now runs from the data array's ``result_double_reg``, whose first bit drives 131 loads, into the tracker entries' update, refetch, rewrite, merge and snoop data flags. We have not changed that path or synthesized the large build with this change.
-
-On the small build ``hit_latency`` gives 12 cycles and ``ownership_contention`` 78 cycles for the two-host miss with this change (``make test-one TEST=small/hit_latency`` and ``small/ownership_contention``).
-
-On 23a7ab4, which adds classes, way masks and the bandwidth regulator to these changes, one slice (``make synth TOP=dmsc_slice``) gives the same groups and figures, and the whole large build (``make synth``, the slice kept as a block) has no failing endpoint, with a worst slack of +156.1 ps, 3,912,974 cells and 580,513 registers (11.0 GB at its peak). A per-entry decode of the double-bit result, registered beside ``result_double_reg`` in the data array, would take the 131-load fan-out off the worst group (next section).
-
-Double-bit flags and victim tokens
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-On f4b92bf, one slice of the large build (``make synth TOP=dmsc_slice``) still failed in the two groups above, with a worst slack of -109.8 ps, a total negative slack of -542.2 ps in 15 endpoints and 389,522 cells. The worst path spent its first 750 ps in ``result_double_reg`` and its inverter, with 131 and 132 loads. It then reduced the flags to the P7 drop, which went to every tracker entry and, through the line buffer's write port, to the host data arbitration and every entry's beat flags. The token path ran the P3 victim choice into the victim's dirty state, the pass's use of a victim buffer entry and the token release, and then through the pool's adder.
-
-The changes:
-
-* The data array registers the double-bit flags a second time at the end of P6, split by groups of 16 trackers (``result_double_group_reg``, eight groups in the large build). A group's flags are zero unless the read's tracker is in the group. P7 forms the drop, the rewrite request and the data result once for each group, and each entry takes its group's results and compares only the low four bits of the tracker index. The pipeline's own results (the line buffer write, the bypass, the bank write and the error store) are the OR over the groups. ``result_double_reg`` keeps the poison, the error log and the error store's data.
-* The token release is registered at P4 (``u_issue.token_release_reg``) and reaches the pool a cycle later. P0 counts the registered release as a free token, both for the issue and for the reservation from the memory request unit.
-
-No event moves by a cycle. The group results are the same signals as before in the same cycle, and the pool with its registered release holds what the pool held when it took the release at P3. The tag data checker asserts that the drop taken from the group copy matches the result's own flags and that each group's results are the pipeline's results for a tracker of that group. The issue checker keeps a count that takes the release at P3 and asserts that it equals the pool plus the registered release. The slice unit tests (``make test-one TEST=slice``, ``slice/directed`` and ``slice/wide``) print the same log line for line as before the change, including the 9-cycle read hit and the worst ReadOwn latency. On the small build ``hit_latency`` gives 12 cycles and ``ownership_contention`` 78 cycles for the two-host miss, as before (``make test-one TEST=small/hit_latency`` and ``small/ownership_contention``). These two and ``random_mix``, ``read_error_poison``, ``dirty_double_bit_read``, ``dirty_single_bit_read``, ``rewrite_second_upset``, ``rewrite_clean_double``, ``errors_same_cycle``, ``flush_corrected_word`` and ``dr6_bresp_poison`` pass on the small build with the checkers on and print the same logs as before the change.
-
-One slice after the change (``make synth TOP=dmsc_slice`` with the RTL of 21b5486) has no failing endpoint, with a worst slack of +145.5 ps, 390,651 cells and 49,125 registers, against 49,054 before. Synthesis now also folds the 2,000 worst endpoints into groups whatever their slack (``worst_groups.txt``). The ten worst groups:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``u_send.u_data_arbiter.last_reg``
-     - ``u_send.read_header_reg``
-     - 33
-     - 13
-     - 145.5
-   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
-     - ``u_tracker.g_entry[*].u_entry.record_valid_reg``
-     - 31
-     - 2
-     - 148.6
-   * - ``u_send.u_data_arbiter.last_reg``
-     - the line buffer's ``u_high`` macros
-     - 25
-     - 5
-     - 175.0
-   * - ``u_send.u_data_arbiter.last_reg``
-     - the line buffer's ``u_low`` macros
-     - 25
-     - 5
-     - 175.0
-   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
-     - ``u_tracker.g_entry[*].u_entry.wait_reserve_reg``
-     - 30
-     - 2
-     - 181.2
-   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
-     - ``u_tracker.g_entry[*].u_entry.read_reg``
-     - 31
-     - 2
-     - 190.9
-   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
-     - ``u_tracker.g_entry[*].u_entry.targets_reg``
-     - 30
-     - 15
-     - 230.5
-   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
-     - ``u_tracker.g_entry[*].u_entry.grant_reg``
-     - 30
-     - 2
-     - 230.7
-   * - ``u_send.u_data_arbiter.last_reg``
-     - ``u_tracker.g_entry[*].u_entry.data_leaving_reg``
-     - 31
-     - 9
-     - 235.2
-   * - ``u_walker.u_queue.g_flop.read_pointer_reg``
-     - ``u_tracker.g_entry[*].u_entry.rsp_op_reg``
-     - 30
-     - 2
-     - 240.7
-
-None of the 2,000 worst endpoints, whose slack reaches 313.5 ps, has its worst path start in the data array's result registers or in the tag check's P3 RRPV, and neither the token pool nor the registered release is among them. The two groups that now lead, from the send unit's data arbiter and from the maintenance walker's result queue into the tracker entries, are not changed here. The large build has not been synthesized with this change.
-
-Continuation acceptance and the init walk select
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-On dc00c07 the whole large build (``make synth``) failed by 82.7 ps, with a total negative slack of -19,531.9 ps and 3,929,109 cells. Every failing path started at the continuation candidate ``u_issue.cand_onehot_reg`` and ran through the candidate's fields, the P0 conflict check and the continuation ready into the issue input of every tracker entry (24 to 29 levels). The RTL sets only ``in_pipe_reg`` from that input, but the paths ended in most of the entry's flags (feed, merge, read, fill and others). One slice synthesized alone met the clock on the same tree, and its own paths from the maintenance walker's queue through the maintenance issue into the same flags were its second worst group.
-
-The whole layout build (the synthesis of ``make gate-reset`` on dc00c07, 662,206 cells) failed by 79.2 ps, from the tag arrays' ``walk_done_reg`` into the read registers of the flop-based RRPV arrays (14 levels). The done flag selected the walk row ahead of the write and read rows in every bank's address, and it also zeroes the write data of every bank, so its net had thousands of loads.
-
-The changes:
-
-* Each tracker entry registers its issue (``issued_reg``) and counts the registered copy as in the pipeline until ``in_pipe_reg`` takes it in the next cycle. The continuation ready, the new-request issue and the maintenance issue now end in one flop per entry. The entry's readies, completion, feed and response admission and its ``in_pipe`` output read either of the two (``in_pipe_now``), which equals the old flag in every cycle, because a tracker is never allocated, completed, ordered or finished at P6 in its own issue cycle. The entry checker keeps the old flag as a model and asserts that ``in_pipe`` matches it in every cycle.
-* The tag arrays' registered write bank select (``cache_write_bank_reg`` and ``dir_write_bank_reg``) now also holds the init walk, formed a cycle early from the walker's next row. The RAMs take their write and enable from it, and the address takes the write side row only when it is set. The done flag now picks only between the walk row and the P4 row on the write side, and it still zeroes the write data. The tag arrays checker asserts the select against the P4 write and the walk.
-
-No port moves by a cycle. While the walk is past the last row of the smaller array, that array's address now shows the read row instead of the walk row. Its enable is low then, as it was before, so nothing is read or written.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - commit
-     - cells
-     - worst slack (ps)
-     - total negative slack (ps)
-   * - ``make synth``
-     - dc00c07
-     - 3,929,109
-     - -82.7
-     - -19,531.9
-   * - ``make synth``
-     - 6f6648e
-     - 3,938,260
-     - +9.2
-     - 0
-   * - ``make synth TOP=dmsc_slice``
-     - 2335b74
-     - 390,651
-     - +145.5
-     - 0
-   * - ``make synth TOP=dmsc_slice``, entry change alone
-     - c8f3d5c
-     - 390,322
-     - +179.0
-     - 0
-   * - ``make synth TOP=dmsc_slice``
-     - 6f6648e
-     - 390,848
-     - +110.9
-     - 0
-   * - ``make gate-reset`` (synthesis)
-     - dc00c07
-     - 662,206
-     - -79.2
-     - not recorded
-   * - ``make gate-reset`` (synthesis)
-     - 6f6648e
-     - 665,935
-     - +115.5
-     - 0
-
-The large build took 674 processor seconds and 9.6 GB, and the layout build 159 processor seconds and 2.9 GB. In the large build none of the 2,000 worst endpoints, whose slack reaches 121.0 ps, starts at the continuation candidate. Its worst groups on 6f6648e lie outside the trackers:
-
-.. list-table::
-   :header-rows: 1
-
-   * - start
-     - end
-     - levels
-     - endpoints
-     - worst slack (ps)
-   * - ``u_mem_req.u_fill_skid.main_valid_reg``
-     - ``u_send.read_header_reg``
-     - 32
-     - 112
-     - 9.2
-   * - ``u_send.rsp_pick_reg``
-     - ``g_host[*].u_host_port.u_req_credit.pending_reg``
-     - 38
-     - 4
-     - 15.5
-   * - ``u_send.rsp_pick_reg``
-     - ``g_host[*].u_host_port.req_unreturned_reg``
-     - 39
-     - 4
-     - 16.6
-   * - ``u_tag_pipe.u_check.p3_dir_state_reg``
-     - ``u_tag_pipe.u_commit.p4_cache_tag_reg``
-     - 29
-     - 1,596
-     - 21.1
-   * - ``u_mem_req.u_fill_skid.main_valid_reg``
-     - ``u_tracker.g_entry[*].u_entry.read_reg``
-     - 28
-     - 112
-     - 74.9
-
-The large build therefore meets 360 MHz with 9.2 ps to spare, far below the 100 ps we aim for, since the slice's figure moves by up to 200 ps between unrelated changes. In the layout build the worst group now starts at ``cache_write_bank_reg`` and ends in the RRPV read registers (11 levels), and the whole layout build netlist leaves reset with every control output known (``make gate-reset``).
-
-Prefetch request input
-~~~~~~~~~~~~~~~~~~~~~~
-
-With the slice's prefetch kind merged, the whole large build (``make synth``) failed by 411.7 ps, with a total negative slack of -1,960,947.6 ps. Every failing group started at the router's demand head valid, ``u_request_router.g_slice[*].head_valid_reg``, and ended in the tracker entries' flags (20 to 26 levels). The head valid steers the 2:1 select between the demand head and the prefetch register, and each opcode bit out of that select loads the opcode register of every tracker entry (109 loads). The tracker decoded opcode 6 from those bits for its prefetch budget, so the allocation enable of every entry waited on three high fan-out nets in series before its own fan-out.
-
-The router now sends a prefetch bit beside the opcode (``m_req_prefetch`` into the slice's ``s_req_prefetch``). It is formed from the head valid and the head's stored opcode, so it equals the decode whenever the request is valid. The tracker's budget drop, acceptance, prefetch flags, new-request queue and prefetch slot read the bit, and the entries still store the opcode. No port of the block and no cycle changes. The slice unit tests drive the bit from their opcode, and the router's unit test checks it against the opcode in every valid cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - commit
-     - cells
-     - worst slack (ps)
-     - total negative slack (ps)
-   * - ``make synth``, before the change
-     - not recorded
-     - 4,112,839
-     - -411.7
-     - -1,960,947.6
-   * - ``make synth``
-     - 0f08505
-     - 4,117,358
-     - +9.4
-     - 0
-
-The run on 0f08505 took 621 processor seconds and 10.2 GB. None of its 24 worst groups, whose slack reaches 236.9 ps, starts in the router. The worst three are the maintenance unit's range registers into the P4 scan ways (+9.4 ps and +14.8 ps, 25 and 26 levels) and the P4 taken flags into the line buffer's read row (+18.8 ps, 30 levels), neither of which the change touches. The host port's stride detector follows, from ``update_la_reg`` into its entry and update registers (+59.0 ps, 41 levels). The synthesis estimate of the layout misses the clock by 57 ps on a path from the write data crossbar into the slice's host data input, so the margin is not yet the 100 ps we aim for.
+     - worst group
+   * - one slice (``make synth TOP=dmsc_slice``)
+     - TBD-FIGURE
+     - TBD-FIGURE
+     - TBD-FIGURE
+   * - whole large build (``make synth``)
+     - TBD-FIGURE
+     - TBD-FIGURE
+     - TBD-FIGURE
+   * - whole layout build (``make gate-reset``)
+     - TBD-FIGURE
+     - TBD-FIGURE
+     - TBD-FIGURE
