@@ -80,6 +80,9 @@ module dmsc_maint_walker #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire fifo_valid;
+  wire fifo_ready;
+  wire [ENTRY_W-1:0] fifo_out;
   wire queue_out_valid;
   wire queue_out_ready;
   wire [ENTRY_W-1:0] queue_out;
@@ -97,11 +100,37 @@ module dmsc_maint_walker #(
       .s_valid(push),
       .s_ready(queue_in_ready),
       .s_data ({s_scan_retry, s_scan_ways, s_scan_la, s_scan_set}),
-      .m_valid(queue_out_valid),
-      .m_ready(queue_out_ready),
-      .m_data (queue_out),
+      .m_valid(fifo_valid),
+      .m_ready(fifo_ready),
+      .m_data (fifo_out),
       .level  (queue_level)
   );
+
+  // HEAD REGISTER
+  // The head is read from a register, because the queue's read select was late for the
+  // tracker allocation. The register refills in the cycle it empties and only adds room
+  // behind the reserved queue.
+  reg               head_valid_reg;
+  reg [ENTRY_W-1:0] head_reg;
+
+  assign fifo_ready = ~head_valid_reg | queue_out_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_valid_reg <= 1'b0;
+    end else if (fifo_ready) begin
+      head_valid_reg <= fifo_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fifo_ready && fifo_valid) begin
+      head_reg <= fifo_out;
+    end
+  end
+
+  assign queue_out_valid = head_valid_reg;
+  assign queue_out = head_reg;
 
   wire                      head_retry = queue_out[ENTRY_W-1];
   wire [     SCAN_WAYS-1:0] head_ways = queue_out[SET_W+SCAN_WAYS*LA_W+:SCAN_WAYS];
@@ -112,10 +141,11 @@ module dmsc_maint_walker #(
   // Ways of the head entry are taken lowest first. Each gets a maintenance tracker in the
   // cycle it is armed, and the armed action waits for the maintenance share.
   reg  [     SCAN_WAYS-1:0] taken_reg;
-  reg                       armed_reg;
-  reg  [     TRACKER_W-1:0] armed_tracker_reg;
-  reg  [          LA_W-1:0] armed_la_reg;
   reg  [MAINT_TRACKERS-1:0] claimed_reg;
+  wire                      armed_valid;
+  wire                      armed_room;
+  wire [     TRACKER_W-1:0] armed_tracker;
+  wire [          LA_W-1:0] armed_la;
   wire [     SCAN_WAYS-1:0] ways_left = head_ways & ~taken_reg;
   wire [         WAY_W-1:0] way_index;
   wire                      way_found;
@@ -141,21 +171,34 @@ module dmsc_maint_walker #(
 
   // A head that is not a retry always has a way left, because an entry is queued only with a
   // way or as a retry and it leaves when its last way is armed. The arm therefore does not
-  // wait for the way encode, whose found bit came late for the tracker allocation.
-  wire action_issue = armed_reg & m_op_ready;
-  wire arm_open = ~armed_reg | action_issue;
+  // wait for the way encode, whose found bit came late for the tracker allocation. Two
+  // actions can be armed, so the arm waits for no ready of this cycle.
   wire head_action = queue_out_valid & ~head_retry;
-  wire arm = head_action & free_found & arm_open;
+  wire arm = head_action & free_found & armed_room;
   wire last_way = ((ways_left & ~({{(SCAN_WAYS - 1) {1'b0}}, 1'b1} << way_index)) ==
       {SCAN_WAYS{1'b0}});
   wire [TRACKER_W-1:0] arm_tracker = MAINT_BASE[TRACKER_W-1:0] +
       {{(TRACKER_W - MAINT_W) {1'b0}}, free_index};
   wire [LA_W-1:0] arm_la = head_la[way_index*LA_W+:LA_W];
 
+  // ARMED ACTIONS
+  dmsc_skid #(
+      .WIDTH(TRACKER_W + LA_W)
+  ) u_armed (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(arm),
+      .s_ready(armed_room),
+      .s_data ({arm_tracker, arm_la}),
+      .m_valid(armed_valid),
+      .m_ready(m_op_ready),
+      .m_data ({armed_tracker, armed_la})
+  );
+
   // SCANS
   // Actions go first, then a set found with an error is scanned again, then the walk.
-  wire retry_scan = queue_out_valid & head_retry & ~armed_reg;
-  wire walk_scan = sets_left & room & ~armed_reg & ~retry_scan;
+  wire retry_scan = queue_out_valid & head_retry & ~armed_valid;
+  wire walk_scan = sets_left & room & ~armed_valid & ~retry_scan;
   wire scan_valid = retry_scan | walk_scan;
   wire scan_issue = scan_valid & m_op_ready;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -173,7 +216,6 @@ module dmsc_maint_walker #(
       set_reg     <= {COUNT_W{1'b0}};
       flight_reg  <= {FLIGHT_W{1'b0}};
       taken_reg   <= {SCAN_WAYS{1'b0}};
-      armed_reg   <= 1'b0;
       claimed_reg <= {MAINT_TRACKERS{1'b0}};
     end else begin
       if (walk_start) begin
@@ -195,28 +237,15 @@ module dmsc_maint_walker #(
         taken_reg <= taken_reg | ({{(SCAN_WAYS - 1) {1'b0}}, 1'b1} << way_index);
       end
 
-      if (arm) begin
-        armed_reg <= 1'b1;
-      end else if (action_issue) begin
-        armed_reg <= 1'b0;
-      end
-
       claimed_reg <= arm ? ({{(MAINT_TRACKERS - 1) {1'b0}}, 1'b1} << free_index) :
           {MAINT_TRACKERS{1'b0}};
     end
   end
 
-  always @(posedge clk) begin
-    if (arm) begin
-      armed_tracker_reg <= arm_tracker;
-      armed_la_reg      <= arm_la;
-    end
-  end
-
-  assign m_op_valid = armed_reg | scan_valid;
-  assign m_op_scan = ~armed_reg;
-  assign m_op_tracker = armed_tracker_reg;
-  assign m_op_la = armed_reg ? armed_la_reg : retry_scan ? retry_la_wide[LA_W-1:0] :
+  assign m_op_valid = armed_valid | scan_valid;
+  assign m_op_scan = ~armed_valid;
+  assign m_op_tracker = armed_tracker;
+  assign m_op_la = armed_valid ? armed_la : retry_scan ? retry_la_wide[LA_W-1:0] :
       walk_la_wide[LA_W-1:0];
 
   assign m_alloc_valid = arm;
@@ -249,7 +278,7 @@ module dmsc_maint_walker #(
   assign walk_phase = cache_reg;
 
   // DONE
-  assign walk_done = ~walking_reg & ~queue_out_valid & ~armed_reg &
+  assign walk_done = ~walking_reg & ~fifo_valid & ~queue_out_valid & ~armed_valid &
       (flight_reg == {FLIGHT_W{1'b0}}) & (claimed_reg == {MAINT_TRACKERS{1'b0}}) & (&maint_free);
 
 endmodule
