@@ -785,7 +785,7 @@ Trackers
 * The victim line compare of a deferred eviction is registered at P4, and the eviction tracker settles at P5 behind its victim line's tail.
 * Each entry checks a CompAck, snoop response or host data beat against its own index, requester, targets and expected data, in place of a 128-way select broadcast back to the entries. The OR of the checks serves only the error and the line buffer's write of a host beat.
 * A message that no entry takes has its error and tracker index registered, and its line address is selected from that register in the next cycle (see the slice notes, Errors). The protocol error report is therefore one cycle later than the message.
-* The maintenance walker arms a line action without waiting for the encode of its way. A queue head that is not a retry always has a way left, because an entry is queued only with a way or as a retry and leaves when its last way is armed. The walker checker asserts this.
+* The maintenance walker allocates a maintenance tracker from registers and a short encode. Its queue head is read from a register that refills in the cycle it empties, so an action reaches the pipeline one cycle later when the queue was empty. Up to two armed actions wait in a register slice, so the arm waits for no ready of the same cycle and the action rate is one per cycle. The arm does not wait for the encode of the way either, because a queue head that is not a retry always has a way left (an entry is queued only with a way or as a retry and leaves when its last way is armed). The walker checker asserts this.
 * The router sends a prefetch bit beside the opcode (``m_req_prefetch`` into the slice's ``s_req_prefetch``), formed from the demand head's valid and stored opcode. The tracker's budget drop, acceptance and queues read the bit, and the trackers' prefetch flags load from a decode of the opcode, which leaves the bit few loads. The tracker checker asserts that the bit equals the decode whenever the request is valid.
 
 Data array and send unit
@@ -826,13 +826,13 @@ Current figures
      - total negative slack (ps)
      - worst group
    * - one slice (``make synth TOP=dmsc_slice``)
-     - TBD-FIGURE
-     - TBD-FIGURE
-     - TBD-FIGURE
+     - +104.8
+     - 0
+     - ``u_tag_pipe.u_data.p7_tracker_reg`` into the line buffer's read row (23 levels)
    * - whole large build (``make synth``)
-     - TBD-FIGURE
-     - TBD-FIGURE
-     - TBD-FIGURE
+     - +18.0
+     - 0
+     - a slice's ``u_send.rsp_pick_reg`` into a host port's request credit (41 levels), then ``u_maint.start_la_reg`` into ``p4_scan_ways_reg`` at +18.9
    * - whole layout build (``make gate-reset``)
      - TBD-FIGURE
      - TBD-FIGURE

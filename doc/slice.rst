@@ -431,9 +431,9 @@ A read whose pass does not take the prefetch over after all (an ECC replay or a 
 
 The hit path keeps its depth. The PREFETCHED check is a compare of the hit way's state, which P3 already reads, and the CLEAN write rides on the hit's row write at P4. The two first passes that gain a row write on a PREFETCHED hit need no new hold, because P0 already holds the bank of every pass in P3. The P0 slot adds one term to the source select, steered by the valids that already exist, and its conflict check runs on the slot head's set in parallel with the others. An operation that meets only prefetch passes in P1 to P3 neither waits on the conflict check nor goes through the new-request stage for them, as described above.
 
-In synthesis of one slice of the large build (``make synth TOP=dmsc_slice``) with the prefetch kind, the kill and the takeover, the worst slack was 61.5 ps with no failing endpoint (402,160 cells, 51,404 registers), against 145.5 ps on the tree before them. With the memory request unit's prefetch flag and handover merged, and no change to the tag pipeline, the same run misses by 65.9 ps (404,104 cells, 51,429 registers) in four groups from the P3 directory state into the P4 eviction address, directory pointers, cache tags and directory write bank. These are the groups that already led before the prefetch kind. Four paths were cut on the way there. The age drop reaches the tracker entries from a register, the takeover's fill hold at P2 is formed from registers alone instead of the entries' fill-taken compare, a poisoned prefetch fill only cancels its bank write queue push, and the RRPV select of a PREFETCHED write hit does not wait for the owner check.
+Four paths of the prefetch kind are kept short for timing. The age drop reaches the tracker entries from a register, the takeover's fill hold at P2 is formed from registers alone instead of the entries' fill-taken compare, a poisoned prefetch fill only cancels its bank write queue push, and the RRPV select of a PREFETCHED write hit does not wait for the owner check.
 
-We then moved the wide selects of those groups behind the P4 registers. P3 registers the cache and directory rows without the new tags and the directory's next entries, together with the ways that take them (an allocated victim's one-hot way and ``dir_next_write`` after a line action or a removed requester has cleared it). P4 puts the new tags, taken from its own line address, and the next entries into those ways before the outcome of a removed requester. P3 also registers the line address of every directory way, and P4 picks the eviction address by the registered eviction way. The P3 decision therefore ends at a few way flops instead of fanning out over whole rows, at the cost of about 500 registers on the large build. With this change the same run gives a worst slack of -63.4 ps (404,175 cells, 51,967 registers). No path from the P3 directory state is among the 2,000 worst endpoints any more, so each of them has at least 304 ps of slack. The four failing groups now run from the registered taken tracker of a takeover (``handover_from``) through the memory request unit's fill rename and the fill index into the request tracker entries (rewrite, snoop beat count, update and poison flags, 35 logic levels). That path is not changed here, so the slice still misses 360 MHz.
+The wide selects of the P3 decision sit behind the P4 registers. P3 registers the cache and directory rows without the new tags and the directory's next entries, together with the ways that take them (an allocated victim's one-hot way and ``dir_next_write`` after a line action or a removed requester has cleared it). P4 puts the new tags, taken from its own line address, and the next entries into those ways before the outcome of a removed requester. P3 also registers the line address of every directory way, and P4 picks the eviction address by the registered eviction way. The P3 decision therefore ends at a few way flops instead of fanning out over whole rows, at the cost of about 500 registers on the large build.
 
 The slice adds a prefetch flag per request tracker, the budget bit, the slot queue, a prefetch bit at P4, the invalidate range busy flag and the six event registers. The allocation enables of the request trackers now also depend on the request's opcode and the budget bit, both a decode or a register deep.
 

@@ -12,6 +12,12 @@ uint32_t HomeId(int slice, int tracker) {
   return (static_cast<uint32_t>(slice) << dmsc::kHomeSliceLsb) | static_cast<uint32_t>(tracker);
 }
 
+// Reads the three error counts, IRQ_STATUS and both records.
+bool ReadLog(Environment& env, uint32_t counts[3], uint32_t* irq, ErrorRecord* first, ErrorRecord* last) {
+  return ReadErrorCounts(env, &counts[0], &counts[1], &counts[2]) && env.ApbRead(DMSC_IRQ_STATUS, irq) &&
+         ReadErrorRecord(env, true, first) && ReadErrorRecord(env, false, last);
+}
+
 // A message that no tracker expects, queued on its host's own channel.
 struct StrayMessage {
   int host;
@@ -81,9 +87,7 @@ bool SendTogether(Environment& env, const std::vector<StrayMessage>& messages, c
   uint32_t irq = 0;
   ErrorRecord first;
   ErrorRecord last;
-  ok = ReadErrorCounts(env, &counts[0], &counts[1], &counts[2]) && env.ApbRead(DMSC_IRQ_STATUS, &irq) &&
-       ReadErrorRecord(env, true, &first) && ReadErrorRecord(env, false, &last);
-  if (!ok) return false;
+  if (!ReadLog(env, counts, &irq, &first, &last)) return false;
   std::string names;
   for (const StrayMessage& message : messages) {
     char part[64];
@@ -251,9 +255,7 @@ bool SendBurst(Environment& env, const Burst& burst) {
   uint32_t irq = 0;
   ErrorRecord first;
   ErrorRecord last;
-  ok = ReadErrorCounts(env, &counts[0], &counts[1], &counts[2]) && env.ApbRead(DMSC_IRQ_STATUS, &irq) &&
-       ReadErrorRecord(env, true, &first) && ReadErrorRecord(env, false, &last);
-  if (!ok) return false;
+  if (!ReadLog(env, counts, &irq, &first, &last)) return false;
   const uint32_t expected = static_cast<uint32_t>(count * cycles * (burst.requests ? 3 : 2));
   TB_INFO("%s from cycle %" PRIu64 ": ERR_COUNT_OTHER %u, expected %u", name.c_str(), start, counts[2], expected);
   ok = Expect(counts[0] == 0 && counts[1] == 0 && counts[2] == expected,
