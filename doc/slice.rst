@@ -217,7 +217,7 @@ Maintenance
 
 The maintenance engine (``dmsc_maint``) runs one command at a time and moves every slice through the same phases. A range command walks the directory, drains, walks the cache, and drains again. A scrub walks the directory only. A removal first fences the port, waits until the port has handed on what the host sent, closes the host's waits, drains the trackers busy at the fence and the router, and then walks the directory. Each drain takes a snapshot of the busy trackers and of the pending-write table and waits until every entry in it has been idle once, so traffic that starts later never holds it. The background scrub is a directory walk that shows no busy and no done, and a command written meanwhile is held until it ends.
 
-Each slice has a walker (``dmsc_maint_walker``) that issues set scans through the pipeline's maintenance share, one per cycle when the share is free. A scan is a pass without a tracker. At P3 ``dmsc_tag_decide_maint`` marks the ways whose line wants an action in this walk, and the walker takes the mask and the ways' line addresses at P4. A slot of the walker's result queue is reserved for every scan in flight, so results never wait. Each marked way then gets a maintenance tracker from the ``MAINT_TRACKERS`` pool and an action pass on its line. The action pass is ordered at P2 like a new request, so it joins the chain of any tracker on the line and runs when it reaches the head.
+Each slice has a walker (``dmsc_maint_walker``) that issues set scans through the pipeline's maintenance share, one per cycle when the share is free. A scan is a pass without a tracker. At P3 ``dmsc_tag_decide_maint`` marks the ways whose line wants an action in this walk, and the walker takes the mask and the ways' line addresses at P4. A slot of the walker's result queue is reserved for every scan in flight, so results never wait. The queue's head is held in a register. Each marked way then gets a maintenance tracker from the ``MAINT_TRACKERS`` pool and an action pass on its line. Up to two allocated actions wait for the maintenance share, so one action can be allocated in every cycle. The action pass is ordered at P2 like a new request, so it joins the chain of any tracker on the line and runs when it reaches the head.
 
 .. list-table::
    :header-rows: 1
