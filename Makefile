@@ -403,6 +403,10 @@ PNR_FLOW_wdat_xbar := CORE_UTILIZATION=18
 PNR_FLOW_line_xbar := CORE_UTILIZATION=12
 PNR_FLOW_dmsc_send := CORE_UTILIZATION=20
 
+# The register block's hold repair leaves its fast corner with no margin, and the
+# routed wires then took one endpoint 0.5 ps under. Its repair aims 20 ps over.
+PNR_FLOW_dmsc_regs := HOLD_SLACK_MARGIN=20
+
 # The memory request unit's macros go in one row along the bottom of the die. Left to
 # the macro placer with the port clock following the tree, they stacked two deep along
 # the left edge in front of about 1,200 pins, and global routing could not cross them.
