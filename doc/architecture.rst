@@ -834,6 +834,8 @@ Current figures
      - 0
      - a slice's ``u_send.rsp_pick_reg`` into a host port's request credit (41 levels), then ``u_maint.start_la_reg`` into ``p4_scan_ways_reg`` at +18.9
    * - whole layout build (``make gate-reset``)
-     - TBD-FIGURE
-     - TBD-FIGURE
-     - TBD-FIGURE
+     - +61.8
+     - 0
+     - a slice's ``u_send.rsp_pick_reg`` into a host port's request credit (35 levels)
+
+The three figures come from commit bde290b, whose RTL is this tree's. The whole layout build has 713,818 cells after synthesis.

@@ -10,7 +10,7 @@ module dmsc_rotate_encode #(
 
   localparam INDEX_W = (N > 1) ? $clog2(N) : 1;
   localparam [INDEX_W:0] PADDED_LAST = (1 << INDEX_W) - 1;
-  localparam [INDEX_W:0] COUNT = N;
+  localparam [INDEX_W:0] COUNT = N[INDEX_W:0];
 
   // SPLIT AT THE START
   // The bits from the start upward are encoded beside the whole request, so no rotator or

@@ -169,8 +169,10 @@ This tree mends faults of release 1.2 and adds no feature.
 - `MAINT_STATUS` shows done, and the write error, in the cycle in which busy falls.
 - A read answered with the poison of a removed host's lost data carries zero in every word and is counted in `POISONED_READS`.
 - A prefetch is dropped at P3 while the failed-write table has overflowed.
-- A host's full-line write (a WriteNoSnoop with every byte, or a WriteBack) ends the poisoning of a line whose memory write failed.
+- A host's full-line write ends the poisoning of a line whose memory write failed: a WriteNoSnoop with every byte, a WriteBack, or the dirty data that the line's owner returns to a snoop or to a directory eviction's back-invalidation.
+- Every protocol error that a host port finds is counted in `ERR_COUNT_OTHER`, however many arrive in one cycle or in a row. A host record holds the lowest cause of its cycle and the number of errors (syndrome bits 3:0 and 6:4).
 - The egress credit checker follows the port fence, and the data array and register block are laid out with the layout build's parameters.
+- One slice and the whole large build meet 360 MHz again in synthesis, with a copy of `HOST_ENABLE` in each tag pipeline, a shorter directory victim search and P3 way select, a register at the head of the maintenance walker's queue, and a shorter stride detector update.
 
 | Check | Result | Tree |
 | --- | --- | --- |
