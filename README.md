@@ -53,26 +53,26 @@ A unit is a module of the slice or the top. The top uses its crossbars with diff
 
 | Unit | Contents | Cells after synthesis | Macros |
 | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 42,720 | 140 |
-| `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 27,831 | 0 |
+| `dmsc_tag_pipe` | tag pipeline of one slice: issue, tag and directory arrays, check and data stages | 42,814 | 140 |
+| `dmsc_host_port` | one of the four host ports, with its ingress, egress and snoop queues | 27,685 | 0 |
 | `dmsc_data_array` | data array of one slice with its write queue, with the layout build's four tracker groups | 18,940 | 92 |
-| `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 36,681 | 0 |
+| `dmsc_tracker` | trackers of one slice, at 32 trackers (see below) | 36,782 | 0 |
 | `dmsc_mem_req` | memory request unit of one slice: victim buffer, write and failed-write tables, read issue | 65,693 | 14 |
 | `dmsc_snoop_engine` | snoop engine of one slice | 12,870 | 0 |
-| `dmsc_maint_walker` | maintenance walker of one slice | 5,758 | 0 |
+| `dmsc_maint_walker` | maintenance walker of one slice | 6,824 | 0 |
 | `dmsc_send` | send unit of one slice | 11,813 | 0 |
-| `dmsc_line_buffer` | line buffer of one slice | 12,052 | 22 |
-| `dmsc_request_router` | request router from the host ports to the slices | 1,088 | 0 |
+| `dmsc_line_buffer` | line buffer of one slice | 12,093 | 22 |
+| `dmsc_request_router` | request router from the host ports to the slices | 1,741 | 0 |
 | `ack_xbar` | CompAck crossbar, hosts to slices (`dmsc_routed_xbar`, 14 bits) | 188 | 0 |
 | `snprsp_xbar` | snoop response crossbar, hosts to slices (`dmsc_routed_xbar`, 17 bits) | 211 | 0 |
 | `wdat_xbar` | write data crossbar, hosts to slices (`dmsc_routed_xbar`, 308 bits) | 2,557 | 0 |
 | `snoop_xbar` | snoop crossbar, slices to hosts (`dmsc_channel_xbar`, 55 bits) | 297 | 0 |
 | `comp_xbar` | completion crossbar, slices to hosts (`dmsc_routed_xbar`, 22 bits) | 177 | 0 |
 | `line_xbar` | line data crossbar, slices to hosts (`dmsc_routed_xbar`, 542 bits) | 5,568 | 0 |
-| `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 8,279 | 0 |
+| `dmsc_mem_xbar_read` | read crossbar between the slices and the memory ports | 8,289 | 0 |
 | `dmsc_mem_xbar_write` | write crossbar between the slices and the memory ports | 9,089 | 0 |
 | `dmsc_axi_master` | one of the two AXI memory ports | 26,089 | 2 |
-| `dmsc_regs` | APB registers with the error log, event counters and class registers, at the layout build's 8 prefetch trackers | 9,222 | 0 |
+| `dmsc_regs` | APB registers with the error log, event counters and class registers, at the layout build's 8 prefetch trackers | 9,225 | 0 |
 | `dmsc_maint` | maintenance engine | 918 | 0 |
 | `dmsc_bandwidth_regulator` | bandwidth regulator of the top, at 2 slices and 4 classes | 1,829 | 0 |
 
@@ -80,40 +80,40 @@ The tracker has 76,131 cells after synthesis with the layout build's 64 trackers
 
 Every port has separate minimum and maximum delays, given against a virtual clock of the same period (`clk_ports`). It stands for the registers of the units around this one, which hang on the same clock tree, so from the floorplan on the layout gives it the latency at which the unit's own tree reaches its registers (see `tools/README.rst`). When the ports were timed against the clock pin, every input reached registers that see the clock up to 400 ps after the ideal edge (about 150 ps on most units), and hold repair had to pad every input bit by that much. On the line buffer the timing-driven clock tree also put its registers about 200 ps behind its macros, so hold repair ran out of buffers there (see below). The reset is left out of the input delays until placement, because until placement's repair builds its buffer tree it is one unbuffered net to every register. Its delays are added before clock tree synthesis (`syn/reset_timing.tcl`). Hold repair runs a second time after clock tree synthesis with a larger share of buffers (`syn/hold_repair.tcl`), because the data array's write data inputs reach the write queue's macros directly and the flow's own repair ran out of buffers on them.
 
-The write data and line crossbars and the send unit have more pins (1,878, 3,278 and 3,280) than the edge of a die at the common utilization of 30% holds, so their dies are sized for their pins, at 18%, 12% and 20% (`PNR_FLOW_` in the Makefile). The memory request unit has its macros placed by a script of its own (see below). These are the only flow settings that differ between units.
+The write data and line crossbars and the send unit have more pins (1,878, 3,278 and 3,280) than the edge of a die at the common utilization of 30% holds, so their dies are sized for their pins, at 18%, 12% and 20% (`PNR_FLOW_` in the Makefile). The memory request unit has its macros placed by a script of its own (see below). The register block's hold repair aims 20 ps over zero (`HOLD_SLACK_MARGIN`), because with the common target of zero one endpoint ended 0.5 ps under at the fast corner after routing. These are the only flow settings that differ between units.
 
 After the flow, `syn/layout_check.py` reads its reports and fails on a missing report or section, a line it cannot read, a router DRC violation, an unrouted net, or a negative setup or hold slack at either corner. The routed netlist must then be proved equal to the RTL. The proof holds for every power-up state of the netlist, except on the register block and the tracker. There synthesis drops registers that it finds constant, the proof from every power-up state ends without an answer, and the proof starts from the reset held for two cycles instead. Last, `make pnr` synthesizes the whole layout build and starts its netlist from unknown values with idle inputs, and every control output must be known for 2,048 cycles after reset (`make gate-reset`). It then runs one top-level test on that netlist (`make gate-test`, see below).
 
 | Unit | Placed cells | Cell / macro area (um2) | Setup WNS, slow / fast (ps) | Hold WNS, slow / fast (ps) | Routed nets | Router DRC | Flow time (s) | Proof |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `dmsc_tag_pipe` | 71,050 | 7,925 / 9,792 | 567.0 / 1,169.4 | 38.4 / 8.1 | 68,864 | 0 | 139 | equal, 15 s |
-| `dmsc_host_port` | 37,430 | 4,775 / 0 | 890.4 / 1,247.5 | 31.5 / 18.4 | 36,902 | 0 | 127 | equal, 27 s |
-| `dmsc_data_array` | 53,208 | 4,891 / 30,118 | 941.9 / 1,549.6 | 53.5 / 12.6 | 49,387 | 0 | 340 | equal, 13 s |
-| `dmsc_tracker` | 46,103 | 5,380 / 0 | 1,013.4 / 1,292.2 | 33.1 / 12.6 | 44,490 | 0 | 143 | equal from reset, 16 s |
-| `dmsc_mem_req` | 91,428 | 11,102 / 1,430 | 953.2 / 1,249.5 | 39.9 / 15.8 | 87,650 | 0 | 182 | equal, 31 s |
-| `dmsc_snoop_engine` | 14,994 | 2,041 / 0 | 1,601.2 / 1,847.9 | 37.2 / 11.0 | 14,027 | 0 | 62 | equal, 4 s |
-| `dmsc_maint_walker` | 7,325 | 951 / 0 | 1,235.8 / 1,431.6 | 4.7 / 5.3 | 7,231 | 0 | 53 | equal, 3 s |
-| `dmsc_request_router` | 1,898 | 208 / 0 | 1,313.4 / 1,471.1 | 47.9 / 16.3 | 2,206 | 0 | 12 | equal |
-| `ack_xbar` | 370 | 36 / 0 | 1,069.7 / 1,370.9 | 51.3 / 38.0 | 386 | 0 | 21 | equal, 0 s |
-| `snprsp_xbar` | 418 | 42 / 0 | 1,046.4 / 1,363.9 | 55.9 / 41.3 | 440 | 0 | 24 | equal, 1 s |
-| `wdat_xbar` | 4,997 | 568 / 0 | 1,210.3 / 1,423.3 | 29.5 / 11.4 | 5,817 | 0 | 36 | equal, 2 s |
-| `snoop_xbar` | 738 | 64 / 0 | 1,321.0 / 1,487.0 | 57.9 / 56.0 | 786 | 0 | 21 | equal, 1 s |
-| `comp_xbar` | 401 | 35 / 0 | 1,171.7 / 1,422.9 | 62.4 / 49.0 | 407 | 0 | 18 | equal, 1 s |
-| `line_xbar` | 13,648 | 1,429 / 0 | 1,209.5 / 1,411.2 | 8.2 / 15.0 | 13,680 | 0 | 51 | equal, 2 s |
-| `dmsc_mem_xbar_read` | 14,078 | 1,687 / 0 | 1,270.5 / 1,442.0 | 23.0 / 13.2 | 14,539 | 0 | 67 | equal, 6 s |
-| `dmsc_mem_xbar_write` | 18,046 | 2,053 / 0 | 1,255.3 / 1,424.7 | 27.5 / 15.8 | 18,600 | 0 | 78 | equal, 5 s |
-| `dmsc_axi_master` | 38,745 | 4,718 / 562 | 1,326.2 / 1,445.9 | 35.2 / 18.6 | 37,856 | 0 | 122 | equal, 23 s |
-| `dmsc_regs` | 12,364 | 1,523 / 0 | 1,016.5 / 1,349.6 | 22.4 / 10.6 | 12,756 | 0 | 50 | equal from reset, 6 s |
-| `dmsc_maint` | 1,355 | 158 / 0 | 1,234.8 / 1,801.5 | 24.2 / 11.3 | 1,345 | 0 | 36 | equal, 2 s |
-| `dmsc_send` | 17,152 | 2,046 / 0 | 868.3 / 1,247.1 | 23.1 / 4.2 | 18,709 | 0 | 56 | equal, 5 s |
-| `dmsc_line_buffer` | 28,963 | 2,852 / 3,567 | 748.6 / 1,172.0 | 21.2 / 13.3 | 27,836 | 0 | 82 | equal, 4 s |
-| `dmsc_bandwidth_regulator` | 2,429 | 256 / 0 | 542.2 / 1,366.5 | 30.0 / 11.0 | 2,405 | 0 | 11 | equal |
+| `dmsc_tag_pipe` | 76,564 | 8,447 / 9,792 | 430.5 / 986.3 | 43.3 / 12.3 | 75,490 | 0 | 183 | equal, 12 s |
+| `dmsc_host_port` | 38,714 | 4,882 / 0 | 772.4 / 1,181.9 | 30.8 / 13.9 | 38,166 | 0 | 61 | equal, 6 s |
+| `dmsc_data_array` | 53,208 | 4,891 / 30,118 | 941.9 / 1,549.6 | 53.5 / 12.6 | 49,387 | 0 | 163 | equal, 10 s |
+| `dmsc_tracker` | 45,904 | 5,362 / 0 | 1,032.8 / 1,305.1 | 31.3 / 9.5 | 44,291 | 0 | 80 | equal from reset, 8 s |
+| `dmsc_mem_req` | 91,428 | 11,102 / 1,430 | 953.2 / 1,249.5 | 39.9 / 15.8 | 87,650 | 0 | 141 | equal, 20 s |
+| `dmsc_snoop_engine` | 14,994 | 2,041 / 0 | 1,601.2 / 1,847.9 | 37.2 / 11.0 | 14,027 | 0 | 35 | equal, 3 s |
+| `dmsc_maint_walker` | 8,571 | 1,139 / 0 | 1,389.6 / 1,498.7 | 6.0 / 7.3 | 8,417 | 0 | 21 | equal, 3 s |
+| `dmsc_request_router` | 2,894 | 322 / 0 | 1,123.4 / 1,375.5 | 27.7 / 15.0 | 3,305 | 0 | 16 | equal, 2 s |
+| `ack_xbar` | 370 | 36 / 0 | 1,069.7 / 1,370.9 | 51.3 / 38.0 | 386 | 0 | 11 | equal, 1 s |
+| `snprsp_xbar` | 418 | 42 / 0 | 1,046.4 / 1,363.9 | 55.9 / 41.3 | 440 | 0 | 10 | equal, 1 s |
+| `wdat_xbar` | 4,997 | 568 / 0 | 1,210.3 / 1,423.3 | 29.5 / 11.4 | 5,817 | 0 | 19 | equal, 1 s |
+| `snoop_xbar` | 738 | 64 / 0 | 1,321.0 / 1,487.0 | 57.9 / 56.0 | 786 | 0 | 10 | equal, 1 s |
+| `comp_xbar` | 401 | 35 / 0 | 1,171.7 / 1,422.9 | 62.4 / 49.0 | 407 | 0 | 9 | equal, 1 s |
+| `line_xbar` | 13,648 | 1,429 / 0 | 1,209.5 / 1,411.2 | 8.2 / 15.0 | 13,680 | 0 | 26 | equal, 2 s |
+| `dmsc_mem_xbar_read` | 12,926 | 1,603 / 0 | 1,313.3 / 1,466.5 | 30.2 / 8.2 | 13,389 | 0 | 35 | equal, 3 s |
+| `dmsc_mem_xbar_write` | 18,046 | 2,053 / 0 | 1,255.3 / 1,424.7 | 27.5 / 15.8 | 18,600 | 0 | 40 | equal, 4 s |
+| `dmsc_axi_master` | 38,745 | 4,718 / 562 | 1,326.2 / 1,445.9 | 35.2 / 18.6 | 37,856 | 0 | 61 | equal, 4 s |
+| `dmsc_regs` | 12,537 | 1,542 / 0 | 814.0 / 1,284.2 | 31.3 / 19.2 | 12,946 | 0 | 30 | equal from reset, 3 s |
+| `dmsc_maint` | 1,355 | 158 / 0 | 1,234.8 / 1,801.5 | 24.2 / 11.3 | 1,345 | 0 | 14 | equal, 1 s |
+| `dmsc_send` | 17,152 | 2,046 / 0 | 868.3 / 1,247.1 | 23.1 / 4.2 | 18,709 | 0 | 40 | equal, 4 s |
+| `dmsc_line_buffer` | 28,503 | 2,865 / 3,567 | 904.6 / 1,250.9 | 26.2 / 11.0 | 27,983 | 0 | 58 | equal, 3 s |
+| `dmsc_bandwidth_regulator` | 2,429 | 256 / 0 | 542.2 / 1,366.5 | 30.0 / 11.0 | 2,405 | 0 | 12 | equal, 1 s |
 
 The total negative slack is 0 at both corners on every unit laid out, and every net is routed. Placed cells include tap cells and the repair's buffers. On the data array most of them are hold buffers on the write data inputs, which reach the write queue's macros directly. The ports' hold checks take the virtual clock's early latency (140 ps there), while at the slow corner the tree reaches the macros after 265 to 295 ps, and the macros' hold time is 50 ps. The proof time is the equivalence check's wall time.
 
-The rows of the eight units named in the next paragraph come from this tree. Each of the other rows comes from `make pnr` on commit e08d757, run as `make -k -j3 pnr NPROC=2`, so three units were laid out at a time on a machine shared with other jobs and the flow times are only a guide. The request router and the bandwidth regulator rows come from `make -k -j2 pnr-<unit> NPROC=2` on commit 20c3e98, and their proof times were not recorded. The regulator was also laid out at the largest size, 16 slices and 16 classes (`PNR_PARAMS_dmsc_bandwidth_regulator="SLICES=16 CLASSES=16"` on the command line), with the regulator of commit e644c07, which is this tree's regulator. It had 8,715 cells after synthesis and 11,582 placed, met the clock with 481.1 ps of setup slack at the slow corner and 1,332.5 ps at the fast one, held 29.6 and 11.2 ps of hold slack, routed all 12,387 nets with no DRC violation and was proved equal to its RTL.
+The rows above come from `make -k -j3 pnr NPROC=2`, run as one command on commit 140dfbd, so three units were laid out at a time on a machine shared with other jobs and the flow times are only a guide. That commit's RTL is this tree's except for the declared width of one constant in the rotate encode, whose value is the same. The run passed in 794 seconds of wall time: all 22 units route every net with no DRC violation, meet setup and hold at both corners and are proved equal to their RTL, and `make gate-reset` and `make gate-test` pass. The worst setup slack is 430.5 ps at the slow corner, in the tag pipeline, and the worst hold slack 4.2 ps, in the send unit at the fast corner.
 
-The data array, host port, AXI master, memory request unit, send unit, tag pipeline, tracker and register block were laid out on this tree's RTL with `make -k -j3 pnr-<unit>`, two or three at a time beside other jobs with NPROC of 2 or 3: the first three on commit 83df767, the memory request unit and the send unit on 2bb1e4f, the tag pipeline on 94c0d08, and the tracker and the register block on 40194aa. Each of those commits holds this tree's RTL of its units. The other fourteen units have not changed since commit bd6f538, where they were last laid out. All 22 route every net with no DRC violation, meet setup and hold at both corners and are proved equal to their RTL. Over the eight units of this tree the worst setup slack is 567.0 ps at the slow corner, in the tag pipeline, and the worst hold slack 4.2 ps, in the send unit at the fast corner. On bd6f538 none of the fourteen others had less than 525.3 ps of setup slack, and their worst hold slack was 4.7 ps, in the maintenance walker. Their rows above keep the figures of the earlier trees named before. `make pnr` was not run as one command.
+The regulator was also laid out at the largest size, 16 slices and 16 classes (`PNR_PARAMS_dmsc_bandwidth_regulator="SLICES=16 CLASSES=16"` on the command line), with the regulator of commit e644c07, which is this tree's regulator. It had 8,715 cells after synthesis and 11,582 placed, met the clock with 481.1 ps of setup slack at the slow corner and 1,332.5 ps at the fast one, held 29.6 and 11.2 ps of hold slack, routed all 12,387 nets with no DRC violation and was proved equal to its RTL.
 
 The memory request unit needs a macro placement of its own. Left to the macro placer on commit e08d757, the victim buffer's 14 register-file macros were stacked two deep along the left edge of the die, a few microns from it. About 1,200 pins, most of them the victim data and the memory write data, were then placed on that edge, and global routing ended with congestion in the channel between the edge and the macros, which 2,556 to 3,260 nets had to cross. It failed at the common 30% utilization (GRT-0116) and at 22% (GRT-0232). The RTL changes since the older tree 7d6caaa did not cause this. We reran the flow's floorplan steps by hand on both netlists, up to macro placement. With the ports on the virtual clock and its latency aligned from the floorplan on, the older tree's netlist got the same stack along the left edge. Without that alignment, this tree's netlist got a row along the top edge, as the older tree had got along the bottom one. The macro placer also weighs the timing of its arrangements, and the aligned latency was enough to change its choice.
 
@@ -125,11 +125,11 @@ The line buffer's first layout, with the ports timed against the clock pin, stop
 
 `make gate-test` runs one top-level test of the C++ harness (`random_mix` by default, `GATE_TEST`) on the netlist that `make gate-reset` wrote. It takes the layout build rather than the small build, because the two differ only in the size of the arrays, which sit in macros, and the small build would need a second synthesis of the whole design. The simulator builds the harness through its Verilator-compatible front end, from the platform's cell models with their sequential tables and the project's macro models, and every register starts from a random value. Verilator itself did not finish verilating this netlist (see the tool notes in `tools/README.rst`). The netlist has no monitors, so the directory view check is turned off (`+no_directory_view`), and `dv/gate/tb_gate_dpi.sv` stands in for the DPI functions of the monitors and the RAM models so that the harness links. The reference model still checks every read.
 
-The gate-level figures come from commit 40194aa, whose RTL is this tree's. The slice and the top are not laid out, so the synthesis in `make gate-reset` only estimates the wires between units.
+The gate-level figures come from the same run on commit 140dfbd. The slice and the top are not laid out, so the synthesis in `make gate-reset` only estimates the wires between units.
 
 | Check | Result |
 | --- | --- |
-| Synthesis of the whole layout build (`make gate-reset`) | 706,711 cells, no failing endpoint at the slow corner before repair, worst setup slack +115.5 ps |
+| Synthesis of the whole layout build (`make gate-reset`) | 713,818 cells, no failing endpoint at the slow corner before repair, worst setup slack +61.8 ps |
 | Reset of the netlist (`make gate-reset`) | passes, with every control output known for 2,048 cycles after reset |
 | `random_mix` on the netlist (`make gate-test`, seed 1, prefetching on) | passes in 15,389 cycles with 5,090 reads checked |
 
@@ -147,9 +147,9 @@ Two checks of the gate-level harness itself were made on the older tree ac4ba69.
 | Way partitioning keeps a class's working set | a class whose working set fits its ways keeps hitting beside a streaming class | 0% hits with shared masks, 100% with disjoint masks, on the small and 64-host builds | `make test` (`wp_isolation`) |
 | An unregulated class beside a throttled one | loses no more than a tenth of its bandwidth | 273.1 lines per 1,024 cycles alone, 271.7 beside (0.5% less), small and 64-host builds | `make test` (`bw_neighbour`) |
 | Regulated class over a long window | at most rate x W / 1,024 + burst + lines in flight | 1.053 times rate x W / 1,024 at rate 96 and 1.003 (small) or 1.015 (64 hosts) at rate 300, inside the bound. A held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy`, `wp3_wait_bound`) |
-| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | missed by one slice on this tree: -154.6 ps before repair on commit 40194aa, one endpoint from the P3 directory state into the P4 recorded way (43 levels), against +113.4 ps on df432a1. Missed by the whole large build on df432a1, whose RTL differs from this tree's in the eight units laid out again: -205.4 ps before repair, from the maintenance walker's queue and HOST_ENABLE into the request tracker entries, the P3 host into the P4 outcome and the stride detector's update stage. `make synth` of the large build was not run on this tree (see the known issues). Met by the whole layout build with +115.5 ps on 40194aa (see Layout). The best large-build figure with the prefetcher was +9.4 ps on commit 0f08505 | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
-| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units with this tree's RTL: no DRC violation, every net routed and each routed netlist proved equal to the RTL, the tracker at 32 trackers. Worst setup slack 567.0 ps (tag pipeline) and worst hold slack 4.2 ps (send unit) over both corners on the eight units laid out on this tree, and no setup slack below 525.3 ps and a worst hold slack of 4.7 ps (maintenance walker) on the fourteen others, last laid out on bd6f538. The units were laid out two or three at a time (see Layout). The slice and the top as a whole are not laid out | `make pnr-<unit>` |
-| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met on commit 40194aa, whose RTL is this tree's: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (figures in Layout) | `make gate-reset`, `make gate-test` |
+| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | met before repair on commit bde290b, whose RTL is this tree's: one slice +104.8 ps, the whole large build +18.0 ps and the whole layout build +61.8 ps, none with a failing endpoint. The large build's two worst groups (+18.0 and +18.9 ps) have less than the 100 ps of margin that we aim for (see the known issues) | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
+| Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units by one `make pnr` on commit 140dfbd (see Layout): no DRC violation, every net routed and each routed netlist proved equal to the RTL, the tracker at 32 trackers. Worst setup slack 430.5 ps (tag pipeline) and worst hold slack 4.2 ps (send unit) over both corners. The slice and the top as a whole are not laid out | `make pnr` |
+| Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met in the same run: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (figures in Layout) | `make gate-reset`, `make gate-test` |
 | Cold sequential stream of 256 lines, one host, ReadShared, 16 outstanding, degree 4, distance 16, 64 KiB regions | 75% of demand reads served with no memory read of their own, and 1.5 times the lines per cycle of prefetching off | met on the large build (91.8%, 1.73 times) and the sixteen-slice build (84.8%, 1.64 times). Missed on the small and 64-host builds (62.1%, 1.39 times) and the full-map build (35.5%, 1.20 times), whose two slices have 8 or 4 prefetch trackers each (see the known issues). The 4 KiB region gave 66.8% and 1.40 times on the large build | `make test` (`prefetch_stream`) |
 | Uniform random reads with prefetching on for every host, large build | prefetches issued under 1% of demand reads, 70% of host-port bandwidth | 0.000% of demand reads prefetched, and 70.1% of host-port bandwidth on seed 1. Seeds 2 to 4 not run | `make test` (`large/prefetch_random`) |
 | Hit latency, counted as above, and the two-host ownership bound with prefetching on for every host and a stream beside them (see below) | 12 cycles, 80 cycles | 12 cycles and 78 cycles on every build with a detector | `make test` (`prefetch_hit_latency`, `ownership_contention_prefetch`) |
@@ -177,8 +177,8 @@ This tree mends faults of release 1.2 and adds no feature.
 | Check | Result | Tree |
 | --- | --- | --- |
 | `.ci/run` | passed: lint and elaboration clean, 510 tests passed and 0 failed with 9 known issues, 32 proofs, coverage above its goals with all 79 cover points hit, 55 of 55 planted faults in CI killed, in 48.5 minutes and 245.3 processor minutes on eight cores | 02b105c |
-| `make synth TOP=dmsc_slice` | misses by 154.6 ps at one endpoint (see Measured results). The whole large build was not synthesized on this tree | 40194aa |
-| `make pnr` | not run as one command. The eight units that this tree changed routed, timed and proved equal, and `make gate-reset` and `make gate-test` pass (see Layout) | 83df767 to 40194aa |
+| `make synth` | the whole large build meets 360 MHz with +18.0 ps and one slice with +104.8 ps, no failing endpoint (see Measured results) | bde290b |
+| `make pnr` | passed as one command: all 22 units routed, timed and proved equal, and `make gate-reset` and `make gate-test` pass (see Layout) | 140dfbd |
 
 ## Release 1.2
 
