@@ -138,36 +138,37 @@ HOSTS
 
   // PROPERTIES
   a_next_legal :
-  assert property (@(posedge clk) served |-> legal(next_state, next_pointers));
+  assert property (@(posedge clk) disable iff (rst) served |-> legal(next_state, next_pointers));
 
   a_covered :
-  assert property (@(posedge clk) served |-> (next_holders & ~next_named) == '0);
+  assert property (@(posedge clk) disable iff (rst) served |-> (next_holders & ~next_named) == '0);
 
   a_single_owner :
-  assert property (@(posedge clk) served && next_state == `DMSC_DIR_EXCLUSIVE |->
+  assert property (@(posedge clk) disable iff (rst) served && next_state == `DMSC_DIR_EXCLUSIVE |->
       (next_holders & ~owner) == '0);
 
   a_hit_way :
-  assert property (@(posedge clk) served && write && hit |-> write_way == hit_way);
+  assert property (@(posedge clk) disable iff (rst) served && write && hit |->
+      write_way == hit_way);
 
   a_quiet :
-  assert property (@(posedge clk) valid && (!op_first || (op_evict && !hit_error)) |->
-      !write && snoop_targets == '0);
+  assert property (@(posedge clk) disable iff (rst)
+      valid && (!op_first || (op_evict && !hit_error)) |-> !write && snoop_targets == '0);
 
   a_error_clears :
-  assert property (@(posedge clk) valid && op_first && hit_error |->
+  assert property (@(posedge clk) disable iff (rst) valid && op_first && hit_error |->
       write && write_state == `DMSC_DIR_I && snoop_targets == host_enable);
 
   a_no_way_quiet :
-  assert property (@(posedge clk) valid && no_way |-> !write);
+  assert property (@(posedge clk) disable iff (rst) valid && no_way |-> !write);
 
   // The row is formed per way, and must name the same way and entry as the selected write.
   a_row_way :
-  assert property (@(posedge clk) valid |->
+  assert property (@(posedge clk) disable iff (rst) valid |->
       row_write == (write ? (DIR_WAYS'(1) << write_way) : '0));
 
   a_row_entry :
-  assert property (@(posedge clk) valid && write |->
+  assert property (@(posedge clk) disable iff (rst) valid && write |->
       row_state[write_way*STATE_W+:STATE_W] == write_state &&
       row_pointers[write_way*POINTER_W+:POINTER_W] == write_pointers);
 
@@ -189,7 +190,9 @@ HOSTS
       match_lowest == (DIR_WAYS'(1) << match_index));
 
   a_row_probe :
-  assert property (@(posedge clk) valid |-> $onehot0(row_probe) && (|row_probe) == probe_start);
+  assert property (@(posedge clk) disable iff (rst) valid |-> $onehot0(
+      row_probe
+  ) && (|row_probe) == probe_start);
 
 endmodule
 
