@@ -838,4 +838,4 @@ Current figures
      - 0
      - a slice's ``u_send.rsp_pick_reg`` into a host port's request credit (35 levels)
 
-The three figures come from commit bde290b, whose RTL is this tree's. The whole layout build has 713,818 cells after synthesis.
+The three figures come from commit bde290b, whose RTL is this tree's but for the declared width of one constant in the rotate encode, whose value is the same. The whole layout build has 713,818 cells after synthesis.

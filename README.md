@@ -147,17 +147,17 @@ Two checks of the gate-level harness itself were made on the older tree ac4ba69.
 | Way partitioning keeps a class's working set | a class whose working set fits its ways keeps hitting beside a streaming class | 0% hits with shared masks, 100% with disjoint masks, on the small and 64-host builds | `make test` (`wp_isolation`) |
 | An unregulated class beside a throttled one | loses no more than a tenth of its bandwidth | 273.1 lines per 1,024 cycles alone, 271.7 beside (0.5% less), small and 64-host builds | `make test` (`bw_neighbour`) |
 | Regulated class over a long window | at most rate x W / 1,024 + burst + lines in flight | 1.053 times rate x W / 1,024 at rate 96 and 1.003 (small) or 1.015 (64 hosts) at rate 300, inside the bound. A held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy`, `wp3_wait_bound`) |
-| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | met before repair on commit bde290b, whose RTL is this tree's: one slice +104.8 ps, the whole large build +18.0 ps and the whole layout build +61.8 ps, none with a failing endpoint. The large build's two worst groups (+18.0 and +18.9 ps) have less than the 100 ps of margin that we aim for (see the known issues) | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
+| Worst setup slack, ASAP7 slow corner, 360 MHz | 0 ps or more | met before repair on commit bde290b, whose RTL is this tree's but for the declared width of one constant in the rotate encode, whose value is the same: one slice +104.8 ps, the whole large build +18.0 ps and the whole layout build +61.8 ps, none with a failing endpoint. The large build's two worst groups (+18.0 and +18.9 ps) have less than the 100 ps of margin that we aim for (see the known issues) | `make synth`, `make synth TOP=dmsc_slice`, `make gate-reset` |
 | Routed layout build at 360 MHz, DRC, setup and hold at both corners | clean | met on all 22 units by one `make pnr` on commit 140dfbd (see Layout): no DRC violation, every net routed and each routed netlist proved equal to the RTL, the tracker at 32 trackers. Worst setup slack 430.5 ps (tag pipeline) and worst hold slack 4.2 ps (send unit) over both corners. The slice and the top as a whole are not laid out | `make pnr` |
 | Gate-level netlist of the whole layout build | leaves reset with every control output known, and passes a top-level test checked by the reference model | met in the same run: every control output known for 2,048 cycles after reset, and `random_mix` passes on the netlist (figures in Layout) | `make gate-reset`, `make gate-test` |
 | Cold sequential stream of 256 lines, one host, ReadShared, 16 outstanding, degree 4, distance 16, 64 KiB regions | 75% of demand reads served with no memory read of their own, and 1.5 times the lines per cycle of prefetching off | met on the large build (91.8%, 1.73 times) and the sixteen-slice build (84.8%, 1.64 times). Missed on the small and 64-host builds (62.1%, 1.39 times) and the full-map build (35.5%, 1.20 times), whose two slices have 8 or 4 prefetch trackers each (see the known issues). The 4 KiB region gave 66.8% and 1.40 times on the large build | `make test` (`prefetch_stream`) |
 | Uniform random reads with prefetching on for every host, large build | prefetches issued under 1% of demand reads, 70% of host-port bandwidth | 0.000% of demand reads prefetched, and 70.1% of host-port bandwidth on seed 1. Seeds 2 to 4 not run | `make test` (`large/prefetch_random`) |
 | Hit latency, counted as above, and the two-host ownership bound with prefetching on for every host and a stream beside them (see below) | 12 cycles, 80 cycles | 12 cycles and 78 cycles on every build with a detector | `make test` (`prefetch_hit_latency`, `ownership_contention_prefetch`) |
 | Regulation with prefetching on for every host | the regulation bounds above | 1.053 times rate x W / 1,024 at rate 96 and 1.003 at rate 300 on the small build, and a held request waited 10,230 cycles, inside the wait bound | `make test` (`bw_accuracy_prefetch`, `wp3_wait_bound_prefetch`) |
-| Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.8% of lines (3565 of 3608) and 97.2% of branches (1513 of 1556) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 79 cover points hit, the slice's prefetch points among them (commit 02b105c) | `make coverage` |
-| Planted faults killed | 30, at most 2 waived | 55 of the 55 rows in CI killed on commit 02b105c. Twenty rows (m57 to m76) were drawn from the lines the stride prefetcher added or changed: thirteen are killed by unit tests and run in CI, six are killed by small-build top-level prefetch tests and run in `make mutants` only, and m75 survives (see the known issues). Of the 76 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 and m75 survive, and the others left the table when their lines were gone | `make mutants-ci`, `dv/mutants/run.sh ids` |
+| Line and branch coverage of the RTL, checkers left out, and the checkers' cover points | 90% of each, every cover point hit | 98.8% of lines (3572 of 3615) and 97.2% of branches (1502 of 1545) over the lines that Verilator counts, from the small build's top-level runs and the `slice/wide` and `regulator` unit models, three exclusions with reasons. All 79 cover points hit, the slice's prefetch points among them (commit 00dc260) | `make coverage` |
+| Planted faults killed | 30, at most 2 waived | 55 of the 55 rows in CI killed on commit 00dc260. Twenty rows (m57 to m76) were drawn from the lines the stride prefetcher added or changed: thirteen are killed by unit tests and run in CI, six are killed by small-build top-level prefetch tests and run in `make mutants` only, and m75 survives (see the known issues). Of the 76 rows drawn, m09 and m54 are waived, m55 is proved equivalent (`make mutants-prove`), m52 and m75 survive, and the others left the table when their lines were gone | `make mutants-ci`, `dv/mutants/run.sh ids` |
 
-The ownership rows and the cold stream row hold for the testbench's unloaded memory, which takes every AXI address and write data beat at once, returns read data from 40 cycles after the read's address handshake and a write response from 40 cycles after it has taken both the write's address and its data. The stream beside the hit and the ownership pair is a stride-1 ReadShared stream of another host (16 outstanding, degree 4, distance 16, 64 KiB regions). Its host sends no request from four cycles before the hit or the pair until it completes, and the hit's line shares no cache or directory set with the stream's nearby lines. Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit 02b105c, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
+The ownership rows and the cold stream row hold for the testbench's unloaded memory, which takes every AXI address and write data beat at once, returns read data from 40 cycles after the read's address handshake and a write response from 40 cycles after it has taken both the write's address and its data. The stream beside the hit and the ownership pair is a stride-1 ReadShared stream of another host (16 outstanding, degree 4, distance 16, 64 KiB regions). Its host sends no request from four cycles before the hit or the pair until it completes, and the hit's line shares no cache or directory set with the stream's nearby lines. Figures without a seed come from `make test`, which runs every test on seed 1. The test figures are from `.ci/run` on a clean clone of commit 00dc260, whose RTL is this tree's, except the bandwidth figures on seeds 2 to 4, which come from the large harness of commit 23a7ab4 with prefetching off. The prefetch figures are from the same run.
 
 ## Since release 1.2
 
@@ -176,7 +176,7 @@ This tree mends faults of release 1.2 and adds no feature.
 
 | Check | Result | Tree |
 | --- | --- | --- |
-| `.ci/run` | passed: lint and elaboration clean, 510 tests passed and 0 failed with 9 known issues, 32 proofs, coverage above its goals with all 79 cover points hit, 55 of 55 planted faults in CI killed, in 48.5 minutes and 245.3 processor minutes on eight cores | 02b105c |
+| `.ci/run` | passed: lint and elaboration clean, 514 tests passed and 0 failed with 9 known issues, 37 proofs, coverage above its goals with all 79 cover points hit, 55 of 55 planted faults in CI killed, in 26.5 minutes and 134.3 processor minutes on eight cores | 00dc260 |
 | `make synth` | the whole large build meets 360 MHz with +18.0 ps and one slice with +104.8 ps, no failing endpoint (see Measured results) | bde290b |
 | `make pnr` | passed as one command: all 22 units routed, timed and proved equal, and `make gate-reset` and `make gate-test` pass (see Layout) | 140dfbd |
 
