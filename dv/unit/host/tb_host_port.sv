@@ -1026,15 +1026,8 @@ module tb_host_port #(
     end
   endtask
 
-  task automatic removal_case();
-    bit snoop_taken;
-    bit comp_taken;
-    bit line_taken;
-    logic [`DMSC_SNP_W-1:0] fence_snoop;
-    logic [`DMSC_SNP_W-1:0] next_snoop;
-    logic [`DMSC_RSPO_W-1:0] next_comp;
-
-    hold_host = 1'b1;
+  // No message offered on either side, and every slice-side output taken at once.
+  task automatic idle_messages();
     s_req_valid = 1'b0;
     s_rsp_valid = 1'b0;
     s_dat_valid = 1'b0;
@@ -1045,6 +1038,18 @@ module tb_host_port #(
     m_ack_ready = 1'b1;
     m_snprsp_ready = 1'b1;
     m_wdat_ready = 1'b1;
+  endtask
+
+  task automatic removal_case();
+    bit snoop_taken;
+    bit comp_taken;
+    bit line_taken;
+    logic [`DMSC_SNP_W-1:0] fence_snoop;
+    logic [`DMSC_SNP_W-1:0] next_snoop;
+    logic [`DMSC_RSPO_W-1:0] next_comp;
+
+    hold_host = 1'b1;
+    idle_messages();
     removal_snoops = 0;
     removal_responses = 0;
     removal_beats = 0;
@@ -1235,19 +1240,10 @@ module tb_host_port #(
     fence = 1'b0;
     host_enable = 1'b1;
     throttle = 1'b0;
-    s_req_valid = 1'b0;
-    s_rsp_valid = 1'b0;
-    s_dat_valid = 1'b0;
-    s_snoop_valid = 1'b0;
-    s_comp_valid = 1'b0;
-    s_line_valid = 1'b0;
+    idle_messages();
     m_snp_credit = 1'b0;
     m_rsp_credit = 1'b0;
     m_dat_credit = 1'b0;
-    m_route_ready = '1;
-    m_ack_ready = 1'b1;
-    m_snprsp_ready = 1'b1;
-    m_wdat_ready = 1'b1;
     m_pf_ready = '0;
     prefetch_enable = 1'b0;
     illegal_la.delete();
